@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Run the unit and top-level tests named by the Makefile and summarize them."""
+import argparse
+import os
+import subprocess
+import sys
+import time
+
+
+def known_issues(path):
+    names = {}
+    if not os.path.exists(path):
+        return names
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            names[name] = reason.strip()
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", default="all")
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    listed = subprocess.run(["make", "-s", "test-list"], capture_output=True, text=True, check=True)
+    tests = listed.stdout.split()
+    if args.test != "all":
+        if args.test not in tests:
+            print(f"unknown test: {args.test}")
+            return 2
+        tests = [args.test]
+    if not tests:
+        print("no tests defined")
+        return 2
+
+    build = os.environ.get("BUILD", "build")
+    os.makedirs(os.path.join(build, "logs"), exist_ok=True)
+    waived = known_issues("dv/known_issues.txt")
+    passed, failed, known = [], [], []
+    for name in tests:
+        log_path = os.path.join(build, "logs", f"{name}.log")
+        start = time.time()
+        with open(log_path, "w") as log:
+            try:
+                result = subprocess.run(["make", "-s", f"test-{name}"], stdout=log,
+                                        stderr=subprocess.STDOUT, timeout=args.timeout)
+                code = result.returncode
+            except subprocess.TimeoutExpired:
+                code = -1
+                log.write("\nTIMEOUT (wall clock)\n")
+        with open(log_path) as log:
+            text = log.read()
+        ok = code == 0 and "\nPASS" in "\n" + text
+        took = time.time() - start
+        if ok:
+            passed.append(name)
+            state = "pass"
+        elif name in waived:
+            known.append(name)
+            state = "FAIL (known issue: " + waived[name] + ")"
+        else:
+            failed.append(name)
+            state = "FAIL"
+        print(f"{name:28s} {state}  {took:6.1f} s  {log_path}")
+        if not ok:
+            for line in text.splitlines()[-15:]:
+                print("    " + line)
+        sys.stdout.flush()
+
+    print(f"listed known issues that failed: {len(known)} {' '.join(known)}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
