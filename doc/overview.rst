@@ -137,6 +137,15 @@ that symbol, so that the symbol at the CPR output is the MEQ output times that
 phasor, before rounding. The MUP rotates its decision-directed error back into
 the MEQ output domain with the conjugate of the same phasor.
 
+Signal levels
+-------------
+
+The FE's AGC drives every tributary to a mean power of 64² (an RMS of 64 LSB
+of its 10-bit output), which leaves 18 dB of headroom for peaks. The CDC and
+the resampler have unit gain, so the equalizer input has the same level. The
+equalizer converges to the constellation scale below, which needs a gain of
+about two.
+
 Constellation scale
 -------------------
 
