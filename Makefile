@@ -6,57 +6,73 @@ TEST ?= all
 SEED ?= 1
 VEC ?=
 BUILD ?= build
-JOBS ?= $(shell nproc)
 
 export SPC NFFT SEED VEC BUILD
 
+.DEFAULT_GOAL := all
+
 RTL_F := rtl/dvk.f
-RTL_SRC := $(shell grep -v '^+' $(RTL_F))
 VERILATOR ?= verilator
 YOSYS ?= yosys
 
 # default build and the build with the CDC, 64QAM and snapshot left out
-BUILD_FULL := -GCDC_EN=1 -GQAM64_EN=1 -GSNAP_EN=1
-BUILD_MIN := -GCDC_EN=0 -GQAM64_EN=0 -GSNAP_EN=0
-LINT_SIZE := -GSPC=$(SPC) -GNFFT=$(NFFT)
+BUILD_FULL := CDC_EN=1 QAM64_EN=1 SNAP_EN=1
+BUILD_MIN := CDC_EN=0 QAM64_EN=0 SNAP_EN=0
+CHECK_SIZES := SPC=$(SPC) NFFT=$(NFFT)
+
+vl_params = $(foreach p,$(1),-G$(p))
 
 UNIT_TESTS :=
 TOP_TESTS :=
+FORMAL_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/top/test.mk
+-include $(sort $(wildcard dv/formal/*/formal.mk))
+-include model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-list clean
+.PHONY: all check lint lint-verilator lint-slang lint-format elab test test-list formal clean
 
-all: lint elab test
+all: check
+
+check: lint elab test
 
 lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top $(LINT_SIZE) $(BUILD_FULL)
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top $(LINT_SIZE) $(BUILD_MIN)
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
+	  $(call vl_params,$(CHECK_SIZES) $(BUILD_FULL))
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
+	  $(call vl_params,$(CHECK_SIZES) $(BUILD_MIN))
 
 lint-slang:
-	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(LINT_SIZE) $(BUILD_FULL)
-	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(LINT_SIZE) $(BUILD_MIN)
+	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_FULL))
+	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_MIN))
 
 lint-format:
 	@fail=0; for f in rtl/*.v dv/*/*.sv dv/*/*/*.sv; do \
 	  [ -f "$$f" ] || continue; \
-	  verible-verilog-format --verify "$$f" >/dev/null 2>&1 || { echo "format: $$f"; fail=1; }; \
+	  verible-verilog-format --verify "$$f" >/dev/null 2>&1 || { echo "needs formatting: $$f"; fail=1; }; \
 	done; exit $$fail
+
+# no latch, no combinational loop, no undriven or multiply driven net
+ELAB_SCRIPT = hierarchy -check -top dvk_top; proc; opt_clean; check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; stat
 
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/full.log -s syn/elab.ys -p 'tee -q -o /dev/null echo' \
-	  -D ELAB_PARAMS="$(LINT_SIZE) $(BUILD_FULL)" 2>&1 | tail -5
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/min.log -s syn/elab.ys \
-	  -D ELAB_PARAMS="$(LINT_SIZE) $(BUILD_MIN)" 2>&1 | tail -5
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/full.log \
+	  -p 'read_slang -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_FULL)); $(ELAB_SCRIPT)'
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/min.log \
+	  -p 'read_slang -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_MIN)); $(ELAB_SCRIPT)'
+	@echo "elab: both builds clean at $(CHECK_SIZES)"
 
 test:
 	python3 dv/run_tests.py --test $(TEST)
 
 test-list:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
+
+formal: $(addprefix formal-,$(FORMAL_TESTS))
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,168 @@
+Timing detector (dvk_ted)
+=========================
+
+The TED recovers the symbol clock from the compensated bins of the CDC. A
+Godard detector correlates the band-edge bins of both polarizations with the
+bins N/2 away, which at two samples per symbol carry the clock tone. The four
+polarization products form a 2x2 matrix, and its determinant gives a timing
+phase and a tone strength that do not depend on the polarization state or on
+the differential group delay. A PI loop filter and an NCO turn the phase into
+the timing words that drive the resampler.
+
+Ports
+-----
+
+==================  ===  ==================================================
+Port                Dir  Meaning
+==================  ===  ==================================================
+seq_state           in   sequencer state, the loop runs from TIMING on
+cfg_tone_thr        in   lock threshold for the tone metric
+s_bin_*             in   2 x N bins, bank id and spectral offset
+m_tim_valid         out  one timing word per valid bins beat
+m_tim_mu            out  position of the beat's first output, u1.15 samples
+m_tim_step          out  step minus one, signed, 2^-21 sample per sample
+m_tone_*            out  tone metric of every valid bins beat, its bank id
+tim_lock            out  level, the tone has been above threshold
+tim_loss            out  one-clock pulse, the tone was lost while locked
+==================  ===  ==================================================
+
+Why a determinant
+-----------------
+
+Adding only the X and Y products of bins N/2 apart gives a tone proportional
+to 2cos(πD/T) for a differential group delay D, which vanishes at D = T/2.
+Any polarization rotation and DGD multiply the 2x2 matrix of products by
+matrices whose determinants have unit magnitude, and the two DGD phases
+cancel in the determinant. The determinant therefore keeps the magnitude of
+the tone squared, and its phase is twice the mean timing phase of the two
+polarizations. We take half of that phase and use the square root of its
+magnitude as the tone metric.
+
+Bin set
+-------
+
+The band edge at +Rs/2 lies at bin N/4. The spectral offset ``s_bin_offset``
+(signed, Fs/65,536 per LSB) moves it by
+
+.. math::
+
+    h = \mathrm{clamp}\left(\left\lfloor (ofs + 2^{15-n}) / 2^{16-n} \right\rfloor, -N/8, N/8\right)
+
+bins, where n = log2 N, which is round(ofs·N/65,536) with halves rounded up.
+For d = -W to W, with W = max(1, N/32), the detector uses the bin pairs
+
+.. math::
+
+    a_d = (N/4 + h + d) \bmod N, \qquad b_d = (a_d + N/2) \bmod N
+
+At N=32 that is 3 pairs, at N=128 nine and at N=256 seventeen.
+
+Detector
+--------
+
+With X_p(k) the bin k of polarization p (12-bit parts), the matrix entries are
+
+.. math::
+
+    J_{pq} = \sum_{d=-W}^{W} X_p(a_d) \, \overline{X_q(b_d)}
+
+computed exactly (products of 24 bits, sums of 24 + ceil(log2(2W+1)) bits).
+The four entries are then brought to a common scale. For each of their eight
+parts v, let u be v with its bits inverted when v is negative, and let m be
+the index of the highest set bit of the OR of all eight u (m = -1 when all are
+zero). The exponent is E = m - 12 when m >= 13, else 0, and every part
+becomes v >>> E, which lies in [-2^13, 2^13).
+
+The determinant of the scaled matrix is computed exactly as
+det = J_XX·J_YY - J_XY·J_YX, within 30 bits per part. A 12-iteration CORDIC
+in vectoring mode gives its angle z (16 bits, 2^16 per turn) and a magnitude
+r (32 bits):
+
+#. If det.re < 0 the vector is negated and z starts at 2^15, else at 0.
+#. For i = 0 to 11, using the x and y of the previous step: if y >= 0 then
+   x += y >>> i, y -= x >>> i, z += A_i, else x -= y >>> i, y += x >>> i,
+   z -= A_i.
+#. r is the final x, about 1.6468 times the magnitude.
+
+A_i = round(atan(2^-i)·65,536/(2π)) is the table ``dvk_ted_atan``. The tone
+metric is min(65,535, isqrt(r)·2^E), where isqrt is the integer square root
+rounded down.
+
+The timing error of the beat, in 2^-16 sample, is
+
+.. math::
+
+    e = (-z - 2 \cdot (\mu \bmod 2^{15})) \bmod 2^{16}
+
+read as a signed 16-bit number, where mu is the word the NCO sent for the
+same beat. The timing phase is only known modulo one sample (half a symbol),
+and the modulo takes the branch nearest the NCO, so the measured phase stays
+continuous as the NCO moves. The loop can therefore settle with the on-time
+sample half a symbol away from the symbol centre, or with a fixed fractional
+offset from it. The equalizer's T/2-spaced taps absorb both.
+
+Loop filter and NCO
+-------------------
+
+The loop filter runs on every valid error while ``seq_state`` is TIMING or a
+later state, with L = log2(2P):
+
+=========  =========================================================  ======
+Register   Update per valid error                                     Width
+=========  =========================================================  ======
+f          (e - e_prev) mod 2^16, signed, 0 if no previous error       16
+i          clamp(i + ((e·2^13) >>> (L+11)) + ((f·2^13) >>> (L+4)),    32
+           ±STEP_MAX·2^8)
+s          clamp((i >>> 8) + ((e·2^5) >>> (L+5)), ±STEP_MAX)          16
+=========  =========================================================  ======
+
+The first term of i is the integral path, the second a frequency-locked
+assist that pulls in offsets that the phase loop alone would slip through.
+STEP_MAX is defined in the resampler chapter. Outside TIMING and later
+states, and after reset or ``acq_restart``, i, s and the previous error are
+zero and the NCO holds mu = 0.
+
+For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
+value of the rule in the resampler chapter. In one clock it forms the three
+candidates mu + floor(K·s/64) + (K-2P)·2^15 for K = 2P-1, 2P, 2P+1 from
+products computed one clock ahead, and picks the one for the smallest K whose
+next candidate lane is invalid. The word of a beat leaves two clocks after its
+bins are presented.
+
+Lock
+----
+
+The lock detector runs while the loop runs, on every tone metric. Unlocked,
+it counts consecutive metrics above ``cfg_tone_thr`` and asserts ``tim_lock``
+on the 64th. Locked, it counts consecutive metrics at or below the threshold,
+and on the 64th it clears ``tim_lock`` and pulses ``tim_loss``. Leaving the
+TIMING and later states, reset and ``acq_restart`` clear the lock and the
+count without a pulse.
+
+Latency
+-------
+
+For bins presented at clock t, with V = ceil(log2(2W+1)) adder levels (2 at
+N=32, 4 at N=128, 5 at N=256):
+
+====================================  ==============
+Output                                Clock
+====================================  ==============
+m_tim word of the beat                t+2
+error e of the beat                   t+V+24
+first timing word using that error    bins at t+V+28
+tone metric and bank id               t+V+41
+tim_lock, tim_loss                    t+V+42
+====================================  ==============
+
+The tone metric is produced in every state. ``acq_restart`` and reset clear
+the valid bits of the detector pipeline, so beats in flight give no metric.
+
+Verification
+------------
+
+The ``ted`` test feeds bins from a NumPy FFT of a synthetic RRC QPSK signal at
+two samples per symbol, checks every tone metric bit for bit against a model
+written from this chapter, and checks that the loop locks on a timing offset
+with the ADC +500 ppm fast, and with a DGD of T/2 where the plain X+Y sum
+vanishes.
