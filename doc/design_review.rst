@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed before design work by engineers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. Each finding below was fixed in the plan before the RTL was written,
+and the table keeps the failing case, its severity, the fix and the test or
+run that covers it. A second reading of the plan and the requirements later
+added the cases R-1 to R-4. Where the covering test does not exist yet, the
+last column says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A dispersion bank without a delay has a centred impulse response. At
+       S = 48 and P = 64, the last 48 of the 128 samples kept per beat wrap
+       onto the oldest samples of the frame, and the equalizer never
+       converges.
+     - Serious
+     - The bank carries a delay of (N-2P)/2 samples plus a shift that follows
+       the spectral offset. The span is defined over the occupied band and
+       the group delay is flat outside it.
+     - ``cdc_os``: overlap-save against linear convolution at the span limit,
+       both signs, at ±Rs/8.
+   * - DR-2
+     - At ±4.8 GHz the band edges move N/16 bins, out of a fixed timing bin
+       set. The tone metric becomes noise, the scan picks a random span and
+       TIMING times out. The band edge also needs more group delay than the
+       overlap holds.
+     - Serious
+     - A spectral offset tracker on the CDC bins centres the timing detector's
+       bins and shifts the bank delay.
+     - Offset tracking is covered at unit level by ``cdc_os`` at ±Rs/8. The
+       top-level acquisition at +4.8 GHz and -4.8 GHz with dispersion does
+       not exist yet.
+   * - DR-3
+     - The pilot-aided phase recovery knew only the pilot positions. With
+       swapped or conjugated outputs it compares against the wrong pilots and
+       sync is lost in a loop.
+     - Serious
+     - The FRM sends the CPR a frame timebase per polarization: offset, swap,
+       conjugation and in-sync.
+     - The timebase is wired. The pilot-aided mode is not built, so its test
+       with swapped and conjugated outputs does not exist yet.
+   * - DR-4
+     - A power drop late in an FE beat trips only the next beat, and its
+       effect spreads back through the CDC, MEQ and CPR windows, leaving 50 to
+       117 symbols unerased at full magnitude. A clipping burst over a
+       training word raised no flag at all.
+     - Serious
+     - An in-band suspect bit from the FE, set on the beat before as well and
+       held for the loops' settling time, ORed over each unit's window. The
+       FRM erases suspect beats.
+     - ``fe`` drops the power at every position in a beat. The top-level
+       dropout and clipping-burst tests do not exist yet.
+   * - DR-5
+     - The gap between the last pilot of a superframe and the first of the
+       next is 96 symbols, so a slip at 8170 is confirmed after a one-beat
+       delay line has already released symbols a quadrant off.
+     - Serious
+     - Training symbols are checked as known symbols too, so known symbols
+       are never more than 32 apart. The delay line covers the reach-back
+       plus the decision latency in whole beats.
+     - Slip handling is not built. The rule is in the FRM chapter and the
+       test is in the test plan.
+   * - DR-6
+     - After a one-symbol shift in LOCKED, pilot positions hold payload
+       symbols that pass a quadrant test one time in four, and frame loss
+       needs three misses, so misaligned frames leave unerased.
+     - Serious
+     - The training word is checked absolutely at its expected position and
+       pilots by full decision for 16QAM and 64QAM. After a bad known symbol,
+       erasure reaches back to the last good one and lasts until K known
+       symbols in a row are good.
+     - Misalignment detection is not built. The rule is in the FRM chapter and
+       the test is in the test plan.
+   * - DR-7
+     - With a 45-degree polarization state and PDL, the re-seeded second row
+       sits a symbol away from the first, so the X and Y words are found a
+       lane apart and one frame offset cannot serve both.
+     - Serious
+     - One frame offset per polarization, supporting ±8 symbols. The re-seed
+       reverses about the first row's centroid.
+     - ``frm`` checks offsets per polarization up to 8 symbols apart. The
+       re-seed is not built.
+   * - DR-8
+     - By stage count the equalizer loop was 37 clocks, over the 32 required.
+     - Serious
+     - Carry-save reduction in the MEQ, FOE phasors a beat ahead, gradient
+       lanes at the start of the beat. Budget MEQ 7, FOE 3, CPR 11, MUP 11.
+     - ``eq_latency`` measures the loop at P=64 and P=8.
+   * - DR-9
+     - With N = 4P the span at P = 8 is 8 symbols, so dispersion tests could
+       only run at P = 64.
+     - Serious
+     - NFFT is its own parameter. P = 8 with N = 128 carries 56 symbols.
+     - ``cdc_os`` runs at P = 8 with N = 128. Top-level tests with the
+       example dispersion do not exist yet.
+   * - DR-10
+     - The customer's firmware reads the monitors without latching them and
+       would read stale values.
+     - Minor
+     - Every STATUS read also latches the monitor set.
+     - ``regs`` and ``fw_customer`` at the top level.
+   * - DR-11
+     - Unreset history feeds loop integrators on the first beat after reset,
+       so runs from a random initial state and the netlist run from X fail.
+     - Minor
+     - History-valid bits, with the output held invalid or the history taken
+       as zero until filled, as each unit chapter states.
+     - ``reset`` at the top level. The netlist run from X is not done.
+   * - DR-12
+     - An ADC at +1,000 ppm makes the clock 600.6 MHz.
+     - Minor
+     - The clock is constrained at 1.665 ns.
+     - Synthesis and layout are not run yet.
+   * - DR-13
+     - Frame sync takes 257 clocks at P = 64 but 2,056 at P = 8, so timeouts
+       set in clocks for P = 64 fail at P = 8.
+     - Minor
+     - Timeouts scale by 64/P, and their defaults depend on P.
+     - ``ctl_unit`` checks the default timeouts at P = 8.
+   * - DR-14
+     - At P = 64 a flat synthesis of the MEQ or CPR does not fit in memory.
+     - Minor
+     - Lane-slice modules. Synthesis takes each distinct module once at full
+       size and sums the instances.
+     - Synthesis is not run yet.
+   * - R-1
+     - The timing detector adds the X and Y Godard products. With
+       differential group delay D the two principal states give a tone of
+       2cos(πD/T), which vanishes at D = T/2, so TIMING never locks and the
+       dispersion scan finds no peak.
+     - Serious
+     - The TED accumulates all four polarization products, takes timing from
+       half the phase of the 2x2 determinant and uses the root of its
+       magnitude as the tone metric.
+     - ``ted`` at D = T/2.
+   * - R-2
+     - After a timing slip in LOCKED, a payload symbol at a pilot position
+       matches the expected corner point by chance (1/16 for 16QAM), so
+       erasure reaches back only to that false pilot and misaligned symbols
+       leave unerased.
+     - Serious
+     - Symbols are released only after M later known symbols in a row are
+       good, with M sized for chance matches, and after misalignment erasure
+       lasts until the training word matches again.
+     - Misalignment detection is not built. The rule is in the FRM chapter
+       and the test is in the test plan.
+   * - R-3
+     - In pilot-aided QPSK the CPR rotates by the phase of the pilot under
+       test, so a payload symbol at a pilot position after a slip passes the
+       quadrant check, and about 8,000 symbols leave with wrong LLRs.
+     - Serious
+     - Each pilot is checked with a phase estimated from other pilots only,
+       and the multi-pilot release rule applies to this mode too.
+     - The pilot-aided mode is not built. The rule is in the CPR chapter and
+       the test is in the test plan.
+   * - R-4
+     - A dropout shorter than the LOS debounce adds its pilots' large errors
+       to the superframe's noise variance, so the next superframe's LLRs are
+       about 14 times too small for 64QAM.
+     - Serious
+     - Erased and suspect pilots are left out of both the error sum and its
+       count, and the previous variance is kept when too few remain.
+     - ``dmp`` with a dropout over pilots.

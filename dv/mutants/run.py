@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+# a simulation that ran and failed prints one of these; a compile error does not
+SIM_FAIL_MARKS = ("FAIL", "Assertion failed", "WATCHDOG", "MISMATCH")
+
+
+def load(path):
+    rows = []
+    with open(path) as handle:
+        header = None
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if header is None:
+                header = fields
+                continue
+            rows.append(dict(zip(header, fields)))
+    return rows
+
+
+def run_one(row, build, timeout):
+    copy = os.path.join(build, "mutants", row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    files = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        target = os.path.join(copy, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(name, target)
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    env = dict(os.environ, BUILD="build")
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Irtl", "-f", "rtl/dvk.f",
+                           "--top-module", "dvk_top", "-GSPC=8", "-GNFFT=32"],
+                          cwd=copy, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "does not build (not a kill)", lint.stderr
+    try:
+        result = subprocess.run(["make", "-s", f"test-{row['test']}"], cwd=copy, env=env,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "wall-clock time-out (not a kill)", ""
+    log = result.stdout + result.stderr
+    with open(os.path.join(copy, "mutant.log"), "w") as handle:
+        handle.write(log)
+    if result.returncode == 0 and "\nPASS" in "\n" + log:
+        return row, "survived", log
+    if any(mark in log for mark in SIM_FAIL_MARKS):
+        return row, "killed", log
+    return row, "no simulation result (build error, not a kill)", log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--units", default="dv/mutants/ci_units.txt")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    with open(args.units) as handle:
+        units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    rows = [row for row in load(args.table) if row["unit"] in units]
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    build = os.environ.get("BUILD", "build")
+    survivors = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, _ in pool.map(lambda r: run_one(r, build, args.timeout), rows):
+            print(f"{row['id']} {row['unit']:4s} {row['file']}:{row['line']} {row['test']:12s} {outcome}")
+            sys.stdout.flush()
+            if outcome != "killed":
+                survivors.append(row["id"])
+    print(f"mutants: {len(rows) - len(survivors)} killed of {len(rows)}")
+    if survivors:
+        print("not killed: " + " ".join(survivors))
+        return 1
+    print("PASS mutants")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
