@@ -30,7 +30,7 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include model/model.mk
 
-.PHONY: all check lint lint-verilator lint-slang lint-format elab test test-list formal clean
+.PHONY: all check lint lint-verilator lint-slang lint-format elab test test-list formal synth pnr clean
 
 all: check
 
@@ -73,6 +73,25 @@ test-list:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
 
 formal: $(addprefix formal-,$(FORMAL_TESTS))
+
+# OpenROAD flow on ASAP7, one unit at a time (outside CI)
+FLOW_HOME ?= /opt/orfs/flow
+SYN_UNIT ?= dvk_fe
+SYN_SPC ?= 4
+SYN_NFFT ?= 16
+SYN_WORK = $(CURDIR)/$(BUILD)/syn/$(SYN_UNIT)_p$(SYN_SPC)
+RTL_SRC = $(shell grep -v '^+' $(RTL_F))
+SYN_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
+  DESIGN_NAME=$(SYN_UNIT) SYN_TAG=p$(SYN_SPC) SYN_DIR=$(CURDIR)/syn SYN_RTL_DIR=$(CURDIR)/rtl \
+  SYN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(RTL_SRC))" SYN_PARAMS="SPC $(SYN_SPC) NFFT $(SYN_NFFT)"
+
+synth:
+	mkdir -p $(SYN_WORK)
+	TMPDIR=/tmp $(SYN_FLOW) synth
+
+pnr:
+	mkdir -p $(SYN_WORK)
+	TMPDIR=/tmp $(SYN_FLOW)
 
 clean:
 	rm -rf $(BUILD)

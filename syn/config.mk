@@ -1,0 +1,24 @@
+# OpenROAD flow configuration for one unit, on ASAP7
+export PLATFORM = asap7
+export DESIGN_NAME ?= dvk_fe
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(SYN_TAG)
+export VERILOG_FILES = $(SYN_VERILOG_FILES)
+export VERILOG_INCLUDE_DIRS = $(SYN_RTL_DIR)
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export SKIP_LAST_GASP = 1
