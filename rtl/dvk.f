@@ -11,7 +11,16 @@ rtl/dvk_meq.v
 rtl/dvk_mup.v
 rtl/dvk_foe.v
 rtl/dvk_cpr.v
+rtl/dvk_frm_popcount.v
+rtl/dvk_frm_corr.v
+rtl/dvk_frm_align.v
+rtl/dvk_frm_seq.v
 rtl/dvk_frm.v
+rtl/dvk_dmp_tree.v
+rtl/dvk_dmp_dim.v
+rtl/dvk_dmp_meas.v
+rtl/dvk_dmp_recip_rom.v
+rtl/dvk_dmp_scale.v
 rtl/dvk_dmp.v
 rtl/dvk_ctl.v
 rtl/dvk_top.v

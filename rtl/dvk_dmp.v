@@ -41,12 +41,304 @@ module dvk_dmp #(
   output wire [2 * DVK_POW_W-1:0] sig_pow;
   output wire [2 * DVK_POW_W-1:0] noise_var;
 
-  // placeholder body, replaced by the unit's design
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tdata = {(SPC * 2 * DVK_LLR_SLOTS * DVK_LLR_W) {1'b0}};
-  assign m_axis_tuser = {(2 * SPC + 1) {1'b0}};
-  assign mon_valid = 1'b0;
-  assign sig_pow = {(2 * DVK_POW_W) {1'b0}};
-  assign noise_var = {(2 * DVK_POW_W) {1'b0}};
+  localparam integer NSYM = 2 * SPC;
+  localparam integer CPLX_W = 2 * DVK_SYM_W;
+  localparam integer SYM_LLR_W = DVK_LLR_SLOTS * DVK_LLR_W;
+  localparam integer DIM_LLR_W = 3 * DVK_LLR_W;
+  localparam integer SCALE_W = 16;
+  localparam integer GRID_W = 8;
+  localparam integer ACC_W = 32;
+  localparam integer CNT_W = 16;
+  localparam integer FIDX_W = 6;
+  localparam [FIDX_W-1:0] FIDX_APPLY = 6'd32;
+  localparam [FIDX_W-1:0] FIDX_MAX = 6'd63;
+  localparam [DVK_POW_W-1:0] VAR_INIT = 16'd1024;
+  localparam integer CTL_STAGES = 7;
+  localparam integer APPLY_STAGE = 3;
+
+  // local reset
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
+  wire clear = ~rst_n_reg | acq_restart;
+
+  // modulation flags
+  reg mod_16_reg;
+  reg mod_64_reg;
+  reg [GRID_W-1:0] grid_reg;
+  reg [GRID_W-1:0] corner_reg;
+
+  always @(posedge clk) begin
+    if (~rst_n_reg) begin
+      mod_16_reg <= 1'b0;
+      mod_64_reg <= 1'b0;
+      grid_reg   <= DVK_GRID_QPSK[GRID_W-1:0];
+      corner_reg <= DVK_CORNER_QPSK[GRID_W-1:0];
+    end else begin
+      mod_64_reg <= (QAM64_EN != 0) && (cfg_mod == DVK_MOD_64QAM);
+      mod_16_reg <= (cfg_mod == DVK_MOD_16QAM) || ((QAM64_EN == 0) && (cfg_mod == DVK_MOD_64QAM));
+      if ((QAM64_EN != 0) && (cfg_mod == DVK_MOD_64QAM)) begin
+        grid_reg   <= DVK_GRID_64QAM[GRID_W-1:0];
+        corner_reg <= DVK_CORNER_64QAM[GRID_W-1:0];
+      end else if ((cfg_mod == DVK_MOD_16QAM) || (cfg_mod == DVK_MOD_64QAM)) begin
+        grid_reg   <= DVK_GRID_16QAM[GRID_W-1:0];
+        corner_reg <= DVK_CORNER_16QAM[GRID_W-1:0];
+      end else begin
+        grid_reg   <= DVK_GRID_QPSK[GRID_W-1:0];
+        corner_reg <= DVK_CORNER_QPSK[GRID_W-1:0];
+      end
+    end
+  end
+
+  // input register
+  reg in_valid_reg;
+  reg in_start_reg;
+  reg [NSYM*CPLX_W-1:0] in_data_reg;
+  reg [NSYM-1:0] in_erase_reg;
+  reg [NSYM-1:0] in_count_reg;
+  reg [2*NSYM-1:0] in_ref_reg;
+  reg [FIDX_W-1:0] fidx_reg;
+
+  always @(posedge clk) begin
+    if (~rst_n_reg) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_frm_valid;
+    end
+    in_start_reg <= s_frm_start;
+    in_data_reg  <= s_frm_data;
+    in_erase_reg <= s_frm_erase | {NSYM{force_erase}};
+    in_count_reg <= s_frm_known & ~s_frm_erase & {NSYM{s_frm_valid}};
+    in_ref_reg   <= s_frm_ref;
+  end
+
+  // beat index since frame start
+  always @(posedge clk) begin
+    if (clear) begin
+      fidx_reg <= FIDX_MAX;
+    end else if (s_frm_valid) begin
+      if (s_frm_start) begin
+        fidx_reg <= {FIDX_W{1'b0}};
+      end else if (fidx_reg != FIDX_MAX) begin
+        fidx_reg <= fidx_reg + 1'b1;
+      end
+    end
+  end
+
+  // control flags alongside the LLR pipeline
+  reg [CTL_STAGES-1:1] valid_pipe_reg;
+  reg [CTL_STAGES-1:1] start_pipe_reg;
+  reg [CTL_STAGES-1:1] mon_pipe_reg;
+  reg [NSYM-1:0] erase_pipe_reg[1:CTL_STAGES-1];
+
+  wire in_apply = in_valid_reg & (fidx_reg == FIDX_APPLY);
+
+  always @(posedge clk) begin : control_pipe
+    integer s;
+    if (~rst_n_reg) begin
+      valid_pipe_reg <= {(CTL_STAGES - 1) {1'b0}};
+      mon_pipe_reg   <= {(CTL_STAGES - 1) {1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[CTL_STAGES-2:1], in_valid_reg};
+      mon_pipe_reg   <= {mon_pipe_reg[CTL_STAGES-2:1], in_apply};
+    end
+    start_pipe_reg <= {start_pipe_reg[CTL_STAGES-2:1], in_start_reg};
+    erase_pipe_reg[1] <= in_erase_reg;
+    for (s = 2; s < CTL_STAGES; s = s + 1) begin
+      erase_pipe_reg[s] <= erase_pipe_reg[s-1];
+    end
+  end
+
+  // measurement and scale per polarization
+  wire [1:0] meas_valid;
+  wire [ACC_W-1:0] meas_err[0:1];
+  wire [ACC_W-1:0] meas_pow[0:1];
+  wire [CNT_W-1:0] meas_count[0:1];
+  wire [1:0] new_valid;
+  wire [1:0] new_update;
+  wire [DVK_POW_W-1:0] new_var[0:1];
+  wire [DVK_POW_W-1:0] new_pow[0:1];
+  wire [SCALE_W-1:0] new_scale[0:1];
+  reg [1:0] new_ready_reg;
+  reg [1:0] new_update_reg;
+  reg [DVK_POW_W-1:0] new_var_reg[0:1];
+  reg [DVK_POW_W-1:0] new_pow_reg[0:1];
+  reg [SCALE_W-1:0] new_scale_reg[0:1];
+  reg [DVK_POW_W-1:0] var_reg[0:1];
+  reg [DVK_POW_W-1:0] pow_reg[0:1];
+  reg [SCALE_W-1:0] scale_reg[0:1];
+  reg [1:0] scale_init_reg;
+  wire [SCALE_W-1:0] scale_use[0:1];
+
+  // the apply beat sits in the stage ahead of the scale multiply
+  wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
+
+  genvar p;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_pol
+      dvk_dmp_meas #(
+          .SPC  (SPC),
+          .SYM_W(DVK_SYM_W),
+          .AMP_W(GRID_W),
+          .ACC_W(ACC_W),
+          .CNT_W(CNT_W)
+      ) u_meas (
+          .clk      (clk),
+          .clear    (clear),
+          .s_valid  (in_valid_reg),
+          .s_start  (in_start_reg),
+          .s_data   (in_data_reg[p*SPC*CPLX_W+:SPC*CPLX_W]),
+          .s_count  (in_count_reg[p*SPC+:SPC]),
+          .s_ref    (in_ref_reg[p*2*SPC+:2*SPC]),
+          .corner   (corner_reg),
+          .m_valid  (meas_valid[p]),
+          .m_err_sum(meas_err[p]),
+          .m_pow_sum(meas_pow[p]),
+          .m_count  (meas_count[p])
+      );
+
+      dvk_dmp_scale #(
+          .ACC_W    (ACC_W),
+          .CNT_W    (CNT_W),
+          .POW_W    (DVK_POW_W),
+          .GRID_W   (GRID_W),
+          .MIN_COUNT(64)
+      ) u_scale (
+          .clk        (clk),
+          .clear      (clear),
+          .s_valid    (meas_valid[p]),
+          .s_err_sum  (meas_err[p]),
+          .s_pow_sum  (meas_pow[p]),
+          .s_count    (meas_count[p]),
+          .grid       (grid_reg),
+          .m_valid    (new_valid[p]),
+          .m_update   (new_update[p]),
+          .m_noise_var(new_var[p]),
+          .m_sig_pow  (new_pow[p]),
+          .m_scale    (new_scale[p])
+      );
+
+      // hold the finished result until the apply beat
+      always @(posedge clk) begin
+        if (clear) begin
+          new_ready_reg[p] <= 1'b0;
+        end else if (new_valid[p]) begin
+          new_ready_reg[p] <= 1'b1;
+        end else if (apply) begin
+          new_ready_reg[p] <= 1'b0;
+        end
+        if (new_valid[p]) begin
+          new_update_reg[p] <= new_update[p];
+          new_var_reg[p] <= new_var[p];
+          new_pow_reg[p] <= new_pow[p];
+          new_scale_reg[p] <= new_scale[p];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (clear) begin
+          var_reg[p] <= VAR_INIT;
+          pow_reg[p] <= {DVK_POW_W{1'b0}};
+          scale_reg[p] <= {SCALE_W{1'b0}};
+          scale_init_reg[p] <= 1'b1;
+        end else if (apply & new_ready_reg[p] & new_update_reg[p]) begin
+          var_reg[p] <= new_var_reg[p];
+          pow_reg[p] <= new_pow_reg[p];
+          scale_reg[p] <= new_scale_reg[p];
+          scale_init_reg[p] <= 1'b0;
+        end
+      end
+
+      assign scale_use[p] = scale_init_reg[p] ? {4'b0000, grid_reg, 4'b0000} : scale_reg[p];
+      assign sig_pow[p*DVK_POW_W+:DVK_POW_W] = pow_reg[p];
+      assign noise_var[p*DVK_POW_W+:DVK_POW_W] = var_reg[p];
+    end
+  endgenerate
+
+  // demappers, one per dimension
+  wire [DIM_LLR_W-1:0] llr_i[0:NSYM-1];
+  wire [DIM_LLR_W-1:0] llr_q[0:NSYM-1];
+
+  genvar k;
+  generate
+    for (k = 0; k < NSYM; k = k + 1) begin : g_sym
+      dvk_dmp_dim #(
+          .QAM64_EN(QAM64_EN),
+          .SYM_W   (DVK_SYM_W),
+          .SCALE_W (SCALE_W),
+          .LLR_W   (DVK_LLR_W),
+          .GRID_16 (DVK_GRID_16QAM),
+          .GRID_64 (DVK_GRID_64QAM)
+      ) u_dim_i (
+          .clk   (clk),
+          .mod_16(mod_16_reg),
+          .mod_64(mod_64_reg),
+          .coord (in_data_reg[k*CPLX_W+:DVK_SYM_W]),
+          .scale (scale_use[k/SPC]),
+          .llr   (llr_i[k])
+      );
+
+      dvk_dmp_dim #(
+          .QAM64_EN(QAM64_EN),
+          .SYM_W   (DVK_SYM_W),
+          .SCALE_W (SCALE_W),
+          .LLR_W   (DVK_LLR_W),
+          .GRID_16 (DVK_GRID_16QAM),
+          .GRID_64 (DVK_GRID_64QAM)
+      ) u_dim_q (
+          .clk   (clk),
+          .mod_16(mod_16_reg),
+          .mod_64(mod_64_reg),
+          .coord (in_data_reg[k*CPLX_W+DVK_SYM_W+:DVK_SYM_W]),
+          .scale (scale_use[k/SPC]),
+          .llr   (llr_q[k])
+      );
+    end
+  endgenerate
+
+  // slots, erasure and packing
+  reg out_valid_reg;
+  reg out_start_reg;
+  reg out_mon_reg;
+  reg [NSYM-1:0] out_erase_reg;
+  reg [NSYM*SYM_LLR_W-1:0] out_data_reg;
+
+  always @(posedge clk) begin : pack
+    integer n;
+    reg [SYM_LLR_W-1:0] slots;
+    for (n = 0; n < NSYM; n = n + 1) begin
+      if (mod_64_reg) begin
+        slots = {llr_q[n], llr_i[n]};
+      end else if (mod_16_reg) begin
+        slots = {10'd0, llr_q[n][2*DVK_LLR_W-1:0], llr_i[n][2*DVK_LLR_W-1:0]};
+      end else begin
+        slots = {20'd0, llr_q[n][DVK_LLR_W-1:0], llr_i[n][DVK_LLR_W-1:0]};
+      end
+      if (erase_pipe_reg[CTL_STAGES-1][n]) begin
+        slots = {SYM_LLR_W{1'b0}};
+      end
+      out_data_reg[n*SYM_LLR_W+:SYM_LLR_W] <= slots;
+    end
+    out_start_reg <= start_pipe_reg[CTL_STAGES-1];
+    out_erase_reg <= erase_pipe_reg[CTL_STAGES-1];
+  end
+
+  always @(posedge clk) begin
+    if (~rst_n_reg) begin
+      out_valid_reg <= 1'b0;
+      out_mon_reg   <= 1'b0;
+    end else begin
+      out_valid_reg <= valid_pipe_reg[CTL_STAGES-1];
+      out_mon_reg   <= valid_pipe_reg[CTL_STAGES-1] & mon_pipe_reg[CTL_STAGES-1];
+    end
+  end
+
+  assign m_axis_tvalid = out_valid_reg;
+  assign m_axis_tdata = out_data_reg;
+  assign m_axis_tuser = {out_erase_reg, out_start_reg};
+  assign mon_valid = out_mon_reg;
 
 endmodule

@@ -1,3 +1,7 @@
+// Frame sync and alignment. A correlator per CPR output looks for the training
+// word at every lane, a small state machine per output turns its hits into a
+// frame offset, word, conjugation and quadrant, and the output stage uses them
+// to hand the DMP aligned symbols with erasure, known-symbol and start flags.
 module dvk_frm #(
     parameter integer SPC = 8
 ) (
@@ -58,22 +62,387 @@ module dvk_frm #(
   output wire frm_degen;
   output wire frm_slip;
 
-  // placeholder body, replaced by the unit's design
-  assign m_frm_valid = 1'b0;
-  assign m_frm_data = {(2 * SPC * 2 * DVK_SYM_W) {1'b0}};
-  assign m_frm_erase = {(2 * SPC) {1'b0}};
-  assign m_frm_known = {(2 * SPC) {1'b0}};
-  assign m_frm_ref = {(2 * 2 * SPC) {1'b0}};
-  assign m_frm_start = 1'b0;
-  assign m_tb_offset = {(2 * DVK_SF_W) {1'b0}};
-  assign m_tb_swap = 1'b0;
-  assign m_tb_conj = {(2) {1'b0}};
-  assign m_tb_sync = {(2) {1'b0}};
-  assign m_fcorr_valid = 1'b0;
-  assign m_fcorr_sign = 1'b0;
-  assign frm_sync = 1'b0;
-  assign frm_loss = 1'b0;
-  assign frm_degen = 1'b0;
+  localparam integer LANE_W = $clog2(SPC);
+  localparam integer FBEAT_W = DVK_SF_W - LANE_W;
+  localparam integer POL_W = SPC * 2 * DVK_SYM_W;
+  localparam integer BUS_W = 2 * POL_W;
+  localparam integer MAX_APART = (8 + SPC - 1) / SPC;
+  localparam integer DEPTH = MAX_APART + 2;
+  localparam integer DLY_W = $clog2(DEPTH);
+  localparam integer PIPE = 7;
+  localparam integer TRAIN_LAST_INT = DVK_TRAIN_LEN - 1;
+  localparam [DVK_SF_W-1:0] TRAIN_LAST = TRAIN_LAST_INT[DVK_SF_W-1:0];
+  localparam [DVK_SF_W-1:0] NEAR = 8;
+  localparam integer HOLD_W = 12;
+  localparam integer HOLD_BEATS_INT = DVK_SF_LEN / SPC;
+  localparam [HOLD_W-1:0] HOLD_BEATS = HOLD_BEATS_INT[HOLD_W-1:0];
+  localparam integer MAX_APART_W = FBEAT_W;
+  localparam [MAX_APART_W-1:0] MAX_APART_BEATS = MAX_APART[MAX_APART_W-1:0];
+
+  // sync states
+  localparam [1:0] ST_SEARCH = 2'd0;
+  localparam [1:0] ST_VERIFY = 2'd1;
+  localparam [1:0] ST_SYNC = 2'd2;
+  localparam [1:0] MISS_LIMIT = 2'd2;
+
+  // the modulation does not change what the frame unit does
+  wire unused_mod = ^cfg_mod;
+
+  // local reset
+  reg  rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
+  wire frame_states = (seq_state == DVK_ST_FRAME) || (seq_state == DVK_ST_EQ_DD) || (seq_state == DVK_ST_LOCKED);
+  wire clear = ~rst_n_reg | acq_restart;
+
+  // input register
+  reg in_valid_reg;
+  reg [BUS_W-1:0] in_data_reg;
+  reg [FBEAT_W-1:0] in_beat_reg;
+  reg in_suspect_reg;
+  reg in_mode_reg;
+
+  always @(posedge clk) begin
+    if (~rst_n_reg) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_sym_valid;
+    end
+    in_data_reg <= s_sym_data;
+    in_beat_reg <= s_sym_beat[FBEAT_W-1:0];
+    in_suspect_reg <= s_sym_suspect;
+    in_mode_reg <= s_sym_mode;
+  end
+
+  // the beat number never exceeds 8192/P - 1, so its top bits stay zero
+  wire unused_beat = ^s_sym_beat[DVK_BEAT_W-1:FBEAT_W];
+
+  // sequences
+  wire [127:0] train_x;
+  wire [127:0] train_y;
+  wire [507:0] pilot_x;
+  wire [507:0] pilot_y;
+
+  dvk_frm_seq u_seq (
+      .train_x(train_x),
+      .train_y(train_y),
+      .pilot_x(pilot_x),
+      .pilot_y(pilot_y)
+  );
+
+  // correlators
+  wire [1:0] hit;
+  wire [LANE_W-1:0] hit_lane[0:1];
+  wire [1:0] hit_hyp[0:1];
+  wire [1:0] hit_rot[0:1];
+  wire [1:0] ramp;
+  wire [1:0] ramp_minus;
+
+  genvar p;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_corr
+      dvk_frm_corr #(
+          .SPC   (SPC),
+          .LANE_W(LANE_W),
+          .SYM_W(DVK_SYM_W)
+      ) u_corr (
+          .clk         (clk),
+          .clear       (clear),
+          .s_valid     (in_valid_reg),
+          .s_data      (in_data_reg[p*POL_W+:POL_W]),
+          .train_x     (train_x),
+          .train_y     (train_y),
+          .m_hit       (hit[p]),
+          .m_hit_lane  (hit_lane[p]),
+          .m_hit_hyp   (hit_hyp[p]),
+          .m_hit_rot   (hit_rot[p]),
+          .m_ramp      (ramp[p]),
+          .m_ramp_minus(ramp_minus[p])
+      );
+    end
+  endgenerate
+
+  // beats wait for their correlator result
+  reg [PIPE-1:1] pipe_valid_reg;
+  reg [BUS_W-1:0] pipe_data_reg[2:PIPE];
+  reg [FBEAT_W-1:0] pipe_beat_reg[2:PIPE];
+  reg pipe_suspect_reg[2:PIPE];
+  reg pipe_mode_reg[2:PIPE];
+
+  always @(posedge clk) begin : beat_pipe
+    integer s;
+    if (~rst_n_reg) begin
+      pipe_valid_reg <= {(PIPE - 1) {1'b0}};
+    end else begin
+      pipe_valid_reg <= {pipe_valid_reg[PIPE-2:1], in_valid_reg};
+    end
+    pipe_data_reg[2] <= in_data_reg;
+    pipe_beat_reg[2] <= in_beat_reg;
+    pipe_suspect_reg[2] <= in_suspect_reg;
+    pipe_mode_reg[2] <= in_mode_reg;
+    for (s = 3; s <= PIPE; s = s + 1) begin
+      pipe_data_reg[s] <= pipe_data_reg[s-1];
+      pipe_beat_reg[s] <= pipe_beat_reg[s-1];
+      pipe_suspect_reg[s] <= pipe_suspect_reg[s-1];
+      pipe_mode_reg[s] <= pipe_mode_reg[s-1];
+    end
+  end
+
+  wire beat_valid = pipe_valid_reg[PIPE-1];
+  wire [FBEAT_W-1:0] beat_number = pipe_beat_reg[PIPE];
+
+  // sync state machines
+  reg [1:0] state_reg[0:1];
+  reg [DVK_SF_W-1:0] offset_reg[0:1];
+  reg [1:0] hyp_reg[0:1];
+  reg [1:0] rot_reg[0:1];
+  reg [1:0] miss_reg[0:1];
+  reg [FBEAT_W-1:0] expect_reg[0:1];
+  wire [DVK_SF_W-1:0] hit_offset[0:1];
+  wire [1:0] at_expect;
+  wire [1:0] match;
+  wire [1:0] lost;
+
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_event
+      assign hit_offset[p] = {beat_number, hit_lane[p]} - TRAIN_LAST;
+      assign at_expect[p] = beat_valid && (beat_number == expect_reg[p]);
+      assign match[p] = hit[p] && (hit_offset[p] == offset_reg[p]) && (hit_hyp[p] == hyp_reg[p]);
+      assign lost[p] = frame_states && (state_reg[p] == ST_SYNC) && at_expect[p] && !match[p] &&
+          (miss_reg[p] == MISS_LIMIT);
+    end
+  endgenerate
+
+  always @(posedge clk) begin : sync_fsm
+    integer o;
+    for (o = 0; o < 2; o = o + 1) begin
+      if (clear || !frame_states) begin
+        state_reg[o] <= ST_SEARCH;
+        offset_reg[o] <= {DVK_SF_W{1'b0}};
+        hyp_reg[o] <= 2'd0;
+        rot_reg[o] <= 2'd0;
+        miss_reg[o] <= 2'd0;
+        expect_reg[o] <= {FBEAT_W{1'b0}};
+      end else if (beat_valid) begin
+        case (state_reg[o])
+          ST_SEARCH: begin
+            if (hit[o]) begin
+              state_reg[o] <= ST_VERIFY;
+              offset_reg[o] <= hit_offset[o];
+              hyp_reg[o] <= hit_hyp[o];
+              rot_reg[o] <= hit_rot[o];
+              expect_reg[o] <= beat_number;
+            end
+          end
+          ST_VERIFY: begin
+            if (match[o]) begin
+              state_reg[o] <= ST_SYNC;
+              rot_reg[o]   <= hit_rot[o];
+              miss_reg[o]  <= 2'd0;
+            end else if (hit[o]) begin
+              offset_reg[o] <= hit_offset[o];
+              hyp_reg[o] <= hit_hyp[o];
+              rot_reg[o] <= hit_rot[o];
+              expect_reg[o] <= beat_number;
+            end else if (at_expect[o]) begin
+              state_reg[o] <= ST_SEARCH;
+            end
+          end
+          default: begin
+            if (at_expect[o]) begin
+              if (match[o]) begin
+                rot_reg[o]  <= hit_rot[o];
+                miss_reg[o] <= 2'd0;
+              end else if (miss_reg[o] == MISS_LIMIT) begin
+                state_reg[o] <= ST_SEARCH;
+                miss_reg[o]  <= 2'd0;
+              end else begin
+                miss_reg[o] <= miss_reg[o] + 1'b1;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // unit results from the state machines
+  wire [1:0] active;
+  wire [1:0] in_sync;
+  wire [1:0] word;
+  wire [1:0] conj;
+
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_result
+      assign active[p]  = (state_reg[p] != ST_SEARCH);
+      assign in_sync[p] = (state_reg[p] == ST_SYNC);
+      assign word[p]    = hyp_reg[p][1];
+      assign conj[p]    = hyp_reg[p][0];
+    end
+  endgenerate
+
+  wire swap = active[0] ? word[0] : (active[1] & ~word[1]);
+  wire [DVK_SF_W-1:0] offset_diff = offset_reg[0] - offset_reg[1];
+  wire near = (offset_diff <= NEAR) || (offset_diff >= DVK_SF_LEN[DVK_SF_W-1:0] - NEAR);
+  wire sync_now = in_sync[0] & in_sync[1] & (word[0] != word[1]) & near;
+  wire degen_now = active[0] & active[1] & (word[0] == word[1]);
+
+  // output stage configuration, one clock behind the state machines
+  reg cfg_sync_reg;
+  reg cfg_swap_reg;
+  reg [2*DLY_W-1:0] cfg_newer_reg;
+  reg [2*LANE_W-1:0] cfg_shift_reg;
+  reg [3:0] cfg_rot_reg;
+  reg [1:0] cfg_conj_reg;
+  reg [FBEAT_W-1:0] cfg_late_reg;
+
+  wire [FBEAT_W-1:0] frame_beat0 = offset_reg[0][DVK_SF_W-1:LANE_W];
+  wire [FBEAT_W-1:0] frame_beat1 = offset_reg[1][DVK_SF_W-1:LANE_W];
+  wire [FBEAT_W-1:0] beats_apart = frame_beat1 - frame_beat0;
+  // only the low bits of the negative distance are used, it is small when in sync
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FBEAT_W-1:0] beats_apart_neg = frame_beat0 - frame_beat1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire one_later = (beats_apart <= MAX_APART_BEATS);
+
+  always @(posedge clk) begin
+    if (clear || !sync_now) begin
+      cfg_sync_reg  <= 1'b0;
+      cfg_swap_reg  <= 1'b0;
+      cfg_newer_reg <= {(2 * DLY_W) {1'b0}};
+      cfg_shift_reg <= {(2 * LANE_W) {1'b0}};
+      cfg_rot_reg   <= 4'd0;
+      cfg_conj_reg  <= 2'd0;
+      cfg_late_reg  <= {FBEAT_W{1'b0}};
+    end else begin
+      cfg_sync_reg  <= 1'b1;
+      cfg_swap_reg  <= swap;
+      cfg_shift_reg <= {offset_reg[1][LANE_W-1:0], offset_reg[0][LANE_W-1:0]};
+      cfg_rot_reg   <= {rot_reg[1], rot_reg[0]};
+      cfg_conj_reg  <= conj;
+      if (one_later) begin
+        cfg_newer_reg <= {{DLY_W{1'b0}}, beats_apart[DLY_W-1:0]};
+        cfg_late_reg  <= frame_beat1;
+      end else begin
+        cfg_newer_reg <= {beats_apart_neg[DLY_W-1:0], {DLY_W{1'b0}}};
+        cfg_late_reg  <= frame_beat0;
+      end
+    end
+  end
+
+  // output stage
+  dvk_frm_align #(
+      .SPC   (SPC),
+      .LANE_W(LANE_W),
+      .SYM_W (DVK_SYM_W),
+      .BEAT_W(FBEAT_W),
+      .DEPTH (DEPTH),
+      .DLY_W (DLY_W)
+  ) u_align (
+      .clk      (clk),
+      .clear    (~rst_n_reg),
+      .s_valid  (beat_valid),
+      .s_beat   (beat_number),
+      .s_data   (pipe_data_reg[PIPE]),
+      .s_suspect(pipe_suspect_reg[PIPE]),
+      .s_mode   (pipe_mode_reg[PIPE]),
+      .cfg_sync (cfg_sync_reg),
+      .cfg_swap (cfg_swap_reg),
+      .cfg_newer(cfg_newer_reg),
+      .cfg_shift(cfg_shift_reg),
+      .cfg_rot  (cfg_rot_reg),
+      .cfg_conj (cfg_conj_reg),
+      .cfg_late (cfg_late_reg),
+      .train_x  (train_x),
+      .train_y  (train_y),
+      .pilot_x  (pilot_x),
+      .pilot_y  (pilot_y),
+      .m_valid  (m_frm_valid),
+      .m_data   (m_frm_data),
+      .m_erase  (m_frm_erase),
+      .m_known  (m_frm_known),
+      .m_ref    (m_frm_ref),
+      .m_start  (m_frm_start)
+  );
+
+  // frequency correction requests
+  reg [HOLD_W-1:0] hold_reg;
+  reg request_reg;
+  reg request_minus_reg;
+  reg fcorr_valid_reg;
+  reg fcorr_sign_reg;
+
+  always @(posedge clk) begin
+    if (clear || !frame_states) begin
+      hold_reg <= {HOLD_W{1'b0}};
+      request_reg <= 1'b0;
+    end else begin
+      request_reg <= 1'b0;
+      if (beat_valid) begin
+        if (hold_reg != {HOLD_W{1'b0}}) begin
+          hold_reg <= hold_reg - 1'b1;
+        end else if (ramp[0] || ramp[1]) begin
+          hold_reg <= HOLD_BEATS;
+          request_reg <= 1'b1;
+        end
+      end
+    end
+    request_minus_reg <= ramp[0] ? ramp_minus[0] : ramp_minus[1];
+  end
+
+  always @(posedge clk) begin
+    if (~rst_n_reg) begin
+      fcorr_valid_reg <= 1'b0;
+    end else begin
+      fcorr_valid_reg <= request_reg;
+    end
+    fcorr_sign_reg <= request_minus_reg;
+  end
+
+  // status
+  reg lost_reg;
+  reg sync_reg;
+  reg loss_reg;
+  reg degen_reg;
+  reg swap_reg;
+  reg [1:0] conj_reg;
+  reg [1:0] tb_sync_reg;
+  reg [2*DVK_SF_W-1:0] tb_offset_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      lost_reg <= 1'b0;
+      sync_reg <= 1'b0;
+      loss_reg <= 1'b0;
+      degen_reg <= 1'b0;
+      swap_reg <= 1'b0;
+      conj_reg <= 2'd0;
+      tb_sync_reg <= 2'd0;
+      tb_offset_reg <= {(2 * DVK_SF_W) {1'b0}};
+    end else begin
+      lost_reg <= sync_now & (|lost);
+      loss_reg <= lost_reg;
+      sync_reg <= sync_now;
+      degen_reg <= degen_now;
+      swap_reg <= swap;
+      conj_reg <= conj;
+      tb_sync_reg <= {in_sync[1] & (word[1] == ~swap), in_sync[0] & (word[0] == swap)};
+      tb_offset_reg <= {offset_reg[1], offset_reg[0]};
+    end
+  end
+
+  assign m_tb_offset = tb_offset_reg;
+  assign m_tb_swap = swap_reg;
+  assign m_tb_conj = conj_reg;
+  assign m_tb_sync = tb_sync_reg;
+  assign m_fcorr_valid = fcorr_valid_reg;
+  assign m_fcorr_sign = fcorr_sign_reg;
+  assign frm_sync = sync_reg;
+  assign frm_loss = loss_reg;
+  assign frm_degen = degen_reg;
   assign frm_slip = 1'b0;
 
 endmodule

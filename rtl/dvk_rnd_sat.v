@@ -14,7 +14,10 @@ module dvk_rnd_sat #(
 
   wire signed [SUM_W-1:0] din_ext = {din[IN_W-1], din};
   wire signed [SUM_W-1:0] half = (SHIFT > 0) ? ({{(SUM_W - 1) {1'b0}}, 1'b1} <<< (SHIFT - 1)) : {SUM_W{1'b0}};
+  // the bits below the rounding point are dropped by design
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] sum = din_ext + half;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [RND_W-1:0] rounded = sum[SUM_W-1:SHIFT];
 
   dvk_sat #(

@@ -1,0 +1,159 @@
+Demapper and LLR output (dvk_dmp)
+=================================
+
+The DMP turns each aligned symbol from the FRM into six 5-bit max-log LLRs
+and sends them out on AXI4-Stream. Each dimension (I and Q) is demapped on
+its own. The LLRs are scaled by the reciprocal of a noise variance that the
+DMP measures on the known symbols of every superframe, so the FEC sees LLRs
+in natural units. The same measurement feeds the SNR monitor.
+
+Ports
+-----
+
+==================  =====  ===================================================
+Port                Dir    Meaning
+==================  =====  ===================================================
+``cfg_mod``         in     Modulation (0 QPSK, 1 16QAM, 2 64QAM)
+``force_erase``     in     Erase every symbol of the beat sampled with it
+``s_frm_*``         in     Frame stream from the FRM (see the FRM chapter)
+``m_axis_tvalid``   out    High on every beat that carries LLRs
+``m_axis_tdata``    out    60P bits of LLRs
+``m_axis_tuser``    out    Frame start and 2P erasure flags
+``mon_valid``       out    One-clock pulse per superframe, monitors updated
+``sig_pow``         out    Signal power per polarization, X in the low half
+``noise_var``       out    Noise variance per polarization, X in the low half
+==================  =====  ===================================================
+
+Symbol ``idx = pol*P + lane`` sits at ``m_axis_tdata[idx*30 +: 30]`` and
+its LLR slot s at ``[idx*30 + 5*s +: 5]``. ``m_axis_tuser[0]`` is the frame
+start, ``[1+k]`` the X erasure of lane k and ``[1+P+k]`` the Y erasure of
+lane k. There is no TREADY. TVALID is low on idle beats and while the unit
+is in reset.
+
+LLR computation
+---------------
+
+For one dimension with m bits, grid step D and received coordinate y (the
+10-bit I or Q), the exact max-log metric of label bit b is::
+
+    t_b = (min over points x with bit b = 1 of (y - x)^2
+           - min over points x with bit b = 0 of (y - x)^2) / (2D)
+
+which is always an integer and positive for bit 0. In hardware t_b is found
+from a = |y| and the region ``R = min(a / 2D, 2^(m-1) - 1)`` (found by
+comparing a with 2D, 4D and 6D). Within a region every t_b is linear in a:
+
+==========  ======  ==============  ==============  ==============
+Modulation  Region  Bit 0           Bit 1           Bit 2
+==========  ======  ==============  ==============  ==============
+QPSK        0       -2a
+16QAM       0       -2a             2a - 4D
+16QAM       1       -4a + 4D        2a - 4D
+64QAM       0       -2a             4a - 12D        -2a + 4D
+64QAM       1       -4a + 4D        2a - 8D         -2a + 4D
+64QAM       2       -6a + 12D       2a - 8D         2a - 12D
+64QAM       3       -8a + 24D       4a - 20D        2a - 12D
+==========  ======  ==============  ==============  ==============
+
+Bit 0 is the most significant bit of the dimension. Its value from the table
+is negated when y is negative. The other bits depend on a alone.
+
+The LLR is then::
+
+    LLR_b = rnd_sat(t_b · scale_p, 14, 5)
+
+where scale_p is the 16-bit unsigned scale of the symbol's polarization (14
+fraction bits, so it stands for D/σ² with σ² the noise variance per
+dimension) and rnd_sat adds 2^13, shifts right arithmetically by 14 and
+saturates to -15 ... +15. The I bits go to slots 0 to m-1 and the Q bits to
+slots m to 2m-1, and the other slots are 0.
+
+A symbol is erased when its ``s_frm_erase`` bit is set or ``force_erase`` is
+high in the clock its beat is sampled. An erased symbol has all six slots 0
+and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In
+the build with ``QAM64_EN`` = 0 the 64QAM tables are left out and a
+``cfg_mod`` of 2 is demapped as 16QAM.
+
+Noise variance and scale
+------------------------
+
+A symbol is **counted** when it is valid, known and not erased by the FRM.
+``force_erase`` does not stop counting, so the variance is ready when the
+sequencer reaches LOCKED. For a counted symbol r with reference point
+c = (±A, ±A) from ``s_frm_ref``, the DMP sums |r - c|^2 and |r|^2 per
+polarization and counts the symbols. The sums are 32 bits and the count 16
+bits, all saturating, which a superframe (at most 318 known symbols) never
+reaches.
+
+The frame-start beat closes a measurement. Its own symbols belong to the
+next measurement. With the closed sums E (errors) and S (power) and count n,
+when n is at least 64:
+
+* The count is normalized: e_n = floor(log2 n), and its index is the 7 bits
+  below the leading one, left-aligned and padded with zeros. R_n is the
+  table entry at that index.
+* Each sum X (E or S) is reduced to 16 bits: k = max(0, floor(log2 X) - 15)
+  and M = X >> k (k = 0 when X is 0).
+* The per-dimension mean is floor(M · R_n / 2^(13 + e_n - k)), saturated to
+  65535. The noise variance v is this mean for E, with 0 replaced by 1, and
+  the signal power is the mean for S.
+* The scale is found from v the same way: e_v = floor(log2 v), the index is
+  the 7 bits below the leading one of v, R_v is the table entry, and
+  scale = min(65535, floor(4 · D · R_v / 2^e_v)).
+
+The reciprocal table has 128 entries of 12 bits, entry
+i = round(2^20 / (257 + 2i)), the reciprocal of the centre of the index
+interval. It is generated by ``syn/tables/dvk_dmp_recip_rom.py``.
+
+When n is below 64 the previous variance, signal power and scale are kept.
+This keeps a dropout from spoiling the next superframe. The FRM erases every
+symbol of a suspect beat, so the pilots of a dropout are not counted, and
+without them a dropout of 10 beats at P=64 would add 20 pilots with an error
+power of about 98 D^2 to a 64QAM variance of about 0.6 D^2 and make the next
+superframe's LLRs 14 times too small.
+
+The new values take effect on the beat with index 32 after the frame-start
+beat (the start beat is index 0, counting valid beats) and stay until the
+next update. From that beat on the LLRs use the new scale, and ``mon_valid``
+pulses with the new ``sig_pow`` and ``noise_var`` when that beat leaves the
+unit, whether or not the values changed. The measurement is finished 16 +
+log2(P) clocks after the frame-start beat is presented, well before the
+index-32 beat reaches the scale multiplier.
+
+After reset, and until the first update, the variance reads 1024, the signal
+power 0 and the scale is 16·D (the value for σ² = 1024). The sums and count
+start from zero.
+
+Monitors
+--------
+
+Both monitors are per-dimension powers in LSB^2 of the 10-bit symbol
+words, 16 bits unsigned and saturated: ``noise_var`` is the mean squared
+error of the counted known symbols divided by two and ``sig_pow`` is their
+mean power divided by two. Because the known symbols are corner points,
+``sig_pow`` is about A^2 + ``noise_var``. The SNR against the mean constellation power is
+(``sig_pow`` - ``noise_var``) / ``noise_var`` times the ratio of the mean
+power per dimension to A^2, which is 0 dB for QPSK, -2.55 dB for 16QAM
+(5·57² against 171²) and -3.68 dB for 64QAM (21·28² against 196²).
+
+Timing
+------
+
+An input beat at clock t leaves on the AXI4-Stream at clock t+8. The
+stages are the input register, absolute value, region, slope product, line
+sum, scale multiply, round and saturate, and erase and pack. The scale
+multiply of a beat presented at clock t reads the scale at clock t+5. The
+measurement path goes from the input register through the error, the
+squares, their sum, a tree of log2(P) levels over the lanes, the
+accumulators and ten stages of reciprocal arithmetic.
+
+Reset clears the valid bits, the accumulators, the monitors and the
+variance. Pipeline data is not reset.
+
+A pulse on ``acq_restart`` at clock c returns the variance, signal power and
+scale to their reset values and drops any unfinished measurement, but it
+does not drop beats: every beat in flight still leaves the unit. Beats
+presented at clock c-4 or later are scaled by the initial scale 16·D, and
+the new sums contain exactly the counted symbols of beats presented at
+clock c or later. A frame start presented at clock c itself does not start
+the beat index, so no update follows it.

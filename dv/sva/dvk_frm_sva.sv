@@ -1,0 +1,88 @@
+// Stream and erasure rules of the frame unit
+module dvk_frm_sva #(
+    parameter integer SPC = 8
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             s_sym_valid,
+    input wire             m_frm_valid,
+    input wire [2*SPC-1:0] m_frm_erase,
+    input wire [2*SPC-1:0] m_frm_known,
+    input wire             m_frm_start,
+    input wire             m_fcorr_valid,
+    input wire             frm_sync,
+    input wire             frm_loss,
+    input wire             frm_slip,
+    input wire             align_valid,
+    input wire [2*SPC-1:0] align_suspect,
+    input wire [2*SPC-1:0] align_erase
+);
+
+  localparam integer LATENCY = 11;
+  localparam integer SYNC_TO_OUTPUT = 3;
+
+  reg rst_n_seen = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n_seen <= rst_n;
+  end
+
+  // valid rules
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> ##2 !m_frm_valid);
+
+  a_valid_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      s_sym_valid |-> ##LATENCY m_frm_valid);
+
+  a_idle_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      !s_sym_valid |-> ##LATENCY !m_frm_valid);
+
+  a_start_on_beat :
+  assert property (@(posedge clk) m_frm_start |-> m_frm_valid);
+
+  a_fcorr_pulse :
+  assert property (@(posedge clk) m_fcorr_valid |=> !m_fcorr_valid);
+
+  a_loss_pulse :
+  assert property (@(posedge clk) frm_loss |=> !frm_loss);
+
+  a_no_slip :
+  assert property (@(posedge clk) !frm_slip);
+
+  // erasure rules: the output stage reads the sync state three clocks before
+  // the beat leaves the unit
+  a_unsynced_erased :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      !frm_sync ##SYNC_TO_OUTPUT m_frm_valid |-> (&m_frm_erase) && (m_frm_known == '0) && !m_frm_start);
+
+  // suspect symbols after the lane rotation leave erased
+  genvar k;
+  generate
+    for (k = 0; k < 2 * SPC; k = k + 1) begin : g_sym
+      a_suspect_erased :
+      assert property (@(posedge clk) align_valid && align_suspect[k] |=> align_erase[k]);
+    end
+  endgenerate
+
+endmodule
+
+bind dvk_frm dvk_frm_sva #(
+    .SPC(SPC)
+) u_dvk_frm_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_sym_valid  (s_sym_valid),
+    .m_frm_valid  (m_frm_valid),
+    .m_frm_erase  (m_frm_erase),
+    .m_frm_known  (m_frm_known),
+    .m_frm_start  (m_frm_start),
+    .m_fcorr_valid(m_fcorr_valid),
+    .frm_sync     (frm_sync),
+    .frm_loss     (frm_loss),
+    .frm_slip     (frm_slip),
+    .align_valid  (u_align.valid2_reg),
+    .align_suspect(u_align.suspect2_reg),
+    .align_erase  (u_align.m_erase)
+);

@@ -1,0 +1,228 @@
+// Max-log LLRs of one dimension (I or Q) of one symbol.
+// The region of |y| picks a slope and an offset per bit, and the result is
+// scaled, rounded and saturated to 5 bits. Six register stages.
+module dvk_dmp_dim #(
+    parameter integer QAM64_EN = 1,
+    parameter integer SYM_W    = 10,
+    parameter integer SCALE_W  = 16,
+    parameter integer LLR_W    = 5,
+    parameter integer GRID_16  = 57,
+    parameter integer GRID_64  = 28
+) (
+    input  wire               clk,
+    input  wire               mod_16,
+    input  wire               mod_64,
+    input  wire [  SYM_W-1:0] coord,
+    input  wire [SCALE_W-1:0] scale,
+    output wire [3*LLR_W-1:0] llr
+);
+
+  localparam integer MAG_W = SYM_W + 1;
+  localparam integer PROD_W = MAG_W + 3;
+  localparam integer T_W = PROD_W + 1;
+  localparam integer MUL_W = T_W + SCALE_W + 1;
+  localparam integer FRAC_W = 14;
+  localparam integer NBITS = 3;
+  localparam [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
+  localparam [LLR_W-1:0] LLR_FLOOR = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
+
+  localparam integer D16 = GRID_16;
+  localparam integer D64 = GRID_64;
+  localparam integer EDGE16_1_INT = 2 * D16;
+  localparam integer EDGE64_1_INT = 2 * D64;
+  localparam integer EDGE64_2_INT = 4 * D64;
+  localparam integer EDGE64_3_INT = 6 * D64;
+  localparam integer OFS16_A_INT = 4 * D16;
+  localparam integer OFS16_B_INT = -4 * D16;
+  localparam integer OFS64_A_INT = 4 * D64;
+  localparam integer OFS64_B_INT = -8 * D64;
+  localparam integer OFS64_C_INT = 12 * D64;
+  localparam integer OFS64_D_INT = -12 * D64;
+  localparam integer OFS64_E_INT = 24 * D64;
+  localparam integer OFS64_F_INT = -20 * D64;
+
+  // region thresholds
+  localparam [MAG_W-1:0] EDGE16_1 = EDGE16_1_INT[MAG_W-1:0];
+  localparam [MAG_W-1:0] EDGE64_1 = EDGE64_1_INT[MAG_W-1:0];
+  localparam [MAG_W-1:0] EDGE64_2 = EDGE64_2_INT[MAG_W-1:0];
+  localparam [MAG_W-1:0] EDGE64_3 = EDGE64_3_INT[MAG_W-1:0];
+
+  // line offsets
+  localparam [T_W-1:0] OFS16_A = OFS16_A_INT[T_W-1:0];
+  localparam [T_W-1:0] OFS16_B = OFS16_B_INT[T_W-1:0];
+  localparam [T_W-1:0] OFS64_A = OFS64_A_INT[T_W-1:0];
+  localparam [T_W-1:0] OFS64_B = OFS64_B_INT[T_W-1:0];
+  localparam [T_W-1:0] OFS64_C = OFS64_C_INT[T_W-1:0];
+  localparam [T_W-1:0] OFS64_D = OFS64_D_INT[T_W-1:0];
+  localparam [T_W-1:0] OFS64_E = OFS64_E_INT[T_W-1:0];
+  localparam [T_W-1:0] OFS64_F = OFS64_F_INT[T_W-1:0];
+
+  // slope codes: magnitude times 2, 4, 6 or 8
+  localparam [1:0] SLOPE_2 = 2'd0;
+  localparam [1:0] SLOPE_4 = 2'd1;
+  localparam [1:0] SLOPE_6 = 2'd2;
+  localparam [1:0] SLOPE_8 = 2'd3;
+
+  wire use_64 = mod_64 & (QAM64_EN != 0);
+
+  // stage 1: magnitude
+  reg [MAG_W-1:0] mag_reg;
+  reg neg_reg;
+
+  always @(posedge clk) begin
+    mag_reg <= coord[SYM_W-1] ? (~{coord[SYM_W-1], coord} + {{(MAG_W - 1) {1'b0}}, 1'b1}) : {1'b0, coord};
+    neg_reg <= coord[SYM_W-1];
+  end
+
+  // stage 2: region
+  reg [MAG_W-1:0] mag2_reg;
+  reg neg2_reg;
+  reg [1:0] region_reg;
+  reg [1:0] region_next;
+
+  always @(*) begin
+    region_next = 2'd0;
+    if (use_64) begin
+      if (mag_reg >= EDGE64_3) begin
+        region_next = 2'd3;
+      end else if (mag_reg >= EDGE64_2) begin
+        region_next = 2'd2;
+      end else if (mag_reg >= EDGE64_1) begin
+        region_next = 2'd1;
+      end
+    end else if (mod_16) begin
+      if (mag_reg >= EDGE16_1) begin
+        region_next = 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    mag2_reg   <= mag_reg;
+    neg2_reg   <= neg_reg;
+    region_reg <= region_next;
+  end
+
+  // slope and offset per bit, offset in units of D
+  reg [1:0] slope_code[0:NBITS-1];
+  reg slope_neg[0:NBITS-1];
+  reg signed [T_W-1:0] offset_next[0:NBITS-1];
+
+  always @(*) begin : select_line
+    integer b;
+    for (b = 0; b < NBITS; b = b + 1) begin
+      slope_code[b]  = SLOPE_2;
+      slope_neg[b]   = 1'b0;
+      offset_next[b] = {T_W{1'b0}};
+    end
+    slope_neg[0] = 1'b1;
+    if (use_64) begin
+      slope_neg[2]   = region_reg[1] ? 1'b0 : 1'b1;
+      offset_next[2] = region_reg[1] ? OFS64_D : OFS64_A;
+      case (region_reg)
+        2'd0: begin
+          slope_code[1]  = SLOPE_4;
+          offset_next[1] = OFS64_D;
+        end
+        2'd1: begin
+          slope_code[0]  = SLOPE_4;
+          offset_next[0] = OFS64_A;
+          offset_next[1] = OFS64_B;
+        end
+        2'd2: begin
+          slope_code[0]  = SLOPE_6;
+          offset_next[0] = OFS64_C;
+          offset_next[1] = OFS64_B;
+        end
+        default: begin
+          slope_code[0]  = SLOPE_8;
+          offset_next[0] = OFS64_E;
+          slope_code[1]  = SLOPE_4;
+          offset_next[1] = OFS64_F;
+        end
+      endcase
+    end else if (mod_16) begin
+      offset_next[1] = OFS16_B;
+      if (region_reg[0]) begin
+        slope_code[0]  = SLOPE_4;
+        offset_next[0] = OFS16_A;
+      end
+    end
+  end
+
+  // stage 3: slope times magnitude
+  reg [PROD_W-1:0] prod_reg[0:NBITS-1];
+  reg signed [T_W-1:0] offset_reg[0:NBITS-1];
+  reg slope_neg_reg[0:NBITS-1];
+  reg neg3_reg;
+
+  always @(posedge clk) begin : product
+    integer b;
+    for (b = 0; b < NBITS; b = b + 1) begin
+      case (slope_code[b])
+        SLOPE_2: prod_reg[b] <= {2'b00, mag2_reg, 1'b0};
+        SLOPE_4: prod_reg[b] <= {1'b0, mag2_reg, 2'b00};
+        SLOPE_6: prod_reg[b] <= {1'b0, mag2_reg, 2'b00} + {2'b00, mag2_reg, 1'b0};
+        default: prod_reg[b] <= {mag2_reg, 3'b000};
+      endcase
+      offset_reg[b] <= offset_next[b];
+      slope_neg_reg[b] <= slope_neg[b];
+    end
+    neg3_reg <= neg2_reg;
+  end
+
+  // stage 4: line value, bit 0 mirrored for negative coordinates
+  reg signed [T_W-1:0] line_reg[0:NBITS-1];
+
+  always @(posedge clk) begin : line
+    integer b;
+    reg signed [T_W-1:0] prod_ext;
+    for (b = 0; b < NBITS; b = b + 1) begin
+      prod_ext = {1'b0, prod_reg[b]};
+      if (b == 0 && neg3_reg) begin
+        line_reg[b] <= prod_ext - offset_reg[b];
+      end else if (slope_neg_reg[b]) begin
+        line_reg[b] <= offset_reg[b] - prod_ext;
+      end else begin
+        line_reg[b] <= offset_reg[b] + prod_ext;
+      end
+    end
+  end
+
+  // stage 5: scale
+  reg signed [MUL_W-1:0] scaled_reg[0:NBITS-1];
+  wire signed [SCALE_W:0] scale_ext = {1'b0, scale};
+
+  always @(posedge clk) begin : multiply
+    integer b;
+    for (b = 0; b < NBITS; b = b + 1) begin
+      scaled_reg[b] <= line_reg[b] * scale_ext;
+    end
+  end
+
+  // stage 6: round and saturate
+  genvar g;
+  generate
+    for (g = 0; g < NBITS; g = g + 1) begin : g_round
+      wire [LLR_W-1:0] rounded;
+      reg  [LLR_W-1:0] llr_reg;
+
+      dvk_rnd_sat #(
+          .IN_W (MUL_W),
+          .SHIFT(FRAC_W),
+          .OUT_W(LLR_W)
+      ) u_rnd_sat (
+          .din (scaled_reg[g]),
+          .dout(rounded)
+      );
+
+      // the 5-bit range is kept symmetric, so -16 becomes -15
+      always @(posedge clk) begin
+        llr_reg <= (rounded == LLR_MIN) ? LLR_FLOOR : rounded;
+      end
+
+      assign llr[g*LLR_W+:LLR_W] = llr_reg;
+    end
+  endgenerate
+
+endmodule

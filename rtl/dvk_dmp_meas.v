@@ -1,0 +1,193 @@
+// Error and power sums of the counted known symbols of one polarization.
+// Each beat's squares go through a lane tree into saturating accumulators,
+// and the frame-start beat hands the closed sums over and starts new ones.
+module dvk_dmp_meas #(
+    parameter integer SPC   = 8,
+    parameter integer SYM_W = 10,
+    parameter integer AMP_W = 8,
+    parameter integer ACC_W = 32,
+    parameter integer CNT_W = 16
+) (
+    input  wire                   clk,
+    input  wire                   clear,
+    input  wire                   s_valid,
+    input  wire                   s_start,
+    input  wire [SPC*2*SYM_W-1:0] s_data,
+    input  wire [        SPC-1:0] s_count,
+    input  wire [      2*SPC-1:0] s_ref,
+    input  wire [      AMP_W-1:0] corner,
+    output reg                    m_valid,
+    output reg  [      ACC_W-1:0] m_err_sum,
+    output reg  [      ACC_W-1:0] m_pow_sum,
+    output reg  [      CNT_W-1:0] m_count
+);
+
+  localparam integer ERR_W = SYM_W + 1;
+  localparam integer SQ_W = 2 * ERR_W - 1;
+  localparam integer SUM2_W = SQ_W + 1;
+  localparam integer LOG2P = $clog2(SPC);
+  localparam integer TREE_W = SUM2_W + LOG2P;
+  localparam integer TCNT_W = LOG2P + 1;
+  localparam integer DELAY = 3 + LOG2P;
+
+  // stage 1: errors against the reference corner
+  reg signed [ERR_W-1:0] err_i_reg[0:SPC-1];
+  reg signed [ERR_W-1:0] err_q_reg[0:SPC-1];
+  reg signed [SYM_W-1:0] sym_i_reg[0:SPC-1];
+  reg signed [SYM_W-1:0] sym_q_reg[0:SPC-1];
+  reg [SPC-1:0] count1_reg;
+
+  wire signed [ERR_W-1:0] corner_pos = {3'b000, corner};
+  wire signed [ERR_W-1:0] corner_neg = -corner_pos;
+
+  always @(posedge clk) begin : error
+    integer k;
+    reg signed [ERR_W-1:0] ext_i;
+    reg signed [ERR_W-1:0] ext_q;
+    for (k = 0; k < SPC; k = k + 1) begin
+      ext_i = {s_data[k*2*SYM_W+SYM_W-1], s_data[k*2*SYM_W+:SYM_W]};
+      ext_q = {s_data[k*2*SYM_W+2*SYM_W-1], s_data[k*2*SYM_W+SYM_W+:SYM_W]};
+      err_i_reg[k] <= ext_i - (s_ref[2*k] ? corner_neg : corner_pos);
+      err_q_reg[k] <= ext_q - (s_ref[2*k+1] ? corner_neg : corner_pos);
+      sym_i_reg[k] <= s_data[k*2*SYM_W+:SYM_W];
+      sym_q_reg[k] <= s_data[k*2*SYM_W+SYM_W+:SYM_W];
+    end
+    count1_reg <= s_count;
+  end
+
+  // stage 2: squares
+  reg [SQ_W-1:0] err_i2_reg [0:SPC-1];
+  reg [SQ_W-1:0] err_q2_reg [0:SPC-1];
+  reg [SQ_W-1:0] sym_i2_reg [0:SPC-1];
+  reg [SQ_W-1:0] sym_q2_reg [0:SPC-1];
+  reg [ SPC-1:0] count2_reg;
+
+  always @(posedge clk) begin : square
+    integer k;
+    reg signed [SQ_W-1:0] wide_ei;
+    reg signed [SQ_W-1:0] wide_eq;
+    reg signed [SQ_W-1:0] wide_si;
+    reg signed [SQ_W-1:0] wide_sq;
+    for (k = 0; k < SPC; k = k + 1) begin
+      wide_ei = {{(SQ_W - ERR_W) {err_i_reg[k][ERR_W-1]}}, err_i_reg[k]};
+      wide_eq = {{(SQ_W - ERR_W) {err_q_reg[k][ERR_W-1]}}, err_q_reg[k]};
+      wide_si = {{(SQ_W - SYM_W) {sym_i_reg[k][SYM_W-1]}}, sym_i_reg[k]};
+      wide_sq = {{(SQ_W - SYM_W) {sym_q_reg[k][SYM_W-1]}}, sym_q_reg[k]};
+      err_i2_reg[k] <= wide_ei * wide_ei;
+      err_q2_reg[k] <= wide_eq * wide_eq;
+      sym_i2_reg[k] <= wide_si * wide_si;
+      sym_q2_reg[k] <= wide_sq * wide_sq;
+    end
+    count2_reg <= count1_reg;
+  end
+
+  // stage 3: complex power, uncounted lanes zeroed
+  reg [SPC*SUM2_W-1:0] err2_reg;
+  reg [SPC*SUM2_W-1:0] pow2_reg;
+  reg [SPC-1:0] count3_reg;
+
+  always @(posedge clk) begin : power
+    integer k;
+    for (k = 0; k < SPC; k = k + 1) begin
+      err2_reg[k*SUM2_W+:SUM2_W] <= count2_reg[k] ? ({1'b0, err_i2_reg[k]} + {1'b0, err_q2_reg[k]}) : {SUM2_W{1'b0}};
+      pow2_reg[k*SUM2_W+:SUM2_W] <= count2_reg[k] ? ({1'b0, sym_i2_reg[k]} + {1'b0, sym_q2_reg[k]}) : {SUM2_W{1'b0}};
+    end
+    count3_reg <= count2_reg;
+  end
+
+  // lane trees
+  wire [TREE_W-1:0] err_beat;
+  wire [TREE_W-1:0] pow_beat;
+  wire [TCNT_W-1:0] count_beat;
+
+  dvk_dmp_tree #(
+      .N    (SPC),
+      .IN_W (SUM2_W),
+      .OUT_W(TREE_W)
+  ) u_err_tree (
+      .clk(clk),
+      .din(err2_reg),
+      .sum(err_beat)
+  );
+
+  dvk_dmp_tree #(
+      .N    (SPC),
+      .IN_W (SUM2_W),
+      .OUT_W(TREE_W)
+  ) u_pow_tree (
+      .clk(clk),
+      .din(pow2_reg),
+      .sum(pow_beat)
+  );
+
+  dvk_dmp_tree #(
+      .N    (SPC),
+      .IN_W (1),
+      .OUT_W(TCNT_W)
+  ) u_count_tree (
+      .clk(clk),
+      .din(count3_reg),
+      .sum(count_beat)
+  );
+
+  // valid and start alongside the data
+  reg [DELAY-1:0] valid_pipe_reg;
+  reg [DELAY-1:0] start_pipe_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      valid_pipe_reg <= {DELAY{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[DELAY-2:0], s_valid};
+    end
+    start_pipe_reg <= {start_pipe_reg[DELAY-2:0], s_start};
+  end
+
+  wire beat_valid = valid_pipe_reg[DELAY-1];
+  wire beat_start = start_pipe_reg[DELAY-1];
+
+  // accumulators
+  reg [ACC_W-1:0] err_acc_reg;
+  reg [ACC_W-1:0] pow_acc_reg;
+  reg [CNT_W-1:0] count_acc_reg;
+
+  wire [ACC_W:0] err_add = {1'b0, err_acc_reg} + {{(ACC_W + 1 - TREE_W) {1'b0}}, err_beat};
+  wire [ACC_W:0] pow_add = {1'b0, pow_acc_reg} + {{(ACC_W + 1 - TREE_W) {1'b0}}, pow_beat};
+  wire [CNT_W:0] count_add = {1'b0, count_acc_reg} + {{(CNT_W + 1 - TCNT_W) {1'b0}}, count_beat};
+
+  wire [ACC_W-1:0] err_beat_ext = {{(ACC_W - TREE_W) {1'b0}}, err_beat};
+  wire [ACC_W-1:0] pow_beat_ext = {{(ACC_W - TREE_W) {1'b0}}, pow_beat};
+  wire [CNT_W-1:0] count_beat_ext = {{(CNT_W - TCNT_W) {1'b0}}, count_beat};
+
+  always @(posedge clk) begin
+    if (clear) begin
+      err_acc_reg <= {ACC_W{1'b0}};
+      pow_acc_reg <= {ACC_W{1'b0}};
+      count_acc_reg <= {CNT_W{1'b0}};
+      m_valid <= 1'b0;
+    end else begin
+      m_valid <= beat_valid & beat_start;
+      if (beat_valid) begin
+        if (beat_start) begin
+          err_acc_reg   <= err_beat_ext;
+          pow_acc_reg   <= pow_beat_ext;
+          count_acc_reg <= count_beat_ext;
+        end else begin
+          err_acc_reg   <= err_add[ACC_W] ? {ACC_W{1'b1}} : err_add[ACC_W-1:0];
+          pow_acc_reg   <= pow_add[ACC_W] ? {ACC_W{1'b1}} : pow_add[ACC_W-1:0];
+          count_acc_reg <= count_add[CNT_W] ? {CNT_W{1'b1}} : count_add[CNT_W-1:0];
+        end
+      end
+    end
+  end
+
+  // closed sums
+  always @(posedge clk) begin
+    if (beat_valid & beat_start) begin
+      m_err_sum <= err_acc_reg;
+      m_pow_sum <= pow_acc_reg;
+      m_count   <= count_acc_reg;
+    end
+  end
+
+endmodule

@@ -1,0 +1,34 @@
+// Pipelined sum of N unsigned words, one tree level per register stage
+module dvk_dmp_tree #(
+    parameter integer N     = 8,
+    parameter integer IN_W  = 20,
+    parameter integer OUT_W = 24
+) (
+    input  wire              clk,
+    input  wire [N*IN_W-1:0] din,
+    output wire [ OUT_W-1:0] sum
+);
+
+  // node i adds nodes 2i and 2i+1; nodes N to 2N-1 are the inputs
+  wire [OUT_W-1:0] node[1:2*N-1];
+
+  genvar i;
+  generate
+    for (i = N; i < 2 * N; i = i + 1) begin : g_leaf
+      assign node[i] = {{(OUT_W - IN_W) {1'b0}}, din[(i-N)*IN_W+:IN_W]};
+    end
+
+    for (i = 1; i < N; i = i + 1) begin : g_node
+      reg [OUT_W-1:0] sum_reg;
+
+      always @(posedge clk) begin
+        sum_reg <= node[2*i] + node[2*i+1];
+      end
+
+      assign node[i] = sum_reg;
+    end
+  endgenerate
+
+  assign sum = node[1];
+
+endmodule

@@ -1,0 +1,211 @@
+// Output stage of the frame unit.
+// A short delay line of valid beats lets each CPR output be read from its own
+// frame offset. Per output polarization we pick the two input beats that hold
+// one superframe beat, rotate the lanes so that symbol 0 lands in lane 0, undo
+// the quadrant and the conjugation, and add erasure, known-symbol and
+// frame-start flags.
+module dvk_frm_align #(
+    parameter integer SPC    = 8,
+    parameter integer LANE_W = 3,
+    parameter integer SYM_W  = 10,
+    parameter integer BEAT_W = 10,
+    parameter integer DEPTH  = 3,
+    parameter integer DLY_W  = 2
+) (
+    input  wire                   clk,
+    input  wire                   clear,
+    input  wire                   s_valid,
+    input  wire [     BEAT_W-1:0] s_beat,
+    input  wire [SPC*4*SYM_W-1:0] s_data,
+    input  wire                   s_suspect,
+    input  wire                   s_mode,
+    input  wire                   cfg_sync,
+    input  wire                   cfg_swap,
+    input  wire [    2*DLY_W-1:0] cfg_newer,
+    input  wire [   2*LANE_W-1:0] cfg_shift,
+    input  wire [            3:0] cfg_rot,
+    input  wire [            1:0] cfg_conj,
+    input  wire [     BEAT_W-1:0] cfg_late,
+    input  wire [          127:0] train_x,
+    input  wire [          127:0] train_y,
+    input  wire [          507:0] pilot_x,
+    input  wire [          507:0] pilot_y,
+    output reg                    m_valid,
+    output reg  [SPC*4*SYM_W-1:0] m_data,
+    output reg  [      2*SPC-1:0] m_erase,
+    output reg  [      2*SPC-1:0] m_known,
+    output reg  [      4*SPC-1:0] m_ref,
+    output reg                    m_start
+);
+
+  localparam integer CPLX_W = 2 * SYM_W;
+  localparam integer POL_W = SPC * CPLX_W;
+  localparam integer POS_W = 13;
+  localparam [SYM_W-1:0] SYM_MIN = {1'b1, {(SYM_W - 1) {1'b0}}};
+  localparam [SYM_W-1:0] SYM_MAX = {1'b0, {(SYM_W - 1) {1'b1}}};
+
+  function automatic [SYM_W-1:0] negate;
+    input [SYM_W-1:0] value;
+    begin
+      negate = (value == SYM_MIN) ? SYM_MAX : (~value + 1'b1);
+    end
+  endfunction
+
+  // delay line of valid beats, newest at 0
+  reg [2*POL_W-1:0] line_data_reg[0:DEPTH-1];
+  reg line_suspect_reg[0:DEPTH-1];
+  reg line_mode_reg[0:DEPTH-1];
+  reg [BEAT_W-1:0] line_beat_reg;
+  reg push_reg;
+
+  always @(posedge clk) begin : delay_line
+    integer d;
+    if (s_valid) begin
+      line_data_reg[0] <= s_data;
+      line_suspect_reg[0] <= s_suspect;
+      line_mode_reg[0] <= s_mode;
+      for (d = 1; d < DEPTH; d = d + 1) begin
+        line_data_reg[d] <= line_data_reg[d-1];
+        line_suspect_reg[d] <= line_suspect_reg[d-1];
+        line_mode_reg[d] <= line_mode_reg[d-1];
+      end
+      line_beat_reg <= s_beat;
+    end
+  end
+
+  // stage 1: the two source beats of each output polarization
+  reg valid1_reg;
+  reg [POL_W-1:0] newer1_reg[0:1];
+  reg [POL_W-1:0] older1_reg[0:1];
+  reg [1:0] newer_flags1_reg[0:1];
+  reg [1:0] older_flags1_reg[0:1];
+  reg [LANE_W-1:0] shift1_reg[0:1];
+  reg [1:0] rot1_reg[0:1];
+  reg conj1_reg[0:1];
+  reg [BEAT_W-1:0] beat1_reg;
+  reg sync1_reg;
+
+  always @(posedge clk) begin : pick
+    integer o;
+    reg src;
+    reg [DLY_W-1:0] newer;
+    for (o = 0; o < 2; o = o + 1) begin
+      src   = cfg_swap ^ o[0];
+      newer = cfg_newer[src*DLY_W+:DLY_W];
+      newer1_reg[o] <= line_data_reg[newer][src*POL_W+:POL_W];
+      older1_reg[o] <= line_data_reg[newer+1'b1][src*POL_W+:POL_W];
+      newer_flags1_reg[o] <= {line_mode_reg[newer], line_suspect_reg[newer]};
+      older_flags1_reg[o] <= {line_mode_reg[newer+1'b1], line_suspect_reg[newer+1'b1]};
+      shift1_reg[o] <= cfg_shift[src*LANE_W+:LANE_W];
+      rot1_reg[o] <= cfg_rot[src*2+:2];
+      conj1_reg[o] <= cfg_conj[src];
+    end
+    beat1_reg <= line_beat_reg - cfg_late - 1'b1;
+    sync1_reg <= cfg_sync;
+  end
+
+  // stage 2: lane rotation
+  reg valid2_reg;
+  reg [CPLX_W-1:0] sym2_reg[0:1][0:SPC-1];
+  reg [2*SPC-1:0] suspect2_reg;
+  reg blind2_reg[0:1][0:SPC-1];
+  reg [1:0] rot2_reg[0:1];
+  reg conj2_reg[0:1];
+  reg [BEAT_W-1:0] beat2_reg;
+  reg sync2_reg;
+
+  always @(posedge clk) begin : rotate_lanes
+    integer o;
+    integer j;
+    reg [2*POL_W-1:0] pair;
+    reg [3:0] pair_flags;
+    reg [LANE_W:0] index;
+    for (o = 0; o < 2; o = o + 1) begin
+      pair = {newer1_reg[o], older1_reg[o]};
+      for (j = 0; j < SPC; j = j + 1) begin
+        index = {1'b0, shift1_reg[o]} + j[LANE_W:0];
+        pair_flags = {newer_flags1_reg[o], older_flags1_reg[o]};
+        sym2_reg[o][j] <= pair[index*CPLX_W+:CPLX_W];
+        suspect2_reg[o*SPC+j] <= pair_flags[{index[LANE_W], 1'b0}];
+        blind2_reg[o][j] <= (pair_flags[{index[LANE_W], 1'b1}] == 1'b0);
+      end
+      rot2_reg[o]  <= rot1_reg[o];
+      conj2_reg[o] <= conj1_reg[o];
+    end
+    beat2_reg <= beat1_reg;
+    sync2_reg <= sync1_reg;
+  end
+
+  // stage 3: quadrant, conjugation and flags
+  always @(posedge clk) begin : correct
+    integer o;
+    integer j;
+    reg [SYM_W-1:0] sym_i;
+    reg [SYM_W-1:0] sym_q;
+    reg [SYM_W-1:0] turn_i;
+    reg [SYM_W-1:0] turn_q;
+    reg [1:0] rot;
+    reg [POS_W-1:0] pos;
+    reg is_known;
+    reg [1:0] seq_bits;
+    reg [7:0] pilot_index;
+    for (o = 0; o < 2; o = o + 1) begin
+      for (j = 0; j < SPC; j = j + 1) begin
+        sym_i = sym2_reg[o][j][SYM_W-1:0];
+        sym_q = sym2_reg[o][j][CPLX_W-1:SYM_W];
+        rot   = blind2_reg[o][j] ? rot2_reg[o] : 2'd0;
+        case (rot)
+          2'd0: begin
+            turn_i = sym_i;
+            turn_q = sym_q;
+          end
+          2'd1: begin
+            turn_i = sym_q;
+            turn_q = negate(sym_i);
+          end
+          2'd2: begin
+            turn_i = negate(sym_i);
+            turn_q = negate(sym_q);
+          end
+          default: begin
+            turn_i = negate(sym_q);
+            turn_q = sym_i;
+          end
+        endcase
+        if (conj2_reg[o]) begin
+          turn_q = negate(turn_q);
+        end
+        m_data[(o*SPC+j)*CPLX_W+:CPLX_W] <= {turn_q, turn_i};
+
+        pos = {beat2_reg, j[LANE_W-1:0]};
+        pilot_index = pos[POS_W-1:5] - 8'd2;
+        is_known = sync2_reg && ((pos < 13'd64) || (pos[4:0] == 5'd0));
+        if (pos < 13'd64) begin
+          seq_bits = (o == 0) ? train_x[pos[5:0]*2+:2] : train_y[pos[5:0]*2+:2];
+        end else begin
+          seq_bits = (o == 0) ? pilot_x[pilot_index*2+:2] : pilot_y[pilot_index*2+:2];
+        end
+        m_known[o*SPC+j] <= is_known;
+        m_ref[(o*SPC+j)*2+:2] <= is_known ? ~seq_bits : 2'b00;
+        m_erase[o*SPC+j] <= !sync2_reg || suspect2_reg[o*SPC+j];
+      end
+    end
+    m_start <= valid2_reg && sync2_reg && (beat2_reg == {BEAT_W{1'b0}});
+  end
+
+  // valid
+  always @(posedge clk) begin
+    if (clear) begin
+      push_reg <= 1'b0;
+      valid1_reg <= 1'b0;
+      valid2_reg <= 1'b0;
+      m_valid <= 1'b0;
+    end else begin
+      push_reg <= s_valid;
+      valid1_reg <= push_reg;
+      valid2_reg <= valid1_reg;
+      m_valid <= valid2_reg;
+    end
+  end
+
+endmodule
