@@ -133,12 +133,17 @@ Phasors
 A phasor is a complex word of two 12-bit signed parts in which 1.0 is 1024.
 Derotation multiplies a symbol by the phasor. The decisions stream carries the
 total derotation phasor, the product of the FOE's and the CPR's phasors for
-that symbol, so that the symbol at the CPR output is the MEQ output times that
-phasor, before rounding. The MUP rotates its decision-directed error back into
+that symbol, so that the decision is the nearest constellation point to the
+MEQ output times that phasor. The phasor leaves out the CPR's unwrapped
+quadrant, which the decision path does not use. The MUP rotates its decision-directed error back into
 the MEQ output domain with the conjugate of the same phasor.
 
 Signal levels
 -------------
+
+The ADC runs at or above twice the symbol rate, from 0 to +1,000 ppm fast. The
+resampler then yields at most 2P samples a beat on average, so the gearbox
+only idles. An ADC slower than that overflows the gearbox.
 
 The FE's AGC drives every tributary to a mean power of 64² (an RMS of 64 LSB
 of its 10-bit output), which leaves 18 dB of headroom for peaks. The CDC and

@@ -22,5 +22,9 @@ rtl/dvk_dmp_meas.v
 rtl/dvk_dmp_recip_rom.v
 rtl/dvk_dmp_scale.v
 rtl/dvk_dmp.v
+rtl/dvk_ctl_log2.v
+rtl/dvk_ctl_snr.v
+rtl/dvk_ctl_seq.v
+rtl/dvk_ctl_regs.v
 rtl/dvk_ctl.v
 rtl/dvk_top.v

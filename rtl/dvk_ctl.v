@@ -1,9 +1,13 @@
+// Control unit: APB3 registers, acquisition sequencer, interrupts and monitors
 module dvk_ctl #(
     parameter integer SPC = 8,
     parameter integer NFFT = 32,
     parameter integer CDC_EN = 1,
     parameter integer QAM64_EN = 1,
+    // The snapshot buffer is not built yet, so SNAP_EN selects nothing.
+    /* verilator lint_off UNUSEDPARAM */
     parameter integer SNAP_EN = 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -96,23 +100,218 @@ module dvk_ctl #(
   input wire [2 * DVK_POW_W-1:0] sig_pow;
   input wire [2 * DVK_POW_W-1:0] noise_var;
 
-  // placeholder body, replaced by the unit's design
-  assign s_apb_prdata = {(32) {1'b0}};
-  assign s_apb_pready = 1'b0;
-  assign s_apb_pslverr = 1'b0;
-  assign irq = 1'b0;
-  assign acq_restart = 1'b0;
-  assign seq_state = {(DVK_ST_W) {1'b0}};
-  assign cfg_mod = {(2) {1'b0}};
-  assign cfg_pilots = 1'b0;
-  assign cfg_skew = {(4 * DVK_SKEW_W) {1'b0}};
-  assign cfg_los_level = {(DVK_POW_W) {1'b0}};
-  assign clip_clear = {(4) {1'b0}};
-  assign cfg_cd_mode = {(2) {1'b0}};
-  assign cfg_cd_span = {(DVK_CD_W) {1'b0}};
-  assign cfg_tone_thr = {(DVK_TONE_W) {1'b0}};
-  assign cfg_foe_len = {(4) {1'b0}};
-  assign cfg_pa_len = {(4) {1'b0}};
-  assign force_erase = 1'b0;
+  localparam integer TIME_W = 20;
+
+  // reset copy
+  reg rst_reg;
+
+  always @(posedge clk) begin
+    rst_reg <= rst_n;
+  end
+
+  // sampled status
+  reg los_reg;
+  reg los_prev_reg;
+  reg fe_settled_reg;
+  reg cd_done_reg;
+  reg cd_fail_reg;
+  reg cd_fail_prev_reg;
+  reg tim_lock_reg;
+  reg tim_loss_reg;
+  reg gb_overflow_reg;
+  reg eq_conv_reg;
+  reg fo_done_reg;
+  reg frm_sync_reg;
+  reg frm_loss_reg;
+  reg frm_degen_reg;
+  reg frm_degen_prev_reg;
+  reg frm_slip_reg;
+  reg mon_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_reg) begin
+      los_reg <= 1'b0;
+      los_prev_reg <= 1'b0;
+      fe_settled_reg <= 1'b0;
+      cd_done_reg <= 1'b0;
+      cd_fail_reg <= 1'b0;
+      cd_fail_prev_reg <= 1'b0;
+      tim_lock_reg <= 1'b0;
+      tim_loss_reg <= 1'b0;
+      gb_overflow_reg <= 1'b0;
+      eq_conv_reg <= 1'b0;
+      fo_done_reg <= 1'b0;
+      frm_sync_reg <= 1'b0;
+      frm_loss_reg <= 1'b0;
+      frm_degen_reg <= 1'b0;
+      frm_degen_prev_reg <= 1'b0;
+      frm_slip_reg <= 1'b0;
+      mon_valid_reg <= 1'b0;
+    end else begin
+      los_reg <= los;
+      los_prev_reg <= los_reg;
+      fe_settled_reg <= fe_settled;
+      cd_done_reg <= cd_done;
+      cd_fail_reg <= cd_fail;
+      cd_fail_prev_reg <= cd_fail_reg;
+      tim_lock_reg <= tim_lock;
+      tim_loss_reg <= tim_loss;
+      gb_overflow_reg <= gb_overflow;
+      eq_conv_reg <= eq_conv;
+      fo_done_reg <= fo_done;
+      frm_sync_reg <= frm_sync;
+      frm_loss_reg <= frm_loss;
+      frm_degen_reg <= frm_degen;
+      frm_degen_prev_reg <= frm_degen_reg;
+      frm_slip_reg <= frm_slip;
+      mon_valid_reg <= mon_valid;
+    end
+  end
+
+  // sampled monitor words
+  reg [DVK_CD_W-1:0] cd_est_reg;
+  reg [DVK_FO_W-1:0] fo_est_reg;
+  reg [2*DVK_POW_W-1:0] sig_pow_reg;
+  reg [2*DVK_POW_W-1:0] noise_var_reg;
+
+  always @(posedge clk) begin
+    cd_est_reg <= cd_est;
+    fo_est_reg <= fo_est;
+    sig_pow_reg <= sig_pow;
+    noise_var_reg <= noise_var;
+  end
+
+  // SNR per polarization
+  wire [2*DVK_POW_W-1:0] snr_live;
+
+  dvk_ctl_snr #(
+      .POW_W(DVK_POW_W),
+      .SNR_W(DVK_POW_W)
+  ) u_snr_x (
+      .clk      (clk),
+      .rst_n    (rst_reg),
+      .in_valid (mon_valid_reg),
+      .sig_pow  (sig_pow_reg[0+:DVK_POW_W]),
+      .noise_var(noise_var_reg[0+:DVK_POW_W]),
+      .snr      (snr_live[0+:DVK_POW_W])
+  );
+
+  dvk_ctl_snr #(
+      .POW_W(DVK_POW_W),
+      .SNR_W(DVK_POW_W)
+  ) u_snr_y (
+      .clk      (clk),
+      .rst_n    (rst_reg),
+      .in_valid (mon_valid_reg),
+      .sig_pow  (sig_pow_reg[DVK_POW_W+:DVK_POW_W]),
+      .noise_var(noise_var_reg[DVK_POW_W+:DVK_POW_W]),
+      .snr      (snr_live[DVK_POW_W+:DVK_POW_W])
+  );
+
+  // registers and sequencer
+  wire acq_start;
+  wire acq_stop;
+  wire [1:0] act_mod;
+  wire [1:0] act_cd_mode;
+  wire [8*TIME_W-1:0] act_timeouts;
+  wire [TIME_W-1:0] act_rde_dwell;
+  wire [TIME_W-1:0] act_dd_dwell;
+  wire [DVK_CAUSE_W-1:0] seq_cause;
+  wire timeout_fire;
+  wire lock_enter;
+  wire lock_leave;
+
+  dvk_ctl_regs #(
+      .SPC     (SPC),
+      .NFFT    (NFFT),
+      .CDC_EN  (CDC_EN),
+      .QAM64_EN(QAM64_EN),
+      .TIME_W  (TIME_W)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_reg),
+      .rst_in_n     (rst_n),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq          (irq),
+      .acq_restart  (acq_restart),
+      .acq_start    (acq_start),
+      .acq_stop     (acq_stop),
+      .act_mod      (act_mod),
+      .act_pilots   (cfg_pilots),
+      .act_cd_mode  (act_cd_mode),
+      .act_cd_span  (cfg_cd_span),
+      .act_skew     (cfg_skew),
+      .act_los_level(cfg_los_level),
+      .act_tone_thr (cfg_tone_thr),
+      .act_foe_len  (cfg_foe_len),
+      .act_pa_len   (cfg_pa_len),
+      .act_timeouts (act_timeouts),
+      .act_rde_dwell(act_rde_dwell),
+      .act_dd_dwell (act_dd_dwell),
+      .clip_clear   (clip_clear),
+      .seq_state    (seq_state),
+      .seq_cause    (seq_cause),
+      .timeout_fire (timeout_fire),
+      .lock_enter   (lock_enter),
+      .lock_leave   (lock_leave),
+      .los          (los_reg),
+      .fe_settled   (fe_settled_reg),
+      .tim_lock     (tim_lock_reg),
+      .eq_conv      (eq_conv_reg),
+      .frm_sync     (frm_sync_reg),
+      .ev_los       (los_reg & ~los_prev_reg),
+      .ev_gb_ovf    (gb_overflow_reg),
+      .ev_cd_fail   (cd_fail_reg & ~cd_fail_prev_reg),
+      .ev_frm_loss  (frm_loss_reg),
+      .ev_slip      (frm_slip_reg),
+      .ev_tim_loss  (tim_loss_reg),
+      .ev_degen     (frm_degen_reg & ~frm_degen_prev_reg),
+      .snr_live     (snr_live),
+      .fo_live      (fo_est_reg),
+      .cd_live      (cd_est_reg),
+      .clip_cnt     (clip_cnt)
+  );
+
+  dvk_ctl_seq #(
+      .CDC_EN(CDC_EN),
+      .TIME_W(TIME_W)
+  ) u_seq (
+      .clk         (clk),
+      .rst_n       (rst_reg),
+      .acq_start   (acq_start),
+      .acq_stop    (acq_stop),
+      .timeouts    (act_timeouts),
+      .rde_dwell   (act_rde_dwell),
+      .dd_dwell    (act_dd_dwell),
+      .cd_mode     (act_cd_mode),
+      .mod         (act_mod),
+      .los         (los_reg),
+      .fe_settled  (fe_settled_reg),
+      .cd_done     (cd_done_reg),
+      .cd_fail     (cd_fail_reg),
+      .tim_lock    (tim_lock_reg),
+      .tim_loss    (tim_loss_reg),
+      .gb_overflow (gb_overflow_reg),
+      .eq_conv     (eq_conv_reg),
+      .fo_done     (fo_done_reg),
+      .frm_sync    (frm_sync_reg),
+      .frm_loss    (frm_loss_reg),
+      .state       (seq_state),
+      .cause       (seq_cause),
+      .force_erase (force_erase),
+      .timeout_fire(timeout_fire),
+      .lock_enter  (lock_enter),
+      .lock_leave  (lock_leave)
+  );
+
+  assign cfg_mod = act_mod;
+  assign cfg_cd_mode = act_cd_mode;
 
 endmodule

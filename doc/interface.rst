@@ -1,0 +1,437 @@
+Interface
+=========
+
+Dannevirke-DSP has one clock, three streams and one register port. ADC beats
+come in with a valid bit, LLR beats leave on an AXI4-Stream master with no
+TREADY, and firmware reaches the registers over APB3. Every port is sampled
+or driven on the rising edge of ``clk``. P below is the ``SPC`` parameter.
+
+Ports
+-----
+
+==================  =========  ===========  =====================================
+Port                Direction  Width        Meaning
+==================  =========  ===========  =====================================
+``clk``             in         1            The only clock, 600 MHz in the product
+``rst_n``           in         1            Reset, active low, see Reset
+``adc_valid``       in         1            The ADC beat on the four buses is valid
+``adc_xi``          in         16P          2P samples of tributary XI
+``adc_xq``          in         16P          2P samples of tributary XQ
+``adc_yi``          in         16P          2P samples of tributary YI
+``adc_yq``          in         16P          2P samples of tributary YQ
+``s_apb_psel``      in         1            APB3 select
+``s_apb_penable``   in         1            APB3 enable
+``s_apb_pwrite``    in         1            APB3 direction, 1 for a write
+``s_apb_paddr``     in         12           APB3 byte address
+``s_apb_pwdata``    in         32           APB3 write data
+``s_apb_prdata``    out        32           APB3 read data
+``s_apb_pready``    out        1            APB3 ready
+``s_apb_pslverr``   out        1            APB3 error
+``m_axis_tvalid``   out        1            The LLR beat is valid
+``m_axis_tdata``    out        60P          LLRs, see LLR stream
+``m_axis_tuser``    out        2P+1         Frame start and erasures
+``irq``             out        1            Interrupt, active high level
+==================  =========  ===========  =====================================
+
+ADC stream
+----------
+
+An ADC beat is taken on every rising edge at which ``adc_valid`` is high.
+There is no ready signal, so a beat presented while the block is in reset is
+dropped. Each tributary bus holds 2P samples of 8-bit two's complement, sample
+``j`` at bits ``[8j +: 8]``, and sample 0 is the earliest in time. The four
+buses of a beat cover the same 2P sampling instants. The codes -128 and +127
+count as clipped.
+
+LLR stream
+----------
+
+A beat with ``m_axis_tvalid`` high carries P symbols of each polarization.
+``m_axis_tvalid`` is low on idle beats and while the block is in reset, and
+``m_axis_tdata`` and ``m_axis_tuser`` carry no meaning while it is low. The
+stream has no TREADY, so the FEC must take every valid beat.
+
+Symbol ``idx = pol*P + lane`` (pol 0 is X, 1 is Y, lane 0 is the earliest) is
+placed at ``m_axis_tdata[idx*30 +: 30]``. Its LLR slot ``s`` (0 to 5) is at
+``m_axis_tdata[idx*30 + 5*s +: 5]``. An LLR is 5-bit two's complement in the
+range -15 to +15, and a positive value means the bit is 0. Slot ``s`` carries
+bit ``s`` of the symbol's Gray label as the overview chapter defines it
+(I bits first, most significant first, then Q bits), and the slots past 2m
+are zero.
+
+================================  ===================================================
+Bit of ``m_axis_tuser``           Meaning
+================================  ===================================================
+``[0]``                           Frame start: lane 0 of both polarizations holds
+                                  superframe symbol 0
+``[1+k]``, k = 0 to P-1           Lane ``k`` of polarization X is erased
+``[1+P+k]``, k = 0 to P-1         Lane ``k`` of polarization Y is erased
+================================  ===================================================
+
+An erased symbol has all six slots zero. Every symbol is erased while the
+acquisition sequencer is in any state other than LOCKED.
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst_n`` can be asserted at any
+time for one clock or more. It passes through a two-flop synchronizer
+(asynchronous assertion, synchronous release) and every unit registers the
+synchronized reset once more before using it. Reset clears all control state
+(valid bits, counters, state machines, loop integrators, configuration
+registers) to the reset values given in this chapter. It does not clear
+pipeline data.
+
+Number the rising edges of ``clk`` that sample ``rst_n`` high after a reset as
+R0, R1, R2, and so on. The units apply reset at every edge up to and including
+R2 and run normally from R3. While reset is applied:
+
+* ``s_apb_pready`` is low. It drops as soon as ``rst_n`` falls, and no APB
+  access takes effect from that moment until R3.
+* ADC beats are ignored. The first beat that can be taken is the one sampled
+  at R3.
+* ``m_axis_tvalid`` is low, from the second rising edge after ``rst_n`` falls.
+  After R3 it stays low until the first beat has passed through the pipeline.
+* ``irq`` is low, because INT_STATUS and INT_ENABLE are cleared.
+
+The first APB access after reset completes normally. An access phase that
+spans R3 takes effect at R3 and completes at R4, which is the earliest
+completion. After reset the sequencer is in IDLE and stays there until
+firmware writes ACQ_START.
+
+APB3 port
+---------
+
+The port is an APB3 slave with 32-bit data and a 12-bit byte address. Every
+register is one aligned 32-bit word, and byte lanes are not supported. Every
+transfer has exactly one wait state:
+
+=================  ===========  ===================================================
+Clock              PREADY       What happens at the rising edge that ends it
+=================  ===========  ===================================================
+Setup              low          The address is decoded
+Access, first      low          The access takes effect (the action edge)
+Access, second     high         The transfer completes with PRDATA and PSLVERR
+=================  ===========  ===================================================
+
+A write changes its register at the action edge, and a read returns the value
+that the register holds in the first access clock, just before the action
+edge. Read side effects
+(a clear-on-read, the monitor latch of a STATUS read) also happen at the
+action edge. PSLVERR and PRDATA are meaningful only while PREADY is high.
+PRDATA is zero for a write and for a transfer that ends with PSLVERR.
+
+A transfer ends with PSLVERR in any of these cases, and then the transfer
+changes nothing (no register, counter, interrupt or sequencer state, and no
+side effect of a read):
+
+* the address is not in the register map, or ``s_apb_paddr[1:0]`` is not zero;
+* a write to a read-only register;
+* a MODE write whose modulation is reserved (3) or is 64QAM in a build without
+  64QAM;
+* a CD_CTRL write whose mode is reserved (3);
+* a SKEW write with a field outside -8 to +8;
+* an ACQ_CTRL write that sets both ACQ_START and ACQ_STOP;
+* any access to a feature that is built out: CD_CTRL, CD_SPAN, CD_EST and
+  TIMEOUT_CD_SCAN in a build without the dispersion compensator, and every
+  register of the snapshot window in every build.
+
+Bits that a register does not define are ignored on a write and read as zero.
+
+Register map
+------------
+
+Access types are RO (read only), RW (read and write), W1C (write one to
+clear), RC (read only, cleared by its read) and WO (write only, reads as zero).
+
+=======  =================  ======  =========================================
+Address  Name               Access  Content
+=======  =================  ======  =========================================
+0x000    BUILD              RO      Build parameters and features
+0x004    STATUS             RO      Lock, state, cause and sticky errors
+0x008    ACQ_CTRL           WO      Acquisition actions
+0x00C    INT_STATUS         W1C     Interrupt events
+0x010    INT_ENABLE         RW      Interrupt enables
+0x020    MODE               RW      Modulation and pilots (shadowed)
+0x024    CD_CTRL            RW      Dispersion setting source (shadowed)
+0x028    CD_SPAN            RW      Manual dispersion span (shadowed)
+0x02C    SKEW               RW      Tributary skew (shadowed)
+0x030    LOS_LEVEL          RW      Loss-of-signal power level (shadowed)
+0x034    TONE_THR           RW      Timing-lock tone threshold (shadowed)
+0x038    FOE_LEN            RW      Coarse offset accumulation (shadowed)
+0x03C    PA_LEN             RW      Pilot phase filter length (shadowed)
+0x040    RDE_DWELL          RW      Dwell of EQ_RDE (shadowed)
+0x044    DD_DWELL           RW      Lock qualification dwell (shadowed)
+0x084    TIMEOUT_SIGNAL     RW      Timeout of SIGNAL (shadowed)
+0x088    TIMEOUT_CD_SCAN    RW      Timeout of CD_SCAN (shadowed)
+0x08C    TIMEOUT_TIMING     RW      Timeout of TIMING (shadowed)
+0x090    TIMEOUT_EQ_CMA     RW      Timeout of EQ_CMA (shadowed)
+0x094    TIMEOUT_FO_COARSE  RW      Timeout of FO_COARSE (shadowed)
+0x098    TIMEOUT_EQ_RDE     RW      Timeout of EQ_RDE (shadowed)
+0x09C    TIMEOUT_FRAME      RW      Timeout of FRAME (shadowed)
+0x0A0    TIMEOUT_EQ_DD      RW      Timeout of EQ_DD (shadowed)
+0x100    SNR_EST            RO      SNR per polarization (latched set)
+0x104    FO_EST             RO      Frequency offset (latched set)
+0x108    CD_EST             RO      Dispersion estimate (latched set)
+0x110    SLIP_CNT           RC      Cycle slips
+0x114    RETRY_CNT          RC      Acquisition retries
+0x120    CLIP_CNT_XI        RC      Clipped samples of XI
+0x124    CLIP_CNT_XQ        RC      Clipped samples of XQ
+0x128    CLIP_CNT_YI        RC      Clipped samples of YI
+0x12C    CLIP_CNT_YQ        RC      Clipped samples of YQ
+0x200    SNAP_CTRL          --      Snapshot window, absent (PSLVERR)
+0x204    SNAP_ADDR          --      Snapshot window, absent (PSLVERR)
+0x208    SNAP_DATA          --      Snapshot window, absent (PSLVERR)
+=======  =================  ======  =========================================
+
+The timeout of state code ``s`` is at ``0x080 + 4*s``. The snapshot buffer is
+not built yet, so its three registers answer every access with PSLVERR in
+every build, including a read of SNAP_DATA, which in the finished design gets
+PSLVERR while a capture runs. The DGD monitor is not built yet and has no
+register.
+
+BUILD
+~~~~~
+
+=======  =========  =====  ====================================================
+Bits     Field      Reset  Meaning
+=======  =========  =====  ====================================================
+[7:0]    SPC        P      Symbols per polarization per clock
+[23:8]   NFFT       N      Overlap-save frame length
+[24]     CDC        build  1 when the dispersion compensator is built
+[25]     QAM64      build  1 when 64QAM is built
+[26]     SNAP       0      1 when the snapshot buffer is built (0 in this release)
+[27]     DGD        0      1 when the DGD monitor is built (0 in this release)
+=======  =========  =====  ====================================================
+
+STATUS
+~~~~~~
+
+STATUS is read live. Every read of STATUS also latches the monitor set (see
+Monitors), so the customer's sequence of polling STATUS and then reading the
+monitors reads one consistent set.
+
+=======  ==============  =====  ===============================================
+Bits     Field           Reset  Meaning
+=======  ==============  =====  ===============================================
+[0]      LOCKED          0      The sequencer is in LOCKED
+[1]      LOS             0      Loss of signal from the FE
+[2]      FE_SETTLED      0      The FE loops have settled
+[3]      TIM_LOCK        0      The timing loop reports lock
+[4]      EQ_CONV         0      The equalizer reports convergence
+[5]      FRM_SYNC        0      The framer is in sync
+[11:8]   STATE           0      Sequencer state code
+[14:12]  CAUSE           0      Cause of the last fall-back
+[16]     ERR_GB_OVF      0      Sticky: gearbox overflow seen
+[17]     ERR_CD_FAIL     0      Sticky: dispersion scan failed
+[18]     ERR_TIMEOUT     0      Sticky: a state timed out
+[19]     ERR_TIM_LOSS    0      Sticky: timing loss seen
+[20]     ERR_FRM_LOSS    0      Sticky: frame loss seen
+=======  ==============  =====  ===============================================
+
+Bits [5:1] show the unit status inputs one clock late. The sticky errors are
+set by the same conditions as the interrupt events of the same name and are
+cleared only by ACQ_START and by reset. A sticky error set in the same clock
+as an ACQ_START stays set.
+
+====  ==========  ==========
+Code  State       Cause
+====  ==========  ==========
+0     IDLE        NONE
+1     SIGNAL      TIMEOUT
+2     CD_SCAN     LOS
+3     TIMING      TIMING
+4     EQ_CMA      OVERFLOW
+5     FO_COARSE   FRAME
+6     EQ_RDE      CD_FAIL
+7     FRAME       STOP
+8     EQ_DD
+9     LOCKED
+====  ==========  ==========
+
+CAUSE is set by every fall-back and by ACQ_STOP (STOP), and ACQ_START sets it
+to NONE.
+
+ACQ_CTRL
+~~~~~~~~
+
+=======  =========  ===========================================================
+Bit      Field      Action when written as 1
+=======  =========  ===========================================================
+[0]      ACQ_START  Copy the whole shadow set into the active set, pulse the
+                    acquisition restart, clear the sticky errors and the
+                    cause, and enter SIGNAL
+[1]      ACQ_STOP   Enter IDLE and set the cause to STOP
+[2]      COMMIT     Copy the shadow set, except MODE and CD_CTRL, into the
+                    active set
+[3]      MON_LATCH  Latch the monitor set
+=======  =========  ===========================================================
+
+Several bits can be set in one write, and they all act at the same action
+edge, except that ACQ_START together with ACQ_STOP gets PSLVERR. ACQ_START
+with COMMIT acts as ACQ_START. ACQ_CTRL reads as zero.
+
+INT_STATUS and INT_ENABLE
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+INT_STATUS holds one bit per event. An event sets its bit, and a write of 1
+clears it. ``irq`` is the OR of INT_STATUS AND INT_ENABLE, so it is a level
+that stays high until firmware clears the bits or disables them. INT_ENABLE is
+not shadowed and takes effect at its action edge. Both reset to zero.
+
+=====  ==============  ======================================================
+Bit    Event           Set by
+=====  ==============  ======================================================
+0      LOS             LOS rising
+1      LOCK_GAINED     The sequencer entering LOCKED
+2      LOCK_LOST       The sequencer leaving LOCKED, for any reason
+3      GB_OVF          Every clock with a gearbox overflow
+4      CD_FAIL         The dispersion scan's fail flag rising
+5      TIMEOUT         A state timeout
+6      FRM_LOSS        Every clock with a frame loss
+7      SLIP            Every clock with a confirmed cycle slip
+8      TIM_LOSS        Every clock with a timing loss
+9      DEGEN           The framer's degenerate-polarization flag rising
+=====  ==============  ======================================================
+
+A unit status input that is high at rising edge E sets its bit at edge E+1, so
+``irq`` follows one clock later (at E+1 the bit is set, and ``irq`` is high in
+the clock after E+1). The sequencer's own events (bits 1, 2 and 5) set their
+bits at the edge at which the state changes.
+
+Shadowed configuration
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every register from MODE to TIMEOUT_EQ_DD has a shadow copy and an active
+copy. A write lands in the shadow, and a read returns the shadow. The units
+see only the active copy. COMMIT copies every shadow except MODE and CD_CTRL
+into the active set at its action edge, and ACQ_START copies all of them, so
+MODE and CD_CTRL take effect only through ACQ_START. The units see the new
+active set from the clock after the action edge. Reset sets both copies to
+the reset value.
+
+==================  =======  ==============  ========================================
+Register            Bits     Reset           Field
+==================  =======  ==============  ========================================
+MODE                [1:0]    0               MOD: 0 QPSK, 1 16QAM, 2 64QAM, 3 reserved
+MODE                [4]      0               PILOTS: pilot-aided phase recovery on
+CD_CTRL             [1:0]    0               CD_MODE: 0 manual, 1 held, 2 scan,
+                                             3 reserved
+CD_SPAN             [11:0]   0               Manual span, signed, 1/8 symbol
+SKEW                [4:0]    0               XI skew, signed samples, -8 to +8
+SKEW                [12:8]   0               XQ skew
+SKEW                [20:16]  0               YI skew
+SKEW                [28:24]  0               YQ skew
+LOS_LEVEL           [15:0]   64              LOS power level, FE power meter units
+TONE_THR            [15:0]   512             Timing-lock threshold on the tone metric
+FOE_LEN             [3:0]    7               Coarse offset accumulation, log2 beats
+PA_LEN              [3:0]    8               Pilot phase filter length, in pilots
+RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
+DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
+TIMEOUT_SIGNAL      [19:0]   256 x 64/P      Timeout, clocks
+TIMEOUT_CD_SCAN     [19:0]   6000 x 64/P     Timeout, clocks
+TIMEOUT_TIMING      [19:0]   1024 x 64/P     Timeout, clocks
+TIMEOUT_EQ_CMA      [19:0]   4096 x 64/P     Timeout, clocks
+TIMEOUT_FO_COARSE   [19:0]   512 x 64/P      Timeout, clocks
+TIMEOUT_EQ_RDE      [19:0]   1024 x 64/P     Timeout, clocks
+TIMEOUT_FRAME       [19:0]   768 x 64/P      Timeout, clocks
+TIMEOUT_EQ_DD       [19:0]   1024 x 64/P     Timeout, clocks
+==================  =======  ==============  ========================================
+
+The acquisition budget is counted in symbols, so the reset values of the
+dwells and timeouts scale with 64/P (at P=8, TIMEOUT_FRAME resets to 6,144).
+The 20-bit field is the hardware upper bound of every timeout and dwell,
+1,048,575 clocks. The dwell and timeout rules are given in the control
+chapter.
+
+Monitors
+~~~~~~~~
+
+SNR_EST, FO_EST and CD_EST form the latched monitor set. A STATUS read or a
+MON_LATCH write copies all three live values into the set at one action edge,
+and reads of the three registers return the set until the next latch. They
+read zero until the first latch after reset.
+
+========  =======  ===================================================================
+Register  Bits     Content
+========  =======  ===================================================================
+SNR_EST   [15:0]   SNR of polarization X in dB, signed, 1/256 dB per LSB
+SNR_EST   [31:16]  SNR of polarization Y, same format
+FO_EST    [31:0]   Carrier frequency offset, signed, Rs/2^20 per LSB (36.62 kHz at
+                   38.4 GBd), sign-extended from 20 bits
+CD_EST    [31:0]   Dispersion span in use, signed, 1/8 symbol per LSB, sign-extended
+                   from 12 bits
+========  =======  ===================================================================
+
+The SNR is computed once per superframe from the demapper's signal power and
+noise variance, as the control chapter describes bit for bit.
+
+The counters are 32 bits wide and are cleared by their own read (RC). A read
+returns the count and restarts it from zero, and an event counted in the
+clock of the read's action edge is kept in the new count, so no event is lost
+or counted twice. SLIP_CNT and RETRY_CNT saturate at 2^32 - 1. The clip
+counters are kept by the FE, and the FE chapter says what they do at their
+limit. Writing a counter gets PSLVERR.
+
+===========  ==================================================================
+Counter      Counts
+===========  ==================================================================
+SLIP_CNT     Confirmed cycle slips (every clock with the framer's slip flag)
+RETRY_CNT    State timeouts of the sequencer
+CLIP_CNT_x   Clipped ADC samples of tributary x, counted by the FE
+===========  ==================================================================
+
+Slip detection is not built yet, so SLIP_CNT stays zero.
+
+When requests meet
+------------------
+
+APB carries one transfer at a time, so two register accesses never meet. The
+outcome wherever an access meets the hardware in the same clock:
+
+====================================================  ==================================
+Case                                                  Outcome
+====================================================  ==================================
+INT_STATUS write of 1 at the action edge at which     The event wins, the bit stays set
+the same bit is set by an event
+Counter read at the action edge at which the          The read returns the count before
+counter is incremented                                the increment, and the new count
+                                                      starts at one
+A write to a shadowed register after COMMIT or        It lands in the shadow only and
+ACQ_START                                             waits for the next COMMIT or
+                                                      ACQ_START
+ACQ_START or ACQ_STOP at the edge at which the        The write wins. The sequencer's
+sequencer would change state by itself                own transition, retry count and
+                                                      TIMEOUT event are dropped, but a
+                                                      LOCK_LOST event from leaving
+                                                      LOCKED is set
+STATUS read at the edge at which the state changes    STATE and LOCKED show the state
+                                                      before the edge
+Monitor latch at the edge at which a new SNR, offset  The set gets the value from before
+or dispersion value arrives                           the edge
+Sticky error set at the action edge of ACQ_START      The error stays set
+SNAP_DATA read during a capture                       PSLVERR (every snapshot access
+                                                      gets PSLVERR in this release)
+MODE value that the build lacks                       PSLVERR, nothing changes
+Any access to a built-out feature                     PSLVERR, nothing changes
+====================================================  ==================================
+
+Firmware
+--------
+
+``sw/dvk_regs.h`` gives every register address and field value, with the
+customer's names and with ``DVK_``-prefixed names, and declares the two
+accessors that the platform provides. The customer's bring-up sequence
+compiles against it as written:
+
+.. code-block:: c
+
+    dvk_wr(MODE, MOD_64QAM | PILOTS_ON);
+    dvk_wr(CD_CTRL, CD_SCAN);
+    dvk_wr(ACQ_CTRL, ACQ_START);
+    while (!(dvk_rd(STATUS) & LOCKED)) ;
+    dvk_rd(SNR_EST); dvk_rd(FO_EST); dvk_rd(CD_EST); dvk_rd(SLIP_CNT);
+
+In a build without 64QAM the MODE write gets PSLVERR and the earlier MODE
+stays in force. In a build without the dispersion compensator the CD_CTRL
+write and the CD_EST read get PSLVERR, and acquisition runs without a scan.

@@ -1,0 +1,157 @@
+Verification
+============
+
+The block is checked at three levels. The hardest units (the CDC's FFT and
+overlap-save, the gearbox, the equalizer and its update, the phase search and
+the frame unit) have testbenches of their own, which compare the RTL with an
+independent model written from the unit's chapter. The top level has a
+Verilator testbench driven by files from the channel model and by firmware
+written in C against the register header. The transaction-level reference
+model in ``model/`` is written from this specification alone, by engineers
+who do not read the RTL, and the top-level scoreboard compares every unit
+boundary, the LLRs, the erasures and the monitors with it bit for bit. Where
+the model and the RTL disagree, the specification decides which is fixed.
+
+SymbiYosys proves at P = 4 and reduced widths what simulation misses most
+easily: the gearbox loses or duplicates no sample, a bank swap never mixes
+coefficients within a beat, and the sequencer leaves every state within a
+bound and returns to acquisition after a loss. Each property is also written
+as concurrent SVA in a bound checker that runs in simulation.
+
+Thirty one-line faults are planted in copies of the RTL to check that the
+tests can find bugs. The lines are drawn once with ``shuf`` across the units,
+half of them in control logic, by ``dv/mutants/draw.py``, and the table in
+``dv/mutants/table.tsv`` names the test that runs against each. A mutant
+counts as killed only when that test's simulation fails (an assertion, a
+mismatch or the cycle watchdog). A build error or a wall-clock time-out is
+not a kill.
+
+Test plan
+---------
+
+The status column says what runs today. A test that is planned but not
+written says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 50 20
+
+   * - Test
+     - Level
+     - What it checks
+     - Status
+   * - ``fe``
+     - unit
+     - Skew, DC and AGC loops, clip counts with a clear in the clock of an
+       increment, LOS debounce, suspect bit for a drop at every position in a
+       beat.
+     - see README
+   * - ``cdc_fft``
+     - unit
+     - FFT and IFFT against a fixed-point model and against NumPy's FFT.
+     - see README
+   * - ``cdc_os``
+     - unit
+     - Overlap-save against linear convolution at the span limit, both signs,
+       at ±Rs/8 (DR-1, DR-2).
+     - see README
+   * - ``cdc_bank``
+     - unit
+     - A bank swap never mixes coefficients within a beat.
+     - see README
+   * - ``ted``
+     - unit
+     - Timing lock with an offset and +500 ppm, and at DGD = T/2 (R-1).
+     - see README
+   * - ``farrow``
+     - unit
+     - Farrow interpolation against a bit-exact model.
+     - see README
+   * - ``gearbox``
+     - unit
+     - Random production counts, idle beats, +1,000 ppm and overflow, with
+       no sample lost or duplicated.
+     - see README
+   * - ``eq``
+     - unit
+     - MEQ/MUP convergence under a rotating Jones matrix with DGD for the
+       three modulations, and the MEQ filter bit for bit.
+     - see README
+   * - ``eq_latency``
+     - unit
+     - Equalizer loop latency at P = 64 and P = 8 (DR-8).
+     - see README
+   * - ``cpr``
+     - unit
+     - Phase steps, phase noise and additive noise.
+     - see README
+   * - ``foe``
+     - unit
+     - Coarse estimate across ±Rs/8, derotation, ±Rs/4 correction.
+     - see README
+   * - ``frm``
+     - unit
+     - All eight swap, conjugation and quadrant cases, ±1 quadrant per
+       symbol ramps, per-polarization offsets up to 8 symbols (DR-7).
+     - see README
+   * - ``dmp``
+     - unit
+     - LLRs for the three modulations, erasures, packing, noise variance with
+       erased pilots left out (R-4).
+     - see README
+   * - ``ctl_unit``
+     - unit
+     - Registers, PSLVERR, meeting cases, sequencer transitions and timeouts.
+     - see README
+   * - ``chan``
+     - model
+     - Channel model: SNR, framing, Gray map, BER against theory, dispersion.
+     - see README
+   * - ``regs``
+     - top
+     - Reset values, access types, PSLVERR on both builds, meeting cases, an
+       access in the first clock after reset.
+     - see README
+   * - ``reset``
+     - top
+     - Reset in mid-traffic from a random initial state (DR-11).
+     - see README
+   * - ``seq``
+     - top
+     - Sequencer transitions and fall-backs from directed stimuli.
+     - see README
+   * - ``fw_customer``
+     - top
+     - The customer's firmware sequence through DPI-C.
+     - see README
+   * - ``acq``, ``los_relock``
+     - top
+     - Acquisition on a channel-model vector, and relock after loss of signal
+       with swapped polarizations.
+     - see README
+   * - dropout and clip burst
+     - top
+     - Dropouts shorter than the LOS debounce at every position in a beat,
+       and a clipping burst over a training word, with no unerased LLR wrong
+       (DR-4).
+     - planned, not written
+   * - offset edge
+     - top
+     - Acquisition at +4.8 GHz and -4.8 GHz with dispersion (DR-2).
+     - planned, not written
+   * - slip and shift
+     - top
+     - A slip one symbol after a pilot and at symbol 8170 (DR-5); a one-symbol
+       shift in LOCKED for QPSK and 64QAM with every misaligned LLR erased
+       (DR-6); a chance pilot match after a shift (R-2).
+     - planned, needs slip handling
+   * - pilot-aided
+     - top
+     - Pilot-aided phase recovery with swapped and with conjugated outputs
+       (DR-3), and a one-symbol shift in pilot-aided QPSK (R-3).
+     - planned, needs the pilot-aided mode
+   * - PDL corner
+     - top
+     - 45-degree state with PDL pulling both outputs to one polarization,
+       both polarizations' LLRs checked (DR-7).
+     - planned, needs the re-seed
