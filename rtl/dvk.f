@@ -3,9 +3,15 @@ rtl/dvk_rst_sync.v
 rtl/dvk_ram_sp.v
 rtl/dvk_sat.v
 rtl/dvk_rnd_sat.v
+rtl/dvk_fe_tree.v
 rtl/dvk_fe.v
 rtl/dvk_cdc.v
+rtl/dvk_ted_atan.v
+rtl/dvk_ted_cordic.v
+rtl/dvk_ted_isqrt.v
 rtl/dvk_ted.v
+rtl/dvk_rsm_farrow.v
+rtl/dvk_rsm_gearbox.v
 rtl/dvk_rsm.v
 rtl/dvk_meq.v
 rtl/dvk_mup.v

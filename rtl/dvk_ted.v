@@ -1,3 +1,9 @@
+// Godard timing detector, PI loop filter and NCO.
+// Each bins beat contributes the 2x2 matrix of band-edge products between
+// the polarizations. The matrix is scaled to a common exponent and its
+// determinant goes through a CORDIC: half its angle is the timing phase, the
+// square root of its magnitude is the clock-tone metric. The NCO sends one
+// timing word per bins beat to the resampler.
 module dvk_ted #(
     parameter integer SPC  = 8,
     parameter integer NFFT = 32
@@ -41,14 +47,501 @@ module dvk_ted #(
   output wire tim_lock;
   output wire tim_loss;
 
-  // placeholder body, replaced by the unit's design
-  assign m_tim_valid = 1'b0;
-  assign m_tim_mu = {(DVK_MU_W) {1'b0}};
-  assign m_tim_step = {(DVK_STEP_W) {1'b0}};
-  assign m_tone_valid = 1'b0;
-  assign m_tone_metric = {(DVK_TONE_W) {1'b0}};
-  assign m_tone_bank = 1'b0;
-  assign tim_lock = 1'b0;
-  assign tim_loss = 1'b0;
+  localparam integer LOG2_N = $clog2(NFFT);
+  localparam integer LOG2_LANES = $clog2(2 * SPC);
+  localparam integer LANES = 2 * SPC;
+  localparam integer HALF_W = (NFFT >= 64) ? NFFT / 32 : 2;
+  localparam integer TAPS = 2 * HALF_W + 1;
+  localparam integer LEVELS = $clog2(TAPS);
+  localparam integer PAD = 1 << LEVELS;
+  localparam integer CPX_W = 2 * DVK_BIN_W;
+  localparam integer PROD_W = 2 * DVK_BIN_W;
+  localparam integer TERM_W = PROD_W + 1;
+  localparam integer J_W = TERM_W + LEVELS;
+  localparam integer NORM_W = 14;
+  localparam integer NORM_TOP = NORM_W - 1;
+  localparam integer EXP_W = 5;
+  localparam integer TOP_KEEP_INT = NORM_TOP - 1;
+  localparam [EXP_W-1:0] TOP_KEEP = TOP_KEEP_INT[EXP_W-1:0];
+  localparam integer DP_W = 2 * NORM_W;
+  localparam integer DET_W = DP_W + 2;
+  localparam integer XY_W = 32;
+  localparam integer STEPS = 12;
+  localparam integer ROOT_W = XY_W / 2;
+  localparam integer SHIFT_MAX = NFFT / 8;
+  localparam integer HALF_N = NFFT / 2;
+  localparam [LOG2_N-1:0] HALF_IDX = HALF_N[LOG2_N-1:0];
+  localparam integer STEP_LIMIT = ((1 << 21) / (2 * SPC + 2) < 32767) ? (1 << 21) / (2 * SPC + 2) : 32767;
+  localparam integer INT_W = 32;
+  localparam integer LOCK_COUNT = 64;
+  localparam integer COUNT_W = 7;
+  localparam integer LOCK_LAST_INT = LOCK_COUNT - 1;
+  localparam [COUNT_W-1:0] LOCK_LAST = LOCK_LAST_INT[COUNT_W-1:0];
+  localparam integer MU_FRAC = 15;
+  localparam integer KI_SHIFT = 11;
+  localparam integer KP_SHIFT = 5;
+  localparam integer TONE_SHIFT = 8;
+  localparam integer NCO_W = DVK_MU_W + 9;
+  localparam [INT_W-1:0] INTEG_LIMIT = STEP_LIMIT * 256;
+  localparam [INT_W-1:0] STEP_LIMIT_W = STEP_LIMIT;
+  localparam integer LANES_M1 = LANES - 1;
+  localparam integer LANES_P1 = LANES + 1;
+  localparam signed [NCO_W-1:0] LANES_SHORT = LANES_M1[NCO_W-1:0];
+  localparam signed [NCO_W-1:0] LANES_FULL = LANES[NCO_W-1:0];
+  localparam signed [NCO_W-1:0] LANES_LONG = LANES_P1[NCO_W-1:0];
+  localparam signed [NCO_W-1:0] ONE_SAMPLE = 1 << MU_FRAC;
+
+  // detector pipeline positions, counted in clocks after the input register
+  localparam integer AT_TERM = 3;
+  localparam integer AT_SUM = AT_TERM + LEVELS;
+  localparam integer AT_EXP = AT_SUM + 1;
+  localparam integer AT_NORM = AT_EXP + 1;
+  localparam integer AT_DPROD = AT_NORM + 1;
+  localparam integer AT_DPAIR = AT_DPROD + 1;
+  localparam integer AT_DET = AT_DPAIR + 1;
+  localparam integer AT_CORDIC = AT_DET + 1 + STEPS;
+  localparam integer AT_ROOT = AT_CORDIC + 1 + ROOT_W;
+  localparam integer AT_TONE = AT_ROOT + 1;
+  localparam integer DEPTH = AT_TONE + 1;
+
+
+  // reset copy
+  reg rst_reg;
+  always @(posedge clk) begin
+    rst_reg <= rst_n;
+  end
+
+  wire loop_run = (seq_state >= DVK_ST_TIMING) && !acq_restart;
+
+  // input register and bin-set shift
+  reg in_valid_reg;
+  reg in_bank_reg;
+  reg [2*NFFT*CPX_W-1:0] in_bins_reg;
+  reg [LOG2_N-1:0] shift_reg;
+
+  wire signed [DVK_OFS_W:0] offset_round = $signed(
+      {s_bin_offset[DVK_OFS_W-1], s_bin_offset}
+  ) + $signed(
+      {{DVK_OFS_W{1'b0}}, 1'b1} << (DVK_OFS_W - 1 - LOG2_N)
+  );
+  wire signed [LOG2_N+1:0] offset_bins = {
+    offset_round[DVK_OFS_W], offset_round[DVK_OFS_W:DVK_OFS_W-LOG2_N]
+  };
+  wire signed [LOG2_N+1:0] shift_limit = SHIFT_MAX[LOG2_N+1:0];
+
+  always @(posedge clk) begin
+    if (!rst_reg) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_bin_valid;
+    end
+    in_bank_reg <= s_bin_bank;
+    in_bins_reg <= s_bin_data;
+    if (offset_bins > shift_limit) begin
+      shift_reg <= shift_limit[LOG2_N-1:0];
+    end else if (offset_bins < -shift_limit) begin
+      shift_reg <= -shift_limit[LOG2_N-1:0];
+    end else begin
+      shift_reg <= offset_bins[LOG2_N-1:0];
+    end
+  end
+
+  // detector valid, bank and NCO phase along the pipeline
+  reg [DEPTH:1] det_valid_reg;
+  reg [DEPTH:1] det_bank_reg;
+  reg [DVK_MU_W-1:0] det_mu_reg[1:AT_CORDIC];
+  reg [DVK_MU_W-1:0] mu_reg;
+
+  integer i1;
+  always @(posedge clk) begin
+    if (!rst_reg || acq_restart) begin
+      det_valid_reg <= {DEPTH{1'b0}};
+    end else begin
+      det_valid_reg <= {det_valid_reg[DEPTH-1:1], in_valid_reg};
+    end
+    det_bank_reg  <= {det_bank_reg[DEPTH-1:1], in_bank_reg};
+    det_mu_reg[1] <= mu_reg;
+    for (i1 = 2; i1 <= AT_CORDIC; i1 = i1 + 1) begin
+      det_mu_reg[i1] <= det_mu_reg[i1-1];
+    end
+  end
+
+  // band-edge bin pairs and their products X_p(a) * conj(X_q(b)), entry 2p + q
+  reg [2*TAPS*CPX_W-1:0] edge_a_reg;
+  reg [2*TAPS*CPX_W-1:0] edge_b_reg;
+  reg [4*TAPS*PROD_W-1:0] prod_rr_reg;
+  reg [4*TAPS*PROD_W-1:0] prod_ii_reg;
+  reg [4*TAPS*PROD_W-1:0] prod_ir_reg;
+  reg [4*TAPS*PROD_W-1:0] prod_ri_reg;
+  wire [4*TAPS*J_W-1:0] term_re;
+  wire [4*TAPS*J_W-1:0] term_im;
+
+  genvar tap;
+  genvar gp;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+      localparam integer BASE_INT = (NFFT + NFFT / 4 + tap - HALF_W) % NFFT;
+      localparam [LOG2_N-1:0] BASE = BASE_INT[LOG2_N-1:0];
+      wire [LOG2_N-1:0] index_a = BASE + shift_reg;
+      wire [LOG2_N-1:0] index_b = index_a + HALF_IDX;
+
+      for (gp = 0; gp < 2; gp = gp + 1) begin : g_pol
+        always @(posedge clk) begin
+          edge_a_reg[(gp*TAPS+tap)*CPX_W+:CPX_W] <= in_bins_reg[(gp*NFFT+{{(32-LOG2_N){1'b0}}, index_a})*CPX_W+:CPX_W];
+          edge_b_reg[(gp*TAPS+tap)*CPX_W+:CPX_W] <= in_bins_reg[(gp*NFFT+{{(32-LOG2_N){1'b0}}, index_b})*CPX_W+:CPX_W];
+        end
+      end
+
+      for (gp = 0; gp < 4; gp = gp + 1) begin : g_entry
+        localparam integer POL_A = gp / 2;
+        localparam integer POL_B = gp % 2;
+        localparam integer AT = (gp * TAPS + tap) * PROD_W;
+        wire signed [DVK_BIN_W-1:0] a_re = edge_a_reg[(POL_A*TAPS+tap)*CPX_W+:DVK_BIN_W];
+        wire signed [DVK_BIN_W-1:0] a_im = edge_a_reg[(POL_A*TAPS+tap)*CPX_W+DVK_BIN_W+:DVK_BIN_W];
+        wire signed [DVK_BIN_W-1:0] b_re = edge_b_reg[(POL_B*TAPS+tap)*CPX_W+:DVK_BIN_W];
+        wire signed [DVK_BIN_W-1:0] b_im = edge_b_reg[(POL_B*TAPS+tap)*CPX_W+DVK_BIN_W+:DVK_BIN_W];
+        wire [PROD_W-1:0] rr = prod_rr_reg[AT+:PROD_W];
+        wire [PROD_W-1:0] ii = prod_ii_reg[AT+:PROD_W];
+        wire [PROD_W-1:0] ir = prod_ir_reg[AT+:PROD_W];
+        wire [PROD_W-1:0] ri = prod_ri_reg[AT+:PROD_W];
+
+        always @(posedge clk) begin
+          prod_rr_reg[AT+:PROD_W] <= a_re * b_re;
+          prod_ii_reg[AT+:PROD_W] <= a_im * b_im;
+          prod_ir_reg[AT+:PROD_W] <= a_im * b_re;
+          prod_ri_reg[AT+:PROD_W] <= a_re * b_im;
+        end
+
+        assign term_re[(gp*TAPS+tap)*J_W+:J_W] = {{(J_W - PROD_W) {rr[PROD_W-1]}}, rr} +
+            {{(J_W - PROD_W) {ii[PROD_W-1]}}, ii};
+        assign term_im[(gp*TAPS+tap)*J_W+:J_W] = {{(J_W - PROD_W) {ir[PROD_W-1]}}, ir} -
+            {{(J_W - PROD_W) {ri[PROD_W-1]}}, ri};
+      end
+    end
+  endgenerate
+
+  // complex terms, then the adder tree over the taps
+  reg signed [J_W-1:0] tree_re_reg[0:LEVELS][0:3][0:PAD-1];
+  reg signed [J_W-1:0] tree_im_reg[0:LEVELS][0:3][0:PAD-1];
+
+  integer entry1;
+  integer k1;
+  integer level1;
+  always @(posedge clk) begin
+    for (entry1 = 0; entry1 < 4; entry1 = entry1 + 1) begin
+      for (k1 = 0; k1 < PAD; k1 = k1 + 1) begin
+        if (k1 < TAPS) begin
+          tree_re_reg[0][entry1][k1] <= term_re[(entry1*TAPS+k1)*J_W+:J_W];
+          tree_im_reg[0][entry1][k1] <= term_im[(entry1*TAPS+k1)*J_W+:J_W];
+        end else begin
+          tree_re_reg[0][entry1][k1] <= {J_W{1'b0}};
+          tree_im_reg[0][entry1][k1] <= {J_W{1'b0}};
+        end
+      end
+      for (level1 = 1; level1 <= LEVELS; level1 = level1 + 1) begin
+        for (k1 = 0; k1 < (PAD >> level1); k1 = k1 + 1) begin
+          tree_re_reg[level1][entry1][k1] <= tree_re_reg[level1-1][entry1][2*k1] + tree_re_reg[level1-1][entry1][2*k1+1];
+          tree_im_reg[level1][entry1][k1] <= tree_im_reg[level1-1][entry1][2*k1] + tree_im_reg[level1-1][entry1][2*k1+1];
+        end
+      end
+    end
+  end
+
+  // common exponent
+  reg [J_W-1:0] magnitude_or;
+  reg [EXP_W-1:0] top_bit;
+  reg [EXP_W-1:0] exponent_reg;
+  reg signed [J_W-1:0] j_reg[0:7];
+  reg signed [NORM_W-1:0] norm_reg[0:7];
+  reg [EXP_W-1:0] exponent_norm_reg;
+  reg signed [J_W-1:0] part;
+  // The exponent leaves only sign copies above the kept bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [J_W-1:0] scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [NORM_W-1:0] norm_next[0:7];
+
+  integer k2;
+  always @(*) begin
+    for (k2 = 0; k2 < 8; k2 = k2 + 1) begin
+      scaled = j_reg[k2] >>> exponent_reg;
+      norm_next[k2] = scaled[NORM_W-1:0];
+    end
+  end
+
+  integer entry2;
+  integer k3;
+  always @(*) begin
+    magnitude_or = {J_W{1'b0}};
+    for (entry2 = 0; entry2 < 4; entry2 = entry2 + 1) begin
+      part = tree_re_reg[LEVELS][entry2][0];
+      magnitude_or = magnitude_or | (part[J_W-1] ? ~part : part);
+      part = tree_im_reg[LEVELS][entry2][0];
+      magnitude_or = magnitude_or | (part[J_W-1] ? ~part : part);
+    end
+    top_bit = {EXP_W{1'b0}};
+    for (k3 = 0; k3 < J_W; k3 = k3 + 1) begin
+      if (magnitude_or[k3]) begin
+        top_bit = k3[EXP_W-1:0];
+      end
+    end
+  end
+
+  integer entry3;
+  integer k4;
+  always @(posedge clk) begin
+    exponent_reg <= (top_bit > TOP_KEEP) ? top_bit - TOP_KEEP : {EXP_W{1'b0}};
+    for (entry3 = 0; entry3 < 4; entry3 = entry3 + 1) begin
+      j_reg[2*entry3]   <= tree_re_reg[LEVELS][entry3][0];
+      j_reg[2*entry3+1] <= tree_im_reg[LEVELS][entry3][0];
+    end
+    for (k4 = 0; k4 < 8; k4 = k4 + 1) begin
+      norm_reg[k4] <= norm_next[k4];
+    end
+    exponent_norm_reg <= exponent_reg;
+  end
+
+  // determinant of [[XX, XY], [YX, YY]]
+  reg signed [DP_W-1:0] det_prod_reg[0:7];
+  reg signed [DET_W-1:0] det_pair_reg[0:3];
+  reg signed [DET_W-1:0] det_re_reg;
+  reg signed [DET_W-1:0] det_im_reg;
+  reg [EXP_W-1:0] exponent_d_reg[AT_DPROD:AT_TONE];
+  reg signed [DET_W-1:0] prod_wide[0:7];
+
+  integer k5;
+  always @(*) begin
+    for (k5 = 0; k5 < 8; k5 = k5 + 1) begin
+      prod_wide[k5] = {{(DET_W - DP_W) {det_prod_reg[k5][DP_W-1]}}, det_prod_reg[k5]};
+    end
+  end
+
+  integer k6;
+  always @(posedge clk) begin
+    det_prod_reg[0] <= norm_reg[0] * norm_reg[6];
+    det_prod_reg[1] <= norm_reg[1] * norm_reg[7];
+    det_prod_reg[2] <= norm_reg[0] * norm_reg[7];
+    det_prod_reg[3] <= norm_reg[1] * norm_reg[6];
+    det_prod_reg[4] <= norm_reg[2] * norm_reg[4];
+    det_prod_reg[5] <= norm_reg[3] * norm_reg[5];
+    det_prod_reg[6] <= norm_reg[2] * norm_reg[5];
+    det_prod_reg[7] <= norm_reg[3] * norm_reg[4];
+
+    det_pair_reg[0] <= prod_wide[0] - prod_wide[1];
+    det_pair_reg[1] <= prod_wide[2] + prod_wide[3];
+    det_pair_reg[2] <= prod_wide[4] - prod_wide[5];
+    det_pair_reg[3] <= prod_wide[6] + prod_wide[7];
+
+    det_re_reg <= det_pair_reg[0] - det_pair_reg[2];
+    det_im_reg <= det_pair_reg[1] - det_pair_reg[3];
+
+    exponent_d_reg[AT_DPROD] <= exponent_norm_reg;
+    for (k6 = AT_DPROD + 1; k6 <= AT_TONE; k6 = k6 + 1) begin
+      exponent_d_reg[k6] <= exponent_d_reg[k6-1];
+    end
+  end
+
+  // angle and magnitude
+  wire [XY_W-1:0] magnitude;
+  wire [15:0] angle;
+
+  dvk_ted_cordic #(
+      .IN_W (DET_W),
+      .XY_W (XY_W),
+      .STEPS(STEPS)
+  ) u_cordic (
+      .clk      (clk),
+      .in_re    (det_re_reg),
+      .in_im    (det_im_reg),
+      .magnitude(magnitude),
+      .angle    (angle)
+  );
+
+  // timing error
+  reg err_valid_reg;
+  reg signed [15:0] err_reg;
+  wire [15:0] mu_phase = {det_mu_reg[AT_CORDIC][MU_FRAC-1:0], 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_reg || acq_restart) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= det_valid_reg[AT_CORDIC];
+    end
+    err_reg <= $signed(16'd0 - angle - mu_phase);
+  end
+
+  // tone metric
+  wire [ROOT_W-1:0] root;
+  reg [DVK_TONE_W-1:0] tone_reg;
+  reg tone_valid_reg;
+  reg tone_bank_reg;
+  // The metric scale drops the low eight bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ROOT_W+31-1:0] tone_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dvk_ted_isqrt #(
+      .IN_W(XY_W)
+  ) u_isqrt (
+      .clk     (clk),
+      .radicand(magnitude),
+      .root    (root)
+  );
+
+  always @(*) begin
+    tone_wide = {{31{1'b0}}, root} << exponent_d_reg[AT_ROOT];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_reg || acq_restart) begin
+      tone_valid_reg <= 1'b0;
+    end else begin
+      tone_valid_reg <= det_valid_reg[AT_ROOT];
+    end
+    tone_bank_reg <= det_bank_reg[AT_ROOT];
+    tone_reg <= (|tone_wide[ROOT_W+31-1:DVK_TONE_W+TONE_SHIFT]) ? {DVK_TONE_W{1'b1}} :
+        tone_wide[TONE_SHIFT+:DVK_TONE_W];
+  end
+
+  // loop filter
+  reg lf_valid_reg;
+  reg signed [INT_W-1:0] lf_sum_reg;
+  reg signed [INT_W-1:0] lf_prop_reg;
+  reg lf_int_valid_reg;
+  reg signed [INT_W-1:0] lf_prop_d_reg;
+  reg signed [INT_W-1:0] integ_reg;
+  reg signed [DVK_STEP_W-1:0] step_reg;
+  reg signed [DVK_STEP_W-1:0] step_use_reg;
+  reg signed [DVK_MU_W+1:0] adv_short_reg;
+  reg signed [DVK_MU_W+1:0] adv_full_reg;
+  reg signed [DVK_MU_W+1:0] adv_long_reg;
+
+  wire signed [INT_W-1:0] err_wide = {{(INT_W - 16) {err_reg[15]}}, err_reg};
+  wire signed [INT_W-1:0] int_term = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT);
+  wire signed [INT_W-1:0] prop_term = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT);
+  wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg};
+  wire signed [INT_W:0] integ_limit = {1'b0, INTEG_LIMIT};
+  wire signed [INT_W-1:0] step_sum = (integ_reg >>> 8) + lf_prop_d_reg;
+  wire signed [INT_W-1:0] step_limit = STEP_LIMIT_W;
+  wire signed [NCO_W-1:0] step_nco = {{(NCO_W - DVK_STEP_W) {step_reg[DVK_STEP_W-1]}}, step_reg};
+  // The step clamp keeps every advance within the low 18 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [NCO_W-1:0] move_short = ((step_nco * LANES_SHORT) >>> 6) - ONE_SAMPLE;
+  wire signed [NCO_W-1:0] move_full = (step_nco * LANES_FULL) >>> 6;
+  wire signed [NCO_W-1:0] move_long = ((step_nco * LANES_LONG) >>> 6) + ONE_SAMPLE;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_reg || !loop_run) begin
+      lf_valid_reg <= 1'b0;
+      lf_int_valid_reg <= 1'b0;
+      integ_reg <= {INT_W{1'b0}};
+      step_reg <= {DVK_STEP_W{1'b0}};
+      step_use_reg <= {DVK_STEP_W{1'b0}};
+      adv_short_reg <= {(DVK_MU_W + 2) {1'b0}};
+      adv_full_reg <= {(DVK_MU_W + 2) {1'b0}};
+      adv_long_reg <= {(DVK_MU_W + 2) {1'b0}};
+    end else begin
+      lf_valid_reg <= err_valid_reg;
+      lf_int_valid_reg <= lf_valid_reg;
+      if (lf_valid_reg) begin
+        if (integ_sum > integ_limit) begin
+          integ_reg <= integ_limit[INT_W-1:0];
+        end else if (integ_sum < -integ_limit) begin
+          integ_reg <= -integ_limit[INT_W-1:0];
+        end else begin
+          integ_reg <= integ_sum[INT_W-1:0];
+        end
+      end
+      if (lf_int_valid_reg) begin
+        if (step_sum > step_limit) begin
+          step_reg <= step_limit[DVK_STEP_W-1:0];
+        end else if (step_sum < -step_limit) begin
+          step_reg <= -step_limit[DVK_STEP_W-1:0];
+        end else begin
+          step_reg <= step_sum[DVK_STEP_W-1:0];
+        end
+      end
+      step_use_reg  <= step_reg;
+      adv_short_reg <= move_short[DVK_MU_W+1:0];
+      adv_full_reg  <= move_full[DVK_MU_W+1:0];
+      adv_long_reg  <= move_long[DVK_MU_W+1:0];
+    end
+    lf_sum_reg <= int_term;
+    lf_prop_reg <= prop_term;
+    lf_prop_d_reg <= lf_prop_reg;
+  end
+
+  // NCO
+  reg tim_valid_reg;
+  reg [DVK_MU_W-1:0] tim_mu_reg;
+  reg [DVK_STEP_W-1:0] tim_step_reg;
+  wire signed [DVK_MU_W+1:0] mu_wide = {2'b00, mu_reg};
+  wire signed [DVK_MU_W+1:0] cand_short = mu_wide + adv_short_reg;
+  wire signed [DVK_MU_W+1:0] cand_full = mu_wide + adv_full_reg;
+  // The long candidate is never negative, so its top bits go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DVK_MU_W+1:0] cand_long = mu_wide + adv_long_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_reg) begin
+      tim_valid_reg <= 1'b0;
+    end else begin
+      tim_valid_reg <= in_valid_reg;
+    end
+    if (!rst_reg || !loop_run) begin
+      mu_reg <= {DVK_MU_W{1'b0}};
+    end else if (in_valid_reg) begin
+      if (!cand_short[DVK_MU_W+1]) begin
+        mu_reg <= cand_short[DVK_MU_W-1:0];
+      end else if (!cand_full[DVK_MU_W+1]) begin
+        mu_reg <= cand_full[DVK_MU_W-1:0];
+      end else begin
+        mu_reg <= cand_long[DVK_MU_W-1:0];
+      end
+    end
+    tim_mu_reg   <= mu_reg;
+    tim_step_reg <= step_use_reg;
+  end
+
+  // lock detector
+  reg lock_reg;
+  reg loss_reg;
+  reg [COUNT_W-1:0] lock_count_reg;
+  wire above = tone_reg > cfg_tone_thr;
+
+  always @(posedge clk) begin
+    if (!rst_reg || !loop_run) begin
+      lock_reg <= 1'b0;
+      loss_reg <= 1'b0;
+      lock_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      loss_reg <= 1'b0;
+      if (tone_valid_reg) begin
+        if (above != lock_reg) begin
+          if (lock_count_reg == LOCK_LAST) begin
+            lock_count_reg <= {COUNT_W{1'b0}};
+            lock_reg <= above;
+            loss_reg <= !above;
+          end else begin
+            lock_count_reg <= lock_count_reg + 1'b1;
+          end
+        end else begin
+          lock_count_reg <= {COUNT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  assign m_tim_valid = tim_valid_reg;
+  assign m_tim_mu = tim_mu_reg;
+  assign m_tim_step = tim_step_reg;
+  assign m_tone_valid = tone_valid_reg;
+  assign m_tone_metric = tone_reg;
+  assign m_tone_bank = tone_bank_reg;
+  assign tim_lock = lock_reg;
+  assign tim_loss = loss_reg;
 
 endmodule

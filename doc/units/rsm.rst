@@ -28,13 +28,17 @@ Timing word
 The TED sends one timing word for every valid bins beat, and the CDC sends
 exactly one bins beat for every valid sample beat, in the same order. The
 resampler pairs the k-th timing word with the k-th valid sample beat through
-a FIFO of 16 words, so it does not depend on how far the bins lead the
+a FIFO of 64 words, so it does not depend on how far the bins lead the
 samples. A sample beat pops the FIFO three clocks after it is presented, and a
-word is readable the clock after it is presented, which covers a bins lead of
-0 to 15 clocks. A word that arrives while the FIFO is full is discarded. A
-sample beat that finds the FIFO empty is interpolated with the word
-mu = 0, step = 0. Both are errors of the integration and the bound checker
-asserts that neither happens. The FIFO is emptied by reset only, because
+word is readable the clock after it is presented. A word may therefore reach
+the resampler from 61 clocks before its sample beat to two clocks after it,
+which with the TED's two clocks covers a bins lead of 0 to 63 clocks. The CDC
+chapter gives its lead as 4·log2(N) + 1 clocks (29 at N=128, 33 at N=256),
+so every N up to 2^15 fits. A word
+that arrives while the FIFO is full and no word leaves in that clock is
+discarded. A sample beat that finds the FIFO empty is interpolated with the
+word mu = 0, step = 0. Both are errors of the integration, and the bound
+checker asserts that neither happens. The FIFO is emptied by reset only, because
 ``acq_restart`` does not flush the beats in flight between the TED and the
 resampler.
 
@@ -50,7 +54,7 @@ p_j < 2P·2^15. The step is clamped by the TED to
 \|s\| <= STEP_MAX = min(32767, floor(2^21 / (2P+2))), so the valid candidates
 are always lanes 0 to K-1 with K = 2P-1, 2P or 2P+1, and q_j lies in
 (-2^15, 2·2^15). The TED's NCO moves mu to q_K - (2P-K)·2^15 for the next
-beat, which always lies in [0, 2^16).
+beat, which always lies in [0, 2^15 + STEP_MAX/64], so q_j stays below 2^16.
 
 Each word also toggles a parity bit when K is odd. The parity before a beat
 says whether its first valid output is an on-time sample (parity 0) or not.
@@ -68,9 +72,10 @@ windows (n_j in {j+1, j+2} for a negative step and {j+2, j+3} otherwise), and
 the fractional position is f = q_j mod 2^15. The output therefore sits four
 samples later than p_j counts, a fixed delay that the timing loop absorbs.
 
-The first valid beat after reset or ``acq_restart`` only fills the six-sample
-history and produces no output. Its word is still popped and still toggles the
-parity.
+The first beat to pop a word after reset, and after ``acq_restart`` (a beat
+popping in the clock of ``acq_restart`` counts as after it), only fills the
+six-sample history and produces no output. Its word is still popped and still
+toggles the parity.
 
 Every component (XI, XQ, YI, YQ) is interpolated alone with the same f by a
 cubic Lagrange Farrow structure in Horner form. With x_-1, x_0, x_1, x_2 the
@@ -98,8 +103,8 @@ Gearbox
 The gearbox (``dvk_rsm_gearbox``) holds up to CAP = 4P samples, which is 2P
 for one output beat plus a margin of 2P. In every clock the valid samples of
 the arriving beat are appended behind the held ones, and if at least 2P
-samples are then present the oldest 2P leave as one output beat. The output
-beat and its valid bit are registered. When fewer than 2P are present the
+samples are then present the oldest 2P leave as one output beat, oldest in
+lane 0. The output beat and its valid bit are registered. When fewer than 2P are present the
 output valid is low.
 
 The first sample kept after reset or ``acq_restart`` must be on-time. While
@@ -120,6 +125,9 @@ previous valid beat, because the Farrow window reaches six samples back. An
 output beat's ``m_pair_suspect`` is the OR of the bits of its 2P samples, so
 it covers every input beat that fed it.
 
+The occupancy update and the append shift form a loop of one clock, which is
+the unit's longest path at P=64.
+
 At +1,000 ppm the ADC delivers one sample more than needed every 1/(2P·0.001)
 beats (about eight beats at P=64), so a beat of 2P-1 samples arrives about
 every eight beats at P=64 and every 62 beats at P=8. The gearbox then idles
@@ -128,16 +136,17 @@ for one clock once every 2P such beats, about once per thousand clocks.
 Latency and reset
 -----------------
 
-A valid sample beat presented at clock t has its samples in the gearbox at
-clock t+17, so an output beat completed by that beat is presented at t+18.
+A valid sample beat presented at clock t has its samples at the gearbox input
+in clock t+18, so an output beat completed by that beat is presented at t+19.
 Samples that wait in the gearbox leave with a later beat. ``gb_overflow``
 is presented in the same clock as the output it accompanies.
 
 Reset clears the timing FIFO, the parity, the history-valid bit, every
 pipeline valid bit and the gearbox (occupancy zero, not aligned).
 ``acq_restart`` clears the history-valid bit and empties the gearbox but
-leaves the FIFO and the parity, and beats already in the pipeline still reach
-the gearbox.
+leaves the FIFO and the parity. Samples that reach the gearbox in the clock of
+``acq_restart`` are discarded, and later beats already in the pipeline still
+reach the gearbox.
 
 Verification
 ------------

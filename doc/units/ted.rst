@@ -49,13 +49,13 @@ The band edge at +Rs/2 lies at bin N/4. The spectral offset ``s_bin_offset``
     h = \mathrm{clamp}\left(\left\lfloor (ofs + 2^{15-n}) / 2^{16-n} \right\rfloor, -N/8, N/8\right)
 
 bins, where n = log2 N, which is round(ofs·N/65,536) with halves rounded up.
-For d = -W to W, with W = max(1, N/32), the detector uses the bin pairs
+For d = -W to W, with W = max(2, N/32), the detector uses the bin pairs
 
 .. math::
 
     a_d = (N/4 + h + d) \bmod N, \qquad b_d = (a_d + N/2) \bmod N
 
-At N=32 that is 3 pairs, at N=128 nine and at N=256 seventeen.
+At N=32 that is 5 pairs, at N=128 nine and at N=256 seventeen.
 
 Detector
 --------
@@ -85,8 +85,10 @@ r (32 bits):
 #. r is the final x, about 1.6468 times the magnitude.
 
 A_i = round(atan(2^-i)·65,536/(2π)) is the table ``dvk_ted_atan``. The tone
-metric is min(65,535, isqrt(r)·2^E), where isqrt is the integer square root
-rounded down.
+metric is min(65,535, (isqrt(r)·2^E) >> 8), where isqrt is the integer square
+root rounded down. At the CDC's bin scale and the level set by the FE, the
+metric of a clean QPSK signal is about 130 at N=32 and 530 at N=128, and it
+saturates only near full-scale bins.
 
 The timing error of the beat, in 2^-16 sample, is
 
@@ -108,26 +110,32 @@ The loop filter runs on every valid error while ``seq_state`` is TIMING or a
 later state, with L = log2(2P):
 
 =========  =========================================================  ======
-Register   Update per valid error                                     Width
+Register   Update                                                     Width
 =========  =========================================================  ======
-f          (e - e_prev) mod 2^16, signed, 0 if no previous error       16
-i          clamp(i + ((e·2^13) >>> (L+11)) + ((f·2^13) >>> (L+4)),    32
-           ±STEP_MAX·2^8)
+i          clamp(i + ((e·2^13) >>> (L+11)), ±STEP_MAX·2^8)            32
 s          clamp((i >>> 8) + ((e·2^5) >>> (L+5)), ±STEP_MAX)          16
 =========  =========================================================  ======
 
-The first term of i is the integral path, the second a frequency-locked
-assist that pulls in offsets that the phase loop alone would slip through.
-STEP_MAX is defined in the resampler chapter. Outside TIMING and later
-states, and after reset or ``acq_restart``, i, s and the previous error are
-zero and the NCO holds mu = 0.
+The error term of i is registered one clock after e, i updates in the next
+clock, and s one clock after i, from the new i and the error term of the same
+beat. The proportional path corrects 1/32 of the phase error per beat and the
+integral path has a damping of about 0.7. STEP_MAX is defined in the
+resampler chapter. Outside TIMING and later states, and in the clock of
+``acq_restart``, i and s are cleared and the NCO holds mu = 0.
+
+The phase moves 2P·ppm samples per beat, so the proportional path alone
+leaves an error of 64P·ppm samples while the integrator pulls in. At P=8 and
++1,000 ppm that is half a sample, the largest offset pulled in without a
+cycle slip. At P=64 the loop slips cycles during pull-in and has not been
+shown to lock.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three
 candidates mu + floor(K·s/64) + (K-2P)·2^15 for K = 2P-1, 2P, 2P+1 from
-products computed one clock ahead, and picks the one for the smallest K whose
-next candidate lane is invalid. The word of a beat leaves two clocks after its
-bins are presented.
+products computed one clock ahead, and takes the first that is not negative.
+The word carries the step of the clock before, the same step from which the
+products were formed. The word of a beat leaves two clocks after its bins are
+presented, in every state, so that every bins beat has its word.
 
 Lock
 ----
@@ -142,27 +150,31 @@ count without a pulse.
 Latency
 -------
 
-For bins presented at clock t, with V = ceil(log2(2W+1)) adder levels (2 at
+For bins presented at clock t, with V = ceil(log2(2W+1)) adder levels (3 at
 N=32, 4 at N=128, 5 at N=256):
 
 ====================================  ==============
 Output                                Clock
 ====================================  ==============
 m_tim word of the beat                t+2
-error e of the beat                   t+V+24
-first timing word using that error    bins at t+V+28
-tone metric and bank id               t+V+41
-tim_lock, tim_loss                    t+V+42
+error e of the beat                   t+V+23
+first timing word using that error    bins at t+V+26
+tone metric and bank id               t+V+40
+tim_lock, tim_loss                    t+V+41
 ====================================  ==============
 
-The tone metric is produced in every state. ``acq_restart`` and reset clear
-the valid bits of the detector pipeline, so beats in flight give no metric.
+The tone metric is produced in every state. ``acq_restart`` clears the valid
+bits of the detector pipeline, so beats in flight give no error and no metric,
+but it does not touch the input register, so their timing words are still
+sent.
 
 Verification
 ------------
 
 The ``ted`` test feeds bins from a NumPy FFT of a synthetic RRC QPSK signal at
-two samples per symbol, checks every tone metric bit for bit against a model
-written from this chapter, and checks that the loop locks on a timing offset
-with the ADC +500 ppm fast, and with a DGD of T/2 where the plain X+Y sum
-vanishes.
+two samples per symbol, checks every timing word, tone metric and lock
+output bit for bit against a clock-stepped model written from this chapter
+(with spectral offsets up to ±12,000, past the clamp, before the loop starts),
+and checks that the loop locks on a timing offset
+with the ADC +500 ppm fast, and with a DGD of T/2 at a 45-degree
+polarization state, where the plain X+Y sum vanishes.

@@ -1,0 +1,64 @@
+// TED checker: one timing word per bins beat, step range, loop hold and lock outputs
+module dvk_ted_sva #(
+    parameter integer SPC = 8
+) (
+    input wire        clk,
+    input wire        rst_reg,
+    input wire        loop_run,
+    input wire        in_valid_reg,
+    input wire [15:0] mu_reg,
+    input wire        m_tim_valid,
+    input wire [15:0] m_tim_mu,
+    input wire [15:0] m_tim_step,
+    input wire        m_tone_valid,
+    input wire        tim_lock,
+    input wire        tim_loss
+);
+
+  localparam integer STEP_LIMIT = ((1 << 21) / (2 * SPC + 2) < 32767) ? (1 << 21) / (2 * SPC + 2) : 32767;
+
+  word_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_reg) in_valid_reg |=> m_tim_valid);
+
+  no_word_without_beat :
+  assert property (@(posedge clk) disable iff (!rst_reg) !in_valid_reg |=> !m_tim_valid);
+
+  step_clamped :
+  assert property (@(posedge clk) disable iff (!rst_reg) m_tim_valid |-> $signed(
+      m_tim_step
+  ) <= STEP_LIMIT && $signed(
+      m_tim_step
+  ) >= -STEP_LIMIT);
+
+  mu_in_range :
+  assert property (@(posedge clk) disable iff (!rst_reg) m_tim_valid |->
+      m_tim_mu <= (1 << 15) + (STEP_LIMIT >> 6));
+
+  nominal_while_held :
+  assert property (@(posedge clk) disable iff (!rst_reg) !loop_run |=> mu_reg == 16'd0);
+
+  loss_clears_lock :
+  assert property (@(posedge clk) disable iff (!rst_reg) tim_loss |-> !tim_lock);
+
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_reg) !$isunknown(
+      {m_tim_valid, m_tone_valid, tim_lock, tim_loss}
+  ));
+
+endmodule
+
+bind dvk_ted dvk_ted_sva #(
+    .SPC(SPC)
+) u_ted_sva (
+    .clk         (clk),
+    .rst_reg     (rst_reg),
+    .loop_run    (loop_run),
+    .in_valid_reg(in_valid_reg),
+    .mu_reg      (mu_reg),
+    .m_tim_valid (m_tim_valid),
+    .m_tim_mu    (m_tim_mu),
+    .m_tim_step  (m_tim_step),
+    .m_tone_valid(m_tone_valid),
+    .tim_lock    (tim_lock),
+    .tim_loss    (tim_loss)
+);

@@ -1,0 +1,129 @@
+// TED testbench: replays model bins and compares timing words, tone and lock every clock.
+module tb_ted;
+
+  parameter integer SPC = 8;
+  parameter integer NFFT = 32;
+  parameter integer MAX_CLK = 5000;
+
+  localparam integer BIN_W = 2 * NFFT * 24;
+  localparam integer STIM_W = BIN_W + 39;
+  localparam integer EXP_W = 53;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg acq_restart = 1'b0;
+  reg [3:0] seq_state = 4'd0;
+  reg [15:0] cfg_tone_thr = 16'd0;
+  reg s_bin_valid = 1'b0;
+  reg [BIN_W-1:0] s_bin_data = '0;
+  reg s_bin_bank = 1'b0;
+  reg [15:0] s_bin_offset = '0;
+  wire m_tim_valid;
+  wire [15:0] m_tim_mu;
+  wire [15:0] m_tim_step;
+  wire m_tone_valid;
+  wire [15:0] m_tone_metric;
+  wire m_tone_bank;
+  wire tim_lock;
+  wire tim_loss;
+
+  reg [STIM_W-1:0] stim[MAX_CLK];
+  reg [EXP_W-1:0] expect_mem[MAX_CLK];
+
+  dvk_ted #(
+      .SPC (SPC),
+      .NFFT(NFFT)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .acq_restart  (acq_restart),
+      .seq_state    (seq_state),
+      .cfg_tone_thr (cfg_tone_thr),
+      .s_bin_valid  (s_bin_valid),
+      .s_bin_data   (s_bin_data),
+      .s_bin_bank   (s_bin_bank),
+      .s_bin_offset (s_bin_offset),
+      .m_tim_valid  (m_tim_valid),
+      .m_tim_mu     (m_tim_mu),
+      .m_tim_step   (m_tim_step),
+      .m_tone_valid (m_tone_valid),
+      .m_tone_metric(m_tone_metric),
+      .m_tone_bank  (m_tone_bank),
+      .tim_lock     (tim_lock),
+      .tim_loss     (tim_loss)
+  );
+
+  always #1 clk = ~clk;
+
+  integer errors = 0;
+  integer words = 0;
+  integer tones = 0;
+  integer locked_clocks = 0;
+  integer nclk = 0;
+  integer cycle = 0;
+  string dir;
+  reg [EXP_W-1:0] expected;
+  reg [EXP_W-1:0] actual;
+
+  initial begin
+    if (!$value$plusargs("dir=%s", dir)) dir = "build/ted";
+    if (!$value$plusargs("nclk=%d", nclk)) nclk = 0;
+    if (nclk <= 0 || nclk > MAX_CLK) begin
+      $display("FAIL ted: bad clock count %0d", nclk);
+      $finish;
+    end
+    $readmemh({dir, "/stim.hex"}, stim);
+    $readmemh({dir, "/exp.hex"}, expect_mem);
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    @(posedge clk);
+    #0.5;
+    for (int index = 0; index < nclk; index++) begin
+      s_bin_data = stim[index][BIN_W-1:0];
+      s_bin_offset = stim[index][BIN_W+:16];
+      cfg_tone_thr = stim[index][BIN_W+16+:16];
+      s_bin_valid = stim[index][BIN_W+32];
+      s_bin_bank = stim[index][BIN_W+33];
+      acq_restart = stim[index][BIN_W+34];
+      seq_state = stim[index][BIN_W+35+:4];
+      #0.1;
+      expected = expect_mem[index];
+      actual = {
+        tim_loss,
+        tim_lock,
+        m_tone_bank,
+        m_tone_metric,
+        m_tone_valid,
+        m_tim_step,
+        m_tim_mu,
+        m_tim_valid
+      };
+      if (!m_tim_valid) actual[32:1] = '0;
+      if (!m_tone_valid) actual[50:34] = '0;
+      if (actual !== expected) begin
+        if (errors < 10) $display("ERROR clock %0d: dut %h model %h", index, actual, expected);
+        errors++;
+      end
+      if (m_tim_valid) words++;
+      if (m_tone_valid) tones++;
+      if (tim_lock) locked_clocks++;
+      @(posedge clk);
+      #0.5;
+    end
+    $display("ted N=%0d: %0d clocks, %0d timing words, %0d tone metrics, %0d clocks locked", NFFT,
+             nclk, words, tones, locked_clocks);
+    if (errors == 0 && words > 0 && tones > 0 && locked_clocks > 0) $display("PASS ted %s", dir);
+    else $display("FAIL ted %s: %0d errors", dir, errors);
+    $finish;
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CLK + 100) begin
+      $display("FAIL ted: watchdog");
+      $finish;
+    end
+  end
+
+endmodule

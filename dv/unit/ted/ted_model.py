@@ -1,0 +1,353 @@
+#!/usr/bin/env python3
+"""Clock-stepped model of the timing detector chapter, and the synthetic bins it is fed."""
+import argparse
+import math
+import os
+
+import numpy as np
+
+BIN_W = 12
+STEPS = 12
+ST_TIMING = 3
+LOCK_COUNT = 64
+
+
+def step_max(spc):
+    return min(32767, (1 << 21) // (2 * spc + 2))
+
+
+def wrap16(value):
+    value &= 0xFFFF
+    return value - 65536 if value >= 32768 else value
+
+
+def isqrt_floor(value):
+    return math.isqrt(value)
+
+
+ATAN = [round(math.atan(2.0 ** -i) * 65536 / (2 * math.pi)) for i in range(16)]
+
+
+def cordic(re, im):
+    if re < 0:
+        x, y, z = -re, -im, 32768
+    else:
+        x, y, z = re, im, 0
+    for i in range(STEPS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+    return x, z & 0xFFFF
+
+
+def detector(bins, offset, nfft):
+    """bins: int array [2, N, 2] (pol, bin, re/im). Returns (angle, magnitude, exponent, matrix)."""
+    log2n = int(math.log2(nfft))
+    half_w = max(2, nfft // 32)
+    shift = (offset + (1 << (15 - log2n))) >> (16 - log2n)
+    shift = max(-nfft // 8, min(nfft // 8, shift))
+    entries = []
+    for pol_a in range(2):
+        for pol_b in range(2):
+            acc_re = 0
+            acc_im = 0
+            for d in range(-half_w, half_w + 1):
+                ka = (nfft // 4 + shift + d) % nfft
+                kb = (ka + nfft // 2) % nfft
+                ar, ai = int(bins[pol_a, ka, 0]), int(bins[pol_a, ka, 1])
+                br, bi = int(bins[pol_b, kb, 0]), int(bins[pol_b, kb, 1])
+                acc_re += ar * br + ai * bi
+                acc_im += ai * br - ar * bi
+            entries.append((acc_re, acc_im))
+    merged = 0
+    for re, im in entries:
+        for v in (re, im):
+            merged |= (~v if v < 0 else v)
+    top = merged.bit_length() - 1
+    exponent = top - 12 if top >= 13 else 0
+    norm = [(re >> exponent, im >> exponent) for re, im in entries]
+    (ar, ai), (br, bi), (cr, ci), (dr, di) = norm
+    det_re = (ar * dr - ai * di) - (br * cr - bi * ci)
+    det_im = (ar * di + ai * dr) - (br * ci + bi * cr)
+    magnitude, angle = cordic(det_re, det_im)
+    return angle, magnitude, exponent, entries
+
+
+def tone_metric(magnitude, exponent):
+    return min(65535, (isqrt_floor(magnitude) << exponent) >> 8)
+
+
+def nco_next(spc, mu, step):
+    lanes = 2 * spc
+    short = mu + ((step * (lanes - 1)) >> 6) - (1 << 15)
+    full = mu + ((step * lanes) >> 6)
+    long_ = mu + ((step * (lanes + 1)) >> 6) + (1 << 15)
+    if short >= 0:
+        return short
+    if full >= 0:
+        return full
+    return long_
+
+
+def run_loop(spc, nfft, clocks):
+    """clocks: list of dicts (valid, bins, offset, bank, state, restart, thr).
+    Returns per clock the outputs visible in that clock."""
+    lanes = 2 * spc
+    log2l = int(math.log2(lanes))
+    levels = math.ceil(math.log2(2 * max(2, nfft // 32) + 1))
+    at_err = levels + 22
+    at_tone = levels + 39
+    smax = step_max(spc)
+    total = len(clocks) + at_tone + 4
+    out = [dict(tim=None, tone=None, lock=0, loss=0) for _ in range(total + 1)]
+    err_at = {}
+    tone_at = {}
+    mu = 0
+    integ = 0
+    step = 0
+    step_use = 0
+    adv_step = 0
+    err_prev = 0
+    err_prev_valid = False
+    lf_valid = False
+    lf_sum = 0
+    lf_prop = 0
+    lf_prop_d = 0
+    lf_int_valid = False
+    lock = 0
+    loss = 0
+    count = 0
+    restarts = set(c for c, item in enumerate(clocks) if item["restart"])
+    for clock in range(total):
+        item = clocks[clock] if clock < len(clocks) else dict(valid=0, state=clocks[-1]["state"], restart=0,
+                                                              thr=clocks[-1]["thr"])
+        run = item["state"] >= ST_TIMING and not item["restart"]
+        # bins presented at clock-1 are in the input register now
+        prev = clocks[clock - 1] if 0 < clock <= len(clocks) else None
+        in_valid = prev is not None and prev["valid"]
+        next_mu = mu
+        if in_valid:
+            out[clock + 1]["tim"] = (mu, step_use & 0xFFFF)
+            # a restart drops beats in the detector pipeline
+            restarted = any(r in restarts for r in range(clock, clock + at_tone))
+            angle, magnitude, exponent, _ = detector(prev["bins"], prev["offset"], nfft)
+            if not any(r in restarts for r in range(clock, clock + at_err)):
+                err = wrap16(-angle - 2 * (mu & 0x7FFF))
+                err_at[clock + at_err] = err
+            if not restarted:
+                tone_at[clock + at_tone] = (tone_metric(magnitude, exponent), prev["bank"])
+            if run:
+                next_mu = nco_next(spc, mu, adv_step)
+        if not run:
+            next_mu = 0
+
+        err_valid = clock in err_at
+        err = err_at.get(clock, 0)
+
+        # loop filter registers
+        if not run:
+            n_err_prev_valid, n_lf_valid, n_lf_int_valid = False, False, False
+            n_integ, n_step, n_step_use, n_adv = 0, 0, 0, 0
+        else:
+            n_err_prev_valid = err_prev_valid or err_valid
+            n_lf_valid = err_valid
+            n_lf_int_valid = lf_valid
+            n_integ = integ
+            if lf_valid:
+                limit = smax * 256
+                n_integ = max(-limit, min(limit, integ + lf_sum))
+            n_step = step
+            if lf_int_valid:
+                n_step = max(-smax, min(smax, (integ >> 8) + lf_prop_d))
+            n_step_use = step
+            n_adv = step
+        n_lf_sum = (err << 13) >> (log2l + 11)
+        n_lf_prop = (err << 5) >> (log2l + 5)
+        n_lf_prop_d = lf_prop
+        n_err_prev = err if err_valid else err_prev
+
+        # tone and lock
+        tone = tone_at.get(clock)
+        if tone is not None:
+            out[clock]["tone"] = tone
+        n_lock, n_loss, n_count = lock, 0, count
+        if not run:
+            n_lock, n_count = 0, 0
+        elif tone is not None:
+            above = tone[0] > item["thr"]
+            if above != bool(lock):
+                if count == LOCK_COUNT - 1:
+                    n_count = 0
+                    n_lock = int(above)
+                    n_loss = int(not above)
+                else:
+                    n_count = count + 1
+            else:
+                n_count = 0
+        out[clock + 1]["lock"] = n_lock
+        out[clock + 1]["loss"] = n_loss
+
+        mu = next_mu
+        err_prev_valid, lf_valid, lf_int_valid = n_err_prev_valid, n_lf_valid, n_lf_int_valid
+        integ, step, step_use, adv_step = n_integ, n_step, n_step_use, n_adv
+        lf_sum, lf_prop, lf_prop_d, err_prev = n_lf_sum, n_lf_prop, n_lf_prop_d, n_err_prev
+        lock, loss, count = n_lock, n_loss, n_count
+    return out[:total]
+
+
+def rrc(t, beta=0.2):
+    """Root-raised-cosine pulse, t in symbols."""
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    small = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(4 * beta * t) - 1) < 1e-9
+    rest = ~(small | edge)
+    out[small] = 1 - beta + 4 * beta / np.pi
+    out[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta)) +
+                                     (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    tr = t[rest]
+    out[rest] = (np.sin(np.pi * tr * (1 - beta)) + 4 * beta * tr * np.cos(np.pi * tr * (1 + beta))) / \
+        (np.pi * tr * (1 - (4 * beta * tr) ** 2))
+    return out
+
+
+def make_signal(rng, samples, ppm, tau, dgd, angle):
+    """Two polarizations sampled by an ADC ppm fast, DGD in symbols between the principal states."""
+    symbols = samples // 2 + 64
+    data = (rng.integers(0, 2, (2, symbols)) * 2 - 1) + 1j * (rng.integers(0, 2, (2, symbols)) * 2 - 1)
+    times = np.arange(samples) / (2.0 * (1 + ppm * 1e-6)) + tau / 2.0 + 32
+    rot = np.array([[math.cos(angle), -math.sin(angle)], [math.sin(angle), math.cos(angle)]])
+    launched = rot @ data
+    out = np.zeros((2, samples), dtype=complex)
+    span = 16
+    for state, delay in ((0, dgd / 2), (1, -dgd / 2)):
+        base = np.floor(times - delay).astype(int)
+        for offset in range(-span, span + 1):
+            index = base + offset
+            out[state] += launched[state, index] * rrc(times - delay - index)
+    received = rot.T @ out
+    received *= 64 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
+    return received
+
+
+def make_bins(spc, nfft, received, beats):
+    lanes = 2 * spc
+    # the CDC's bin scale, 2^-floor(log2(N)/2) of the DFT in input LSBs
+    scale = 2.0 ** -(int(math.log2(nfft)) // 2)
+    bins = []
+    for beat in range(beats):
+        end = (beat + 1) * lanes + nfft
+        frame = received[:, end - nfft:end]
+        quantized = np.clip(np.round(frame.real), -512, 511) + 1j * np.clip(np.round(frame.imag), -512, 511)
+        spectrum = np.fft.fft(quantized, axis=1) * scale
+        part = np.stack([np.clip(np.round(spectrum.real), -2048, 2047),
+                         np.clip(np.round(spectrum.imag), -2048, 2047)], axis=-1).astype(np.int64)
+        bins.append(part)
+    return bins
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--spc", type=int, default=8)
+    parser.add_argument("--nfft", type=int, required=True)
+    parser.add_argument("--beats", type=int, default=3000)
+    parser.add_argument("--ppm", type=float, default=500.0)
+    parser.add_argument("--tau", type=float, default=0.3)
+    parser.add_argument("--dgd", type=float, default=0.0)
+    parser.add_argument("--angle", type=float, default=0.0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    lanes = 2 * args.spc
+    received = make_signal(rng, (args.beats + 2) * lanes + args.nfft, args.ppm, args.tau, args.dgd, args.angle)
+    bins = make_bins(args.spc, args.nfft, received, args.beats)
+
+    # plain X+Y sum against the determinant, coherently over 200 beats of a clean clock
+    still = make_bins(args.spc, args.nfft, make_signal(np.random.default_rng(args.seed + 1),
+                                                       202 * lanes + args.nfft, 0.0, args.tau, args.dgd,
+                                                       args.angle), 200)
+    plain = 0j
+    det = 0j
+    for part in still:
+        _, _, _, entries = detector(part, 0, args.nfft)
+        xx, xy, yx, yy = (complex(*entry) for entry in entries)
+        plain += xx + yy
+        det += xx * yy - xy * yx
+    ratio = abs(plain) / math.sqrt(abs(det) * len(still))
+    tones = [tone_metric(*detector(part, 0, args.nfft)[1:3]) for part in bins[:200]]
+    thr = int(np.median(tones) * 0.4)
+
+    # stimulus: sequencer reaches TIMING after 100 beats, one restart later
+    clocks = []
+    start = 100
+    for beat, part in enumerate(bins):
+        state = ST_TIMING if beat >= start else 2
+        # spectral offsets, beyond the clamp too, before the loop runs
+        offset = int(rng.integers(-12000, 12001)) if beat < start else 0
+        clocks.append(dict(valid=1, bins=part, offset=offset, bank=beat & 1, state=state, restart=0, thr=thr))
+        if beat % 7 == 3:
+            clocks.append(dict(valid=0, bins=None, offset=0, bank=0, state=state, restart=0, thr=thr))
+    restart_at = len(clocks) // 2
+    clocks[restart_at]["restart"] = 1
+    out = run_loop(args.spc, args.nfft, clocks)
+
+    # lock quality from the model's own words
+    words = [o["tim"] for o in out if o["tim"] is not None]
+    steps = np.array([w[1] - 65536 if w[1] >= 32768 else w[1] for w in words[-600:]])
+    expected_step = args.ppm * 1e-6 * (1 << 21)
+    mean_step = float(np.mean(steps))
+    position = []
+    for index, (mu, step) in enumerate(words):
+        position.append(index * lanes + mu / 32768.0)
+    residual = []
+    for index in range(len(words) - 600, len(words)):
+        sample_time = position[index]
+        symbol_phase = (sample_time / (2 * (1 + args.ppm * 1e-6)) * 2) % 1.0
+        residual.append(symbol_phase)
+    residual = np.unwrap(np.array(residual) * 2 * np.pi) / (2 * np.pi)
+    jitter = float(np.std(residual))
+    locked = out[-1]["lock"]
+    lost = sum(o["loss"] for o in out)
+    print(f"model N={args.nfft} dgd={args.dgd}: tone threshold {thr}, plain/determinant ratio {ratio:.3f}, "
+          f"mean step {mean_step:.1f} for {expected_step:.1f}, phase jitter {jitter:.4f} samples, "
+          f"lock {locked}, loss pulses {lost}")
+    ok = locked == 1 and abs(mean_step - expected_step) < 0.1 * expected_step and jitter < 0.15
+    if args.dgd == 0.5:
+        ok = ok and ratio < 0.5
+    with open(os.path.join(args.out, "model.txt"), "w") as handle:
+        handle.write("MODEL_OK\n" if ok else "MODEL_BAD\n")
+
+    nclk = len(out)
+    bin_w = 2 * args.nfft * 2 * BIN_W
+    with open(os.path.join(args.out, "stim.hex"), "w") as handle:
+        for clock in range(nclk):
+            item = clocks[clock] if clock < len(clocks) else dict(valid=0, bins=None, offset=0, bank=0,
+                                                                  state=clocks[-1]["state"], restart=0)
+            data = 0
+            if item["bins"] is not None:
+                for pol in range(2):
+                    for k in range(args.nfft):
+                        re, im = (int(v) & 0xFFF for v in item["bins"][pol, k])
+                        data |= (re | (im << 12)) << (24 * (pol * args.nfft + k))
+            ctl = item["valid"] | (item["bank"] << 1) | (item["restart"] << 2) | (item["state"] << 3)
+            word = data | (((item["offset"] & 0xFFFF) | (thr << 16) | (ctl << 32)) << bin_w)
+            handle.write(f"{word:x}\n")
+    with open(os.path.join(args.out, "exp.hex"), "w") as handle:
+        for o in out:
+            tim = o["tim"]
+            tone = o["tone"]
+            word = 0
+            if tim is not None:
+                word |= 1 | (tim[0] << 1) | (tim[1] << 17)
+            if tone is not None:
+                word |= (1 << 33) | (tone[0] << 34) | (tone[1] << 50)
+            word |= (o["lock"] << 51) | (o["loss"] << 52)
+            handle.write(f"{word:x}\n")
+    with open(os.path.join(args.out, "stim.cfg"), "w") as handle:
+        handle.write(f"{nclk}\n")
+
+
+if __name__ == "__main__":
+    main()
