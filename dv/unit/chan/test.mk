@@ -1,0 +1,4 @@
+UNIT_TESTS += chan
+
+test-chan:
+	python3 dv/unit/chan/check_chan.py

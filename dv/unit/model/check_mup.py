@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+"""MUP with the MEQ in closed loop: first update exact against numpy, CMA convergence, DD pairing."""
+import math
+import sys
+
+import numpy as np
+
+from common import SPC, Checker, main_guard, run_unit
+
+LANES = 2 * SPC
+GRAD = min(SPC, 16)
+EQ_CMA, EQ_DD = 4, 8
+
+
+def rnd_sat(v, shift, width):
+    r = math.floor((v + (1 << (shift - 1))) / (1 << shift))
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, r))
+
+
+def signal(rng, beats):
+    count = beats * SPC + 64
+    syms = (rng.choice([-1, 1], (2, count)) + 1j * rng.choice([-1, 1], (2, count)))
+    up = np.zeros((2, 2 * count), complex)
+    up[:, 0::2] = syms
+    freq = np.fft.fftfreq(2 * count, d=0.5)
+    mag = np.abs(freq)
+    rrc = np.where(mag <= 0.4, 1.0, np.where(mag <= 0.6, np.sqrt(0.5 * (1 + np.cos(np.pi / 0.2 * (mag - 0.4)))), 0.0))
+    x = np.fft.ifft(np.fft.fft(up, axis=1) * rrc, axis=1)
+    angle = 0.5
+    mix = np.array([[math.cos(angle), -math.sin(angle)], [math.sin(angle), math.cos(angle)]]) @ x
+    mix *= 64 / np.sqrt(np.mean(mix.real ** 2))
+    mix += rng.normal(0, 3, mix.shape) + 1j * rng.normal(0, 3, mix.shape)
+    return np.round(mix), syms
+
+
+def line(valid, state, restart, pairs=None, dec=None):
+    fields = [valid, state, restart, 0 if dec is None else 1, 0 if dec is None else dec[0]]
+    if pairs is None:
+        fields += [0] * 4 * LANES
+    else:
+        for v in pairs:
+            fields += [int(v.real), int(v.imag)]
+    if dec is None:
+        fields += [0] * 8 * GRAD
+    else:
+        for d, c in dec[1]:
+            fields += [int(d.real), int(d.imag), int(c.real), int(c.imag)]
+    return " ".join(str(v) for v in fields)
+
+
+def main():
+    checker = Checker("model_mup")
+    rng = np.random.default_rng(101)
+    beats = 4000
+    x, _ = signal(rng, beats)
+    rows = [line(0, EQ_CMA, 0)]
+    beat_pairs = []
+    for b in range(beats):
+        pairs = np.concatenate([x[0, b * LANES:(b + 1) * LANES], x[1, b * LANES:(b + 1) * LANES]])
+        beat_pairs.append(pairs)
+        rows.append(line(1, EQ_CMA, 0, pairs))
+    # DD with a decision for a beat number that was never stored
+    missing = (beats + 50) % (8192 // SPC)
+    phasor = [(complex(128, 128), complex(1024, 0))] * (2 * GRAD)
+    rows += [line(0, EQ_DD, 0)] * 3
+    rows.append(line(0, EQ_DD, 0, dec=(missing, phasor)))
+    rows += [line(0, EQ_DD, 0)] * 12
+    out = run_unit("mup", 0, rows, "mup")
+
+    sym_rows = [(c, r) for c, r in enumerate(out) if r[0] == "1"]
+    tap_rows = [(c, r) for c, r in enumerate(out) if r[2] == "1"]
+    first_sym = sym_rows[0][0]
+    # spike at the first clock, then the first CMA update on the port 11 clocks after the first MEQ output
+    checker.check("mup spike", tap_rows[0][0] == 0, f"first tap set in clock {tap_rows[0][0]}")
+    first_update = next((c for c, _ in tap_rows if c > 0), None)
+    checker.check("mup latency", first_update == first_sym + 11,
+                  f"first update on the port in clock {first_update}, MEQ output in {first_sym} (loop of 18 clocks)")
+
+    # first update exact: error from the MEQ output, gradient from the MEQ window of that beat
+    r = sym_rows[0][1]
+    y = np.array([float(v) for v in r[5:5 + 4 * SPC]]).reshape(-1, 2) @ [1, 1j]
+    fill = math.ceil(23 / LANES)
+    stream = [np.concatenate([p[:LANES] for p in beat_pairs]), np.concatenate([p[LANES:] for p in beat_pairs])]
+    base = fill * LANES
+    master = np.zeros((4, 15), complex)
+    master[0, 7] = master[3, 7] = 2 ** 22
+    sigma = 9 + int(math.log2(GRAD)) - 9
+    errors = np.zeros((2, GRAD), complex)
+    for p in range(2):
+        for n in range(GRAD):
+            v = y[p * SPC + n]
+            s = int(v.real) ** 2 + int(v.imag) ** 2
+            rr = max(-8192, min(8191, (32768 + 32 - s) >> 6))
+            errors[p, n] = complex(rnd_sat(int(v.real) * rr, 8, 12), rnd_sat(int(v.imag) * rr, 8, 12))
+    want = []
+    for f in range(4):
+        p, q = divmod(f, 2)
+        for k in range(15):
+            g = sum(errors[p, n] * np.conj(stream[q][base + 2 * n + k - 19]) for n in range(GRAD))
+            m = master[f, k]
+            re = int(m.real) + (int(g.real) >> sigma) - (int(m.real) >> 16)
+            im = int(m.imag) + (int(g.imag) >> sigma) - (int(m.imag) >> 16)
+            want += [rnd_sat(re, 12, 12), rnd_sat(im, 12, 12)]
+    got = [int(float(v)) for v in dict(tap_rows)[first_update][dict(tap_rows)[first_update].index("t") + 1:]]
+    checker.check("mup first update", got == want, f"{sum(a != b for a, b in zip(got, want))} of 120 tap parts differ")
+
+    # CMA convergence: output modulus at the CMA radius, and each output on one polarization
+    tail = np.array([[float(v) for v in row[5:5 + 4 * SPC]] for _, row in sym_rows[-800:]]).reshape(-1, 2 * SPC, 2)
+    out_x = (tail[:, :SPC, 0] + 1j * tail[:, :SPC, 1]).ravel()
+    spread = np.std(np.abs(out_x) ** 2) / 32768
+    checker.check("mup cma modulus", abs(np.mean(np.abs(out_x) ** 2) / 32768 - 1) < 0.1 and spread < 0.25,
+                  f"mean |y|^2 {np.mean(np.abs(out_x) ** 2):.0f} against 32768, spread {spread:.3f}")
+    conv = [int(row[3]) for _, row in sym_rows]
+    checker.check("mup eq_conv", conv[-1] == 1, f"eq_conv {conv[-1]} at the end, first set at output beat "
+                  f"{conv.index(1) if 1 in conv else None}")
+    dropped = int(out[-1][4])
+    checker.check("mup dd pairing", dropped == 1, f"{dropped} decisions dropped (one for an unseen beat number)")
+    return checker.finish()
+
+
+if __name__ == "__main__":
+    sys.exit(main_guard(main))

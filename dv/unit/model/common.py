@@ -1,0 +1,51 @@
+"""Helpers shared by the reference model self-checks."""
+import os
+import subprocess
+import sys
+
+BUILD = os.environ.get("BUILD", "build")
+SPC = int(os.environ.get("SPC", "8"))
+UNIT = os.path.join(BUILD, "model", "dvk_unit")
+OUT = os.path.join(BUILD, "model_test")
+
+
+class Checker:
+    def __init__(self, name):
+        self.name = name
+        self.failures = []
+
+    def check(self, label, ok, detail):
+        print(f"{'ok  ' if ok else 'FAIL'} {label}: {detail}")
+        if not ok:
+            self.failures.append(label)
+
+    def finish(self):
+        if self.failures:
+            print(f"FAIL {self.name}: {len(self.failures)} checks failed: {' '.join(self.failures)}")
+            return 1
+        print(f"PASS {self.name}")
+        return 0
+
+
+def run_unit(unit, mod, lines, tag, use_float=False, extra=()):
+    os.makedirs(OUT, exist_ok=True)
+    stim = os.path.join(OUT, f"{tag}.stim")
+    result = os.path.join(OUT, f"{tag}.out")
+    with open(stim, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    command = [UNIT, unit, str(SPC), str(mod), stim, result] + (["float"] if use_float else []) + list(extra)
+    subprocess.run(command, check=True)
+    with open(result) as handle:
+        return [line.split() for line in handle]
+
+
+def main_guard(function):
+    try:
+        return function()
+    except Exception as error:
+        print(f"FAIL run: {type(error).__name__}: {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(0)

@@ -1,0 +1,72 @@
+UNIT_TESTS += model_dmp
+
+model-unit-driver:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit
+
+test-model_dmp: model-unit-driver
+	python3 dv/unit/model/check_dmp.py
+
+UNIT_TESTS += model_fe
+
+test-model_fe: model-unit-driver
+	python3 dv/unit/model/check_fe.py
+
+UNIT_TESTS += model_rsm
+
+test-model_rsm: model-unit-driver
+	python3 dv/unit/model/check_rsm.py
+
+UNIT_TESTS += model_fft model_cdc
+
+test-model_fft: model-unit-driver
+	python3 dv/unit/model/check_cdc.py fft
+
+test-model_cdc: model-unit-driver
+	python3 dv/unit/model/check_cdc.py
+
+UNIT_TESTS += model_meq
+
+test-model_meq: model-unit-driver
+	python3 dv/unit/model/check_meq.py
+
+UNIT_TESTS += model_ctl
+
+test-model_ctl: model-unit-driver
+	python3 dv/unit/model/check_ctl.py
+
+UNIT_TESTS += model_top
+
+test-model_top:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build $(BUILD)/model/dpi_check
+	python3 dv/unit/model/check_top.py
+
+UNIT_TESTS += model_frm
+
+test-model_frm: model-unit-driver
+	python3 dv/unit/model/check_frm.py
+
+UNIT_TESTS += model_foe
+
+test-model_foe: model-unit-driver
+	python3 dv/unit/model/check_foe.py
+
+UNIT_TESTS += model_cpr
+
+test-model_cpr: model-unit-driver
+	python3 dv/unit/model/check_cpr.py
+
+UNIT_TESTS += model_mup
+
+test-model_mup: model-unit-driver
+	python3 dv/unit/model/check_mup.py
+
+UNIT_TESTS += model_ted
+
+test-model_ted: model-unit-driver
+	python3 dv/unit/model/check_ted.py
+
+UNIT_TESTS += model_acq
+
+test-model_acq:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_acq.py

@@ -1,0 +1,531 @@
+// Clock-by-clock driver of single unit models for the model self-checks
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <iostream>
+#include <sstream>
+#include <string>
+
+#include "dvk_cdc.h"
+#include "dvk_cpr.h"
+#include "dvk_ctl.h"
+#include "dvk_dmp.h"
+#include "dvk_fe.h"
+#include "dvk_foe.h"
+#include "dvk_frm.h"
+#include "dvk_meq.h"
+#include "dvk_mup.h"
+#include "dvk_rsm.h"
+#include "dvk_ted.h"
+
+using namespace dvk;
+
+static int usage() {
+  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc]\n");
+  return 2;
+}
+
+template <class A>
+static int run_dmp(const Config& config, std::istream& in, std::ostream& out) {
+  Dmp<A> dmp(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    FrameBeat<typename A::V> beat;
+    int valid, start, force;
+    fields >> valid >> start >> force;
+    beat.valid = valid;
+    beat.start = start;
+    beat.sym.resize(lanes);
+    beat.erase.resize(lanes);
+    beat.known.resize(lanes);
+    beat.ref.resize(lanes);
+    for (int i = 0; i < lanes; ++i) {
+      int re, im, erase, known, ref;
+      fields >> re >> im >> erase >> known >> ref;
+      beat.sym[i].re = re;
+      beat.sym[i].im = im;
+      beat.erase[i] = erase;
+      beat.known[i] = known;
+      beat.ref[i] = ref;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto result = dmp.step(beat, force);
+    out << int(result.beat.valid) << ' ' << int(result.beat.valid && result.beat.start) << ' '
+        << int(result.mon_valid);
+    for (int p = 0; p < 2; ++p) out << ' ' << A::real(result.sig_pow[p]) << ' ' << A::real(result.noise_var[p]);
+    if (result.beat.valid) {
+      for (int i = 0; i < lanes; ++i) out << ' ' << int(result.beat.erase[i]);
+      for (auto v : result.beat.llr) out << ' ' << A::real(v);
+    }
+    out << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_fe(const Config& config, std::istream& in, std::ostream& out) {
+  Config active = config;
+  std::string line;
+  std::streampos first = in.tellg();
+  if (std::getline(in, line) && line.rfind("cfg", 0) == 0) {
+    std::istringstream fields(line.substr(3));
+    for (int t = 0; t < 4; ++t) fields >> active.skew[t];
+    fields >> active.los_level;
+  } else {
+    in.seekg(first);
+  }
+  Fe<A> fe(active);
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    AdcBeat beat;
+    int valid, clear_bits;
+    fields >> valid >> clear_bits;
+    beat.valid = valid;
+    for (int t = 0; t < 4; ++t) {
+      beat.code[t].resize(lanes);
+      for (int l = 0; l < lanes; ++l) fields >> beat.code[t][l];
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    bool clear[4];
+    for (int t = 0; t < 4; ++t) clear[t] = (clear_bits >> t) & 1;
+    auto result = fe.step(beat, clear);
+    out << int(result.beat.valid) << ' ' << int(result.beat.suspect) << ' ' << int(result.los) << ' '
+        << int(result.settled);
+    for (int t = 0; t < 4; ++t) out << ' ' << result.clip_cnt[t];
+    if (result.beat.valid)
+      for (auto& s : result.beat.smp) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+    out << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_rsm(const Config& config, std::istream& in, std::ostream& out) {
+  Rsm<A> rsm(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SampleBeat<typename A::V> beat;
+    TimingWord word;
+    int valid, suspect, word_valid;
+    long long mu, step;
+    fields >> valid >> suspect >> word_valid >> mu >> step;
+    beat.valid = valid;
+    beat.suspect = suspect;
+    word.valid = word_valid;
+    word.mu = mu;
+    word.step = step;
+    beat.smp.resize(2 * lanes);
+    for (auto& s : beat.smp) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto result = rsm.step(beat, word);
+    out << int(result.beat.valid) << ' ' << int(result.beat.suspect) << ' ' << int(result.overflow);
+    if (result.beat.valid)
+      for (auto& s : result.beat.smp) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+    out << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_fft(const Config& config, std::istream& in, std::ostream& out) {
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    int inverse;
+    fields >> inverse;
+    std::vector<Cplx<typename A::V>> x(config.nfft);
+    for (auto& v : x) {
+      long long re, im;
+      fields >> re >> im;
+      v.re = re;
+      v.im = im;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    for (auto& v : cdc_fft<A>(x, inverse)) out << A::real(v.re) << ' ' << A::real(v.im) << ' ';
+    out << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_cdc(const Config& config, std::istream& in, std::ostream& out) {
+  Cdc<A> cdc(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SampleBeat<typename A::V> beat;
+    int valid, suspect, mode, span;
+    fields >> valid >> suspect >> mode >> span;
+    beat.valid = valid;
+    beat.suspect = suspect;
+    beat.smp.resize(2 * lanes);
+    for (auto& s : beat.smp) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto result = cdc.step(beat, mode, span);
+    out << int(result.beat.valid) << ' ' << int(result.beat.suspect) << ' ' << int(result.bin_valid) << ' '
+        << result.bin_bank << ' ' << result.cd_est << ' ' << int(result.cd_done);
+    if (result.beat.valid)
+      for (auto& s : result.beat.smp) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+    out << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_meq(const Config& config, std::istream& in, std::ostream& out) {
+  Meq<A> meq(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SampleBeat<typename A::V> beat;
+    TapSet<typename A::V> taps;
+    int valid, suspect, tap_valid;
+    fields >> valid >> suspect >> tap_valid >> taps.offset;
+    beat.valid = valid;
+    beat.suspect = suspect;
+    taps.valid = tap_valid;
+    for (auto& t : taps.tap) {
+      long long re, im;
+      fields >> re >> im;
+      t.re = re;
+      t.im = im;
+    }
+    beat.smp.resize(2 * lanes);
+    for (auto& s : beat.smp) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto result = meq.step(beat, taps);
+    out << int(result.valid) << ' ' << int(result.suspect) << ' ' << result.beat;
+    if (result.valid) {
+      for (auto& s : result.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+      out << " w";
+      for (auto& s : result.window) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+    }
+    out << '\n';
+  }
+  return 0;
+}
+
+static int run_ctl(const Config& config, std::istream& in, std::ostream& out) {
+  Ctl ctl(config);
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    CtlIn c;
+    int rst_n, psel, penable, pwrite, mon_valid;
+    unsigned long long paddr, pwdata, mask, sig, noise;
+    long long fo, cd;
+    fields >> rst_n >> psel >> penable >> pwrite >> paddr >> pwdata >> mask >> fo >> cd >> mon_valid >> sig >> noise;
+    for (auto& v : c.clip_cnt) {
+      unsigned long long count;
+      fields >> count;
+      v = uint32_t(count);
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    c.rst_n = rst_n;
+    c.psel = psel;
+    c.penable = penable;
+    c.pwrite = pwrite;
+    c.paddr = uint32_t(paddr);
+    c.pwdata = uint32_t(pwdata);
+    bool* flags[13] = {&c.los, &c.fe_settled, &c.cd_done, &c.cd_fail, &c.tim_lock, &c.tim_loss, &c.eq_conv,
+                       &c.fo_done, &c.frm_sync, &c.frm_loss, &c.frm_degen, &c.frm_slip, &c.gb_overflow};
+    for (int i = 0; i < 13; ++i) *flags[i] = (mask >> i) & 1;
+    c.fo_est = int32_t(fo);
+    c.cd_est = int32_t(cd);
+    c.mon_valid = mon_valid;
+    c.sig_pow = uint32_t(sig);
+    c.noise_var = uint32_t(noise);
+    auto r = ctl.step(c);
+    int clear = 0;
+    for (int i = 0; i < 4; ++i) clear |= int(r.clip_clear[i]) << i;
+    out << r.prdata << ' ' << int(r.pready) << ' ' << int(r.pslverr) << ' ' << int(r.irq) << ' ' << r.seq_state << ' '
+        << int(r.force_erase) << ' ' << int(r.acq_restart) << ' ' << clear << ' ' << r.mode << ' ' << r.cd_ctrl << ' '
+        << r.cd_span << ' ' << r.skew << ' ' << r.los_level << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_frm(const Config& config, std::istream& in, std::ostream& out) {
+  Frm<A> frm(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SymbolBeat<typename A::V> beat;
+    int valid, suspect, mode, state;
+    fields >> valid >> beat.beat >> suspect >> mode >> state;
+    beat.valid = valid;
+    beat.suspect = suspect;
+    beat.sym.resize(lanes);
+    for (auto& s : beat.sym) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto r = frm.step(beat, mode, state);
+    out << int(r.beat.valid) << ' ' << int(r.beat.valid && r.beat.start) << ' ' << int(r.frm_sync) << ' '
+        << int(r.frm_degen) << ' ' << int(r.frm_loss) << ' ' << int(r.fcorr_valid) << ' ' << int(r.fcorr_sign) << ' '
+        << int(r.swap) << ' ' << r.conj << ' ' << r.sync_bits << ' ' << r.offset[0] << ' ' << r.offset[1];
+    if (r.beat.valid)
+      for (int i = 0; i < lanes; ++i)
+        out << ' ' << A::real(r.beat.sym[i].re) << ' ' << A::real(r.beat.sym[i].im) << ' ' << int(r.beat.erase[i])
+            << ' ' << int(r.beat.known[i]) << ' ' << int(r.beat.ref[i]);
+    out << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_foe(const Config& config, std::istream& in, std::ostream& out) {
+  Foe<A> foe(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SymbolBeat<typename A::V> beat;
+    int valid, suspect, state, length, res_valid, res, corr_valid, corr_sign;
+    fields >> valid >> beat.beat >> suspect >> state >> length >> res_valid >> res >> corr_valid >> corr_sign;
+    beat.valid = valid;
+    beat.suspect = suspect;
+    beat.sym.resize(lanes);
+    for (auto& s : beat.sym) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto r = foe.step(beat, state, length, res_valid, res, corr_valid, corr_sign);
+    out << int(r.beat.valid) << ' ' << r.fo_est << ' ' << int(r.fo_done);
+    if (r.beat.valid) {
+      for (auto& s : r.beat.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+      out << " p";
+      for (auto& s : r.phasor) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+    }
+    out << '\n';
+  }
+  return 0;
+}
+
+template <class A>
+static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
+  Cpr<A> cpr(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  const int grad = std::min(config.spc, 16);
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SymbolBeat<typename A::V> beat;
+    int valid, suspect;
+    fields >> valid >> beat.beat >> suspect;
+    beat.valid = valid;
+    beat.suspect = suspect;
+    beat.sym.resize(lanes);
+    for (auto& s : beat.sym) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    std::vector<Cplx<typename A::V>> phasor(grad);
+    for (auto& s : phasor) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto r = cpr.step(beat, phasor, config.mod);
+    out << int(r.beat.valid) << ' ' << r.beat.beat << ' ' << int(r.beat.suspect) << ' ' << r.res_phase << ' '
+        << int(r.dec.valid) << ' ' << r.dec.beat;
+    if (r.beat.valid)
+      for (auto& s : r.beat.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+    if (r.dec.valid) {
+      out << " d";
+      for (size_t i = 0; i < r.dec.decision.size(); ++i)
+        out << ' ' << A::real(r.dec.decision[i].re) << ' ' << A::real(r.dec.decision[i].im) << ' '
+            << A::real(r.dec.phasor[i].re) << ' ' << A::real(r.dec.phasor[i].im);
+    }
+    out << '\n';
+  }
+  return 0;
+}
+
+// MEQ and MUP in closed loop; the test feeds pairs, the sequencer state and CPR-style decisions
+template <class A>
+static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
+  Meq<A> meq(config);
+  Mup<A> mup(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  const int grad = std::min(config.spc, 16);
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SampleBeat<typename A::V> pairs;
+    DecisionBeat<typename A::V> dec;
+    int valid, state, restart, dec_valid;
+    fields >> valid >> state >> restart >> dec_valid >> dec.beat;
+    pairs.valid = valid;
+    dec.valid = dec_valid;
+    pairs.smp.resize(2 * lanes);
+    for (auto& s : pairs.smp) {
+      long long re, im;
+      fields >> re >> im;
+      s.re = re;
+      s.im = im;
+    }
+    dec.decision.resize(2 * grad);
+    dec.phasor.resize(2 * grad);
+    for (int i = 0; i < 2 * grad; ++i) {
+      long long a, b, c, d;
+      fields >> a >> b >> c >> d;
+      dec.decision[i] = {typename A::V(a), typename A::V(b)};
+      dec.phasor[i] = {typename A::V(c), typename A::V(d)};
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto result = mup.present();
+    auto sym = meq.step(pairs, result.taps);
+    mup.advance(state, config.mod, sym, dec, restart);
+    if (restart) meq.restart();
+    out << int(sym.valid) << ' ' << sym.beat << ' ' << int(result.taps.valid) << ' ' << int(result.eq_conv) << ' '
+        << result.dropped;
+    if (sym.valid)
+      for (auto& s : sym.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+    if (result.taps.valid) {
+      out << " t";
+      for (auto& t : result.taps.tap) out << ' ' << A::real(t.re) << ' ' << A::real(t.im);
+    }
+    out << '\n';
+  }
+  return 0;
+}
+
+static int run_ted(const Config& config, std::istream& in, std::ostream& out) {
+  Ted ted(config);
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    BinBeat bins;
+    int valid, state, threshold;
+    fields >> valid >> bins.bank >> bins.offset >> state >> threshold;
+    bins.valid = valid;
+    bins.bins.resize(2 * config.nfft);
+    for (auto& b : bins.bins) fields >> b.re >> b.im;
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto r = ted.step(bins, state, threshold);
+    out << int(r.word.valid) << ' ' << r.word.mu << ' ' << r.word.step << ' ' << int(r.tone_valid) << ' ' << r.tone
+        << ' ' << r.tone_bank << ' ' << int(r.tim_lock) << ' ' << int(r.tim_loss);
+    // detector angle of this clock's bins, for the timing-phase check
+    if (bins.valid) out << ' ' << ted_detect(bins, config.nfft).angle;
+    out << '\n';
+  }
+  return 0;
+}
+
+int main(int argc, char** argv) {
+  if (argc < 6) return usage();
+  std::string unit = argv[1];
+  Config config;
+  config.spc = std::atoi(argv[2]);
+  config.mod = std::atoi(argv[3]);
+  bool use_float = false;
+  for (int i = 6; i < argc; ++i) {
+    if (std::strcmp(argv[i], "float") == 0) use_float = true;
+    if (std::strncmp(argv[i], "nfft=", 5) == 0) config.nfft = std::atoi(argv[i] + 5);
+    if (std::strcmp(argv[i], "nocdc") == 0) config.cdc_en = false;
+  }
+  std::ifstream in(argv[4]);
+  std::ofstream out(argv[5]);
+  if (!in || !out) {
+    std::fprintf(stderr, "dvk_unit: cannot open files\n");
+    return 1;
+  }
+  out.precision(10);
+  if (unit == "dmp") return use_float ? run_dmp<Float>(config, in, out) : run_dmp<Fixed>(config, in, out);
+  if (unit == "fft") return use_float ? run_fft<Float>(config, in, out) : run_fft<Fixed>(config, in, out);
+  if (unit == "cdc") return use_float ? run_cdc<Float>(config, in, out) : run_cdc<Fixed>(config, in, out);
+  if (unit == "ctl") return run_ctl(config, in, out);
+  if (unit == "frm") return use_float ? run_frm<Float>(config, in, out) : run_frm<Fixed>(config, in, out);
+  if (unit == "foe") return use_float ? run_foe<Float>(config, in, out) : run_foe<Fixed>(config, in, out);
+  if (unit == "cpr") return use_float ? run_cpr<Float>(config, in, out) : run_cpr<Fixed>(config, in, out);
+  if (unit == "mup") return use_float ? run_mup<Float>(config, in, out) : run_mup<Fixed>(config, in, out);
+  if (unit == "ted") return run_ted(config, in, out);
+  if (unit == "meq") return use_float ? run_meq<Float>(config, in, out) : run_meq<Fixed>(config, in, out);
+  if (unit == "rsm") return use_float ? run_rsm<Float>(config, in, out) : run_rsm<Fixed>(config, in, out);
+  if (unit == "fe") return use_float ? run_fe<Float>(config, in, out) : run_fe<Fixed>(config, in, out);
+  return usage();
+}

@@ -1,0 +1,461 @@
+// Control unit: APB3 register file, shadowed configuration, sequencer, interrupts, monitors
+#pragma once
+#include <cmath>
+#include <cstdint>
+
+#include "dvk_arith.h"
+#include "dvk_types.h"
+
+namespace dvk {
+
+enum State { ST_IDLE, ST_SIGNAL, ST_CD_SCAN, ST_TIMING, ST_EQ_CMA, ST_FO_COARSE, ST_EQ_RDE, ST_FRAME, ST_EQ_DD, ST_LOCKED };
+enum Cause { CAUSE_NONE, CAUSE_TIMEOUT, CAUSE_LOS, CAUSE_TIMING, CAUSE_OVERFLOW, CAUSE_FRAME, CAUSE_CD_FAIL, CAUSE_STOP };
+
+// interrupt bits
+enum Event { EV_LOS, EV_LOCK_GAINED, EV_LOCK_LOST, EV_GB_OVF, EV_CD_FAIL, EV_TIMEOUT, EV_FRM_LOSS, EV_SLIP, EV_TIM_LOSS, EV_DEGEN };
+
+// register addresses
+enum Address {
+  REG_BUILD = 0x000, REG_STATUS = 0x004, REG_ACQ_CTRL = 0x008, REG_INT_STATUS = 0x00C, REG_INT_ENABLE = 0x010,
+  REG_MODE = 0x020, REG_CD_CTRL = 0x024, REG_CD_SPAN = 0x028, REG_SKEW = 0x02C, REG_LOS_LEVEL = 0x030,
+  REG_TONE_THR = 0x034, REG_FOE_LEN = 0x038, REG_PA_LEN = 0x03C, REG_RDE_DWELL = 0x040, REG_DD_DWELL = 0x044,
+  REG_TIMEOUT = 0x080, REG_SNR_EST = 0x100, REG_FO_EST = 0x104, REG_CD_EST = 0x108, REG_SLIP_CNT = 0x110,
+  REG_RETRY_CNT = 0x114, REG_CLIP_CNT = 0x120, REG_SNAP_CTRL = 0x200, REG_SNAP_ADDR = 0x204, REG_SNAP_DATA = 0x208
+};
+
+// 10 log10(sig / noise) in 1/256 dB from two table log2 values
+inline int ctl_log2(uint32_t w) {
+  if (w == 0) return 0;
+  int e = floor_log2(w);
+  int i = int(((w << (15 - e)) >> 9) & 63);
+  int t = int(std::floor(256.0 * std::log2(1.0 + i / 64.0) + 0.5));
+  return 256 * e + t;
+}
+
+inline int ctl_snr(uint32_t sig, uint32_t noise) {
+  int64_t d = int64_t(ctl_log2(sig & 0xFFFF)) - ctl_log2(noise & 0xFFFF);
+  return int(floor_shift(d * 12330 + 2048, 12));
+}
+
+struct CtlIn {
+  bool rst_n = true;
+  bool psel = false, penable = false, pwrite = false;
+  uint32_t paddr = 0, pwdata = 0;
+  bool los = false, fe_settled = false, cd_done = false, cd_fail = false, tim_lock = false, tim_loss = false;
+  bool eq_conv = false, fo_done = false, frm_sync = false, frm_loss = false, frm_degen = false, frm_slip = false;
+  bool gb_overflow = false;
+  int32_t fo_est = 0, cd_est = 0;
+  bool mon_valid = false;
+  uint32_t sig_pow = 0, noise_var = 0;  // X in the low half
+  uint32_t clip_cnt[4] = {0, 0, 0, 0};
+};
+
+struct CtlOut {
+  uint32_t prdata = 0;
+  bool pready = false, pslverr = false;
+  bool irq = false;
+  int seq_state = ST_IDLE;
+  bool force_erase = true;
+  bool acq_restart = false;
+  bool clip_clear[4] = {false, false, false, false};
+  uint32_t mode = 0, cd_ctrl = 0, cd_span = 0, skew = 0, los_level = 64, tone_thr = 512, foe_len = 7, pa_len = 8;
+};
+
+class Ctl {
+ public:
+  explicit Ctl(const Config& config) : config_(config) { hard_reset(); }
+
+  CtlOut step(const CtlIn& in) {
+    CtlOut out;
+
+    // reset: applied at every edge up to R2, PREADY follows rst_n at once
+    if (!in.rst_n) {
+      hard_reset();
+      high_edges_ = 0;
+      present(out);
+      out.pready = false;
+      return out;
+    }
+    if (high_edges_ < 3) {
+      // this clock ends at R0, R1 or R2; an access phase that spans R3 takes effect at R3
+      ++high_edges_;
+      present(out);
+      out.pready = false;
+      hard_state_reset();
+      phase_ = high_edges_ == 3 && in.psel ? 1 : 0;
+      setup_in_reset_ = setup_in_reset_ || (in.psel && !in.penable);
+      return out;
+    }
+
+    // APB phase of this clock
+    bool setup = in.psel && !in.penable;
+    bool access_first = in.psel && in.penable && phase_ == 1;
+    bool access_second = in.psel && in.penable && phase_ == 2;
+
+    present(out);
+    if (access_second) {
+      out.pready = true;
+      out.prdata = read_data_;
+      out.pslverr = error_;
+    }
+    if (access_first && !in.pwrite && (in.paddr & ~0xCu) == REG_CLIP_CNT && !setup_in_reset_)
+      out.clip_clear[(in.paddr >> 2) & 3] = true;
+
+    // decide the edge at the end of this clock from the sampled copies
+    uint32_t events = 0;
+    uint32_t clear = 0;
+    bool start = false, stop = false, commit = false, latch = false;
+    bool read_slip = false, read_retry = false;
+    if (access_first) action(in, clear, start, stop, commit, latch, read_slip, read_retry);
+
+    // unit events from sampled copies
+    const Sampled& s = sampled_;
+    if (s.los && !previous_.los) events |= 1u << EV_LOS;
+    if (s.gb_overflow) events |= 1u << EV_GB_OVF;
+    if (s.cd_fail && !previous_.cd_fail) events |= 1u << EV_CD_FAIL;
+    if (s.frm_loss) events |= 1u << EV_FRM_LOSS;
+    if (s.frm_slip) events |= 1u << EV_SLIP;
+    if (s.tim_loss) events |= 1u << EV_TIM_LOSS;
+    if (s.frm_degen && !previous_.frm_degen) events |= 1u << EV_DEGEN;
+
+    // sequencer
+    int next = state_;
+    int cause = cause_;
+    bool timeout = false;
+    bool moved = start || stop;
+    if (start) {
+      next = ST_SIGNAL;
+      cause = CAUSE_NONE;
+    } else if (stop) {
+      next = ST_IDLE;
+      cause = CAUSE_STOP;
+    } else {
+      moved = sequence(next, cause, timeout);
+    }
+    if (timeout) events |= 1u << EV_TIMEOUT;
+    if (next != state_ || start) {
+      if (next == ST_LOCKED && state_ != ST_LOCKED) events |= 1u << EV_LOCK_GAINED;
+      if (state_ == ST_LOCKED && next != ST_LOCKED) events |= 1u << EV_LOCK_LOST;
+    }
+
+    // registers at the edge
+    int_status_ = (int_status_ & ~clear) | events;
+    uint32_t sticky_events = 0;
+    if (events & (1u << EV_GB_OVF)) sticky_events |= 1u << 16;
+    if (events & (1u << EV_CD_FAIL)) sticky_events |= 1u << 17;
+    if (events & (1u << EV_TIMEOUT)) sticky_events |= 1u << 18;
+    if (events & (1u << EV_TIM_LOSS)) sticky_events |= 1u << 19;
+    if (events & (1u << EV_FRM_LOSS)) sticky_events |= 1u << 20;
+    sticky_ = (start ? 0 : sticky_) | sticky_events;
+
+    uint32_t slip_inc = s.frm_slip ? 1 : 0;
+    uint32_t retry_inc = timeout ? 1 : 0;
+    slip_cnt_ = read_slip ? slip_inc : sat_add(slip_cnt_, slip_inc);
+    retry_cnt_ = read_retry ? retry_inc : sat_add(retry_cnt_, retry_inc);
+
+    if (latch) {
+      mon_snr_ = live_snr_;
+      mon_fo_ = uint32_t(s.fo_est);
+      mon_cd_ = uint32_t(s.cd_est);
+    }
+    if (start || commit) {
+      for (int r = 0; r < SHADOWS; ++r)
+        if (start || (r != 0 && r != 1)) active_[r] = shadow_[r];
+    }
+    acq_restart_ = start;
+    if (moved) depth_ = 0;
+    else if (depth_ < (1 << 20) - 1) ++depth_;
+    state_ = next;
+    cause_ = cause;
+
+    // SNR pipeline: a report reaches the live pair five edges after it is sampled
+    snr_pipe_[4] = snr_pipe_[3];
+    snr_pipe_[3] = snr_pipe_[2];
+    snr_pipe_[2] = snr_pipe_[1];
+    snr_pipe_[1] = snr_pipe_[0];
+    snr_pipe_[0] = {s.mon_valid, s.sig_pow, s.noise_var};
+    if (snr_pipe_[4].valid)
+      live_snr_ = (uint32_t(ctl_snr(snr_pipe_[4].sig >> 16, snr_pipe_[4].noise >> 16)) << 16) |
+                  (uint32_t(ctl_snr(snr_pipe_[4].sig & 0xFFFF, snr_pipe_[4].noise & 0xFFFF)) & 0xFFFF);
+
+    // APB phase for the next clock
+    if (setup) {
+      phase_ = 1;
+      setup_in_reset_ = false;
+    } else if (access_first) {
+      phase_ = 2;
+    } else {
+      phase_ = 0;
+    }
+
+    // sample the unit inputs at this edge
+    previous_ = sampled_;
+    sampled_.los = in.los;
+    sampled_.fe_settled = in.fe_settled;
+    sampled_.cd_done = in.cd_done;
+    sampled_.cd_fail = in.cd_fail;
+    sampled_.tim_lock = in.tim_lock;
+    sampled_.tim_loss = in.tim_loss;
+    sampled_.eq_conv = in.eq_conv;
+    sampled_.fo_done = in.fo_done;
+    sampled_.frm_sync = in.frm_sync;
+    sampled_.frm_loss = in.frm_loss;
+    sampled_.frm_degen = in.frm_degen;
+    sampled_.frm_slip = in.frm_slip;
+    sampled_.gb_overflow = in.gb_overflow;
+    sampled_.fo_est = in.fo_est;
+    sampled_.cd_est = in.cd_est;
+    sampled_.mon_valid = in.mon_valid;
+    sampled_.sig_pow = in.sig_pow;
+    sampled_.noise_var = in.noise_var;
+    return out;
+  }
+
+  int state() const { return state_; }
+
+  // registered outputs of this clock, for the units that step before the register file
+  CtlOut outputs() const {
+    CtlOut out;
+    present(out);
+    return out;
+  }
+
+ private:
+  static constexpr int SHADOWS = 18;  // MODE .. DD_DWELL, then TIMEOUT_SIGNAL .. TIMEOUT_EQ_DD
+
+  struct Sampled {
+    bool los = false, fe_settled = false, cd_done = false, cd_fail = false, tim_lock = false, tim_loss = false;
+    bool eq_conv = false, fo_done = false, frm_sync = false, frm_loss = false, frm_degen = false, frm_slip = false;
+    bool gb_overflow = false;
+    int32_t fo_est = 0, cd_est = 0;
+    bool mon_valid = false;
+    uint32_t sig_pow = 0, noise_var = 0;
+  };
+
+  struct SnrStage {
+    bool valid = false;
+    uint32_t sig = 0, noise = 0;
+  };
+
+  static uint32_t sat_add(uint32_t a, uint32_t b) { return uint64_t(a) + b > 0xFFFFFFFFull ? 0xFFFFFFFFu : a + b; }
+
+  // shadow index of an address, -1 when not shadowed
+  static int shadow_index(uint32_t address) {
+    if (address >= REG_MODE && address <= REG_DD_DWELL) return int((address - REG_MODE) / 4);
+    if (address >= REG_TIMEOUT + 4 && address <= REG_TIMEOUT + 4 * ST_EQ_DD) return 10 + int((address - REG_TIMEOUT) / 4) - 1;
+    return -1;
+  }
+
+  static uint32_t shadow_mask(int index) {
+    static const uint32_t masks[10] = {0x13, 0x3, 0xFFF, 0x1F1F1F1F, 0xFFFF, 0xFFFF, 0xF, 0xF, 0xFFFFF, 0xFFFFF};
+    return index < 10 ? masks[index] : 0xFFFFF;
+  }
+
+  uint32_t reset_value(int index) const {
+    const uint32_t scale = 64 / uint32_t(config_.spc);
+    switch (index) {
+      case 4: return 64;
+      case 5: return 512;
+      case 6: return 7;
+      case 7: return 8;
+      case 8: case 9: return 256 * scale;
+      default: break;
+    }
+    static const uint32_t timeouts[8] = {256, 6000, 1024, 4096, 512, 1024, 768, 1024};
+    if (index >= 10) return timeouts[index - 10] * scale;
+    return 0;
+  }
+
+  void hard_reset() {
+    hard_state_reset();
+    phase_ = 0;
+    setup_in_reset_ = false;
+    sampled_ = Sampled{};
+    previous_ = Sampled{};
+  }
+
+  void hard_state_reset() {
+    for (int r = 0; r < SHADOWS; ++r) shadow_[r] = active_[r] = reset_value(r);
+    state_ = ST_IDLE;
+    cause_ = CAUSE_NONE;
+    depth_ = 0;
+    int_status_ = int_enable_ = 0;
+    sticky_ = 0;
+    slip_cnt_ = retry_cnt_ = 0;
+    mon_snr_ = mon_fo_ = mon_cd_ = 0;
+    live_snr_ = 0;
+    acq_restart_ = false;
+    for (auto& stage : snr_pipe_) stage = SnrStage{};
+    read_data_ = 0;
+    error_ = false;
+  }
+
+  void present(CtlOut& out) const {
+    out.irq = (int_status_ & int_enable_) != 0;
+    out.seq_state = state_;
+    out.force_erase = state_ != ST_LOCKED;
+    out.acq_restart = acq_restart_;
+    out.mode = active_[0];
+    out.cd_ctrl = config_.cdc_en ? active_[1] : 0;
+    out.cd_span = config_.cdc_en ? active_[2] : 0;
+    uint32_t skew = active_[3];
+    out.skew = (skew & 0x1F) | (((skew >> 8) & 0x1F) << 5) | (((skew >> 16) & 0x1F) << 10) | (((skew >> 24) & 0x1F) << 15);
+    out.los_level = active_[4];
+    out.tone_thr = active_[5];
+    out.foe_len = active_[6];
+    out.pa_len = active_[7];
+  }
+
+  uint32_t status_word() const {
+    const Sampled& s = sampled_;
+    return uint32_t(state_ == ST_LOCKED) | uint32_t(s.los) << 1 | uint32_t(s.fe_settled) << 2 |
+           uint32_t(s.tim_lock) << 3 | uint32_t(s.eq_conv) << 4 | uint32_t(s.frm_sync) << 5 |
+           uint32_t(state_) << 8 | uint32_t(cause_) << 12 | sticky_;
+  }
+
+  static bool skew_ok(uint32_t value) {
+    for (int f = 0; f < 4; ++f) {
+      int field = int((value >> (8 * f)) & 0x1F);
+      if (field & 0x10) field -= 32;
+      if (field < -8 || field > 8) return false;
+    }
+    return true;
+  }
+
+  // the action edge of a transfer
+  void action(const CtlIn& in, uint32_t& clear, bool& start, bool& stop, bool& commit, bool& latch,
+              bool& read_slip, bool& read_retry) {
+    const uint32_t a = in.paddr & 0xFFF;
+    const bool write = in.pwrite;
+    const uint32_t data = in.pwdata;
+    read_data_ = 0;
+    error_ = false;
+    auto fail = [&]() { error_ = true; read_data_ = 0; };
+
+    if (a & 3) return fail();
+    if (a >= REG_SNAP_CTRL && a <= REG_SNAP_DATA) return fail();
+    bool cd_register = a == REG_CD_CTRL || a == REG_CD_SPAN || a == REG_CD_EST || a == REG_TIMEOUT + 4 * ST_CD_SCAN;
+    if (cd_register && !config_.cdc_en) return fail();
+
+    int shadow = shadow_index(a);
+    if (shadow >= 0) {
+      if (!write) {
+        read_data_ = shadow_[shadow];
+        return;
+      }
+      uint32_t value = data & shadow_mask(shadow);
+      if (a == REG_MODE && ((value & 3) == 3 || ((value & 3) == MOD_64QAM && !config_.qam64_en))) return fail();
+      if (a == REG_CD_CTRL && (value & 3) == 3) return fail();
+      if (a == REG_SKEW && !skew_ok(value)) return fail();
+      shadow_[shadow] = value;
+      return;
+    }
+
+    switch (a) {
+      case REG_BUILD:
+        if (write) return fail();
+        read_data_ = uint32_t(config_.spc & 0xFF) | uint32_t(config_.nfft & 0xFFFF) << 8 |
+                     uint32_t(config_.cdc_en) << 24 | uint32_t(config_.qam64_en) << 25;
+        return;
+      case REG_STATUS:
+        if (write) return fail();
+        read_data_ = status_word();
+        latch = true;
+        return;
+      case REG_ACQ_CTRL:
+        if (!write) return;
+        if ((data & 1) && (data & 2)) return fail();
+        start = data & 1;
+        stop = (data >> 1) & 1;
+        commit = (data >> 2) & 1;
+        latch = latch || ((data >> 3) & 1);
+        return;
+      case REG_INT_STATUS:
+        if (write) clear = data & 0x3FF;
+        else read_data_ = int_status_;
+        return;
+      case REG_INT_ENABLE:
+        if (write) int_enable_ = data & 0x3FF;
+        else read_data_ = int_enable_;
+        return;
+      case REG_SNR_EST: case REG_FO_EST: case REG_CD_EST:
+        if (write) return fail();
+        read_data_ = a == REG_SNR_EST ? mon_snr_ : (a == REG_FO_EST ? sign20(mon_fo_) : sign12(mon_cd_));
+        return;
+      case REG_SLIP_CNT:
+        if (write) return fail();
+        read_data_ = slip_cnt_;
+        read_slip = true;
+        return;
+      case REG_RETRY_CNT:
+        if (write) return fail();
+        read_data_ = retry_cnt_;
+        read_retry = true;
+        return;
+      case REG_CLIP_CNT: case REG_CLIP_CNT + 4: case REG_CLIP_CNT + 8: case REG_CLIP_CNT + 12:
+        if (write) return fail();
+        read_data_ = in.clip_cnt[(a >> 2) & 3];
+        return;
+      default:
+        return fail();
+    }
+  }
+
+  static uint32_t sign20(uint32_t v) { return (v & 0x80000) ? (v | 0xFFF00000u) : (v & 0xFFFFF); }
+  static uint32_t sign12(uint32_t v) { return (v & 0x800) ? (v | 0xFFFFF000u) : (v & 0xFFF); }
+
+  uint32_t timeout_of(int state) const { return active_[10 + state - 1]; }
+
+  // true when a rule fires, so that d restarts even on re-entry
+  bool sequence(int& next, int& cause, bool& timeout) {
+    const Sampled& s = sampled_;
+    const int st = state_;
+    const bool after_scan = st >= ST_CD_SCAN && st <= ST_LOCKED;
+    const bool after_cma = st >= ST_EQ_CMA && st <= ST_LOCKED;
+    const int mod = int(active_[0] & 3);
+    const bool scan = config_.cdc_en && (active_[1] & 3) == 2;
+    if (after_scan && s.los) { next = ST_SIGNAL; cause = CAUSE_LOS; return true; }
+    if (after_cma && s.gb_overflow) { next = ST_TIMING; cause = CAUSE_OVERFLOW; return true; }
+    if (after_cma && s.tim_loss) { next = ST_TIMING; cause = CAUSE_TIMING; return true; }
+    if ((st == ST_EQ_DD || st == ST_LOCKED) && s.frm_loss) { next = ST_FRAME; cause = CAUSE_FRAME; return true; }
+    if (st == ST_CD_SCAN && s.cd_fail && depth_ >= 4) { next = ST_SIGNAL; cause = CAUSE_CD_FAIL; return true; }
+    if (depth_ >= 4) {
+      switch (st) {
+        case ST_SIGNAL: if (!s.los && s.fe_settled) { next = scan ? ST_CD_SCAN : ST_TIMING; return true; } break;
+        case ST_CD_SCAN: if (s.cd_done) { next = ST_TIMING; return true; } break;
+        case ST_TIMING: if (s.tim_lock) { next = ST_EQ_CMA; return true; } break;
+        case ST_EQ_CMA: if (s.eq_conv) { next = ST_FO_COARSE; return true; } break;
+        case ST_FO_COARSE: if (s.fo_done) { next = mod == MOD_QPSK ? ST_FRAME : ST_EQ_RDE; return true; } break;
+        case ST_EQ_RDE: if (depth_ >= active_[8] + 1) { next = ST_FRAME; return true; } break;
+        case ST_FRAME: if (s.frm_sync) { next = ST_EQ_DD; return true; } break;
+        case ST_EQ_DD: if (depth_ >= active_[9] + 1) { next = ST_LOCKED; return true; } break;
+        default: break;
+      }
+    }
+    if (st >= ST_SIGNAL && st <= ST_EQ_DD && depth_ >= timeout_of(st) + 1) {
+      next = ST_SIGNAL;
+      cause = CAUSE_TIMEOUT;
+      timeout = true;
+      return true;
+    }
+    return false;
+  }
+
+  Config config_;
+  int high_edges_ = 3;
+  int phase_ = 0;
+  bool setup_in_reset_ = false;
+  uint32_t shadow_[SHADOWS], active_[SHADOWS];
+  int state_ = ST_IDLE, cause_ = CAUSE_NONE;
+  uint32_t depth_ = 0;
+  uint32_t int_status_ = 0, int_enable_ = 0, sticky_ = 0;
+  uint32_t slip_cnt_ = 0, retry_cnt_ = 0;
+  uint32_t mon_snr_ = 0, mon_fo_ = 0, mon_cd_ = 0, live_snr_ = 0;
+  bool acq_restart_ = false;
+  SnrStage snr_pipe_[5];
+  uint32_t read_data_ = 0;
+  bool error_ = false;
+  Sampled sampled_, previous_;
+};
+
+}  // namespace dvk

@@ -1,0 +1,327 @@
+// Front end: skew, DC removal, AGC, Gram-Schmidt, clip counters, LOS and suspect bit
+#pragma once
+#include <algorithm>
+#include <array>
+#include <functional>
+#include <optional>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "dvk_arith.h"
+#include "dvk_types.h"
+
+namespace dvk {
+
+constexpr int FE_HOLD = 96;
+constexpr int FE_DEBOUNCE = 16;
+constexpr int FE_SETTLE = 96;
+
+template <class A>
+class Fe {
+ public:
+  using V = typename A::V;
+
+  struct Out {
+    SampleBeat<V> beat;
+    bool los = true;
+    bool settled = false;
+    uint32_t clip_cnt[4] = {0, 0, 0, 0};
+  };
+
+  explicit Fe(const Config& config) : config_(config) {
+    lanes_ = 2 * config.spc;
+    l2_ = floor_log2(uint64_t(lanes_));
+    fill_ = (16 + lanes_ - 1) / lanes_;
+    join_ = std::max(10, l2_ + 6);
+    reset();
+  }
+
+  void reset() {
+    clock_ = 0;
+    for (auto& h : history_) h.assign(16, 0);
+    restart();
+    meter_ = 0;
+    los_ = true;
+    los_out_ = true;
+    settled_out_ = false;
+    for (int i = 0; i < 4; ++i) clip_cnt_[i] = 0;
+    clip_queue_.clear();
+    status_queue_.clear();
+    emissions_.clear();
+    raw_flags_.clear();
+  }
+
+  // acq_restart: loops to their initial values, history refilled, hold reloaded
+  void restart() {
+    raw_count_ = 0;
+    for (int i = 0; i < 4; ++i) {
+      dc_[i] = 0;
+      gain_[i] = 4096;
+    }
+    for (int p = 0; p < 2; ++p) {
+      c1_[p] = 0;
+      c2_[p] = 16384;
+    }
+    hold_ = FE_HOLD;
+    settled_run_ = 0;
+    settled_ = false;
+    debounce_ = 0;
+    flight_.clear();
+    updates_.clear();
+    emissions_.clear();
+    held_.reset();
+  }
+
+  Out step(const AdcBeat& in, const bool clip_clear[4]) {
+    const int64_t c = clock_;
+
+    // loop updates that become visible in this clock
+    for (auto it = updates_.begin(); it != updates_.end() && it->first <= c;) {
+      it->second(*this);
+      it = updates_.erase(it);
+    }
+
+    // stages that read loop registers in this clock
+    for (auto& beat : flight_) {
+      int64_t r = c - beat.clock;
+      if (r == 2) stage_dc(beat);
+      if (r == 3) stage_gain(beat);
+      if (r == 5) stage_c1(beat);
+      if (r == 8) stage_c2(beat);
+    }
+
+    // clip counters, one beat's count in the clock of its tree output
+    int64_t counted[4] = {0, 0, 0, 0};
+    while (!clip_queue_.empty() && clip_queue_.front().first <= c) {
+      for (int i = 0; i < 4; ++i) counted[i] = clip_queue_.front().second[i];
+      clip_queue_.pop_front();
+    }
+    uint32_t next_cnt[4];
+    for (int i = 0; i < 4; ++i) {
+      uint64_t sum = clip_clear[i] ? uint64_t(counted[i]) : uint64_t(clip_cnt_[i]) + uint64_t(counted[i]);
+      next_cnt[i] = uint32_t(std::min<uint64_t>(sum, 0xFFFFFFFFull));
+    }
+
+    if (in.valid) accept(in, c);
+
+    // held beats leave J + 1 clocks after their successor arrived
+    Out out;
+    while (!emissions_.empty() && emissions_.front().clock <= c) {
+      out.beat = emit(flight_.front(), emissions_.front().suspect);
+      flight_.pop_front();
+      emissions_.pop_front();
+    }
+    while (!status_queue_.empty() && status_queue_.front().clock <= c) {
+      los_out_ = status_queue_.front().los;
+      settled_out_ = status_queue_.front().settled;
+      status_queue_.pop_front();
+    }
+    out.los = los_out_;
+    out.settled = settled_out_;
+    for (int i = 0; i < 4; ++i) {
+      out.clip_cnt[i] = clip_cnt_[i];
+      clip_cnt_[i] = next_cnt[i];
+    }
+    ++clock_;
+    return out;
+  }
+
+  int join_stage() const { return join_; }
+
+  void configure(const int skew[4], int los_level) {
+    for (int t = 0; t < 4; ++t) config_.skew[t] = skew[t];
+    config_.los_level = los_level;
+  }
+
+ private:
+  struct Beat {
+    int64_t clock = 0;
+    int64_t raw = 0;
+    std::vector<int> x[4];
+    std::vector<V> d[4], z[4], v[2], q[2];
+  };
+
+  struct Status {
+    int64_t clock;
+    bool los;
+    bool settled;
+  };
+
+  void accept(const AdcBeat& in, int64_t c) {
+    const int64_t raw = raw_count_++;
+
+    // skew window
+    Beat beat;
+    beat.clock = c;
+    beat.raw = raw;
+    for (int t = 0; t < 4; ++t) {
+      std::vector<int> window = history_[t];
+      window.insert(window.end(), in.code[t].begin(), in.code[t].end());
+      int s = int(clamp(sign_extend5(config_.skew[t]), -8, 8));
+      beat.x[t].resize(lanes_);
+      for (int l = 0; l < lanes_; ++l) beat.x[t][l] = window[8 + l + s];
+      history_[t].assign(window.end() - 16, window.end());
+    }
+
+    // clip flags and raw power
+    std::array<int64_t, 4> clips{};
+    int64_t total_clips = 0, squares = 0;
+    for (int t = 0; t < 4; ++t) {
+      for (int l = 0; l < lanes_; ++l) {
+        int code = in.code[t][l];
+        if (code == -128 || code == 127) ++clips[t];
+        squares += int64_t(code) * code;
+      }
+      total_clips += clips[t];
+    }
+    clip_queue_.push_back({c + 2 + l2_, clips});
+
+    // power meter, events and hold
+    int64_t power = std::min<int64_t>(65535, squares >> l2_);
+    bool drop = 4 * power < meter_;
+    bool low = power < config_.los_level;
+    bool burst = 4 * total_clips > config_.spc;
+    bool event = drop || low || burst;
+    bool flag = event || hold_ != 0;
+    meter_ = meter_ - (meter_ >> 3) + (power >> 3);
+    hold_ = event ? FE_HOLD : std::max(0, hold_ - 1);
+    raw_flags_.push_back(flag);
+
+    // los debounce and settling
+    bool below = meter_ < config_.los_level;
+    if (below != los_) {
+      if (++debounce_ >= FE_DEBOUNCE) {
+        los_ = below;
+        debounce_ = 0;
+      }
+    } else {
+      debounce_ = 0;
+    }
+    if (los_) {
+      settled_ = false;
+      settled_run_ = 0;
+    } else if (++settled_run_ >= FE_SETTLE) {
+      settled_ = true;
+    }
+    status_queue_.push_back({c + l2_ + 7, los_, settled_});
+
+    // release the held beat now that its successor's flag is known
+    if (held_.has_value()) release(*held_, c);
+    held_.reset();
+    if (raw >= fill_) {
+      flight_.push_back(beat);
+      held_ = raw;
+    }
+  }
+
+  void release(int64_t raw, int64_t c) {
+    bool suspect = false;
+    for (int64_t k = raw - fill_; k <= raw + 1; ++k)
+      if (k >= 0 && k < int64_t(raw_flags_.size())) suspect = suspect || raw_flags_[k];
+    emissions_.push_back({raw, c + join_ + 1, suspect});
+  }
+
+  SampleBeat<V> emit(const Beat& beat, bool suspect) const {
+    SampleBeat<V> out;
+    out.valid = true;
+    out.suspect = suspect;
+    out.smp.resize(2 * lanes_);
+    for (int p = 0; p < 2; ++p)
+      for (int l = 0; l < lanes_; ++l) out.smp[p * lanes_ + l] = {beat.z[2 * p][l], beat.q[p][l]};
+    return out;
+  }
+
+  static int64_t sign_extend5(int v) { return (v & 0x10) ? int64_t(v | ~0x1F) : int64_t(v & 0x1F); }
+
+  // stage 2 to 3: DC removal, dc update from the skewed codes
+  void stage_dc(Beat& beat) {
+    for (int t = 0; t < 4; ++t) {
+      V sum = 0;
+      beat.d[t].resize(lanes_);
+      for (int l = 0; l < lanes_; ++l) {
+        beat.d[t][l] = A::sat(V(16 * beat.x[t][l]) - A::asr(dc_[t], 8), 14);
+        sum += V(beat.x[t][l]);
+      }
+      V step = A::asr(sum * V(int64_t(1) << (12 - l2_)), 4);
+      updates_.emplace(beat.clock + 3 + l2_, [t, step](Fe& fe) {
+        fe.dc_[t] = A::sat(fe.dc_[t] - A::asr(fe.dc_[t], 4) + step, 21);
+      });
+    }
+  }
+
+  // stage 3 to 5: AGC, gain update from z squared
+  void stage_gain(Beat& beat) {
+    for (int t = 0; t < 4; ++t) {
+      V sum = 0;
+      beat.z[t].resize(lanes_);
+      for (int l = 0; l < lanes_; ++l) {
+        beat.z[t][l] = A::rnd_sat(beat.d[t][l] * gain_[t], 16, 10);
+        sum += beat.z[t][l] * beat.z[t][l];
+      }
+      V step = A::asr(sum, l2_ + 5);
+      updates_.emplace(beat.clock + 7 + l2_, [t, step](Fe& fe) {
+        fe.gain_[t] = A::lim(fe.gain_[t] + 128 - step, 0, 32767);
+      });
+    }
+  }
+
+  // stage 5 to 8: subtract the I projection
+  void stage_c1(Beat& beat) {
+    for (int p = 0; p < 2; ++p) {
+      beat.v[p].resize(lanes_);
+      for (int l = 0; l < lanes_; ++l) {
+        V v14 = beat.z[2 * p + 1][l] * 16384 - c1_[p] * beat.z[2 * p][l];
+        beat.v[p][l] = A::rnd_sat(v14, 14, 12);
+      }
+    }
+  }
+
+  // stage 8 to 10: Q gain, then both Gram-Schmidt updates
+  void stage_c2(Beat& beat) {
+    for (int p = 0; p < 2; ++p) {
+      V cross = 0, power = 0;
+      beat.q[p].resize(lanes_);
+      for (int l = 0; l < lanes_; ++l) {
+        beat.q[p][l] = A::rnd_sat(c2_[p] * beat.v[p][l], 14, 10);
+        cross += beat.z[2 * p][l] * beat.q[p][l];
+        power += beat.q[p][l] * beat.q[p][l];
+      }
+      V step1 = A::asr(cross, l2_ + 3);
+      V step2 = A::asr(power, l2_ + 4);
+      updates_.emplace(beat.clock + 12 + l2_, [p, step1, step2](Fe& fe) {
+        fe.c1_[p] = A::lim(fe.c1_[p] + step1, -32767, 32767);
+        fe.c2_[p] = A::lim(fe.c2_[p] + 256 - step2, 0, 32767);
+      });
+    }
+  }
+
+  struct Release {
+    int64_t raw;
+    int64_t clock;
+    bool suspect;
+  };
+
+  Config config_;
+  int lanes_, l2_, fill_, join_;
+  int64_t clock_ = 0;
+  int64_t raw_count_ = 0;
+  std::vector<int> history_[4];
+  V dc_[4], gain_[4], c1_[2], c2_[2];
+  int64_t meter_ = 0;
+  int hold_ = 0;
+  bool los_ = true, los_out_ = true;
+  int debounce_ = 0;
+  bool settled_ = false, settled_out_ = false;
+  int settled_run_ = 0;
+  uint32_t clip_cnt_[4];
+  std::deque<std::pair<int64_t, std::array<int64_t, 4>>> clip_queue_;
+  std::deque<Status> status_queue_;
+  std::vector<uint8_t> raw_flags_;
+  std::multimap<int64_t, std::function<void(Fe&)>> updates_;
+  std::deque<Beat> flight_;
+  std::deque<Release> emissions_;
+  std::optional<int64_t> held_;
+};
+
+}  // namespace dvk

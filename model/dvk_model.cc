@@ -1,0 +1,195 @@
+// Standalone reference model: runs a channel vector directory and writes stream dumps
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <iostream>
+#include <regex>
+#include <sstream>
+#include <string>
+#include <sys/stat.h>
+
+#include "dvk_top.h"
+
+using namespace dvk;
+
+static int usage() {
+  std::fprintf(stderr,
+               "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
+               "                 [--los-level L] [--cd-span EIGHTHS] [--no-cdc] [--no-firmware] [--tone-thr T] [--float]\n");
+  return 2;
+}
+
+static bool header_int(const std::string& text, const std::string& key, int& value) {
+  std::smatch match;
+  std::regex pattern("\"" + key + "\":\\s*(-?[0-9]+)");
+  if (!std::regex_search(text, match, pattern)) return false;
+  value = std::stoi(match[1]);
+  return true;
+}
+
+static bool read_beat(const std::string& line, int lanes, AdcBeat& beat) {
+  std::istringstream fields(line);
+  std::string valid, hex[4];
+  fields >> valid >> hex[0] >> hex[1] >> hex[2] >> hex[3];
+  if (!fields || (valid != "0" && valid != "1")) return false;
+  beat.valid = valid == "1";
+  for (int t = 0; t < 4; ++t) {
+    if (int(hex[t].size()) != 2 * lanes) return false;
+    beat.code[t].resize(lanes);
+    for (int l = 0; l < lanes; ++l) {
+      // lane 0 is the last byte of the printed bus
+      int at = 2 * (lanes - 1 - l);
+      int value = std::stoi(hex[t].substr(at, 2), nullptr, 16);
+      beat.code[t][l] = value >= 128 ? value - 256 : value;
+    }
+  }
+  return true;
+}
+
+template <class A, class Words>
+static void dump(std::ostream& file, int64_t clock, bool valid, bool suspect, const Words& words) {
+  if (!valid) return;
+  file << clock << " 1 " << int(suspect) << ' ';
+  if (A::exact) {
+    file << bus_hex(pack_complex(words, 10), int(words.size()) * 20);
+  } else {
+    for (auto& s : words) file << A::real(s.re) << ' ' << A::real(s.im) << ' ';
+  }
+  file << '\n';
+}
+
+// The customer's bring-up: configuration, ACQ_START, then STATUS polled every 256 clocks.
+class Firmware {
+ public:
+  Firmware(const Config& config) {
+    uint32_t skew = 0;
+    for (int t = 0; t < 4; ++t) skew |= uint32_t(config.skew[t] & 0x1F) << (8 * t);
+    queue_.push_back({true, REG_MODE, uint32_t(config.mod)});
+    if (config.cdc_en) {
+      queue_.push_back({true, REG_CD_CTRL, 0});
+      queue_.push_back({true, REG_CD_SPAN, uint32_t(config.cd_span) & 0xFFF});
+    }
+    queue_.push_back({true, REG_SKEW, skew});
+    queue_.push_back({true, REG_LOS_LEVEL, uint32_t(config.los_level)});
+    if (config.tone_thr >= 0) queue_.push_back({true, REG_TONE_THR, uint32_t(config.tone_thr)});
+    queue_.push_back({true, REG_ACQ_CTRL, 1});
+  }
+
+  ApbIn drive(int64_t clock) {
+    if (phase_ == 0 && queue_.empty() && clock % 256 == 0) queue_.push_back({false, REG_STATUS, 0});
+    ApbIn apb;
+    if (queue_.empty()) return apb;
+    const auto& t = queue_.front();
+    apb.psel = true;
+    apb.penable = phase_ > 0;
+    apb.pwrite = t.write;
+    apb.paddr = t.address;
+    apb.pwdata = t.data;
+    if (++phase_ == 3) {
+      phase_ = 0;
+      queue_.pop_front();
+    }
+    return apb;
+  }
+
+ private:
+  struct Transfer {
+    bool write;
+    uint32_t address, data;
+  };
+  std::deque<Transfer> queue_;
+  int phase_ = 0;
+};
+
+template <class A>
+static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware) {
+  std::ifstream adc(vec + "/adc.txt");
+  if (!adc) {
+    std::fprintf(stderr, "dvk_model: cannot read %s/adc.txt\n", vec.c_str());
+    return 1;
+  }
+  mkdir(out_dir.c_str(), 0755);
+  const char* names[] = {"fe", "cdc", "rsm", "meq", "foe", "cpr", "frm"};
+  std::ofstream files[7];
+  for (int i = 0; i < 7; ++i) {
+    files[i].open(out_dir + "/" + names[i] + ".txt");
+    files[i] << "# clock valid suspect words (pol*lanes+lane, {Q,I} 10-bit)\n";
+  }
+  std::ofstream llr(out_dir + "/llr.txt"), status(out_dir + "/status.txt");
+  llr << "# clock start erasures(lane order X then Y) llrs(slot 0 first, per symbol)\n";
+  status << "# clock seq_state los fe_settled tim_lock eq_conv fo_done frm_sync fo_est cd_est prdata_of_status\n";
+
+  Top<A> top(config);
+  Firmware firmware(config);
+  const int lanes = 2 * config.spc;
+  std::string line;
+  int64_t clock = 0, line_number = 0;
+  int last_state = -1;
+  while (std::getline(adc, line)) {
+    ++line_number;
+    AdcBeat beat;
+    if (!read_beat(line, lanes, beat)) {
+      std::fprintf(stderr, "dvk_model: bad adc line %lld\n", (long long)line_number);
+      return 1;
+    }
+    ApbIn apb = use_firmware ? firmware.drive(clock) : ApbIn{};
+    auto out = top.step(beat, apb);
+    dump<A>(files[0], clock, out.fe.valid, out.fe.suspect, out.fe.smp);
+    dump<A>(files[1], clock, out.cdc.valid, out.cdc.suspect, out.cdc.smp);
+    dump<A>(files[2], clock, out.rsm.valid, out.rsm.suspect, out.rsm.smp);
+    dump<A>(files[3], clock, out.meq.valid, out.meq.suspect, out.meq.sym);
+    dump<A>(files[4], clock, out.foe.valid, out.foe.suspect, out.foe.sym);
+    dump<A>(files[5], clock, out.cpr.valid, out.cpr.suspect, out.cpr.sym);
+    dump<A>(files[6], clock, out.frm.valid, false, out.frm.sym);
+    if (out.llr.valid) {
+      llr << clock << ' ' << int(out.llr.start) << ' ';
+      for (auto e : out.llr.erase) llr << int(e);
+      for (auto v : out.llr.llr) llr << ' ' << A::real(v);
+      llr << '\n';
+    }
+    if (out.ctl.seq_state != last_state || (out.ctl.pready && !apb.pwrite)) {
+      status << clock << ' ' << out.ctl.seq_state << ' ' << int(out.los) << ' ' << int(out.fe_settled) << ' '
+             << int(out.tim_lock) << ' ' << int(out.eq_conv) << ' ' << int(out.fo_done) << ' ' << int(out.frm_sync)
+             << ' ' << out.fo_est << ' ' << out.cd_est << ' ' << out.ctl.prdata << '\n';
+      last_state = out.ctl.seq_state;
+    }
+    ++clock;
+  }
+  std::printf("dvk_model: %lld clocks, final state %d, timing words discarded %lld, empty pops %lld -> %s\n",
+              (long long)clock, last_state, (long long)top.timing_words_discarded(), (long long)top.timing_fifo_empty(),
+              out_dir.c_str());
+  return 0;
+}
+
+int main(int argc, char** argv) {
+  std::string vec, out_dir;
+  Config config;
+  bool use_float = false, use_firmware = true;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg == "--vec" && i + 1 < argc) vec = argv[++i];
+    else if (arg == "--out" && i + 1 < argc) out_dir = argv[++i];
+    else if (arg == "--nfft" && i + 1 < argc) config.nfft = std::atoi(argv[++i]);
+    else if (arg == "--mod" && i + 1 < argc) config.mod = std::atoi(argv[++i]);
+    else if (arg == "--los-level" && i + 1 < argc) config.los_level = std::atoi(argv[++i]);
+    else if (arg == "--cd-span" && i + 1 < argc) config.cd_span = std::atoi(argv[++i]);
+    else if (arg == "--no-cdc") config.cdc_en = false;
+    else if (arg == "--skew" && i + 4 < argc) for (int t = 0; t < 4; ++t) config.skew[t] = std::atoi(argv[++i]);
+    else if (arg == "--float") use_float = true;
+    else if (arg == "--no-firmware") use_firmware = false;
+    else if (arg == "--tone-thr" && i + 1 < argc) config.tone_thr = std::atoi(argv[++i]);
+    else return usage();
+  }
+  if (vec.empty() || out_dir.empty()) return usage();
+
+  std::ifstream header_file(vec + "/header.json");
+  std::stringstream header;
+  header << header_file.rdbuf();
+  if (!header_file || !header_int(header.str(), "spc", config.spc)) {
+    std::fprintf(stderr, "dvk_model: no spc in %s/header.json\n", vec.c_str());
+    return 1;
+  }
+  return use_float ? run<Float>(config, vec, out_dir, use_firmware) : run<Fixed>(config, vec, out_dir, use_firmware);
+}

@@ -1,0 +1,285 @@
+// Tap update engine: CMA, RDE and DD-LMS gradients, leakage, beat store, convergence flag
+#pragma once
+#include <array>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "dvk_arith.h"
+#include "dvk_cpr.h"
+#include "dvk_meq.h"
+#include "dvk_types.h"
+
+namespace dvk {
+
+enum { EQ_HOLD, EQ_CMA, EQ_RDE, EQ_DD };
+
+constexpr int MUP_STORE = 32;
+
+inline int mup_algorithm(int seq_state, int mod) {
+  const bool qpsk = mod == MOD_QPSK || mod == 3;
+  if (seq_state == 4 || seq_state == 5) return EQ_CMA;
+  if (seq_state == 6 || seq_state == 7) return qpsk ? EQ_CMA : EQ_RDE;
+  if (seq_state == 8 || seq_state == 9) return EQ_DD;
+  return EQ_HOLD;
+}
+
+template <class A>
+class Mup {
+ public:
+  using V = typename A::V;
+
+  struct Out {
+    TapSet<V> taps;
+    bool eq_conv = false;
+    int dropped = 0;
+  };
+
+  explicit Mup(const Config& config) : config_(config) {
+    grad_ = std::min(config.spc, 16);
+    lg_ = floor_log2(uint64_t(grad_));
+    reset();
+  }
+
+  void reset() {
+    clock_ = 0;
+    restart();
+    dropped_ = 0;
+  }
+
+  void restart() {
+    for (auto& f : master_)
+      for (auto& t : f) t = {0, 0};
+    master_[0][7].re = master_[3][7].re = int64_t(1) << 22;
+    store_.assign(MUP_STORE, Entry{});
+    pending_.clear();
+    reads_.clear();
+    outputs_.clear();
+    metric_ = count_ = conv_count_ = 0;
+    last_algorithm_ = -1;
+    spike_pending_ = true;
+  }
+
+  Out step(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart) {
+    Out out = present();
+    advance(seq_state, mod, sym, dec, acq_restart);
+    return out;
+  }
+
+  // outputs of this clock, which depend on no input of this clock
+  Out present() {
+    const int64_t c = clock_;
+    Out out;
+    if (spike_pending_) {
+      out.taps = rounded();
+      out.taps.valid = true;
+      spike_pending_ = false;
+    }
+    while (!outputs_.empty() && outputs_.front().clock <= c) {
+      out.taps = outputs_.front().taps;
+      conv_count_ = outputs_.front().count;
+      outputs_.pop_front();
+    }
+    out.eq_conv = conv_count_ == 64;
+    out.dropped = dropped_;
+    return out;
+  }
+
+  // inputs of this clock; with acq_restart high they are ignored
+  void advance(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart) {
+    const int64_t c = clock_;
+    if (acq_restart) {
+      restart();
+      ++clock_;
+      return;
+    }
+
+    {
+      const int algorithm = mup_algorithm(seq_state, mod);
+      bool dd_read = false;
+      if (dec.valid && algorithm == EQ_DD) {
+        const Entry& entry = store_[dec.beat % MUP_STORE];
+        if (entry.valid && entry.beat == dec.beat) {
+          dd_read = true;
+          dd_error(entry, dec, c, mod);
+        } else if (dropped_ < 65535) {
+          ++dropped_;
+        }
+      }
+
+      // CMA and RDE windows are read three clocks after their beat; DD wins the port
+      while (!reads_.empty() && reads_.front().clock <= c) {
+        if (!dd_read) schedule(reads_.front().entry, reads_.front().error, reads_.front().algorithm, mod, c + 2);
+        reads_.pop_front();
+      }
+
+      if (sym.valid) {
+        Entry entry;
+        entry.valid = true;
+        entry.beat = sym.beat;
+        entry.sym = sym.sym;
+        entry.window = sym.window;
+        store_[sym.beat % MUP_STORE] = entry;
+        if (algorithm == EQ_CMA || algorithm == EQ_RDE)
+          reads_.push_back({c + 3, entry, blind_error(entry, algorithm, mod), algorithm});
+      }
+    }
+
+    // master taps at the end of E + 4, taps on the port in E + 6
+    while (!pending_.empty() && pending_.begin()->first <= c) {
+      const Update& update = pending_.begin()->second;
+      apply(update);
+      converge(update.error, update.algorithm, update.mod);
+      TapSet<V> taps = rounded();
+      taps.valid = true;
+      outputs_.push_back({c + 2, taps, count_});
+      pending_.erase(pending_.begin());
+    }
+    ++clock_;
+  }
+
+ private:
+  struct Entry {
+    bool valid = false;
+    int beat = -1;
+    std::vector<Cplx<V>> sym, window;
+  };
+
+  struct Read {
+    int64_t clock;
+    Entry entry;
+    std::vector<Cplx<int64_t>> error;
+    int algorithm;
+  };
+
+  struct Update {
+    Entry entry;
+    std::vector<Cplx<int64_t>> error;
+    int algorithm;
+    int mod;
+  };
+
+  struct Result {
+    int64_t clock;
+    TapSet<V> taps;
+    int count;
+  };
+
+  static int64_t radius(int mod) { return mod == MOD_64QAM ? 45472 : (mod == MOD_16QAM ? 42887 : 32768); }
+
+  static std::vector<int64_t> rings(int mod) {
+    static const int r16[] = {2, 10, 18};
+    static const int r64[] = {2, 10, 18, 26, 34, 50, 58, 74, 98};
+    std::vector<int64_t> out;
+    int64_t d2 = int64_t(grid_step(mod)) * grid_step(mod);
+    if (mod == MOD_16QAM)
+      for (int r : r16) out.push_back(r * d2);
+    if (mod == MOD_64QAM)
+      for (int r : r64) out.push_back(r * d2);
+    return out;
+  }
+
+  std::vector<Cplx<int64_t>> blind_error(const Entry& entry, int algorithm, int mod) const {
+    std::vector<Cplx<int64_t>> error(2 * grad_);
+    const auto ring = rings(mod == 3 ? MOD_QPSK : mod);
+    for (int p = 0; p < 2; ++p) {
+      for (int n = 0; n < grad_; ++n) {
+        const auto& y = entry.sym[p * config_.spc + n];
+        int64_t yi = std::llround(A::real(y.re)), yq = std::llround(A::real(y.im));
+        int64_t s = yi * yi + yq * yq;
+        int64_t target = radius(mod == 3 ? MOD_QPSK : mod);
+        if (algorithm == EQ_RDE && !ring.empty()) {
+          size_t index = 0;
+          for (size_t i = 0; i + 1 < ring.size(); ++i)
+            if (s >= (ring[i] + ring[i + 1]) / 2) index = i + 1;
+          target = ring[index];
+        }
+        int64_t r = sat_signed(floor_shift(target + 32 - s, 6), 14);
+        error[p * grad_ + n] = {Fixed::rnd_sat(yi * r, 8, 12), Fixed::rnd_sat(yq * r, 8, 12)};
+      }
+    }
+    return error;
+  }
+
+  void dd_error(const Entry& entry, const DecisionBeat<V>& dec, int64_t c, int mod) {
+    std::vector<Cplx<int64_t>> error(2 * grad_);
+    for (int p = 0; p < 2; ++p) {
+      for (int n = 0; n < grad_; ++n) {
+        const int i = p * grad_ + n;
+        int64_t di = std::llround(A::real(dec.decision[i].re)), dq = std::llround(A::real(dec.decision[i].im));
+        int64_t ci = std::llround(A::real(dec.phasor[i].re)), cq = std::llround(A::real(dec.phasor[i].im));
+        int64_t ui = floor_shift(di * ci + dq * cq + 512, 10);
+        int64_t uq = floor_shift(dq * ci - di * cq + 512, 10);
+        const auto& y = entry.sym[p * config_.spc + n];
+        error[i] = {sat_signed(ui - std::llround(A::real(y.re)), 12), sat_signed(uq - std::llround(A::real(y.im)), 12)};
+      }
+    }
+    schedule(entry, error, EQ_DD, mod, c + 2);
+  }
+
+  // E is the clock whose end holds the error; M follows at the end of E + 4
+  void schedule(const Entry& entry, const std::vector<Cplx<int64_t>>& error, int algorithm, int mod, int64_t e) {
+    pending_.emplace(e + 4, Update{entry, error, algorithm, mod});
+  }
+
+  void apply(const Update& update) {
+    const int mu = update.algorithm == EQ_DD ? 8 : 9;
+    const int sigma = mu + lg_ - 9;
+    const int elements = 2 * grad_ + 14;
+    for (int p = 0; p < 2; ++p) {
+      for (int q = 0; q < 2; ++q) {
+        for (int k = 0; k < MEQ_TAPS; ++k) {
+          int64_t gr = 0, gi = 0;
+          for (int n = 0; n < grad_; ++n) {
+            const auto& e = update.error[p * grad_ + n];
+            const auto& w = update.entry.window[q * elements + 2 * n + k];
+            int64_t wr = std::llround(A::real(w.re)), wi = std::llround(A::real(w.im));
+            gr += e.re * wr + e.im * wi;
+            gi += e.im * wr - e.re * wi;
+          }
+          auto& m = master_[2 * p + q][k];
+          m.re = sat_signed(m.re + floor_shift(gr, sigma) - floor_shift(m.re, 16), 24);
+          m.im = sat_signed(m.im + floor_shift(gi, sigma) - floor_shift(m.im, 16), 24);
+        }
+      }
+    }
+  }
+
+  void converge(const std::vector<Cplx<int64_t>>& error, int algorithm, int mod_in) {
+    static const int thresholds[3][3] = {{2640, 2620, 2740}, {0, 960, 400}, {830, 370, 185}};
+    if (algorithm != last_algorithm_) {
+      metric_ = 0;
+      count_ = 0;
+      last_algorithm_ = algorithm;
+    }
+    int64_t sum = 0;
+    for (const auto& e : error) sum += (e.re < 0 ? -e.re - 1 : e.re) + (e.im < 0 ? -e.im - 1 : e.im);
+    metric_ = int(sat_unsigned(metric_ + (sum >> (lg_ + 2)) - (metric_ >> 4), 15));
+    const int mod = mod_in == 3 ? MOD_QPSK : mod_in;
+    const int threshold = thresholds[algorithm - 1][mod];
+    count_ = metric_ < threshold ? std::min(64, count_ + 1) : 0;
+  }
+
+  TapSet<V> rounded() const {
+    TapSet<V> taps;
+    for (int f = 0; f < 4; ++f)
+      for (int k = 0; k < MEQ_TAPS; ++k)
+        taps.tap[f * MEQ_TAPS + k] = {V(Fixed::rnd_sat(master_[f][k].re, 12, 12)),
+                                      V(Fixed::rnd_sat(master_[f][k].im, 12, 12))};
+    return taps;
+  }
+
+  Config config_;
+  int grad_, lg_;
+  int64_t clock_ = 0;
+  std::array<std::array<Cplx<int64_t>, MEQ_TAPS>, 4> master_;
+  std::vector<Entry> store_;
+  std::deque<Read> reads_;
+  std::multimap<int64_t, Update> pending_;
+  std::deque<Result> outputs_;
+  int metric_ = 0, count_ = 0, last_algorithm_ = -1, conv_count_ = 0;
+  int dropped_ = 0;
+  bool spike_pending_ = true;
+};
+
+}  // namespace dvk

@@ -1,0 +1,238 @@
+// Timing detector: Godard determinant detector, CORDIC, PI loop filter, NCO and lock
+#pragma once
+#include <cmath>
+#include <deque>
+#include <vector>
+
+#include "dvk_arith.h"
+#include "dvk_rsm.h"
+#include "dvk_types.h"
+
+namespace dvk {
+
+struct BinBeat {
+  bool valid = false;
+  int bank = 0;
+  int offset = 0;                     // Fs / 65536, signed
+  std::vector<Cplx<int64_t>> bins;    // pol * N + k
+};
+
+inline int64_t ted_atan(int i) { return std::lround(std::atan(std::ldexp(1.0, -i)) * 65536.0 / (2.0 * M_PI)); }
+
+inline int64_t isqrt(uint64_t v) {
+  uint64_t r = uint64_t(std::sqrt(double(v)));
+  while (r * r > v) --r;
+  while ((r + 1) * (r + 1) <= v) ++r;
+  return int64_t(r);
+}
+
+// tone metric and determinant angle of one bins beat
+struct TedDetect {
+  int64_t metric = 0;
+  int64_t angle = 0;  // 2^16 per turn
+};
+
+inline TedDetect ted_detect(const BinBeat& beat, int n) {
+  const int stages = floor_log2(uint64_t(n));
+  int64_t h = floor_shift(beat.offset + (int64_t(1) << (15 - stages)), 16 - stages);
+  h = clamp(h, -n / 8, n / 8);
+  const int w = std::max(2, n / 32);
+  Cplx<int64_t> j[2][2] = {};
+  for (int d = -w; d <= w; ++d) {
+    int a = int(((n / 4 + h + d) % n + n) % n);
+    int b = (a + n / 2) % n;
+    for (int p = 0; p < 2; ++p) {
+      for (int q = 0; q < 2; ++q) {
+        const auto& x = beat.bins[p * n + a];
+        const auto& y = beat.bins[q * n + b];
+        j[p][q].re += x.re * y.re + x.im * y.im;
+        j[p][q].im += x.im * y.re - x.re * y.im;
+      }
+    }
+  }
+
+  // common scale of the eight parts
+  uint64_t any = 0;
+  for (auto& row : j)
+    for (auto& v : row) any |= uint64_t(v.re < 0 ? ~v.re : v.re) | uint64_t(v.im < 0 ? ~v.im : v.im);
+  int m = any ? floor_log2(any) : -1;
+  int e = m >= 13 ? m - 12 : 0;
+  for (auto& row : j)
+    for (auto& v : row) v = {floor_shift(v.re, e), floor_shift(v.im, e)};
+
+  int64_t dr = j[0][0].re * j[1][1].re - j[0][0].im * j[1][1].im - (j[0][1].re * j[1][0].re - j[0][1].im * j[1][0].im);
+  int64_t di = j[0][0].re * j[1][1].im + j[0][0].im * j[1][1].re - (j[0][1].re * j[1][0].im + j[0][1].im * j[1][0].re);
+
+  // vectoring CORDIC
+  int64_t z = 0;
+  if (dr < 0) {
+    dr = -dr;
+    di = -di;
+    z = 1 << 15;
+  }
+  for (int i = 0; i < 12; ++i) {
+    int64_t xs = floor_shift(dr, i), ys = floor_shift(di, i);
+    if (di >= 0) {
+      dr += ys;
+      di -= xs;
+      z += ted_atan(i);
+    } else {
+      dr -= ys;
+      di += xs;
+      z -= ted_atan(i);
+    }
+  }
+  TedDetect out;
+  out.angle = z & 0xFFFF;
+  out.metric = std::min<int64_t>(65535, (isqrt(uint64_t(std::max<int64_t>(dr, 0))) << e) >> 8);
+  return out;
+}
+
+class Ted {
+ public:
+  struct Out {
+    TimingWord word;
+    bool tone_valid = false;
+    int tone = 0;
+    int tone_bank = 0;
+    bool tim_lock = false;
+    bool tim_loss = false;
+  };
+
+  explicit Ted(const Config& config) : config_(config) {
+    n_ = config.nfft;
+    lanes_ = 2 * config.spc;
+    l_ = floor_log2(uint64_t(lanes_));
+    int w = std::max(2, n_ / 32);
+    levels_ = floor_log2(uint64_t(2 * w)) + 1;
+    step_max_ = std::min<int64_t>(32767, (int64_t(1) << 21) / (lanes_ + 2));
+    reset();
+  }
+
+  void reset() {
+    clock_ = 0;
+    words_.clear();
+    restart();
+  }
+
+  // acq_restart: beats in flight give no error and no metric, their words are still sent
+  void restart() {
+    integ_ = step_ = 0;
+    mu_ = 0;
+    loop_updates_.clear();
+    metrics_.clear();
+    lock_ = false;
+    lock_count_ = 0;
+    lock_out_ = false;
+    loss_clock_ = -1;
+  }
+
+  Out step(const BinBeat& bins, int seq_state, int tone_thr) {
+    const int64_t c = clock_;
+    const bool running = seq_state >= 3 && seq_state <= 9;
+    Out out;
+
+    // loop filter updates that reach the word of this clock's bins
+    while (!loop_updates_.empty() && loop_updates_.front().clock <= c) {
+      if (running) filter(loop_updates_.front().error);
+      loop_updates_.pop_front();
+    }
+    if (!running) {
+      integ_ = step_ = 0;
+      mu_ = 0;
+      lock_ = false;
+      lock_count_ = 0;
+    }
+
+    if (bins.valid) {
+      TimingWord word{true, mu_, step_};
+      words_.push_back({c + 2, word});
+      advance_nco();
+      auto det = ted_detect(bins, n_);
+      int64_t e = (-det.angle - 2 * (word.mu & 0x7FFF)) & 0xFFFF;
+      if (e >= 32768) e -= 65536;
+      loop_updates_.push_back({c + levels_ + 26, e});
+      metrics_.push_back({c + levels_ + 40, int(det.metric), bins.bank, running});
+    }
+
+    while (!words_.empty() && words_.front().first <= c) {
+      out.word = words_.front().second;
+      words_.pop_front();
+    }
+    while (!metrics_.empty() && metrics_.front().clock <= c) {
+      const auto& m = metrics_.front();
+      out.tone_valid = true;
+      out.tone = m.metric;
+      out.tone_bank = m.bank;
+      if (running) lock_step(m.metric, tone_thr, c);
+      metrics_.pop_front();
+    }
+    out.tim_lock = lock_out_;
+    out.tim_loss = loss_clock_ == c;
+    lock_out_ = lock_;
+    ++clock_;
+    return out;
+  }
+
+ private:
+  struct LoopUpdate {
+    int64_t clock;
+    int64_t error;
+  };
+
+  struct Metric {
+    int64_t clock;
+    int metric;
+    int bank;
+    bool running;
+  };
+
+  void filter(int64_t e) {
+    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 11), -step_max_ * 256, step_max_ * 256);
+    step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5), -step_max_, step_max_);
+  }
+
+  void advance_nco() {
+    const int64_t unit = int64_t(1) << 15;
+    int count = lanes_ + 1;
+    for (int j = 0; j <= lanes_; ++j) {
+      int64_t q = mu_ + floor_shift(j * step_, 6);
+      if (j * unit + q >= lanes_ * unit) {
+        count = j;
+        break;
+      }
+    }
+    mu_ = mu_ + floor_shift(count * step_, 6) + (count - lanes_) * unit;
+  }
+
+  void lock_step(int metric, int threshold, int64_t c) {
+    if (!lock_) {
+      lock_count_ = metric > threshold ? lock_count_ + 1 : 0;
+      if (lock_count_ >= 64) {
+        lock_ = true;
+        lock_count_ = 0;
+      }
+    } else {
+      lock_count_ = metric <= threshold ? lock_count_ + 1 : 0;
+      if (lock_count_ >= 64) {
+        lock_ = false;
+        lock_count_ = 0;
+        loss_clock_ = c + 1;
+      }
+    }
+  }
+
+  Config config_;
+  int n_, lanes_, l_, levels_;
+  int64_t step_max_;
+  int64_t clock_ = 0;
+  int64_t integ_ = 0, step_ = 0, mu_ = 0;
+  std::deque<std::pair<int64_t, TimingWord>> words_;
+  std::deque<LoopUpdate> loop_updates_;
+  std::deque<Metric> metrics_;
+  bool lock_ = false, lock_out_ = false;
+  int lock_count_ = 0;
+  int64_t loss_clock_ = -1;
+};
+
+}  // namespace dvk

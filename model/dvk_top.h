@@ -1,0 +1,249 @@
+// Chain of the unit models, stepped once per clock
+#pragma once
+#include <cmath>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "dvk_arith.h"
+#include "dvk_cdc.h"
+#include "dvk_cpr.h"
+#include "dvk_ctl.h"
+#include "dvk_dmp.h"
+#include "dvk_fe.h"
+#include "dvk_foe.h"
+#include "dvk_frm.h"
+#include "dvk_meq.h"
+#include "dvk_mup.h"
+#include "dvk_rsm.h"
+#include "dvk_ted.h"
+#include "dvk_types.h"
+
+namespace dvk {
+
+// Pack complex words {Q, I} of the given width, index 0 in the low bits.
+template <class V>
+std::vector<uint32_t> pack_complex(const std::vector<Cplx<V>>& words, int width) {
+  std::vector<uint32_t> bus((words.size() * 2 * width + 31) / 32, 0);
+  auto put = [&](size_t bit, int64_t value) {
+    uint64_t field = uint64_t(value) & ((uint64_t(1) << width) - 1);
+    for (int i = 0; i < width; ++i, ++bit)
+      if ((field >> i) & 1) bus[bit / 32] |= uint32_t(1) << (bit % 32);
+  };
+  for (size_t k = 0; k < words.size(); ++k) {
+    put(k * 2 * width, std::llround(double(words[k].re)));
+    put(k * 2 * width + width, std::llround(double(words[k].im)));
+  }
+  return bus;
+}
+
+inline std::string bus_hex(const std::vector<uint32_t>& bus, int bits) {
+  static const char digits[] = "0123456789abcdef";
+  std::string text;
+  for (int nibble = (bits + 3) / 4 - 1; nibble >= 0; --nibble) {
+    int bit = nibble * 4;
+    text += digits[(bus[bit / 32] >> (bit % 32)) & 0xF];
+  }
+  return text;
+}
+
+// One clock of every boundary stream that the model produces
+template <class V>
+struct TopOut {
+  SampleBeat<V> fe;
+  SampleBeat<V> cdc;
+  SampleBeat<V> rsm;
+  SymbolBeat<V> meq;
+  SymbolBeat<V> foe;
+  SymbolBeat<V> cpr;
+  FrameBeat<V> frm;
+  LlrBeat<V> llr;
+  TapSet<V> taps;
+  DecisionBeat<V> dec;
+  bool bin_valid = false;
+  int bin_bank = 0;
+  int cd_est = 0;
+  int tone = 0;
+  bool los = true;
+  bool fe_settled = false;
+  bool tim_lock = false;
+  bool eq_conv = false;
+  bool fo_done = false;
+  int fo_est = 0;
+  bool frm_sync = false;
+  bool mon_valid = false;
+  V sig_pow[2] = {0, 0};
+  V noise_var[2] = {0, 0};
+  uint32_t clip_cnt[4] = {0, 0, 0, 0};
+  CtlOut ctl;
+};
+
+struct ApbIn {
+  bool psel = false, penable = false, pwrite = false;
+  uint32_t paddr = 0, pwdata = 0;
+};
+
+// Every unit sees the outputs that the others present in the same clock. Feedback
+// values (taps, residual phase, frequency correction, sequencer state) come from
+// registers, so each unit first presents and then takes its inputs.
+template <class A>
+class Top {
+ public:
+  using V = typename A::V;
+
+  explicit Top(const Config& config)
+      : config_(config), ctl_(config), fe_(config), cdc_(config), ted_(config), rsm_(config), meq_(config),
+        mup_(config), foe_(config), cpr_(config), frm_(config), dmp_(config) {}
+
+  void reset() {
+    CtlIn low;
+    low.rst_n = false;
+    ctl_.step(low);
+    fe_.reset();
+    cdc_.reset();
+    ted_.reset();
+    rsm_.reset();
+    meq_.reset();
+    mup_.reset();
+    foe_.reset();
+    cpr_.reset();
+    frm_.reset();
+    dmp_.reset();
+  }
+
+  TopOut<V> step(const AdcBeat& adc, const ApbIn& apb) {
+    TopOut<V> out;
+    const CtlOut cfg = ctl_.outputs();
+    const int state = cfg.seq_state;
+    const int mod = int(cfg.mode & 3);
+    const bool restart = cfg.acq_restart;
+    out.ctl = cfg;
+
+    // configuration from the active registers
+    int skew[4];
+    for (int t = 0; t < 4; ++t) skew[t] = int((cfg.skew >> (5 * t)) & 0x1F);
+    fe_.configure(skew, int(cfg.los_level));
+    dmp_.set_modulation(mod);
+
+    // clip counter clear in the first access clock of a CLIP_CNT read
+    bool clear[4] = {false, false, false, false};
+    if (apb.psel && apb.penable && !apb.pwrite && apb_phase_ == 1 && (apb.paddr & ~0xCu) == REG_CLIP_CNT)
+      clear[(apb.paddr >> 2) & 3] = true;
+
+    auto fe = fe_.step(adc, clear);
+    out.fe = fe.beat;
+    out.los = fe.los;
+    out.fe_settled = fe.settled;
+    for (int i = 0; i < 4; ++i) out.clip_cnt[i] = fe.clip_cnt[i];
+
+    int cd_span = int(cfg.cd_span & 0xFFF);
+    if (cd_span >= 2048) cd_span -= 4096;
+    auto cdc = cdc_.step(fe.beat, int(cfg.cd_ctrl & 3), cd_span);
+    out.cdc = cdc.beat;
+    out.bin_valid = cdc.bin_valid;
+    out.bin_bank = cdc.bin_bank;
+    out.cd_est = cdc.cd_est;
+
+    BinBeat bins;
+    bins.valid = cdc.bin_valid;
+    bins.bank = cdc.bin_bank;
+    if (bins.valid)
+      for (const auto& b : cdc.bins) bins.bins.push_back({std::llround(A::real(b.re)), std::llround(A::real(b.im))});
+    auto ted = ted_.step(bins, state, int(cfg.tone_thr));
+    out.tone = ted.tone;
+    out.tim_lock = ted.tim_lock;
+
+    auto rsm = rsm_.step(cdc.beat, ted.word, restart);
+    out.rsm = rsm.beat;
+
+    auto taps = mup_.present();
+    out.taps = taps.taps;
+    out.eq_conv = taps.eq_conv;
+    auto meq = meq_.step(rsm.beat, taps.taps);
+    out.meq = meq;
+
+    auto foe = foe_.present();
+    out.foe = foe.beat;
+    out.fo_est = foe.fo_est;
+    out.fo_done = foe.fo_done;
+    auto cpr = cpr_.step(foe.beat, foe.phasor, mod);
+    out.cpr = cpr.beat;
+    out.dec = cpr.dec;
+    mup_.advance(state, mod, meq, cpr.dec, restart);
+
+    auto frm = frm_.step(cpr.beat, 0, state);
+    out.frm = frm.beat;
+    out.frm_sync = frm.frm_sync;
+    foe_.advance(meq, state, int(cfg.foe_len), cpr.res_valid, cpr.res_phase, frm.fcorr_valid, frm.fcorr_sign);
+
+    auto dmp = dmp_.step(frm.beat, cfg.force_erase);
+    out.llr = dmp.beat;
+    out.mon_valid = dmp.mon_valid;
+    for (int p = 0; p < 2; ++p) {
+      out.sig_pow[p] = dmp.sig_pow[p];
+      out.noise_var[p] = dmp.noise_var[p];
+    }
+
+    // register file and sequencer take the status of this clock
+    CtlIn status;
+    status.psel = apb.psel;
+    status.penable = apb.penable;
+    status.pwrite = apb.pwrite;
+    status.paddr = apb.paddr;
+    status.pwdata = apb.pwdata;
+    status.los = fe.los;
+    status.fe_settled = fe.settled;
+    status.cd_done = cdc.cd_done;
+    status.tim_lock = ted.tim_lock;
+    status.tim_loss = ted.tim_loss;
+    status.eq_conv = taps.eq_conv;
+    status.fo_done = foe.fo_done;
+    status.frm_sync = frm.frm_sync;
+    status.frm_loss = frm.frm_loss;
+    status.frm_degen = frm.frm_degen;
+    status.gb_overflow = rsm.overflow;
+    status.fo_est = foe.fo_est;
+    status.cd_est = cdc.cd_est;
+    status.mon_valid = dmp.mon_valid;
+    status.sig_pow = uint32_t(std::llround(A::real(dmp.sig_pow[0]))) | uint32_t(std::llround(A::real(dmp.sig_pow[1]))) << 16;
+    status.noise_var =
+        uint32_t(std::llround(A::real(dmp.noise_var[0]))) | uint32_t(std::llround(A::real(dmp.noise_var[1]))) << 16;
+    for (int i = 0; i < 4; ++i) status.clip_cnt[i] = fe.clip_cnt[i];
+    out.ctl = ctl_.step(status);
+    apb_phase_ = (apb.psel && !apb.penable) ? 1 : (apb.psel && apb.penable && apb_phase_ == 1 ? 2 : 0);
+
+    // acq_restart acts at the end of its clock
+    if (restart) {
+      fe_.restart();
+      cdc_.restart();
+      ted_.restart();
+      meq_.restart();
+      foe_.restart();
+      cpr_.restart();
+      frm_.restart();
+      dmp_.restart();
+    }
+    return out;
+  }
+
+  const Config& config() const { return config_; }
+  int64_t timing_words_discarded() const { return rsm_.discarded(); }
+  int64_t timing_fifo_empty() const { return rsm_.empty_pops(); }
+
+ private:
+  Config config_;
+  Ctl ctl_;
+  Fe<A> fe_;
+  Cdc<A> cdc_;
+  Ted ted_;
+  Rsm<A> rsm_;
+  Meq<A> meq_;
+  Mup<A> mup_;
+  Foe<A> foe_;
+  Cpr<A> cpr_;
+  Frm<A> frm_;
+  Dmp<A> dmp_;
+  int apb_phase_ = 0;
+};
+
+}  // namespace dvk
