@@ -5,6 +5,15 @@ rtl/dvk_sat.v
 rtl/dvk_rnd_sat.v
 rtl/dvk_fe_tree.v
 rtl/dvk_fe.v
+rtl/dvk_cdc_qcos_rom.v
+rtl/dvk_cdc_bfly.v
+rtl/dvk_cdc_fft.v
+rtl/dvk_cdc_cmul.v
+rtl/dvk_cdc_bank.v
+rtl/dvk_cdc_coef_lane.v
+rtl/dvk_cdc_coef.v
+rtl/dvk_cdc_ofs.v
+rtl/dvk_cdc_delay.v
 rtl/dvk_cdc.v
 rtl/dvk_ted_atan.v
 rtl/dvk_ted_cordic.v

@@ -1,3 +1,8 @@
+// Overlap-save dispersion compensator. Each valid beat forms an NFFT-point
+// frame per polarization from the history and the 2P new samples, which runs
+// through the FFT, the active coefficient bank and the IFFT, and the last 2P
+// outputs leave as the beat's samples. The bins after the bank go to the TED,
+// and an offset tracker on the FFT output steers the bank generator.
 module dvk_cdc #(
     parameter integer SPC = 8,
     parameter integer NFFT = 32,
@@ -52,16 +57,354 @@ module dvk_cdc #(
   output wire cd_done;
   output wire cd_fail;
 
-  // placeholder body, replaced by the unit's design
-  assign m_smp_valid = 1'b0;
-  assign m_smp_data = {(2 * 2 * SPC * 2 * DVK_SMP_W) {1'b0}};
-  assign m_smp_suspect = 1'b0;
-  assign m_bin_valid = 1'b0;
-  assign m_bin_data = {(2 * NFFT * 2 * DVK_BIN_W) {1'b0}};
-  assign m_bin_bank = 1'b0;
-  assign m_bin_offset = {(DVK_OFS_W) {1'b0}};
-  assign cd_est = {(DVK_CD_W) {1'b0}};
-  assign cd_done = 1'b0;
+  localparam integer LANES = 2 * SPC;
+  localparam integer SMP_WORD_W = 2 * DVK_SMP_W;
+  localparam integer BIN_WORD_W = 2 * DVK_BIN_W;
+  localparam integer LOG_N = $clog2(NFFT);
+  localparam integer HIST_LEN = NFFT - LANES;
+  localparam integer HIST_BEATS = NFFT / LANES - 1;
+  localparam integer DELAY = HIST_LEN / 2;
+  localparam integer DATA_W = 15;
+  localparam integer WORD_W = 2 * DATA_W;
+  localparam integer IN_SHIFT = 3;
+  localparam integer OUT_SHIFT = IN_SHIFT + (LOG_N % 2);
+  localparam integer BIN_SHIFT = 3;
+  localparam integer FFT_LAT = 4 * LOG_N;
+  localparam integer BIN_LAT = FFT_LAT + 4;
+  localparam integer SMP_LAT = 2 * FFT_LAT + 5;
+  localparam integer GEN_LANES = 4;
+  localparam integer COEF_W = 32;
+  localparam integer CNT_W = $clog2(HIST_BEATS + 1);
+
+  // registered reset
+  reg reset_n_reg;
+
+  always @(posedge clk) begin
+    reset_n_reg <= rst_n;
+  end
+
+  // history fill and suspect window
+  reg [CNT_W-1:0] hist_count_reg;
+  reg [HIST_BEATS-1:0] suspect_hist_reg;
+  wire hist_full = (hist_count_reg == HIST_BEATS[CNT_W-1:0]);
+  wire bank_ready;
+  // the oldest bit leaves the window
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HIST_BEATS:0] suspect_shift = {suspect_hist_reg, s_smp_suspect};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!reset_n_reg || acq_restart) begin
+      hist_count_reg   <= {CNT_W{1'b0}};
+      suspect_hist_reg <= {HIST_BEATS{1'b0}};
+    end else if (s_smp_valid) begin
+      if (!hist_full) begin
+        hist_count_reg <= hist_count_reg + 1'b1;
+      end
+      suspect_hist_reg <= suspect_shift[HIST_BEATS-1:0];
+    end
+  end
+
+  reg frame_valid_reg;
+  reg frame_suspect_reg;
+
+  always @(posedge clk) begin
+    if (!reset_n_reg) begin
+      frame_valid_reg <= 1'b0;
+    end else begin
+      frame_valid_reg <= s_smp_valid && !acq_restart && hist_full && bank_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    frame_suspect_reg <= s_smp_suspect || (|suspect_hist_reg);
+  end
+
+  // frames of both polarizations
+  wire [2*NFFT*WORD_W-1:0] fft_in;
+  wire [2*LANES*SMP_WORD_W-1:0] smp_out;
+  wire [2*NFFT*WORD_W-1:0] fft_out;
+
+  genvar p;
+  genvar k;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_pol
+      reg  [HIST_LEN*SMP_WORD_W-1:0] hist_reg;
+      reg  [    NFFT*SMP_WORD_W-1:0] frame_reg;
+      wire [    NFFT*SMP_WORD_W-1:0] frame_next;
+
+      assign frame_next = {s_smp_data[p*LANES*SMP_WORD_W+:LANES*SMP_WORD_W], hist_reg};
+
+      always @(posedge clk) begin
+        frame_reg <= frame_next;
+        if (s_smp_valid) begin
+          hist_reg <= frame_next[NFFT*SMP_WORD_W-1:LANES*SMP_WORD_W];
+        end
+      end
+
+      // without the compensator, the samples at the centring delay
+      if (CDC_EN == 0) begin : g_centre
+        dvk_cdc_delay #(
+            .WIDTH(LANES * SMP_WORD_W),
+            .DEPTH(SMP_LAT - 1)
+        ) u_smp_delay (
+            .clk   (clk),
+            .s_data(frame_reg[DELAY*SMP_WORD_W+:LANES*SMP_WORD_W]),
+            .m_data(smp_out[p*LANES*SMP_WORD_W+:LANES*SMP_WORD_W])
+        );
+      end
+
+      for (k = 0; k < NFFT; k = k + 1) begin : g_word
+        wire [DVK_SMP_W-1:0] smp_re = frame_reg[k*SMP_WORD_W+:DVK_SMP_W];
+        wire [DVK_SMP_W-1:0] smp_im = frame_reg[k*SMP_WORD_W+DVK_SMP_W+:DVK_SMP_W];
+        localparam integer EXT_W = DATA_W - DVK_SMP_W - IN_SHIFT;
+
+        assign fft_in[(p*NFFT+k)*WORD_W+:WORD_W] = {
+          {EXT_W{smp_im[DVK_SMP_W-1]}},
+          smp_im,
+          {IN_SHIFT{1'b0}},
+          {EXT_W{smp_re[DVK_SMP_W-1]}},
+          smp_re,
+          {IN_SHIFT{1'b0}}
+        };
+      end
+
+      dvk_cdc_fft #(
+          .NFFT   (NFFT),
+          .INVERSE(0),
+          .DATA_W (DATA_W)
+      ) u_fft (
+          .clk   (clk),
+          .s_data(fft_in[p*NFFT*WORD_W+:NFFT*WORD_W]),
+          .m_data(fft_out[p*NFFT*WORD_W+:NFFT*WORD_W])
+      );
+    end
+  endgenerate
+
+  // valid and suspect alongside the data
+  reg  [SMP_LAT-1:1] valid_pipe_reg;
+  reg  [SMP_LAT-1:1] suspect_pipe_reg;
+  wire [SMP_LAT-1:0] valid_pipe = {valid_pipe_reg, frame_valid_reg};
+  wire [SMP_LAT-1:0] suspect_pipe = {suspect_pipe_reg, frame_suspect_reg};
+
+  always @(posedge clk) begin
+    if (!reset_n_reg) begin
+      valid_pipe_reg <= {(SMP_LAT - 1) {1'b0}};
+    end else begin
+      valid_pipe_reg <= valid_pipe[SMP_LAT-2:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    suspect_pipe_reg <= suspect_pipe[SMP_LAT-2:0];
+  end
+
+  // offset tracker
+  wire [DVK_OFS_W-1:0] offset;
+  wire tracker_run = (seq_state != DVK_ST_IDLE);
+
+  dvk_cdc_ofs #(
+      .NFFT  (NFFT),
+      .DATA_W(DATA_W)
+  ) u_ofs (
+      .clk    (clk),
+      .rst_n  (reset_n_reg),
+      .restart(acq_restart),
+      .run    (tracker_run),
+      .s_valid(valid_pipe[FFT_LAT]),
+      .s_data (fft_out),
+      .offset (offset)
+  );
+
+  // bank multiply, IFFT and output, or the delay path without them
+  wire [2*NFFT*BIN_WORD_W-1:0] bin_out;
+  wire                         bin_bank;
+
+  generate
+    if (CDC_EN != 0) begin : g_comp
+      // span request
+      reg [DVK_CD_W-1:0] span_req_reg;
+
+      always @(posedge clk) begin
+        if (!reset_n_reg) begin
+          span_req_reg <= {DVK_CD_W{1'b0}};
+        end else if (cfg_cd_mode != DVK_CD_HELD) begin
+          span_req_reg <= cfg_cd_span;
+        end
+      end
+
+      // generator and banks
+      wire gen_valid;
+      wire gen_first;
+      wire [GEN_LANES*COEF_W-1:0] gen_data;
+      wire [DVK_CD_W-1:0] gen_span;
+      wire [NFFT*COEF_W-1:0] coef;
+      wire coef_bank;
+      wire bank_valid;
+      wire [DVK_CD_W-1:0] active_span;
+
+      dvk_cdc_coef #(
+          .NFFT  (NFFT),
+          .DELAY (DELAY),
+          .LANES (GEN_LANES),
+          .SPAN_W(DVK_CD_W)
+      ) u_coef (
+          .clk     (clk),
+          .rst_n   (reset_n_reg),
+          .restart (acq_restart),
+          .req_span(span_req_reg),
+          .offset  (offset),
+          .wr_valid(gen_valid),
+          .wr_first(gen_first),
+          .wr_data (gen_data),
+          .wr_span (gen_span)
+      );
+
+      dvk_cdc_bank #(
+          .NFFT  (NFFT),
+          .LANES (GEN_LANES),
+          .COEF_W(COEF_W),
+          .SPAN_W(DVK_CD_W)
+      ) u_bank (
+          .clk        (clk),
+          .rst_n      (reset_n_reg),
+          .wr_valid   (gen_valid),
+          .wr_first   (gen_first),
+          .wr_data    (gen_data),
+          .wr_span    (gen_span),
+          .m_coef     (coef),
+          .m_bank     (coef_bank),
+          .bank_valid (bank_valid),
+          .active_span(active_span)
+      );
+
+      assign bank_ready = bank_valid;
+      assign cd_est = active_span;
+      assign cd_done = bank_valid && (active_span == span_req_reg);
+
+      // bank id alongside the bank multiply
+      reg [2:0] bank_pipe_reg;
+
+      always @(posedge clk) begin
+        bank_pipe_reg <= {bank_pipe_reg[1:0], coef_bank};
+      end
+
+      assign bin_bank = bank_pipe_reg[2];
+
+      wire [2*NFFT*WORD_W-1:0] ifft_in;
+      // overlap-save discards the first N-2P outputs of the IFFT
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*NFFT*WORD_W-1:0] ifft_out;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (p = 0; p < 2; p = p + 1) begin : g_pol_comp
+        for (k = 0; k < NFFT; k = k + 1) begin : g_bin
+          dvk_cdc_cmul #(
+              .DATA_W(DATA_W),
+              .COEF_W(COEF_W / 2),
+              .BIN_W (DVK_BIN_W)
+          ) u_cmul (
+              .clk   (clk),
+              .s_data(fft_out[(p*NFFT+k)*WORD_W+:WORD_W]),
+              .coef  (coef[k*COEF_W+:COEF_W]),
+              .m_data(ifft_in[(p*NFFT+k)*WORD_W+:WORD_W]),
+              .m_bin (bin_out[(p*NFFT+k)*BIN_WORD_W+:BIN_WORD_W])
+          );
+        end
+
+        dvk_cdc_fft #(
+            .NFFT   (NFFT),
+            .INVERSE(1),
+            .DATA_W (DATA_W)
+        ) u_ifft (
+            .clk   (clk),
+            .s_data(ifft_in[p*NFFT*WORD_W+:NFFT*WORD_W]),
+            .m_data(ifft_out[p*NFFT*WORD_W+:NFFT*WORD_W])
+        );
+
+        // keep the last 2P outputs
+        for (k = 0; k < 2 * LANES; k = k + 1) begin : g_out
+          localparam integer SRC = p * NFFT + HIST_LEN + (k >> 1);
+          wire [DVK_SMP_W-1:0] out_part;
+
+          dvk_rnd_sat #(
+              .IN_W (DATA_W),
+              .SHIFT(OUT_SHIFT),
+              .OUT_W(DVK_SMP_W)
+          ) u_rnd (
+              .din (ifft_out[SRC*WORD_W+(k%2)*DATA_W+:DATA_W]),
+              .dout(out_part)
+          );
+
+          reg [DVK_SMP_W-1:0] out_reg;
+
+          always @(posedge clk) begin
+            out_reg <= out_part;
+          end
+
+          assign smp_out[(p*2*LANES+k)*DVK_SMP_W+:DVK_SMP_W] = out_reg;
+        end
+      end
+
+      // The blind scan that will read the tone metric is not built yet.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_tone = s_tone_valid ^ s_tone_bank ^ (|s_tone_metric);
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_bypass
+      assign bank_ready = 1'b1;
+      assign bin_bank = 1'b0;
+      assign cd_est = {DVK_CD_W{1'b0}};
+      assign cd_done = 1'b0;
+
+      // bins without a bank
+      wire [2*NFFT*WORD_W-1:0] fft_late;
+
+      dvk_cdc_delay #(
+          .WIDTH(2 * NFFT * WORD_W),
+          .DEPTH(2)
+      ) u_bin_delay (
+          .clk   (clk),
+          .s_data(fft_out),
+          .m_data(fft_late)
+      );
+
+      for (k = 0; k < 4 * NFFT; k = k + 1) begin : g_bin
+        wire [DVK_BIN_W-1:0] bin_part;
+
+        dvk_rnd_sat #(
+            .IN_W (DATA_W),
+            .SHIFT(BIN_SHIFT),
+            .OUT_W(DVK_BIN_W)
+        ) u_rnd (
+            .din (fft_late[k*DATA_W+:DATA_W]),
+            .dout(bin_part)
+        );
+
+        reg [DVK_BIN_W-1:0] bin_reg;
+
+        always @(posedge clk) begin
+          bin_reg <= bin_part;
+        end
+
+        assign bin_out[k*DVK_BIN_W+:DVK_BIN_W] = bin_reg;
+      end
+
+      // Without the compensator there is no dispersion setting or scan.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_cfg = s_tone_valid ^ s_tone_bank ^ (|s_tone_metric) ^ (|cfg_cd_mode) ^
+          (|cfg_cd_span);
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // outputs
+  assign m_smp_valid = valid_pipe[SMP_LAT-1];
+  assign m_smp_data = smp_out;
+  assign m_smp_suspect = suspect_pipe[SMP_LAT-1];
+  assign m_bin_valid = valid_pipe[BIN_LAT-1];
+  assign m_bin_data = bin_out;
+  assign m_bin_bank = bin_bank;
+  assign m_bin_offset = offset;
   assign cd_fail = 1'b0;
 
 endmodule

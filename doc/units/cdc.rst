@@ -1,0 +1,300 @@
+Dispersion compensator (dvk_cdc)
+================================
+
+The CDC removes chromatic dispersion by overlap-save filtering in the
+frequency domain. Every valid beat brings 2P new samples per polarization.
+Together with the last N-2P samples already seen they form an N-point frame,
+which goes through a fully parallel FFT, a multiply by one bank of N complex
+coefficients, and an IFFT. The last 2P outputs of the IFFT are the
+compensated samples of the beat. The bins after the bank multiply also go to
+the TED, and a spectral offset tracker reads the FFT output to centre both
+the bank and the TED's bin set on the signal band.
+
+Throughout, N is ``NFFT``, L = log2(N), H = N/(2P) - 1 is the number of
+earlier beats in a frame and D = (N-2P)/2 is the centring delay in samples.
+At P=8 and N=128, L=7, H=7 and D=56.
+
+Ports
+-----
+
+=================  ===  =======================================================
+Port               Dir  Meaning
+=================  ===  =======================================================
+s_smp_*            in   samples from the FE, see the design overview
+seq_state          in   sequencer state, the offset tracker runs outside IDLE
+cfg_cd_mode        in   DVK_CD_MANUAL, DVK_CD_HELD or DVK_CD_SCAN
+cfg_cd_span        in   requested span S, signed, 1/8 symbol per LSB
+s_tone_*           in   clock-tone metric and the bank id of its bins
+m_smp_*            out  compensated samples, same packing and level as s_smp
+m_bin_valid        out  one bins beat for every valid sample beat
+m_bin_data         out  2 x N bins after the bank multiply, 12-bit, natural order
+m_bin_bank         out  id (0 or 1) of the bank that multiplied these bins
+m_bin_offset       out  spectral offset estimate, Fs/65,536 per LSB, signed
+cd_est             out  span of the active bank (1/8 symbol per LSB)
+cd_done            out  the active bank was built from the requested span
+cd_fail            out  always 0, because the blind scan is not built
+=================  ===  =======================================================
+
+Frame and history
+-----------------
+
+The frame of polarization p for a valid beat is x[0..N-1], oldest first, where
+x[N-2P+j] is lane j of the new beat and x[0..N-2P-1] are the last N-2P samples
+of earlier valid beats. The history advances on valid beats only.
+
+The output is held invalid until the history has filled. A history counter is
+cleared by reset and by ``acq_restart`` and counts valid beats up to H. A
+valid beat that arrives while the counter is below H fills the history and
+produces no output. A beat presented in the same clock as ``acq_restart`` is
+neither counted nor output, and the restart also clears the suspect history.
+In the default build a beat also produces no output
+before the first bank is complete (see Banks). Beats already in the pipeline
+when ``acq_restart`` arrives still leave the unit.
+
+The suspect bit of an output beat is the OR of the suspect bits of the H+1
+beats in its frame (the beat itself and the H valid beats before it), so the
+window is N/(2P) beats: 8 at P=8 and N=128, and 2 at P=8 and N=32 and at the
+product size.
+
+FFT and IFFT
+------------
+
+Both transforms are the same module (``dvk_cdc_fft``): a radix-2
+decimation-in-frequency pipeline of L stages of N/2 butterfly slices
+(``dvk_cdc_bfly``), with natural-order input and the bit-reversed output
+rewired to natural order. N may be at most 256. Data words are 15-bit signed
+I and Q. The FFT input is the 10-bit sample shifted left by 3. Stage s (s = 0 .. L-1) pairs a = x[i] with
+b = x[i+h], h = N/2^(s+1), for the i whose bit log2(h) is 0, and computes
+
+.. math::
+
+    A = \mathrm{rs}(a + b,\ \sigma_s), \qquad
+    B = \mathrm{rs}((a - b) \cdot W,\ 14 + \sigma_s)
+
+where W = round(16384 exp(-j 2 pi m / N)) with m = (i mod h)·2^s (the
+conjugate in the IFFT), rs(v, n) is round half up by n bits then saturation
+to 15 bits (``dvk_rnd_sat``), applied to I and Q separately, and σ_s is 1 for
+odd s and 0 for even s. The complex product is formed as
+re = ar·wr - ai·wi and im = ar·wi + ai·wr, exactly, in 31 bits. The twiddle
+table holds round(16384 cos(2 pi i/256)) and round(-16384 sin(2 pi i/256))
+for i = 0 .. 127, and a size N reads entry m·256/N. Python's ``round`` gives
+the exact table, which has no ties.
+
+Each stage takes four clocks: the sum and difference, the four products, the
+two product sums, and the rounding. The upper output A takes the same four
+clocks through plain registers. A transform therefore has a latency of 4L
+clocks and scales by 2^-floor(L/2) apart from rounding. The two scalings
+together give the gain 2^(L - 2 floor(L/2)), which is 1 for even L and 2 for
+odd L, and the output stage removes it.
+
+Banks
+-----
+
+A bank holds N coefficients c[k] = cr + j ci, 16-bit signed each with 16384
+as 1.0. The bank multiply forms the exact product Y = X·c in 31 bits per
+part, and from it the IFFT input rs(Y, 14) and the bin output, rounded half up
+by 17 bits and saturated to 12 bits. A bin therefore equals the DFT of the
+frame in input LSBs, scaled by 2^-floor(L/2), times c[k]. The TED's bin set
+must allow for this scale.
+
+There are two banks and one serves both polarizations. The generator writes
+only the inactive bank, four bins per clock in bin order. When the last group
+of a build is written the active bank changes at the end of that clock, and a
+copy of the active bank is registered every clock in front of the multiply.
+A beat whose FFT output appears at clock c is multiplied by the bank that was
+active during clock c-1, and ``m_bin_bank`` carries that bank's id. The first
+bank after reset becomes active N/4 + 15 clocks after the first clock in which
+the unit's registered copy of ``rst_n`` is high.
+``acq_restart`` leaves the active bank in use and starts a new build.
+
+Coefficient generator
+---------------------
+
+The generator runs builds back to back, each N/4 + 15 clocks long, counted by
+a build clock b from 0. At b = 0 it latches the requested span s and the
+offset estimate o. The span is clamped to ±1023 (about ±128 symbols). The
+scale A = (s·27307 + 512) >>> 10 (about s·2^9/19.2) is ready at b = 3. At
+b = 4 + g the group g = 0 .. N/4-1 enters a per-bin pipeline of eleven
+registers, and its four coefficients are written at the end of clock
+b = 15 + g. The bank therefore completes at the end of b = N/4 + 14.
+
+For bin k (signed bin κ = k for k < N/2 and k - N otherwise) the pipeline
+computes, in order:
+
+=====  =========================================================  ========
+Step   Operation                                                  Width
+=====  =========================================================  ========
+1      d = (κ·2^(16-L) - o) mod 2^16, signed, e = k·(N-D) mod N   16
+2      a = \|d\|                                                  17
+3      (m1, m2) = (a, a) if a <= 19661, else (19661, 2a - 19661)  16
+4      q = m1·m2, unsigned                                        30
+5      q' = (q + 2^14) >> 15                                      15
+6      P = A·q'                                                   31
+7      θ = (e·2^(24-L) - P) mod 2^24                              24
+8      n = ((θ >> 11) + 1) >> 1, modulo 4096                      12
+9      quadrant u = n >> 10, r = n mod 1024, r' = 1024 - r        11
+10     t = T[r], t' = T[r']                                       15
+11     c by quadrant, see below                                   16
+=====  =========================================================  ========
+
+Here d is the frequency of the bin relative to the offset estimate in units of
+Fs/65,536, and the square is formed by a multiplier rather than a
+squared-index table because the offset makes the index fractional. The value
+19661 is the band edge (1+β)/2·Rs in those units, and q is d^2
+inside the band and its tangent at the edge outside it, so the group delay is
+flat beyond the band. θ is the coefficient's phase in turns times 2^24. The
+quarter-wave cosine table is T[i] = round(16384 cos(2 pi i / 4096)) for
+i = 0 .. 1024. The coefficient is (t, t') for u = 0, (-t', t) for u = 1,
+(-t, -t') for u = 2 and (t', -t) for u = 3, written as (cr, ci).
+
+The result is close to
+
+.. math::
+
+    c[k] = \exp\left(-j 2 \pi \frac{k D}{N}\right)
+           \exp\left(-j \pi S \frac{(f_k - f_o)^2/R_s^2}{1+\beta}\right)
+
+inside the band, with S the span in symbols, f_k the bin frequency and f_o
+the offset estimate. The first factor is the centring delay (at N = 4P simply
+(-j)^k) and puts the compensated response in the middle of the overlap. The
+second is the inverse of the channel's dispersion centred on the offset. With
+this delay a span up to (N-2P)/2 symbols fits the overlap at any offset.
+
+Span request and modes
+----------------------
+
+The generator builds from a span request register. In DVK_CD_MANUAL and
+DVK_CD_SCAN the register follows ``cfg_cd_span`` one clock later. In
+DVK_CD_HELD it keeps its value, so the last loaded span stays. Reset clears it
+to 0. The blind scan is not built. Scan mode therefore behaves as manual mode,
+the ``s_tone_*`` inputs are not used, and ``cd_fail`` is never set. The scan
+will drive the span request in place of ``cfg_cd_span``.
+
+``cd_est`` is the span that the active bank was built from, as requested
+before clamping, and 0 until the first bank is active. ``cd_done`` is high
+while a bank is active and ``cd_est`` equals the span request register.
+
+Offset tracker
+--------------
+
+The tracker is a band-edge detector. It compares the bin magnitude in a window
+around the upper band edge (o + Fs/4) with that around the lower band edge
+(o - Fs/4) and moves its estimate o (16-bit signed, Fs/65,536 per LSB, modulo
+2^16) until the two balance. Because the FE's AGC fixes the signal level, a
+plain shift sets the loop gain and no divide is needed. The tracker reads the
+FFT output of both polarizations. For each of the 2N bins it forms, in six
+registers:
+
+#. d = (κ·2^(16-L) - o) mod 2^16, and \|I\|, \|Q\|
+#. m = (\|I\| + \|Q\|) >> 1, a = \|d\| and the flag d < 0
+#. u = a - 16384
+#. t = 4096 - \|u\|
+#. w = 0 if t < 0, otherwise -t if d < 0 and t if not
+#. the product m·w
+
+The terms (m·w) >>> 9 of a beat are summed exactly by a pipelined tree of
+L+1 levels into e. The window is a triangle of half-width 4096 (Fs/16) centred
+on the nominal band edge, which lies half-way through the roll-off of the
+β = 0.2 spectrum.
+
+The tracker adds e over blocks of 32 valid beats (beats that produce output).
+At the end of a block, o moves by the block sum shifted right arithmetically
+by K bits and saturated to 13 bits. K is L+5 for the first 16 blocks, L+7 for
+the next 16 and L+9 after that, so the loop converges fast and then averages
+longer. Each block sum starts from 2^(K-1) of its own block, which makes the
+shift round half up. Without it the floor of the shift pulls the estimate
+down by about 0.5/g units, where g is the loop gain per block. While ``seq_state`` is DVK_ST_IDLE the block sum, block count and gear
+stay at their reset values and o holds. Reset and ``acq_restart`` clear o to 0
+and restore the reset values.
+
+The FFT output of the beat entering at clock t appears at t+4L+1, where it is
+weighted with the o of that clock, and a block ended by that beat changes o
+from clock t+5L+10. ``m_bin_offset`` is o itself. A new o reaches the bank
+through the next build that starts after it.
+
+Output and latency
+------------------
+
+Output lane j of polarization p is the IFFT output x'[N-2P+j] rounded half up
+by 3 + (L mod 2) bits and saturated to 10 bits. With the centring delay, lane j
+of the output beat for input beat b is the compensated sample at stream index
+b·2P + j - D, so the samples are delayed by D beyond the latency in clocks.
+
+=================  ==================  ===============
+Output             Latency (clocks)    P=8, N=128
+=================  ==================  ===============
+m_bin_*            4L + 4              32
+m_smp_*            8L + 5              61
+=================  ==================  ===============
+
+The bins of a beat leave exactly 4L + 1 clocks before its samples. With
+``CDC_EN`` = 0 the unit keeps the frame, the FFT and the tracker. The bins
+are the FFT output rounded half up by 3 bits and saturated to 12 bits, after
+two more registers, ``m_bin_bank`` is 0, and the samples are x[D .. D+2P-1]
+of the frame, delayed to the same latency, so both outputs have the latencies
+above and the samples the same delay D. ``cd_est``, ``cd_done`` and
+``cd_fail`` are 0.
+
+Limits
+------
+
+Overlap-save with a centred response has its own floor at the span limit.
+The chirp's response is not strictly confined to (N-2P)/2 symbols, so a
+floating-point overlap-save with exact coefficients already leaves an error
+of about -19.5 dB against the ideal compensation at 56 symbols (N=128) and
+-20.5 dB at 8 symbols (N=32). At 48 symbols and N=128 the same model reaches
+about -35 dB. The fixed-point unit loses 0.1 to 1.4 dB against that model in the
+cases below. An offset estimate error of Δ shifts the group delay by
+S·2Δ/(65,536·1.2) symbols, so the wander of the estimate is a likely cause,
+but it has not been separated from the rounding of the datapath.
+
+Without the compensator the sample delay line is built from registers,
+8L+4 stages of 4P words, which is large at the product size.
+
+The blind scan is not built.
+
+Verification
+------------
+
+``cdc_fft`` runs the FFT and IFFT at N=32 and N=128 on 256 frames each
+(Gaussian samples at four levels, impulses, a tone and full-scale frames)
+against a bit-exact NumPy model of the butterflies written from this chapter,
+and checks the frames that do not saturate against the NumPy FFT scaled by
+2^-floor(L/2), with a worst-case bound on the rounding error.
+
+``cdc_os`` runs the whole unit at P=8 with N=128 and with N=32 on a dispersed
+2-sps 16QAM signal (RRC, β = 0.2, one idle clock in five, one suspect beat)
+at the span limit, for both signs of dispersion and at 0, +Rs/8 and -Rs/8
+offset, and compares the output of the last quarter of the run with the
+transmitted signal with its offset, delayed by D. It also checks the
+latencies, the pairing of bins and sample beats, the history fill, the
+suspect window, ``cd_est`` and ``cd_done``, and the final offset estimate,
+and computes the floating-point overlap-save error on the same beats.
+
+``cdc_bank`` drives the bank with tagged builds, aborted builds, gaps and
+resets and checks every clock that the registered bank copy holds one whole
+build, the latest complete one, with the bound checker ``dvk_cdc_sva``
+attached. ``formal-cdc_bank`` proves with SymbiYosys (bounded model check,
+depth 32, yices) at N=16, four lanes and 4-bit coefficients that no
+registered bank copy ever mixes two builds, for any write sequence that
+flags the first group of each build.
+
+Results at seed 1:
+
+===========================  ===========  ==================  ==========
+Case (P=8)                   Error (dB)   Model error (dB)    Estimate
+===========================  ===========  ==================  ==========
+N=128, S=+56, 0              -18.6        -19.4               +14
+N=128, S=-56, 0              -18.4        -19.7               -24
+N=128, S=+56, +Rs/8          -18.3        -19.5               4071
+N=128, S=-56, -Rs/8          -18.5        -19.6               -4081
+N=128, S=+56, -Rs/8          -19.2        -19.3               -4089
+N=128, S=+48, +Rs/8          -34.0        -35.2               4092
+N=32, S=+8, +Rs/8            -20.8        -20.9               4056
+N=32, S=-8, -Rs/8            -20.6        -20.6               -4088
+===========================  ===========  ==================  ==========
+
+The pass limits of ``cdc_os`` are an error of -20 dB, a loss of 1 dB against
+the model and an offset estimate within 64 units. At N=128 the first limit is
+missed in every span-limit case, because the model's own floor lies above it,
+and the loss limit is missed in four cases, so the test fails at N=128.

@@ -1,0 +1,25 @@
+UNIT_TESTS += cdc_os
+
+CDC_OS_DIR := $(BUILD)/cdc_os
+CDC_OS_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_cdc_qcos_rom.v rtl/dvk_cdc_bfly.v \
+  rtl/dvk_cdc_fft.v rtl/dvk_cdc_cmul.v rtl/dvk_cdc_bank.v rtl/dvk_cdc_coef_lane.v \
+  rtl/dvk_cdc_coef.v rtl/dvk_cdc_ofs.v rtl/dvk_cdc_delay.v rtl/dvk_cdc.v
+CDC_OS_SIZES ?= 32 128
+
+test-cdc_os:
+	@set -e; for n in $(CDC_OS_SIZES); do \
+	  dir=$(CDC_OS_DIR)/n$$n; mkdir -p $$dir; \
+	  python3 dv/unit/cdc_os/run_os.py gen --nfft $$n --spc 8 --seed $(SEED) --dir $$dir; \
+	  $(VERILATOR) --binary --assert -Wno-fatal --build-jobs 8 -CFLAGS -O1 -Irtl \
+	    --top-module tb_cdc_os -GSPC=8 -GNFFT=$$n --Mdir $$dir/obj -o tb \
+	    $(CDC_OS_RTL) dv/sva/dvk_cdc_sva.sv dv/unit/cdc_os/tb_cdc_os.sv >$$dir/build.log 2>&1 \
+	    || { tail -20 $$dir/build.log; exit 1; }; \
+	  for c in $$(python3 dv/unit/cdc_os/run_os.py cases --nfft $$n --spc 8); do \
+	    name=$${c%%:*}; span=$${c##*:}; \
+	    (cd $$dir && ./obj/tb +in=in_$$name.hex +out=out_$$name.txt +span=$$span) \
+	      >$$dir/sim_$$name.log 2>&1 || { tail -20 $$dir/sim_$$name.log; exit 1; }; \
+	  done; \
+	  python3 dv/unit/cdc_os/run_os.py check --nfft $$n --spc 8 --seed $(SEED) --dir $$dir \
+	    | tee $$dir/check.log; \
+	  grep -q '^PASS' $$dir/check.log; \
+	done; echo "PASS cdc_os (N=$(CDC_OS_SIZES))"
