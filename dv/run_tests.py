@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the unit and top-level tests named by the Makefile and summarize them."""
 import argparse
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -24,7 +25,8 @@ def known_issues(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="all")
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
     listed = subprocess.run(["make", "-s", "test-list"], capture_output=True, text=True, check=True)
@@ -41,8 +43,13 @@ def main():
     build = os.environ.get("BUILD", "build")
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     waived = known_issues("dv/known_issues.txt")
+
+    # shared model binaries are built once, before tests run side by side
+    if os.path.exists("model/model.mk"):
+        subprocess.run(["make", "-s", "-f", "model/model.mk", f"BUILD={build}", "model-build"], check=True)
     passed, failed, known = [], [], []
-    for name in tests:
+
+    def run(name):
         log_path = os.path.join(build, "logs", f"{name}.log")
         start = time.time()
         with open(log_path, "w") as log:
@@ -55,22 +62,25 @@ def main():
                 log.write("\nTIMEOUT (wall clock)\n")
         with open(log_path) as log:
             text = log.read()
-        ok = code == 0 and "\nPASS" in "\n" + text
-        took = time.time() - start
-        if ok:
-            passed.append(name)
-            state = "pass"
-        elif name in waived:
-            known.append(name)
-            state = "FAIL (known issue: " + waived[name] + ")"
-        else:
-            failed.append(name)
-            state = "FAIL"
-        print(f"{name:28s} {state}  {took:6.1f} s  {log_path}")
-        if not ok:
-            for line in text.splitlines()[-15:]:
-                print("    " + line)
-        sys.stdout.flush()
+        return name, code, text, time.time() - start, log_path
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, code, text, took, log_path in pool.map(run, tests):
+            ok = code == 0 and "\nPASS" in "\n" + text
+            if ok:
+                passed.append(name)
+                state = "pass"
+            elif name in waived:
+                known.append(name)
+                state = "FAIL (known issue: " + waived[name] + ")"
+            else:
+                failed.append(name)
+                state = "FAIL"
+            print(f"{name:28s} {state}  {took:6.1f} s  {log_path}")
+            if not ok:
+                for line in text.splitlines()[-15:]:
+                    print("    " + line)
+            sys.stdout.flush()
 
     print(f"listed known issues that failed: {len(known)} {' '.join(known)}")
     print(f"{len(passed)} passed, {len(failed)} failed")
