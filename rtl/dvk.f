@@ -24,7 +24,27 @@ rtl/dvk_rsm_gearbox.v
 rtl/dvk_rsm.v
 rtl/dvk_meq.v
 rtl/dvk_mup.v
+rtl/dvk_foe_sincos.v
+rtl/dvk_foe_atan.v
+rtl/dvk_foe_lane.v
+rtl/dvk_foe_ramp_lane.v
+rtl/dvk_foe_pow4.v
+rtl/dvk_foe_coarse.v
 rtl/dvk_foe.v
+rtl/dvk_cpr_cossin.v
+rtl/dvk_cpr_metric.v
+rtl/dvk_cpr_slice.v
+rtl/dvk_cpr_dist.v
+rtl/dvk_cpr_prefix.v
+rtl/dvk_cpr_window.v
+rtl/dvk_cpr_window_tap.v
+rtl/dvk_cpr_min.v
+rtl/dvk_cpr_unwrap.v
+rtl/dvk_cpr_rot.v
+rtl/dvk_cpr_cand.v
+rtl/dvk_cpr_delay.v
+rtl/dvk_cpr_hist.v
+rtl/dvk_cpr_vpipe.v
 rtl/dvk_cpr.v
 rtl/dvk_frm_popcount.v
 rtl/dvk_frm_corr.v

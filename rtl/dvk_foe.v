@@ -1,3 +1,8 @@
+// Frequency offset estimation and derotation. A fourth-power coarse estimate
+// loads the frequency word in FO_COARSE, and from EQ_RDE on a second-order
+// loop on the CPR's residual phase trims it. A phase ramp built from the word
+// runs four valid beats ahead of the data, so each symbol only meets one
+// complex multiply here.
 module dvk_foe #(
     parameter integer SPC = 8
 ) (
@@ -48,13 +53,176 @@ module dvk_foe #(
   output wire [DVK_FO_W-1:0] fo_est;
   output wire fo_done;
 
-  // placeholder body, replaced by the unit's design
-  assign m_sym_valid = 1'b0;
-  assign m_sym_data = {(2 * SPC * 2 * DVK_SYM_W) {1'b0}};
-  assign m_sym_beat = {(DVK_BEAT_W) {1'b0}};
-  assign m_sym_suspect = 1'b0;
-  assign m_sym_phasor = {(GRAD_LANES * 2 * DVK_PHS_W) {1'b0}};
-  assign fo_est = {(DVK_FO_W) {1'b0}};
-  assign fo_done = 1'b0;
+  localparam integer LOG_P = clog2(SPC);
+  localparam integer PHASE_W = DVK_FO_W;
+  localparam integer LOOP_W = 32;
+  localparam integer LOOP_FRAC = LOOP_W - DVK_FO_W;
+  localparam integer LAT = 3;
+  localparam integer PHS_BUS_W = GRAD_LANES * 2 * DVK_PHS_W;
+  localparam [LOOP_W-1:0] QUARTER_RS = 1 << (LOOP_W - 2);
+
+  function integer clog2;
+    input integer value;
+    integer v;
+    begin
+      clog2 = 0;
+      v = value - 1;
+      while (v > 0) begin
+        clog2 = clog2 + 1;
+        v = v >> 1;
+      end
+    end
+  endfunction
+
+  // local reset
+  reg rst_n_reg;
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+  wire init = !rst_n_reg || acq_restart;
+
+  // loop registers
+  reg [LOOP_W-1:0] freq_reg;
+  reg [PHASE_W-1:0] phase_ofs_reg;
+  wire coarse_load;
+  wire [DVK_FO_W-1:0] coarse_freq;
+  wire fine_en = (seq_state == DVK_ST_EQ_RDE) || (seq_state == DVK_ST_FRAME) ||
+      (seq_state == DVK_ST_EQ_DD) || (seq_state == DVK_ST_LOCKED);
+  wire signed [LOOP_W-1:0] res_ext = {
+    {(LOOP_W - DVK_RES_W) {s_res_phase[DVK_RES_W-1]}}, s_res_phase
+  };
+  wire signed [LOOP_W-1:0] res_scaled = res_ext <<< 2;
+  wire signed [LOOP_W-1:0] freq_step = res_scaled >>> LOG_P;
+  wire [PHASE_W-1:0] phase_kick = {
+    {(PHASE_W - DVK_RES_W + 2) {s_res_phase[DVK_RES_W-1]}}, s_res_phase[DVK_RES_W-1:2]
+  };
+
+  always @(posedge clk) begin
+    if (init) begin
+      freq_reg <= {LOOP_W{1'b0}};
+      phase_ofs_reg <= {PHASE_W{1'b0}};
+    end else if (coarse_load) begin
+      freq_reg <= {coarse_freq, {LOOP_FRAC{1'b0}}};
+    end else if (s_fcorr_valid) begin
+      freq_reg <= s_fcorr_sign ? (freq_reg - QUARTER_RS) : (freq_reg + QUARTER_RS);
+    end else if (s_res_valid && fine_en) begin
+      freq_reg <= freq_reg + freq_step;
+      phase_ofs_reg <= phase_ofs_reg + phase_kick;
+    end
+  end
+
+  assign fo_est = freq_reg[LOOP_W-1:LOOP_FRAC];
+
+  // ramp stages 0 and 1
+  reg [PHASE_W-1:0] nco_phase_reg;
+  reg [PHASE_W-1:0] nco_freq_reg;
+  reg [PHASE_W-1:0] nco_ofs_reg;
+  reg [PHASE_W-1:0] ramp_base_reg;
+
+  always @(posedge clk) begin
+    if (init) begin
+      nco_phase_reg <= {PHASE_W{1'b0}};
+      nco_freq_reg  <= {PHASE_W{1'b0}};
+      nco_ofs_reg   <= {PHASE_W{1'b0}};
+      ramp_base_reg <= {PHASE_W{1'b0}};
+    end else if (s_sym_valid) begin
+      nco_phase_reg <= nco_phase_reg + (nco_freq_reg << LOG_P);
+      nco_freq_reg  <= fo_est;
+      nco_ofs_reg   <= phase_ofs_reg;
+      ramp_base_reg <= nco_phase_reg + nco_ofs_reg;
+    end
+  end
+
+  // ramp stages 2 and 3 and derotation, per lane
+  wire [2*DVK_PHS_W-1:0] phasor_w[0:SPC-1];
+  wire [PHS_BUS_W-1:0] grad_phasor;
+
+  genvar lane;
+  genvar pol;
+  generate
+    for (lane = 0; lane < SPC; lane = lane + 1) begin : g_lane
+      dvk_foe_ramp_lane #(
+          .LANE   (lane),
+          .PHASE_W(PHASE_W),
+          .PHS_W  (DVK_PHS_W),
+          .PHS_ONE(DVK_PHS_ONE)
+      ) u_ramp (
+          .clk      (clk),
+          .init     (init),
+          .advance  (s_sym_valid),
+          .nco_freq (nco_freq_reg),
+          .ramp_base(ramp_base_reg),
+          .phasor   (phasor_w[lane])
+      );
+
+      for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
+        localparam integer IDX = pol * SPC + lane;
+        dvk_foe_lane #(
+            .SYM_W (DVK_SYM_W),
+            .PHS_W (DVK_PHS_W),
+            .FRAC_W(10)
+        ) u_lane (
+            .clk    (clk),
+            .sym_in (s_sym_data[IDX*2*DVK_SYM_W+:2*DVK_SYM_W]),
+            .phasor (phasor_w[lane]),
+            .sym_out(m_sym_data[IDX*2*DVK_SYM_W+:2*DVK_SYM_W])
+        );
+      end
+
+      if (lane < GRAD_LANES) begin : g_grad
+        assign grad_phasor[lane*2*DVK_PHS_W+:2*DVK_PHS_W] = phasor_w[lane];
+      end
+    end
+  endgenerate
+
+  // side channels, aligned with the multiply
+  reg [LAT-1:0] valid_pipe_reg;
+  reg [DVK_BEAT_W-1:0] beat_pipe_reg[0:LAT-1];
+  reg [LAT-1:0] suspect_pipe_reg;
+  reg [PHS_BUS_W-1:0] phasor_pipe_reg[0:LAT-1];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (init) begin
+      valid_pipe_reg <= {LAT{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[LAT-2:0], s_sym_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_pipe_reg[0]   <= s_sym_beat;
+    phasor_pipe_reg[0] <= grad_phasor;
+    suspect_pipe_reg   <= {suspect_pipe_reg[LAT-2:0], s_sym_suspect};
+    for (stage = 1; stage < LAT; stage = stage + 1) begin
+      beat_pipe_reg[stage]   <= beat_pipe_reg[stage-1];
+      phasor_pipe_reg[stage] <= phasor_pipe_reg[stage-1];
+    end
+  end
+
+  assign m_sym_valid = valid_pipe_reg[LAT-1];
+  assign m_sym_beat = beat_pipe_reg[LAT-1];
+  assign m_sym_suspect = suspect_pipe_reg[LAT-1];
+  assign m_sym_phasor = phasor_pipe_reg[LAT-1];
+
+  // coarse estimate
+  dvk_foe_coarse #(
+      .SPC      (SPC),
+      .SYM_W    (DVK_SYM_W),
+      .FO_W     (DVK_FO_W),
+      .ST_W     (DVK_ST_W),
+      .ST_COARSE(DVK_ST_FO_COARSE)
+  ) u_coarse (
+      .clk       (clk),
+      .init      (init),
+      .seq_state (seq_state),
+      .cfg_len   (cfg_foe_len),
+      .s_valid   (s_sym_valid),
+      .s_data    (s_sym_data),
+      .s_suspect (s_sym_suspect),
+      .load_valid(coarse_load),
+      .load_freq (coarse_freq),
+      .done      (fo_done)
+  );
 
 endmodule

@@ -1,0 +1,215 @@
+Carrier phase recovery (dvk_cpr)
+================================
+
+The CPR removes the laser phase noise that the FOE leaves. It is a blind
+phase search with B test phases over π/2 (B = 32, or 16 when QAM64_EN = 0).
+Every symbol is rotated by every test phase, sliced to the active
+constellation and scored by a squared distance at reduced precision. The
+scores are summed over a 33-symbol window centred on the symbol, and the test
+phase with the smallest sum wins. The winners are unwrapped across the beat
+modulo 4 quadrants, and the symbol is rotated by the unwrapped phase.
+
+A second, faster path serves the equalizer's decision-directed update. For
+the S gradient lanes it delivers the decision and the total derotation phasor
+without unwrapping, as soon as the lane's window is complete.
+
+The pilot-aided mode is not built. Every beat is tagged DVK_CPR_BLIND.
+
+Ports
+-----
+
+===============  ===  =========================================================
+Port             Dir  Meaning
+===============  ===  =========================================================
+cfg_mod          in   active modulation (slicer and distance scale)
+cfg_pilots       in   reserved for the pilot-aided mode, not used
+cfg_pa_len       in   reserved for the pilot-aided mode, not used
+s_sym_*          in   derotated symbols from the FOE
+s_sym_phasor     in   FOE phasor of gradient lanes 0 to S-1
+s_tb_*           in   frame timebase from the FRM, registered, not used yet
+m_sym_*          out  phase-corrected symbols, beat number, suspect bit
+m_sym_mode       out  DVK_CPR_BLIND on every beat
+m_dec_*          out  decisions and total phasors of the gradient lanes
+m_res_valid      out  one residual phase word per output beat
+m_res_phase      out  unwrapped phase of polarization X lane 0, 2π/2^16
+===============  ===  =========================================================
+
+Test phases
+-----------
+
+Test phase b = 0 to B-1 is φ_b = (b - B/2)·2π/(4B), which runs from -π/4 in
+steps of π/(2B). Its cosine and sine (tc_b, ts_b) are the FOE's table entries
+at address (b - B/2)·256/B modulo 1024, with 1024 for 1.0.
+
+Distance metric
+---------------
+
+All symbols are handled alike. For a symbol x = (I, Q) of the input and each
+test phase b:
+
+1. Rotation. r_I = (I·tc_b + Q·ts_b) >>> 10 and
+   r_Q = (Q·tc_b - I·ts_b) >>> 10, 12-bit signed, where >>> is an arithmetic
+   shift (floor).
+2. Slicing. Per dimension, with M = 2^m levels and grid step D of the active
+   modulation (see Constellation scale in the design overview), the level
+   index is i = clamp(floor(r / 2D) + M/2, 0, M-1), the decision is
+   L·D with L = 2i - (M-1), and the error is e = r - L·D.
+3. Distance. Each error is reduced to a = min(|e|' >> E, 7), where |e|' is e
+   for e >= 0 and -e-1 otherwise, and d = min(a_I² + a_Q², 63).
+
+==========  ===  ===
+Modulation  D    E
+==========  ===  ===
+QPSK        128  3
+16QAM       57   2
+64QAM       28   1
+==========  ===  ===
+
+The shift E puts about 3.5 steps of a between a point and its decision
+boundary in every modulation. A cfg_mod value that the build lacks (64QAM with
+QAM64_EN = 0) slices as 16QAM.
+
+Window sums and minimum
+-----------------------
+
+Per polarization and test phase the CPR keeps a running sum G of d, modulo
+2^12, over the symbols seen since reset or ``acq_restart`` (G is 0 before
+the first symbol). The window sum of a symbol at position j is
+
+.. math::
+
+    W_j(b) = \left(G_{j+16}(b) - G_{j-17}(b)\right) \bmod 2^{12}
+
+which is exactly the sum of d over the 33 symbols j-16 to j+16, because that
+sum is at most 33·63 < 2^12. Symbols before the first one count as d = 0.
+Within a beat, G comes from a parallel prefix sum over the P lanes added to
+the running base of the previous beat.
+
+The winning index b̂_j is the smallest b at which W_j(b) is minimal. The
+minimum is taken by a binary tree in which every node keeps its left input
+when the two sums are equal.
+
+A window needs K = ceil(16/P) beats after its own beat: 1 beat at P >= 16, 2
+at P = 8 and 4 at P = 4. The main output of beat m is therefore computed when
+beat m + K arrives. The decision path uses the same window, but its lanes
+j < S need only K_dec = floor((S + 15)/P) later beats: none at P = 64 and
+P = 32, and K_dec = K below.
+
+Unwrapping
+----------
+
+The winners are unwrapped per polarization over the sequence of main output
+beats. With b̂_(-1) the last winner of the previous beat (B/2 after reset or
+``acq_restart``), each lane gets a step
+
+.. math::
+
+    \delta_j = \hat b_j - \hat b_{j-1}, \qquad
+    c_j = \begin{cases} +1 & \delta_j < -B/2 \\ -1 & \delta_j > B/2 \\
+    0 & \text{otherwise} \end{cases}
+
+and the quadrant q_j = (q_carry + Σ_(l<=j) c_l) mod 4, with q_carry the
+quadrant of the previous beat's last lane (0 after reset or ``acq_restart``).
+The sum is a parallel prefix across the beat. The unwrapped index is
+t_j = b̂_j + B·q_j modulo 4B, so the phase is (t_j - B/2)·2π/(4B).
+
+Outputs
+-------
+
+The main output rotates the input symbol by the unwrapped phase. With
+x' = x·(-j)^q (that is (I, Q), (Q, -I), (-I, -Q), (-Q, I) for q = 0 to 3, at
+11 bits) the output is
+
+.. math::
+
+    y_I = \mathrm{rs}(x'_I tc + x'_Q ts), \qquad
+    y_Q = \mathrm{rs}(x'_Q tc - x'_I ts)
+
+where (tc, ts) belongs to b̂ and rs() rounds half up by 10 bits and saturates
+to 10 bits. The beat number is that of the symbol's own beat. The suspect bit
+is the OR of the suspect bits of beats m-K to m+K, which contain every
+window of the beat.
+
+The residual phase word of beat m is
+((t_0 - B/2) mod 4B)·2^16/(4B) for polarization X lane 0, a 16-bit signed
+phase in 2π/2^16. It is valid in the same clock as the main output beat.
+
+The decision stream carries, for polarization p and gradient lane j at index
+p·S + j, the decision (L_I·D, L_Q·D) of test phase b̂_j, which is the slicer
+output of step 2 without unwrapping, and the total phasor
+
+.. math::
+
+    (\mathrm{rs}_{12}(f_c tc + f_s ts),\; \mathrm{rs}_{12}(f_s tc - f_c ts))
+
+where (f_c, f_s) is the FOE phasor of lane j, (tc, ts) belongs to b̂_j and
+rs_12 rounds half up by 10 bits and saturates to 12 bits. m_dec_beat is the
+beat number of the symbols' own beat.
+
+Pipeline and latency
+--------------------
+
+Latencies count from the clock in which the beat that completes the window
+is presented at the input (beat m + K for the main output, beat m + K_dec for
+the decisions).
+
+=================  ====================================  ======================
+Stage              Work                                  Clocks
+=================  ====================================  ======================
+rotate             product-sum per test phase            1
+slice              compare and subtract                  1
+distance           squares by table, add, clamp          1
+prefix             log2(P) levels of 12-bit adds         ceil(log2(P)/2)
+window             add base, subtract, history select    1
+minimum            log2(B) compare levels                ceil(log2(B)/2)
+step               δ_j and c_j                           1
+unwrap             log2(P) + 1 levels of 2-bit adds      ceil((log2(P)+1)/2)
+output             quadrant, products, sums, round       4
+=================  ====================================  ======================
+
+A stage holds at most two adds or compares of up to 12 bits, or one
+product-sum. The decisions leave at the end of the minimum stage, so
+
+=========  ===========  =============
+P (B=32)   decisions    main, residual
+=========  ===========  =============
+64         10           19
+32         10           18
+16         9            17
+8          9            16
+4          8            15
+=========  ===========  =============
+
+At P = 64 the decision path is 10 clocks from the FOE output, within the
+equalizer loop's 11. At P < 32 the loop is longer by the time until beat
+m + K_dec arrives. The running base, q_carry and b̂_(-1) each close in one
+clock, so back-to-back beats need no stall.
+
+History, reset and restart
+--------------------------
+
+The CPR registers ``rst_n`` once, so its reset ends one clock after ``rst_n``
+rises, and a beat presented in that clock is dropped. Reset and
+``acq_restart`` clear every valid bit in the pipeline (beats in flight are
+dropped, including one presented in the clock of ``acq_restart``), the
+history-valid bits, the running base, q_carry and b̂_(-1). ``cfg_mod`` is
+registered once and acts from the next clock. A history slot whose bit is clear reads as
+G = 0, so the first beats see d = 0 before the start. The main output of beat
+m appears once beat m + K has arrived, so no beat is lost and beat 0 is the
+first output. The last K beats before a restart are never output.
+
+The timebase inputs are registered and otherwise unused in this build.
+
+Pilot-aided mode
+----------------
+
+The pilot-aided mode will take its phase from the pilots and the training
+word at the positions given by the frame timebase, per polarization and with
+the swap and conjugation applied. Two rules bind its design:
+
+* Each pilot must be checked with a phase estimated from other pilots only,
+  never from the pilot under test. In QPSK, after a one-symbol slip a payload
+  symbol sits where the pilot is expected, and a phase taken from that symbol
+  rotates it onto the expected quadrant, so a slipped frame would pass.
+* The FRM's rule for releasing symbols after a bad known symbol, which needs
+  K known symbols in a row to be good, applies to pilot-aided beats as well.

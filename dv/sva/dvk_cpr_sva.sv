@@ -1,0 +1,92 @@
+// Stream rules of dvk_cpr, bound into the unit
+module dvk_cpr_sva #(
+    parameter integer SPC = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire acq_restart,
+    input wire s_sym_valid,
+    input wire [12:0] s_sym_beat,
+    input wire m_sym_valid,
+    input wire [12:0] m_sym_beat,
+    input wire m_sym_mode,
+    input wire m_dec_valid,
+    input wire [12:0] m_dec_beat,
+    input wire m_res_valid
+);
+
+  localparam integer BEATS = 8192 / SPC;
+
+  reg rst_q;
+  reg sym_seen;
+  reg dec_seen;
+  reg in_seen;
+  reg [12:0] sym_last;
+  reg [12:0] dec_last;
+  reg [12:0] in_last;
+  wire clear = !rst_q || acq_restart;
+
+  function automatic [12:0] next_beat(input [12:0] beat);
+    next_beat = (beat == BEATS - 1) ? 13'd0 : beat + 13'd1;
+  endfunction
+
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (clear) begin
+      sym_seen <= 1'b0;
+      dec_seen <= 1'b0;
+      in_seen  <= 1'b0;
+    end else begin
+      if (m_sym_valid) begin
+        sym_seen <= 1'b1;
+        sym_last <= m_sym_beat;
+      end
+      if (m_dec_valid) begin
+        dec_seen <= 1'b1;
+        dec_last <= m_dec_beat;
+      end
+      if (s_sym_valid) begin
+        in_seen <= 1'b1;
+        in_last <= s_sym_beat;
+      end
+    end
+  end
+
+  // residual phase travels with the output beat
+  a_res_with_sym :
+  assert property (@(posedge clk) m_sym_valid |-> m_res_valid);
+  a_no_res_alone :
+  assert property (@(posedge clk) !m_sym_valid |-> !m_res_valid);
+
+  // blind mode only in this build
+  a_mode_blind :
+  assert property (@(posedge clk) m_sym_valid |-> (m_sym_mode == 1'b0));
+
+  // nothing valid right after reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> ##2 (!m_sym_valid && !m_dec_valid));
+
+  // beat numbers count up by one per valid beat and start at zero
+  a_sym_first :
+  assert property (@(posedge clk) disable iff (clear) (m_sym_valid && !sym_seen) |-> (m_sym_beat == 13'd0));
+  a_sym_next :
+  assert property (@(posedge clk) disable iff (clear)
+      (m_sym_valid && sym_seen) |-> (m_sym_beat == next_beat(
+      sym_last
+  )));
+  a_dec_first :
+  assert property (@(posedge clk) disable iff (clear) (m_dec_valid && !dec_seen) |-> (m_dec_beat == 13'd0));
+  a_dec_next :
+  assert property (@(posedge clk) disable iff (clear)
+      (m_dec_valid && dec_seen) |-> (m_dec_beat == next_beat(
+      dec_last
+  )));
+
+  // input contract
+  a_in_next :
+  assert property (@(posedge clk) disable iff (clear)
+      (s_sym_valid && in_seen) |-> (s_sym_beat == next_beat(
+      in_last
+  )));
+
+endmodule

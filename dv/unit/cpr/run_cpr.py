@@ -1,0 +1,275 @@
+#!/usr/bin/env python3
+"""CPR unit test: random QAM with phase noise, steps and AWGN through dvk_cpr,
+compared bit for bit and clock for clock with the model, plus error rates."""
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cpr_model  # noqa: E402
+
+SPC = int(os.environ.get("SPC", "8"))
+SEED = int(os.environ.get("SEED", "1"))
+BUILD = os.path.join(os.environ.get("BUILD", "build"), "cpr")
+TESTS = 32
+GRAD = min(SPC, 16)
+BEATS = 1500
+RESTART = 300
+SNR_DB = {0: 12.0, 1: 19.0, 2: 25.0}
+NAMES = {0: "QPSK", 1: "16QAM", 2: "64QAM"}
+LINEWIDTH = 200e3
+BAUD = 38.4e9
+
+
+def clog2(v):
+    return int(math.ceil(math.log2(v)))
+
+
+def latencies():
+    lp, lb = clog2(SPC), clog2(TESTS)
+    dec = 3 + (lp + 1) // 2 + 1 + (lb + 1) // 2
+    main = dec + 1 + (lp + 2) // 2 + 4
+    return dec, main
+
+
+def q_func(x):
+    return 0.5 * math.erfc(x / math.sqrt(2))
+
+
+def build():
+    obj = os.path.join(BUILD, "obj")
+    rtl = ["rtl/dvk_cpr.v"] + sorted(
+        os.path.join("rtl", f) for f in os.listdir("rtl") if f.startswith("dvk_cpr_"))
+    rtl += ["rtl/dvk_foe_sincos.v", "rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v"]
+    cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", "--top-module", "tb_cpr",
+           "-Mdir", obj, "-o", "tb_cpr", "-j", "0", "--output-split", "3000",
+           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+    cmd += rtl + ["dv/sva/dvk_cpr_sva.sv", "dv/unit/cpr/tb_cpr.sv"]
+    subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
+    return os.path.join(obj, "tb_cpr")
+
+
+def hexword(values, width):
+    word = 0
+    for k, v in enumerate(values):
+        word |= (int(v) & ((1 << width) - 1)) << (k * width)
+    return f"{word:x}"
+
+
+def symbols(rng, mod, count):
+    m = cpr_model.LEVEL_BITS[mod]
+    d = cpr_model.GRID[mod]
+    li = rng.integers(0, 1 << m, size=count)
+    lq = rng.integers(0, 1 << m, size=count)
+    return ((2 * li - ((1 << m) - 1)) * d + 1j * (2 * lq - ((1 << m) - 1)) * d), li, lq
+
+
+def scenario(rng, mod):
+    """Transmitted symbols, received beats, phasors, suspects and valid pattern."""
+    n = BEATS * SPC
+    tx, li, lq = zip(*[symbols(rng, mod, n) for _ in range(2)])
+    sigma_pn = math.sqrt(2 * math.pi * LINEWIDTH / BAUD)
+    phase = np.cumsum(rng.normal(0, sigma_pn, n))
+    phase += 2 * math.pi * np.arange(n) / 2500.0
+    phase[n // 3:] += 0.5
+    phase[2 * n // 3:] -= 0.45
+    rx = np.zeros((BEATS, 2, SPC), dtype=complex)
+    es = np.mean(np.abs(tx[0]) ** 2)
+    sigma = math.sqrt(es / (2 * 10 ** (SNR_DB[mod] / 10)))
+    for pol in range(2):
+        y = tx[pol] * np.exp(1j * phase)
+        y += rng.normal(0, sigma, n) + 1j * rng.normal(0, sigma, n)
+        y_i = np.clip(np.round(np.real(y)), -512, 511)
+        y_q = np.clip(np.round(np.imag(y)), -512, 511)
+        rx[:, pol, :] = (y_i + 1j * y_q).reshape(BEATS, SPC)
+    addr = rng.integers(0, 1024, size=(BEATS, GRAD))
+    phasors = cpr_model.COS[addr] - 1j * cpr_model.SIN[addr]
+    suspects = (rng.random(BEATS) < 0.02).astype(int)
+    return tx, li, lq, rx, phasors, suspects, sigma
+
+
+def write_stimulus(path, mod, rx, phasors, suspects, rng):
+    lines = []
+    arrival = []
+    restart_clock = None
+    for _ in range(4):
+        lines.append(f"1 0 {mod} 0 0 0 0 0")
+    lines.append(f"0 0 {mod} 0 0 0 0 0")
+    beat = 0
+    clock = len(lines)
+    while beat < BEATS:
+        if beat == RESTART and restart_clock is None:
+            restart_clock = clock
+            lines.append(f"0 1 {mod} 1 0 0 0 0")
+        elif rng.random() < 0.25:
+            lines.append(f"0 0 {mod} 0 0 0 0 0")
+        else:
+            data = []
+            for pol in range(2):
+                for lane in range(SPC):
+                    v = rx[beat, pol, lane]
+                    data.append((int(np.imag(v)) & 0x3FF) << 10 | (int(np.real(v)) & 0x3FF))
+            ph = [((int(np.imag(p)) & 0xFFF) << 12) | (int(np.real(p)) & 0xFFF)
+                  for p in phasors[beat]]
+            number = (beat - RESTART if beat >= RESTART else beat) % (8192 // SPC)
+            lines.append(f"0 0 {mod} 1 {suspects[beat]} {number:x} "
+                         f"{hexword(data, 20)} {hexword(ph, 24)}")
+            arrival.append(clock)
+            beat += 1
+        clock += 1
+    for _ in range(80):
+        lines.append(f"0 0 {mod} 0 0 0 0 0")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return arrival, restart_clock
+
+
+def unpack(word, count, width):
+    out = []
+    for k in range(count):
+        v = (word >> (k * width)) & ((1 << width) - 1)
+        out.append(v - (1 << width) if v >> (width - 1) else v)
+    return out
+
+
+def complex_words(word, count, width):
+    parts = unpack(word, 2 * count, width)
+    return np.array([parts[2 * k] + 1j * parts[2 * k + 1] for k in range(count)])
+
+
+def check_mod(binary, mod, rng):
+    name = NAMES[mod]
+    tx, li, lq, rx, phasors, suspects, sigma = scenario(rng, mod)
+    stim = os.path.join(BUILD, f"stim_{name}.txt")
+    resp = os.path.join(BUILD, f"resp_{name}.txt")
+    arrival, restart_clock = write_stimulus(stim, mod, rx, phasors, suspects, rng)
+    subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=100000"], check=True,
+                   stdout=subprocess.DEVNULL)
+    lat_dec, lat_main = latencies()
+    main, dec = {}, {}
+    expect_main, expect_dec = {}, {}
+    for first, last in ((0, RESTART), (RESTART, BEATS)):
+        beat_nums = [m % (8192 // SPC) for m in range(last - first)]
+        seg_main, seg_dec, ahead, ahead_dec = cpr_model.run(
+            rx[first:last], phasors[first:last], suspects[first:last], beat_nums, mod, SPC, TESTS)
+        for m, value in seg_main.items():
+            cycle = arrival[first + m + ahead] + lat_main
+            if first > 0 or cycle <= restart_clock:
+                main[first + m] = value
+                expect_main[first + m] = cycle
+        for m, value in seg_dec.items():
+            cycle = arrival[first + m + ahead_dec] + lat_dec
+            if first > 0 or cycle <= restart_clock:
+                dec[first + m] = value
+                expect_dec[first + m] = cycle
+    got_main, got_dec = {}, {}
+    with open(resp) as handle:
+        for line in handle:
+            f = line.split()
+            cycle = int(f[0])
+            if f[1] == "1":
+                got_main[cycle] = (int(f[2], 16), int(f[3]), int(f[4]), int(f[5], 16),
+                                   int(f[10], 16), int(f[11]))
+            if f[6] == "1":
+                got_dec[cycle] = (int(f[7], 16), int(f[8], 16), int(f[9], 16))
+    fails = 0
+    if len(got_main) != len(main) or len(got_dec) != len(dec):
+        print(f"{name}: count main {len(got_main)}/{len(main)} dec {len(got_dec)}/{len(dec)}")
+        fails += 1
+    outputs = {}
+    for m, (out, bnum, susp, res) in main.items():
+        cycle = expect_main[m]
+        g = got_main.get(cycle)
+        if g is None:
+            if fails < 5:
+                print(f"{name}: main beat {m} missing at clock {cycle}")
+            fails += 1
+            continue
+        data = complex_words(g[3], 2 * SPC, 10).reshape(2, SPC)
+        outputs[m] = data
+        ok = (g[0] == bnum and g[1] == susp and g[2] == 0 and g[5] == 1 and g[4] == res
+              and np.array_equal(data, out))
+        if not ok:
+            if fails < 5:
+                print(f"{name}: main beat {m} differs: beat {g[0]}/{bnum} suspect {g[1]}/{susp}"
+                      f" res {g[4]:x}/{res:x} data equal {np.array_equal(data, out)}")
+            fails += 1
+    for m, (dd, ph, bnum) in dec.items():
+        cycle = expect_dec[m]
+        g = got_dec.get(cycle)
+        if g is None:
+            if fails < 5:
+                print(f"{name}: decision beat {m} missing at clock {cycle}")
+            fails += 1
+            continue
+        data = complex_words(g[1], 2 * GRAD, 10).reshape(2, GRAD)
+        phas = complex_words(g[2], 2 * GRAD, 12).reshape(2, GRAD)
+        if g[0] != bnum or not np.array_equal(data, dd) or not np.array_equal(phas, ph):
+            if fails < 5:
+                print(f"{name}: decision beat {m} differs")
+            fails += 1
+
+    # decision errors against the transmitted symbols, best fixed quadrant
+    kept = sorted(m for m in outputs if m >= RESTART)
+    n = len(kept) * SPC
+    worst = 0.0
+    for pol in range(2):
+        y = np.concatenate([outputs[m][pol] for m in kept])
+        sel = np.concatenate([np.arange(m * SPC, (m + 1) * SPC) for m in kept])
+        best_err = n
+        for quadrant in range(4):
+            yr = y * (1j ** quadrant)
+            yi = np.round(np.real(yr)).astype(np.int64)
+            yq = np.round(np.imag(yr)).astype(np.int64)
+            di, _ = cpr_model.slice_dim(yi, mod)
+            dq, _ = cpr_model.slice_dim(yq, mod)
+            err = int(np.sum((di != li[pol][sel]) | (dq != lq[pol][sel])))
+            best_err = min(best_err, err)
+        worst = max(worst, best_err / n)
+    m_bits = cpr_model.LEVEL_BITS[mod]
+    p_dim = 2 * (1 - 2.0 ** -m_bits) * q_func(cpr_model.GRID[mod] / sigma)
+    theory = 1 - (1 - p_dim) ** 2
+    bound = 2 * theory + 2e-3
+    if worst > bound:
+        print(f"{name}: symbol error rate {worst:.2e} above bound {bound:.2e}")
+        fails += 1
+
+    # unwrapping across beats must have happened
+    quads = []
+    for m in kept:
+        quads.append(main[m][3])
+    turns = np.array(quads, dtype=np.int64)
+    steps = np.abs(((np.diff(turns) + 32768) % 65536) - 32768)
+    wraps = int(np.sum(np.diff(turns >> 14) % 4 != 0))
+    if wraps < 4 or np.max(steps) > 16384:
+        print(f"{name}: residual phase crossed quadrants {wraps} times, largest step {np.max(steps)}")
+        fails += 1
+    print(f"{name}: {len(main)} beats, {len(dec)} decision beats, SER {worst:.2e} "
+          f"(theory {theory:.2e}, bound {bound:.2e}), quadrant crossings {wraps}, "
+          f"mismatches {fails}")
+    return fails
+
+
+def main():
+    os.makedirs(BUILD, exist_ok=True)
+    binary = os.environ.get("CPR_BIN") or build()
+    rng = np.random.default_rng(SEED)
+    fails = 0
+    for mod in (0, 1, 2):
+        fails += check_mod(binary, mod, rng)
+    lat_dec, lat_main = latencies()
+    print(f"latency at P={SPC}: decisions {lat_dec}, main {lat_main} clocks")
+    if fails:
+        print("FAIL cpr")
+        return 1
+    print("PASS cpr")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

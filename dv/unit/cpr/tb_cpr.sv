@@ -1,0 +1,139 @@
+// File-driven testbench of dvk_cpr: one stimulus line per clock in, one
+// line per clock with any valid output out; checking is done by the model.
+module tb_cpr;
+
+  localparam integer SPC = `TB_SPC;
+  localparam integer QAM64_EN = 1;
+  localparam integer GRAD = (SPC < 16) ? SPC : 16;
+  localparam integer SYM_BUS = 2 * SPC * 20;
+  localparam integer FPH_BUS = GRAD * 24;
+  localparam integer DEC_BUS = 2 * GRAD * 20;
+  localparam integer DPH_BUS = 2 * GRAD * 24;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg acq_restart = 1'b0;
+  reg [1:0] cfg_mod = 2'd0;
+  reg s_valid = 1'b0;
+  reg [SYM_BUS-1:0] s_data = '0;
+  reg [12:0] s_beat = '0;
+  reg s_suspect = 1'b0;
+  reg [FPH_BUS-1:0] s_phasor = '0;
+
+  wire m_valid;
+  wire [SYM_BUS-1:0] m_data;
+  wire [12:0] m_beat;
+  wire m_suspect;
+  wire m_mode;
+  wire d_valid;
+  wire [12:0] d_beat;
+  wire [DEC_BUS-1:0] d_data;
+  wire [DPH_BUS-1:0] d_phasor;
+  wire r_valid;
+  wire [15:0] r_phase;
+
+  dvk_cpr #(
+      .SPC(SPC),
+      .QAM64_EN(QAM64_EN)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .acq_restart  (acq_restart),
+      .seq_state    (4'd9),
+      .cfg_mod      (cfg_mod),
+      .cfg_pilots   (1'b0),
+      .cfg_pa_len   (4'd0),
+      .s_sym_valid  (s_valid),
+      .s_sym_data   (s_data),
+      .s_sym_beat   (s_beat),
+      .s_sym_suspect(s_suspect),
+      .s_sym_phasor (s_phasor),
+      .s_tb_offset  (26'd0),
+      .s_tb_swap    (1'b0),
+      .s_tb_conj    (2'd0),
+      .s_tb_sync    (2'd0),
+      .m_sym_valid  (m_valid),
+      .m_sym_data   (m_data),
+      .m_sym_beat   (m_beat),
+      .m_sym_suspect(m_suspect),
+      .m_sym_mode   (m_mode),
+      .m_dec_valid  (d_valid),
+      .m_dec_beat   (d_beat),
+      .m_dec_data   (d_data),
+      .m_dec_phasor (d_phasor),
+      .m_res_valid  (r_valid),
+      .m_res_phase  (r_phase)
+  );
+
+  bind dvk_cpr dvk_cpr_sva #(.SPC(SPC)) u_sva (.*);
+
+  integer fin;
+  integer fout;
+  integer cycle;
+  integer max_cycles;
+  integer code;
+  reg [1:0] line_mod;
+  reg line_rst;
+  reg line_restart;
+  reg line_valid;
+  reg line_suspect;
+  reg [12:0] line_beat;
+  reg [SYM_BUS-1:0] line_data;
+  reg [FPH_BUS-1:0] line_phasor;
+  string in_name;
+  string out_name;
+
+  always #1 clk = ~clk;
+
+  initial begin
+    if (!$value$plusargs("in=%s", in_name)) $fatal(1, "no +in");
+    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out");
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    fin  = $fopen(in_name, "r");
+    fout = $fopen(out_name, "w");
+    if (fin == 0) $fatal(1, "cannot open %s", in_name);
+    cycle = 0;
+    while (!$feof(
+        fin
+    )) begin
+      code = $fscanf(
+          fin,
+          "%h %h %h %h %h %h %h %h\n",
+          line_rst,
+          line_restart,
+          line_mod,
+          line_valid,
+          line_suspect,
+          line_beat,
+          line_data,
+          line_phasor
+      );
+      if (code != 8) $fatal(1, "bad stimulus line at cycle %0d", cycle);
+      rst_n <= !line_rst;
+      acq_restart <= line_restart;
+      cfg_mod <= line_mod;
+      s_valid <= line_valid;
+      s_suspect <= line_suspect;
+      s_beat <= line_beat;
+      s_data <= line_data;
+      s_phasor <= line_phasor;
+      @(posedge clk);
+      cycle = cycle + 1;
+      if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+    $fclose(fout);
+    $display("tb_cpr: %0d cycles", cycle);
+    $finish;
+  end
+
+  // outputs seen in each clock, sampled at the clock edge
+  integer out_cycle = 0;
+  always @(posedge clk) begin
+    out_cycle <= out_cycle + 1;
+    if (m_valid || d_valid) begin
+      $fwrite(fout, "%0d %0d %h %0d %0d %h %0d %h %h %h %h %0d\n", out_cycle, m_valid, m_beat,
+              m_suspect, m_mode, m_data, d_valid, d_beat, d_data, d_phasor, r_phase, r_valid);
+    end
+  end
+
+endmodule
