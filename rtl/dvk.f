@@ -22,7 +22,11 @@ rtl/dvk_ted.v
 rtl/dvk_rsm_farrow.v
 rtl/dvk_rsm_gearbox.v
 rtl/dvk_rsm.v
+rtl/dvk_meq_tree.v
+rtl/dvk_meq_lane.v
 rtl/dvk_meq.v
+rtl/dvk_mup_err.v
+rtl/dvk_mup_tap.v
 rtl/dvk_mup.v
 rtl/dvk_foe_sincos.v
 rtl/dvk_foe_atan.v

@@ -1,3 +1,8 @@
+// The MUP adapts the 60 master taps once per gradient beat. CMA and RDE
+// errors are formed from the MEQ output as it passes. DD errors wait for
+// the phase search's decisions, which are paired by beat number with the
+// MEQ output and window kept in a 32-entry beat store. Both error paths
+// meet at one error register in front of the gradient and update pipeline.
 module dvk_mup #(
     parameter integer SPC = 8
 ) (
@@ -32,11 +37,17 @@ module dvk_mup #(
   input wire [DVK_ST_W-1:0] seq_state;
   input wire [2-1:0] cfg_mod;
   input wire s_sym_valid;
+  // lanes past the gradient lanes are not used when SPC > 16
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_sym_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DVK_BEAT_W-1:0] s_sym_beat;
   input wire s_win_valid;
   input wire [2 * (2 * GRAD_LANES + DVK_NTAP - 1) * 2 * DVK_SMP_W-1:0] s_win_data;
+  // equal to s_sym_beat by the MEQ's contract, so only the checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [DVK_BEAT_W-1:0] s_win_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_dec_valid;
   input wire [DVK_BEAT_W-1:0] s_dec_beat;
   input wire [2 * GRAD_LANES * 2 * DVK_SYM_W-1:0] s_dec_data;
@@ -46,10 +57,479 @@ module dvk_mup #(
   output wire [3-1:0] m_tap_offset;
   output wire eq_conv;
 
-  // placeholder body, replaced by the unit's design
-  assign m_tap_valid = 1'b0;
-  assign m_tap_data = {(4 * DVK_NTAP * 2 * DVK_TAP_W) {1'b0}};
-  assign m_tap_offset = {(3) {1'b0}};
-  assign eq_conv = 1'b0;
+  function integer log2_ceil(input integer value);
+    integer v;
+    integer bits;
+    begin
+      v = value - 1;
+      bits = 0;
+      while (v > 0) begin
+        v = v >> 1;
+        bits = bits + 1;
+      end
+      log2_ceil = bits;
+    end
+  endfunction
+
+  localparam integer S = GRAD_LANES;
+  localparam integer LOG_S = log2_ceil(S);
+  localparam integer SYM_CPX = 2 * DVK_SYM_W;
+  localparam integer SMP_CPX = 2 * DVK_SMP_W;
+  localparam integer PHS_CPX = 2 * DVK_PHS_W;
+  localparam integer ERR_W = 12;
+  localparam integer ERR_CPX = 2 * ERR_W;
+  localparam integer NQ_W = DVK_SMP_W + 1;
+  localparam integer GWIN_N = 2 * S + DVK_NTAP - 1;
+  localparam integer WIN_W = 2 * GWIN_N * SMP_CPX;
+  localparam integer YS_W = 2 * S * SYM_CPX;
+  localparam integer DEPTH = 32;
+  localparam integer IDX_W = 5;
+  localparam integer DROP_W = 16;
+  localparam integer ROT_W = DVK_SYM_W + DVK_PHS_W;
+  localparam integer USUM_W = ROT_W + 1;
+  localparam integer U_W = USUM_W - 10;
+  localparam integer SHIFT_CMA = 9 + LOG_S - 9;
+  localparam integer SHIFT_DD = 8 + LOG_S - 9;
+  localparam integer MAG_W = ERR_W - 1;
+  localparam integer MSUM_W = MAG_W + LOG_S + 3;
+  localparam integer F_W = 15;
+  localparam integer CNT_W = 7;
+  localparam [CNT_W-1:0] CONV_COUNT = 7'd64;
+  localparam integer CENTRE = 7;
+  localparam integer SPIKE = 1024;
+
+  // reset copy
+  reg rst_n_reg;
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
+  wire clear = !rst_n_reg || acq_restart;
+
+  // algorithm
+  wire mod_qam = (cfg_mod == DVK_MOD_16QAM) || (cfg_mod == DVK_MOD_64QAM);
+  reg [1:0] algorithm;
+  always @(*) begin
+    case (seq_state)
+      DVK_ST_EQ_CMA, DVK_ST_FO_COARSE: algorithm = DVK_EQ_CMA;
+      DVK_ST_EQ_RDE, DVK_ST_FRAME: algorithm = mod_qam ? DVK_EQ_RDE : DVK_EQ_CMA;
+      DVK_ST_EQ_DD, DVK_ST_LOCKED: algorithm = DVK_EQ_DD;
+      default: algorithm = DVK_EQ_HOLD;
+    endcase
+  end
+
+  wire sym_in = s_sym_valid && s_win_valid && !clear;
+  wire blind_in = sym_in && ((algorithm == DVK_EQ_CMA) || (algorithm == DVK_EQ_RDE));
+  wire dd_in = s_dec_valid && (algorithm == DVK_EQ_DD) && !clear;
+
+  // gradient lanes of the MEQ output
+  wire [YS_W-1:0] sym_grad;
+  genvar p;
+  genvar n;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_sym_pol
+      assign sym_grad[p*S*SYM_CPX+:S*SYM_CPX] = s_sym_data[p*SPC*SYM_CPX+:S*SYM_CPX];
+    end
+  endgenerate
+
+  // beat store
+  reg [WIN_W-1:0] store_win_reg[0:DEPTH-1];
+  reg [YS_W-1:0] store_sym_reg[0:DEPTH-1];
+  reg [DVK_BEAT_W-1:0] store_beat_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] store_valid_reg;
+
+  wire [IDX_W-1:0] write_idx = s_sym_beat[IDX_W-1:0];
+
+  always @(posedge clk) begin
+    if (clear) begin
+      store_valid_reg <= {DEPTH{1'b0}};
+    end else if (sym_in) begin
+      store_valid_reg[write_idx] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sym_in) begin
+      store_win_reg[write_idx]  <= s_win_data;
+      store_sym_reg[write_idx]  <= sym_grad;
+      store_beat_reg[write_idx] <= s_sym_beat;
+    end
+  end
+
+  // CMA and RDE errors
+  reg [2:0] blind_valid_reg;
+  reg [IDX_W-1:0] blind_idx_reg[0:2];
+  reg [2:0] blind_rde_reg;
+  reg [1:0] blind_mod_reg[0:2];
+  wire [2*S*ERR_CPX-1:0] blind_err;
+
+  integer stage;
+  integer elem;
+  integer conv_stage;
+  always @(posedge clk) begin
+    if (clear) begin
+      blind_valid_reg <= 3'd0;
+    end else begin
+      blind_valid_reg <= {blind_valid_reg[1:0], blind_in};
+    end
+  end
+
+  always @(posedge clk) begin
+    blind_idx_reg[0] <= write_idx;
+    blind_rde_reg <= {blind_rde_reg[1:0], algorithm == DVK_EQ_RDE};
+    blind_mod_reg[0] <= cfg_mod;
+    for (stage = 1; stage < 3; stage = stage + 1) begin
+      blind_idx_reg[stage] <= blind_idx_reg[stage-1];
+      blind_mod_reg[stage] <= blind_mod_reg[stage-1];
+    end
+  end
+
+  generate
+    for (n = 0; n < 2 * S; n = n + 1) begin : g_blind
+      dvk_mup_err #(
+          .SYM_W(DVK_SYM_W),
+          .ERR_W(ERR_W)
+      ) u_err (
+          .clk       (clk),
+          .sym       (sym_grad[n*SYM_CPX+:SYM_CPX]),
+          .rde       (blind_rde_reg[1]),
+          .modulation(blind_mod_reg[1]),
+          .err       (blind_err[n*ERR_CPX+:ERR_CPX])
+      );
+    end
+  endgenerate
+
+  // DD lookup
+  wire [IDX_W-1:0] dec_idx = s_dec_beat[IDX_W-1:0];
+  wire dec_hit = store_valid_reg[dec_idx] && (store_beat_reg[dec_idx] == s_dec_beat);
+  wire dd_use = dd_in && dec_hit;
+
+  reg [DROP_W-1:0] dec_drop_reg;
+  always @(posedge clk) begin
+    if (clear) begin
+      dec_drop_reg <= {DROP_W{1'b0}};
+    end else if (dd_in && !dec_hit && !(&dec_drop_reg)) begin
+      dec_drop_reg <= dec_drop_reg + 1'b1;
+    end
+  end
+
+  // store read port, DD first
+  wire blind_read = blind_valid_reg[2] && !dd_in;
+  wire [IDX_W-1:0] read_idx = dd_in ? dec_idx : blind_idx_reg[2];
+
+  reg read_valid_reg;
+  reg read_dd_reg;
+  reg [1:0] read_alg_reg;
+  reg [1:0] read_mod_reg;
+  reg [WIN_W-1:0] read_win_reg;
+  reg [YS_W-1:0] read_sym_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= dd_use || blind_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_dd_reg  <= dd_in;
+    read_alg_reg <= dd_in ? DVK_EQ_DD : (blind_rde_reg[2] ? DVK_EQ_RDE : DVK_EQ_CMA);
+    read_mod_reg <= dd_in ? cfg_mod : blind_mod_reg[2];
+    read_win_reg <= store_win_reg[read_idx];
+    read_sym_reg <= store_sym_reg[read_idx];
+  end
+
+  // window delay, negated Q parts for the gradient
+  reg [1:0] win_valid_reg;
+  reg [1:0] win_dd_reg;
+  reg [1:0] win_alg_reg[0:1];
+  reg [1:0] win_mod_reg[0:1];
+  reg [WIN_W-1:0] win1_reg;
+  reg [2*GWIN_N*NQ_W-1:0] nq1_reg;
+  // the last element of each window only fills the word
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WIN_W-1:0] win2_reg;
+  reg [2*GWIN_N*NQ_W-1:0] nq2_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*GWIN_N*NQ_W-1:0] nq_next;
+
+  always @(*) begin
+    for (elem = 0; elem < 2 * GWIN_N; elem = elem + 1) begin
+      nq_next[elem*NQ_W+:NQ_W] = -{
+        read_win_reg[(2*elem+2)*DVK_SMP_W-1], read_win_reg[(2*elem+1)*DVK_SMP_W+:DVK_SMP_W]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      win_valid_reg <= 2'd0;
+    end else begin
+      win_valid_reg <= {win_valid_reg[0], read_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    win_dd_reg <= {win_dd_reg[0], read_dd_reg};
+    win_alg_reg[0] <= read_alg_reg;
+    win_alg_reg[1] <= win_alg_reg[0];
+    win_mod_reg[0] <= read_mod_reg;
+    win_mod_reg[1] <= win_mod_reg[0];
+    win1_reg <= read_win_reg;
+    win2_reg <= win1_reg;
+    nq1_reg <= nq_next;
+    nq2_reg <= nq1_reg;
+  end
+
+  // DD errors
+  reg [YS_W-1:0] dd_sym_reg;
+  reg [2*S*ERR_CPX-1:0] dd_err_reg;
+
+  always @(posedge clk) begin
+    dd_sym_reg <= read_sym_reg;
+  end
+
+  generate
+    for (n = 0; n < 2 * S; n = n + 1) begin : g_dd
+      wire signed [DVK_SYM_W-1:0] d_i = s_dec_data[n*SYM_CPX+:DVK_SYM_W];
+      wire signed [DVK_SYM_W-1:0] d_q = s_dec_data[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
+      wire signed [DVK_PHS_W-1:0] c_i = s_dec_phasor[n*PHS_CPX+:DVK_PHS_W];
+      wire signed [DVK_PHS_W-1:0] c_q = s_dec_phasor[n*PHS_CPX+DVK_PHS_W+:DVK_PHS_W];
+
+      reg signed [ROT_W-1:0] ii_reg;
+      reg signed [ROT_W-1:0] qq_reg;
+      reg signed [ROT_W-1:0] qi_reg;
+      reg signed [ROT_W-1:0] iq_reg;
+
+      // rotation by the conjugate phasor
+      always @(posedge clk) begin
+        ii_reg <= d_i * c_i;
+        qq_reg <= d_q * c_q;
+        qi_reg <= d_q * c_i;
+        iq_reg <= d_i * c_q;
+      end
+
+      localparam signed [USUM_W-1:0] HALF = 512;
+      // the low ten bits fall off the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [USUM_W-1:0] rot_i = ii_reg + qq_reg + HALF;
+      wire signed [USUM_W-1:0] rot_q = qi_reg - iq_reg + HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      reg signed [U_W-1:0] u_i_reg;
+      reg signed [U_W-1:0] u_q_reg;
+
+      always @(posedge clk) begin
+        u_i_reg <= rot_i[USUM_W-1:10];
+        u_q_reg <= rot_q[USUM_W-1:10];
+      end
+
+      // error against the stored output
+      wire signed [DVK_SYM_W-1:0] y_i = dd_sym_reg[n*SYM_CPX+:DVK_SYM_W];
+      wire signed [DVK_SYM_W-1:0] y_q = dd_sym_reg[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
+      wire signed [U_W:0] diff_i = {u_i_reg[U_W-1], u_i_reg} - {{(U_W + 1 - DVK_SYM_W) {y_i[DVK_SYM_W-1]}}, y_i};
+      wire signed [U_W:0] diff_q = {u_q_reg[U_W-1], u_q_reg} - {{(U_W + 1 - DVK_SYM_W) {y_q[DVK_SYM_W-1]}}, y_q};
+      wire [ERR_W-1:0] e_i;
+      wire [ERR_W-1:0] e_q;
+
+      dvk_sat #(
+          .IN_W (U_W + 1),
+          .OUT_W(ERR_W)
+      ) u_sat_i (
+          .din (diff_i),
+          .dout(e_i)
+      );
+
+      dvk_sat #(
+          .IN_W (U_W + 1),
+          .OUT_W(ERR_W)
+      ) u_sat_q (
+          .din (diff_q),
+          .dout(e_q)
+      );
+
+      always @(posedge clk) begin
+        dd_err_reg[n*ERR_CPX+:ERR_CPX] <= {e_q, e_i};
+      end
+    end
+  endgenerate
+
+  // error register, both paths
+  wire upd_valid = win_valid_reg[1];
+  wire [2*S*ERR_CPX-1:0] err_now = win_dd_reg[1] ? dd_err_reg : blind_err;
+
+  reg [3:0] upd_valid_reg;
+  reg [2:0] upd_dd_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      upd_valid_reg <= 4'd0;
+    end else begin
+      upd_valid_reg <= {upd_valid_reg[2:0], upd_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    upd_dd_reg <= {upd_dd_reg[1:0], win_dd_reg[1]};
+  end
+
+  // master taps
+  wire [4*DVK_NTAP*2*DVK_TAP_W-1:0] tap_bus;
+  genvar f;
+  genvar k;
+  generate
+    for (f = 0; f < 4; f = f + 1) begin : g_filter
+      localparam integer OUT_POL = f / 2;
+      localparam integer IN_POL = f % 2;
+
+      wire [S*ERR_CPX-1:0] err_row = err_now[OUT_POL*S*ERR_CPX+:S*ERR_CPX];
+
+      for (k = 0; k < DVK_NTAP; k = k + 1) begin : g_tap
+        wire [S*SMP_CPX-1:0] win_tap;
+        wire [S*NQ_W-1:0] nq_tap;
+
+        for (n = 0; n < S; n = n + 1) begin : g_pick
+          assign win_tap[n*SMP_CPX+:SMP_CPX] = win2_reg[(IN_POL*GWIN_N+2*n+k)*SMP_CPX+:SMP_CPX];
+          assign nq_tap[n*NQ_W+:NQ_W] = nq2_reg[(IN_POL*GWIN_N+2*n+k)*NQ_W+:NQ_W];
+        end
+
+        dvk_mup_tap #(
+            .LANES    (S),
+            .ERR_W    (ERR_W),
+            .SMP_W    (DVK_SMP_W),
+            .M_W      (24),
+            .TAP_W    (DVK_TAP_W),
+            .GRAD_W   (28),
+            .SHIFT_CMA(SHIFT_CMA),
+            .SHIFT_DD (SHIFT_DD),
+            .LEAK     (16),
+            .INIT_I   ((k == CENTRE && (f == 0 || f == 3)) ? SPIKE : 0)
+        ) u_tap (
+            .clk      (clk),
+            .init     (clear),
+            .err      (err_row),
+            .win      (win_tap),
+            .win_nq   (nq_tap),
+            .update   (upd_valid_reg[2]),
+            .update_dd(upd_dd_reg[2]),
+            .tap      (tap_bus[(f*DVK_NTAP+k)*2*DVK_TAP_W+:2*DVK_TAP_W])
+        );
+      end
+    end
+  endgenerate
+
+  // tap strobe
+  reg tap_valid_reg;
+  always @(posedge clk) begin
+    if (clear) begin
+      tap_valid_reg <= 1'b1;
+    end else begin
+      tap_valid_reg <= upd_valid_reg[3];
+    end
+  end
+
+  // convergence metric
+  wire [4*S*MSUM_W-1:0] mag_terms;
+  reg [4*S*MAG_W-1:0] mag_reg;
+  reg [1:0] conv_alg_reg[0:3];
+  reg [1:0] conv_mod_reg[0:3];
+
+  generate
+    for (n = 0; n < 4 * S; n = n + 1) begin : g_mag
+      wire [ERR_W-1:0] part = err_now[n*ERR_W+:ERR_W];
+      wire [MAG_W-1:0] ones = part[MAG_W-1:0] ^ {MAG_W{part[ERR_W-1]}};
+      always @(posedge clk) begin
+        mag_reg[n*MAG_W+:MAG_W] <= ones;
+      end
+      assign mag_terms[n*MSUM_W+:MSUM_W] = {{(MSUM_W - MAG_W) {1'b0}}, mag_reg[n*MAG_W+:MAG_W]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    conv_alg_reg[0] <= win_alg_reg[1];
+    conv_mod_reg[0] <= win_mod_reg[1];
+    for (conv_stage = 1; conv_stage < 4; conv_stage = conv_stage + 1) begin
+      conv_alg_reg[conv_stage] <= conv_alg_reg[conv_stage-1];
+      conv_mod_reg[conv_stage] <= conv_mod_reg[conv_stage-1];
+    end
+  end
+
+  wire [MSUM_W-1:0] mag_sum;
+
+  dvk_meq_tree #(
+      .N       (4 * S),
+      .W       (MSUM_W),
+      .CUT_MASK(1 << 4)
+  ) u_mag_tree (
+      .clk (clk),
+      .din (mag_terms),
+      .dout(mag_sum)
+  );
+
+  // smoothed metric
+  reg [F_W-1:0] metric_reg;
+  reg [1:0] last_alg_reg;
+  reg alg_change_reg;
+  wire alg_change = (conv_alg_reg[2] != last_alg_reg);
+  wire [F_W-1:0] metric_base = alg_change ? {F_W{1'b0}} : metric_reg - (metric_reg >> 4);
+  /* verilator lint_off WIDTHTRUNC */
+  // the mean part magnitude is below 2^11, so the top bits of the shifted sum are zero
+  wire [F_W-1:0] metric_step = mag_sum >> (LOG_S + 2);
+  /* verilator lint_on WIDTHTRUNC */
+
+  always @(posedge clk) begin
+    if (clear) begin
+      metric_reg <= {F_W{1'b0}};
+      last_alg_reg <= DVK_EQ_HOLD;
+      alg_change_reg <= 1'b0;
+    end else if (upd_valid_reg[2]) begin
+      metric_reg <= metric_base + metric_step;
+      last_alg_reg <= conv_alg_reg[2];
+      alg_change_reg <= alg_change;
+    end
+  end
+
+  // thresholds on the metric
+  reg [F_W-1:0] threshold;
+  always @(*) begin
+    case (conv_alg_reg[3])
+      DVK_EQ_RDE: threshold = (conv_mod_reg[3] == DVK_MOD_64QAM) ? 15'd400 : 15'd960;
+      DVK_EQ_DD:
+      case (conv_mod_reg[3])
+        DVK_MOD_16QAM: threshold = 15'd370;
+        DVK_MOD_64QAM: threshold = 15'd185;
+        default: threshold = 15'd830;
+      endcase
+      default:
+      case (conv_mod_reg[3])
+        DVK_MOD_16QAM: threshold = 15'd2620;
+        DVK_MOD_64QAM: threshold = 15'd2740;
+        default: threshold = 15'd2640;
+      endcase
+    endcase
+  end
+
+  reg  [CNT_W-1:0] conv_cnt_reg;
+  wire [CNT_W-1:0] conv_cnt_base = alg_change_reg ? {CNT_W{1'b0}} : conv_cnt_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      conv_cnt_reg <= {CNT_W{1'b0}};
+    end else if (upd_valid_reg[3]) begin
+      if (metric_reg >= threshold) begin
+        conv_cnt_reg <= {CNT_W{1'b0}};
+      end else if (conv_cnt_base != CONV_COUNT) begin
+        conv_cnt_reg <= conv_cnt_base + 1'b1;
+      end else begin
+        conv_cnt_reg <= conv_cnt_base;
+      end
+    end
+  end
+
+  assign m_tap_valid = tap_valid_reg;
+  assign m_tap_data = tap_bus;
+  assign m_tap_offset = 3'd0;
+  assign eq_conv = (conv_cnt_reg == CONV_COUNT);
 
 endmodule

@@ -1,0 +1,105 @@
+// Bound checker for dvk_mup: pairing by beat number, tap strobe, restart
+module dvk_mup_sva #(
+    parameter integer TAP_BUS_W = 1440
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire acq_restart,
+    input wire [3:0] seq_state,
+    input wire [1:0] cfg_mod,
+    input wire s_sym_valid,
+    input wire [12:0] s_sym_beat,
+    input wire s_win_valid,
+    input wire [12:0] s_win_beat,
+    input wire s_dec_valid,
+    input wire [12:0] s_dec_beat,
+    input wire m_tap_valid,
+    input wire [TAP_BUS_W-1:0] m_tap_data,
+    input wire [2:0] m_tap_offset,
+    input wire read_valid,
+    input wire read_dd,
+    input wire [15:0] drop_count
+);
+
+  localparam integer DEPTH = 32;
+  localparam [3:0] ST_EQ_DD = 4'd8;
+  localparam [3:0] ST_LOCKED = 4'd9;
+
+  reg rst_n_q = 1'b0;
+  always @(posedge clk) rst_n_q <= rst_n;
+  wire clear = !rst_n_q || acq_restart;
+
+  // shadow of the beat store
+  reg [12:0] shadow_beat[0:DEPTH-1];
+  reg [DEPTH-1:0] shadow_valid;
+  always @(posedge clk) begin
+    if (clear) begin
+      shadow_valid <= '0;
+    end else if (s_sym_valid && s_win_valid) begin
+      shadow_valid[s_sym_beat%DEPTH] <= 1'b1;
+      shadow_beat[s_sym_beat%DEPTH]  <= s_sym_beat;
+    end
+  end
+
+  wire dd_state = (seq_state == ST_EQ_DD) || (seq_state == ST_LOCKED);
+  wire dd_accept = s_dec_valid && dd_state && !clear;
+  wire stored = shadow_valid[s_dec_beat%DEPTH] && (shadow_beat[s_dec_beat%DEPTH] == s_dec_beat);
+
+  p_window_with_symbols :
+  assert property (@(posedge clk) disable iff (!rst_n_q)
+    s_sym_valid |-> s_win_valid && s_win_beat == s_sym_beat);
+
+  p_dd_used :
+  assert property (@(posedge clk) disable iff (!rst_n_q)
+    dd_accept && stored |=> read_valid && read_dd);
+
+  p_dd_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n_q) dd_accept && !stored |=> !read_valid);
+
+  p_dd_only_matching :
+  assert property (@(posedge clk) disable iff (!rst_n_q) ##1 (read_valid && read_dd) |-> $past(
+      dd_accept && stored
+  ));
+
+  p_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n_q)
+    dd_accept && !stored && drop_count != 16'hffff |=> drop_count == $past(
+      drop_count
+  ) + 16'd1);
+
+  p_taps_move_with_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n_q) ##1 !m_tap_valid |-> $stable(m_tap_data));
+
+  p_init_strobe :
+  assert property (@(posedge clk) clear |=> m_tap_valid);
+
+  p_restart_no_stale_update :
+  assert property (@(posedge clk) disable iff (!rst_n_q)
+    acq_restart |=> m_tap_valid ##1 (!m_tap_valid) [* 8]);
+
+  p_offset_zero :
+  assert property (@(posedge clk) m_tap_offset == 3'd0);
+
+endmodule
+
+bind dvk_mup dvk_mup_sva #(
+    .TAP_BUS_W(4 * 15 * 2 * 12)
+) u_mup_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .acq_restart (acq_restart),
+    .seq_state   (seq_state),
+    .cfg_mod     (cfg_mod),
+    .s_sym_valid (s_sym_valid),
+    .s_sym_beat  (s_sym_beat),
+    .s_win_valid (s_win_valid),
+    .s_win_beat  (s_win_beat),
+    .s_dec_valid (s_dec_valid),
+    .s_dec_beat  (s_dec_beat),
+    .m_tap_valid (m_tap_valid),
+    .m_tap_data  (m_tap_data),
+    .m_tap_offset(m_tap_offset),
+    .read_valid  (read_valid_reg),
+    .read_dd     (read_dd_reg),
+    .drop_count  (dec_drop_reg)
+);

@@ -1,0 +1,297 @@
+#!/usr/bin/env python3
+"""Drive the MEQ/MUP testbench and check its results against eq_model."""
+import argparse
+import os
+import subprocess
+import sys
+
+# one BLAS thread: the fits are small and a loaded host makes threads slower
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import eq_model as em  # noqa: E402
+
+STATE_CMA = "cma"
+STATE_RDE = "rde"
+STATE_DD = "dd"
+
+# loop latency in clocks from the unit chapters: MEQ multiplier to output 6,
+# MUP from the MEQ output to the MEQ multiplier 12 (CMA, RDE) and 9 after the
+# decision (DD)
+MEQ_MULT_TO_OUT = 6
+MUP_BLIND = 12
+MUP_DD = 9
+LOOP_BUDGET_64 = 32
+
+# decision delay standing in for FOE 3 + CPR 11 clocks and the look-ahead beats
+LOOKAHEAD = {4: 4, 8: 2, 16: 1, 32: 0, 64: 0}
+
+
+def write_input(path, rx, spc, valid=None, suspect=None):
+    nbeat = rx.shape[1] // (2 * spc)
+    with open(path, "w") as handle:
+        for b in range(nbeat):
+            v = 1 if valid is None else int(valid[b])
+            s = 0 if suspect is None else int(suspect[b])
+            parts = [str(v), str(s)]
+            for p in range(2):
+                seg = rx[p, b * 2 * spc:(b + 1) * 2 * spc]
+                for z in seg:
+                    parts.append("%d %d" % (int(z.real), int(z.imag)))
+            handle.write(" ".join(parts) + "\n")
+
+
+def read_output(path, spc):
+    clocks, beats, sus, data = [], [], [], []
+    with open(path) as handle:
+        for line in handle:
+            f = [int(x) for x in line.split()]
+            if len(f) != 3 + 4 * spc:
+                raise RuntimeError("bad output line: " + line[:80])
+            clocks.append(f[0])
+            beats.append(f[1])
+            sus.append(f[2])
+            v = np.array(f[3:]).reshape(2 * spc, 2)
+            data.append((v[:, 0] + 1j * v[:, 1]).reshape(2, spc))
+    return np.array(clocks), np.array(beats), np.array(sus), data
+
+
+def run_tb(binary, work, tag, plus):
+    out = os.path.join(work, tag + ".out")
+    cmd = [binary, "+out=" + out] + plus
+    res = subprocess.run(cmd, capture_output=True, text=True, timeout=170)
+    log = os.path.join(work, tag + ".log")
+    with open(log, "w") as handle:
+        handle.write(res.stdout + res.stderr)
+    if res.returncode != 0 or "tb_eq:" not in res.stdout:
+        print(res.stdout[-2000:], res.stderr[-2000:])
+        raise RuntimeError("testbench failed: " + tag)
+    return out, res.stdout
+
+
+def check_exact(args):
+    """Fixed random taps and offsets, idle beats and suspect bits: every
+    output beat must match the fixed-point model bit for bit."""
+    spc = args.spc
+    hbeats = -(-23 // (2 * spc))
+    ok = True
+    for case, offset in enumerate([0, 2, -2, 1, 0]):
+        restart = 60 if case == 4 else -1
+        rng = np.random.default_rng(args.seed * 100 + case)
+        nbeat = 120
+        rx = rng.integers(-512, 512, size=(2, 2 * spc * nbeat)) + 1j * rng.integers(-512, 512, size=(2, 2 * spc * nbeat))
+        taps = rng.integers(-2048, 2048, size=(4, 15)) + 1j * rng.integers(-2048, 2048, size=(4, 15))
+        if case % 2 == 0:
+            taps = np.round(taps / 64)
+        valid = rng.random(nbeat) > 0.25
+        valid[:4] = True
+        suspect = rng.random(nbeat) > 0.9
+        inp = os.path.join(args.work, "exact%d.in" % case)
+        tapfile = os.path.join(args.work, "exact%d.taps" % case)
+        write_input(inp, rx, spc, valid, suspect)
+        with open(tapfile, "w") as handle:
+            handle.write("%d\n" % offset)
+            for f in range(4):
+                for k in range(15):
+                    handle.write("%d %d\n" % (int(taps[f, k].real), int(taps[f, k].imag)))
+        out, _ = run_tb(args.bin, args.work, "exact%d" % case,
+                        ["+in=" + inp, "+taps=" + tapfile, "+cma=1000000", "+maxcycles=5000",
+                         "+restart=%d" % restart])
+        clocks, beats, sus, data = read_output(out, spc)
+
+        # model over the valid beats only; a restart drops its own beat and
+        # every beat in flight, then refills the history
+        vidx = np.nonzero(valid)[0]
+        if restart >= 0:
+            pre = vidx[vidx < restart]
+            pre_out = [b for b in pre[hbeats:] if b + 7 <= restart]
+            npre = int(np.sum(clocks <= restart))
+            rxp = np.concatenate([rx[:, b * 2 * spc:(b + 1) * 2 * spc] for b in pre], axis=1)
+            refp = em.meq_beats(rxp, taps, offset, spc)
+            pre_ok = npre == len(pre_out) and all(
+                np.array_equal(data[i], refp[:, i * spc:(i + 1) * spc]) for i in range(npre))
+            print("exact restart: %d beats before the restart, expected %d: %s" % (
+                npre, len(pre_out), "ok" if pre_ok else "FAIL"))
+            ok = ok and pre_ok
+            clocks, beats, sus, data = clocks[npre:], beats[npre:], sus[npre:], data[npre:]
+            vidx = vidx[vidx > restart]
+        rxv = np.concatenate([rx[:, b * 2 * spc:(b + 1) * 2 * spc] for b in vidx], axis=1)
+        ref = em.meq_beats(rxv, taps, offset, spc)
+        nout = len(vidx) - hbeats
+        sus_ref = [int(any(suspect[vidx[i - h]] for h in range(hbeats + 1))) for i in range(hbeats, len(vidx))]
+        lat = [clocks[i] - vidx[hbeats + i] for i in range(min(nout, len(clocks)))]
+        mism = 0
+        if len(data) != nout:
+            print("exact %d: %d output beats, expected %d" % (case, len(data), nout))
+            ok = False
+            continue
+        for i in range(nout):
+            if not np.array_equal(data[i], ref[:, i * spc:(i + 1) * spc]):
+                mism += 1
+            if beats[i] != i % (8192 // spc) or sus[i] != sus_ref[i]:
+                mism += 1
+        lat_ok = all(x == 7 for x in lat)
+        print("exact offset %+d%s: %d beats, %d mismatches, latency %s" % (
+            offset, " after restart" if restart >= 0 else "", nout, mism, sorted(set(lat))))
+        ok = ok and mism == 0 and lat_ok
+    return ok
+
+
+def check_conv(args):
+    """Convergence under DGD and a rotating SOP for each modulation. The SNR
+    after convergence must reach the least-squares 15-tap bound for the same
+    received samples minus a fixed allowance."""
+    spc = args.spc
+    ok = True
+    plan = [
+        # modulation, SNR in dB, CMA beats, RDE beats, DD beats, allowance in dB
+        ("qpsk", 14.0, 800, 0, 3200, 1.0),
+        ("16qam", 20.0, 800, 800, 3200, 1.5),
+        ("64qam", 26.0, 800, 800, 3200, 2.0),
+    ]
+    delay = 14 + LOOKAHEAD[spc]
+    for name, snr, ncma, nrde, ndd, allow in plan:
+        mod = em.NAMES[name]
+        nbeat = ncma + nrde + ndd + 8
+        sym, rx = em.channel(mod, nbeat * spc, snr, 0.7, 1e-5, args.seed + mod)
+        inp = os.path.join(args.work, "conv_%s.in" % name)
+        write_input(inp, rx, spc)
+        out, text = run_tb(args.bin, args.work, "conv_" + name,
+                           ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=%d" % nrde,
+                            "+dddelay=%d" % delay, "+maxcycles=%d" % (nbeat + 1000)])
+        clocks, beats, sus, data = read_output(out, spc)
+        y = np.concatenate(data, axis=1)
+        # output symbol i of the stream is input symbol i + first beat * P - 6
+        hb = -(-23 // (2 * spc))
+        skip = (ncma + nrde + ndd // 2) * spc
+        count = len(y[0]) - skip
+        meas = []
+        for p in range(2):
+            best = None
+            for q in range(2):
+                for delay_sym in range(-8, 9):
+                    first = skip + hb * spc - 6 - delay_sym
+                    ref = sym[q, first:first + count]
+                    yp = y[p, skip:skip + len(ref)]
+                    for quad in range(4):
+                        r = ref * (1j ** quad)
+                        err = np.mean(np.abs(yp - r) ** 2)
+                        if best is None or err < best[0]:
+                            best = (err, q, delay_sym, quad, np.mean(np.abs(r) ** 2))
+            err, q, delay_sym, quad, pwr = best
+            meas.append((10 * np.log10(pwr / err), q, delay_sym))
+        bound = em.wiener_snr(rx, sym, mod, skip + hb * spc, count, 6)
+        bound_db = min(b[0] for b in bound)
+        summary = [x for x in text.splitlines() if x.startswith("tb_eq:")][0]
+        conv_end = int(summary.split("eq_conv at end")[1].split(",")[0])
+        this_ok = all(m[0] >= bound_db - allow for m in meas) and meas[0][1] != meas[1][1] and conv_end == 1
+        print("conv %-5s input SNR %.1f dB, LS bound %.2f dB, output %.2f / %.2f dB (pol %d/%d), "
+              "allowance %.1f dB: %s  [%s]" % (name, snr, bound_db, meas[0][0], meas[1][0], meas[0][1],
+                                                 meas[1][1], allow, "ok" if this_ok else "FAIL",
+                                                 summary))
+        ok = ok and this_ok
+    return ok
+
+
+def check_pairing(args):
+    """DD decisions at the edge of the 32-entry beat store. With one beat per
+    clock a decision 32 clocks after its MEQ output is still paired, and one
+    33 clocks after is dropped and counted, except for the last 32 beats,
+    which no later beat overwrites."""
+    spc = args.spc
+    ok = True
+    rng = np.random.default_rng(args.seed + 7)
+    nbeat = 100
+    rx = (rng.integers(-1, 1, size=(2, 2 * spc * nbeat)) * 2 + 1) * 64.0
+    rx = rx + 1j * (rng.integers(-1, 1, size=(2, 2 * spc * nbeat)) * 2 + 1) * 64
+    inp = os.path.join(args.work, "pairing.in")
+    write_input(inp, rx, spc)
+    for delay, expect_all in ((32, False), (33, True)):
+        _, text = run_tb(args.bin, args.work, "pairing%d" % delay,
+                         ["+in=" + inp, "+mod=0", "+cma=0", "+rde=0", "+dddelay=%d" % delay,
+                          "+maxcycles=2000"])
+        summary = [x for x in text.splitlines() if x.startswith("tb_eq:")][0]
+        beats = int(summary.split()[1])
+        drops = int(summary.split("drops")[1])
+        expect = beats - 32 if expect_all else 0
+        this_ok = drops == expect and beats > 0
+        print("pairing decision delay %d: %d beats, %d decisions dropped, expected %d: %s" % (
+            delay, beats, drops, expect, "ok" if this_ok else "FAIL"))
+        ok = ok and this_ok
+    return ok
+
+
+def measure_latency(args, mode):
+    """Probe beats hold a constellation point on every on-time sample, so
+    their error is zero. An impulse covers exactly the centre samples of the
+    gradient lanes of beat `start`, so that beat is the first with a large
+    gradient. The first later probe whose output moves shows the loop latency
+    in clocks, because one beat is presented per clock."""
+    spc = args.spc
+    grad = min(spc, 16)
+    nbeat = 70
+    start = 30
+    rx = np.zeros((2, 2 * spc * nbeat), complex)
+    rx[:, 0::2] = 64 + 64j
+    first = 2 * spc * start - 12
+    rx[:, first:first + 2 * grad] = 200 + 150j
+    inp = os.path.join(args.work, "lat_%s.in" % mode)
+    write_input(inp, rx, spc)
+    delay = 14 + LOOKAHEAD[spc]
+    plus = ["+in=" + inp, "+dddelay=%d" % delay, "+maxcycles=2000"]
+    plus += {STATE_CMA: ["+mod=0", "+cma=1000000"],
+             STATE_RDE: ["+mod=1", "+cma=0", "+rde=1000000"],
+             STATE_DD: ["+mod=0", "+cma=0", "+rde=0"]}[mode]
+    out, _ = run_tb(args.bin, args.work, "lat_" + mode, plus)
+    clocks, beats, sus, data = read_output(out, spc)
+    hb = -(-23 // (2 * spc))
+    # output i comes from input beat i + hb, presented at clock i + hb; skip
+    # the beats whose windows hold impulse samples
+    ref = data[start - 3 - hb]
+    clean = start + (2 * grad + 6) // (2 * spc) + 2
+    for i in range(clean - hb, len(data)):
+        if np.max(np.abs(data[i] - ref)) > 8:
+            return (i + hb) - start, delay
+    return None, delay
+
+
+def check_latency(args):
+    ok = True
+    for mode in (STATE_CMA, STATE_RDE, STATE_DD):
+        meas, delay = measure_latency(args, mode)
+        expect = MEQ_MULT_TO_OUT + (delay + MUP_DD if mode == STATE_DD else MUP_BLIND)
+        this_ok = meas == expect
+        if args.spc == 64:
+            this_ok = this_ok and meas is not None and meas <= LOOP_BUDGET_64
+        print("latency SPC=%d %s loop: measured %s clocks, chapter %d (decision delay %d)%s: %s" % (
+            args.spc, mode, meas, expect, delay,
+            ", budget %d" % LOOP_BUDGET_64 if args.spc == 64 else "", "ok" if this_ok else "FAIL"))
+        ok = ok and this_ok
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--spc", type=int, default=8)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("checks", nargs="+", choices=["exact", "conv", "latency", "pairing"])
+    args = parser.parse_args()
+    os.makedirs(args.work, exist_ok=True)
+    ok = True
+    for check in args.checks:
+        ok = {"exact": check_exact, "conv": check_conv, "latency": check_latency,
+              "pairing": check_pairing}[check](args) and ok
+    if not ok:
+        print("FAIL", " ".join(args.checks))
+        return 1
+    print("PASS", " ".join(args.checks), "SPC=%d" % args.spc)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
