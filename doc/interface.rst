@@ -323,8 +323,9 @@ SKEW                [12:8]   0               XQ skew
 SKEW                [20:16]  0               YI skew
 SKEW                [28:24]  0               YQ skew
 LOS_LEVEL           [15:0]   64              LOS power level, FE power meter units
-TONE_THR            [15:0]   512             Timing-lock threshold on the tone metric
-FOE_LEN             [3:0]    7               Coarse offset accumulation, log2 beats
+TONE_THR            [15:0]   N or 2N         Timing-lock threshold on the tone metric
+FOE_LEN             [3:0]    7               Coarse offset accumulation, log2 beats,
+                                             values above 10 act as 10
 PA_LEN              [3:0]    8               Pilot phase filter length, in pilots
 RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
 DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
@@ -332,7 +333,7 @@ TIMEOUT_SIGNAL      [19:0]   256 x 64/P      Timeout, clocks
 TIMEOUT_CD_SCAN     [19:0]   6000 x 64/P     Timeout, clocks
 TIMEOUT_TIMING      [19:0]   1024 x 64/P     Timeout, clocks
 TIMEOUT_EQ_CMA      [19:0]   4096 x 64/P     Timeout, clocks
-TIMEOUT_FO_COARSE   [19:0]   512 x 64/P      Timeout, clocks
+TIMEOUT_FO_COARSE   [19:0]   see below       Timeout, clocks
 TIMEOUT_EQ_RDE      [19:0]   1024 x 64/P     Timeout, clocks
 TIMEOUT_FRAME       [19:0]   768 x 64/P      Timeout, clocks
 TIMEOUT_EQ_DD       [19:0]   1024 x 64/P     Timeout, clocks
@@ -340,6 +341,11 @@ TIMEOUT_EQ_DD       [19:0]   1024 x 64/P     Timeout, clocks
 
 The acquisition budget is counted in symbols, so the reset values of the
 dwells and timeouts scale with 64/P (at P=8, TIMEOUT_FRAME resets to 6,144).
+The coarse offset estimate counts beats instead, up to 1,024 of them, so
+TIMEOUT_FO_COARSE resets to the larger of 512 x 64/P and 2,048 (2,048 at P=64,
+4,096 at P=8). TONE_THR resets to about half the tone metric of a clean signal
+at the build's N, which is N when log2 N is even and 2N when it is odd, at
+most 65,535 (64 at N=32, 256 at N=128 and N=256).
 The 20-bit field is the hardware upper bound of every timeout and dwell,
 1,048,575 clocks. The dwell and timeout rules are given in the control
 chapter.
@@ -359,12 +365,16 @@ SNR_EST   [15:0]   SNR of polarization X in dB, signed, 1/256 dB per LSB
 SNR_EST   [31:16]  SNR of polarization Y, same format
 FO_EST    [31:0]   Carrier frequency offset, signed, Rs/2^20 per LSB (36.62 kHz at
                    38.4 GBd), sign-extended from 20 bits
-CD_EST    [31:0]   Dispersion span in use, signed, 1/8 symbol per LSB, sign-extended
-                   from 12 bits
+CD_EST    [31:0]   Dispersion span of the active bank, signed, 1/8 symbol per LSB,
+                   after the clamp to ±1,023, sign-extended from 12 bits
 ========  =======  ===================================================================
 
-The SNR is computed once per superframe from the demapper's signal power and
-noise variance, as the control chapter describes bit for bit.
+The SNR is Es/N0 of the active modulation, computed once per superframe from
+the demapper's signal power and noise variance, as the control chapter
+describes bit for bit. It reads -32,768 (0x8000) when the signal power is no
+larger than the noise variance. CD_EST is the span that the CDC built its
+active bank from, after it clamps the span to ±1,023 (about ±128 symbols), so
+a CD_SPAN beyond that range reads back from CD_EST as ±1,023.
 
 The counters are 32 bits wide and are cleared by their own read (RC). A read
 returns the count and restarts it from zero, and an event counted in the

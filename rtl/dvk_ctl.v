@@ -183,6 +183,7 @@ module dvk_ctl #(
 
   // SNR per polarization
   wire [2*DVK_POW_W-1:0] snr_live;
+  wire [1:0] act_mod;
 
   dvk_ctl_snr #(
       .POW_W(DVK_POW_W),
@@ -191,6 +192,7 @@ module dvk_ctl #(
       .clk      (clk),
       .rst_n    (rst_reg),
       .in_valid (mon_valid_reg),
+      .mod      (act_mod),
       .sig_pow  (sig_pow_reg[0+:DVK_POW_W]),
       .noise_var(noise_var_reg[0+:DVK_POW_W]),
       .snr      (snr_live[0+:DVK_POW_W])
@@ -203,6 +205,7 @@ module dvk_ctl #(
       .clk      (clk),
       .rst_n    (rst_reg),
       .in_valid (mon_valid_reg),
+      .mod      (act_mod),
       .sig_pow  (sig_pow_reg[DVK_POW_W+:DVK_POW_W]),
       .noise_var(noise_var_reg[DVK_POW_W+:DVK_POW_W]),
       .snr      (snr_live[DVK_POW_W+:DVK_POW_W])
@@ -211,7 +214,6 @@ module dvk_ctl #(
   // registers and sequencer
   wire acq_start;
   wire acq_stop;
-  wire [1:0] act_mod;
   wire [1:0] act_cd_mode;
   wire [8*TIME_W-1:0] act_timeouts;
   wire [TIME_W-1:0] act_rde_dwell;

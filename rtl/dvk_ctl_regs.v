@@ -105,7 +105,10 @@ module dvk_ctl_regs #(
   localparam [1:0] MOD_RESET = DVK_MOD_QPSK;
   localparam [1:0] CD_MODE_RESET = DVK_CD_MANUAL;
   localparam [15:0] LOS_LEVEL_RESET = 16'd64;
-  localparam [15:0] TONE_THR_RESET = 16'd512;
+  // About half the clean tone metric, which doubles at every second doubling
+  // of NFFT because the CDC scales its bins by 2^-floor(log2(NFFT)/2).
+  localparam integer TONE_THR_FULL = ($clog2(NFFT) % 2 != 0) ? 2 * NFFT : NFFT;
+  localparam [15:0] TONE_THR_RESET = (TONE_THR_FULL > 65535) ? 16'hFFFF : TONE_THR_FULL[15:0];
   localparam [3:0] FOE_LEN_RESET = 4'd7;
   localparam [3:0] PA_LEN_RESET = 4'd8;
   localparam integer RDE_DWELL_CLOCKS = 256 * SCALE;
@@ -114,7 +117,9 @@ module dvk_ctl_regs #(
   localparam integer TO_CD_SCAN_CLOCKS = 6000 * SCALE;
   localparam integer TO_TIMING_CLOCKS = 1024 * SCALE;
   localparam integer TO_EQ_CMA_CLOCKS = 4096 * SCALE;
-  localparam integer TO_FO_COARSE_CLOCKS = 512 * SCALE;
+  // The coarse estimate counts beats, not symbols, and takes up to 1,024 of
+  // them, so the timeout never drops below 2,048 clocks.
+  localparam integer TO_FO_COARSE_CLOCKS = (512 * SCALE > 2048) ? 512 * SCALE : 2048;
   localparam integer TO_EQ_RDE_CLOCKS = 1024 * SCALE;
   localparam integer TO_FRAME_CLOCKS = 768 * SCALE;
   localparam integer TO_EQ_DD_CLOCKS = 1024 * SCALE;

@@ -1,7 +1,8 @@
-// SNR of one polarization in dB with 8 fractional bits, from the difference
-// of the log2 values of signal power and noise variance. Each log2 value is
-// the leading-one position plus a table entry for the next six bits, and the
-// difference is scaled by 10*log10(2) in a five-stage pipeline.
+// SNR of one polarization as Es/N0 in dB with 8 fractional bits. The corner
+// power is the signal power less the noise variance, and the log2 values of
+// corner power and noise come from a leading-one detect and a table. Their
+// difference is scaled to dB, and the rounding add also applies the ratio of
+// mean symbol power to corner power of the active modulation.
 module dvk_ctl_snr #(
     parameter integer POW_W = 16,
     parameter integer SNR_W = 16
@@ -9,10 +10,13 @@ module dvk_ctl_snr #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             in_valid,
+    input  wire [      1:0] mod,
     input  wire [POW_W-1:0] sig_pow,
     input  wire [POW_W-1:0] noise_var,
     output wire [SNR_W-1:0] snr
 );
+
+  `include "dvk_defs.vh"
 
   localparam integer EXP_W = 4;
   localparam integer IDX_W = 6;
@@ -23,58 +27,84 @@ module dvk_ctl_snr #(
   localparam integer SCALE_W = 16;
   localparam integer PROD_W = DIFF_W + SCALE_W;
   localparam integer SCALE_SHIFT = 12;
+  localparam integer OUT_W = PROD_W - SCALE_SHIFT;
   // 10*log10(2) * 2^12
   localparam signed [SCALE_W-1:0] DB_PER_OCTAVE = 16'sd12330;
 
+  // Rounding half plus the power ratio in 1/256 dB, shifted to the product
+  // scale: 0 for QPSK, 10*log10(5/9) for 16QAM, 10*log10(3/7) for 64QAM.
+  localparam signed [PROD_W-1:0] HALF = 2048;
+  localparam signed [PROD_W-1:0] BIAS_QPSK = HALF;
+  localparam signed [PROD_W-1:0] BIAS_16QAM = HALF - 653 * 4096;
+  localparam signed [PROD_W-1:0] BIAS_64QAM = HALF - 942 * 4096;
+  localparam [SNR_W-1:0] SNR_FLOOR = {1'b1, {(SNR_W - 1) {1'b0}}};
+
+  localparam integer CARRY = 5;
+
+  // corner power
+  wire [POW_W:0] excess = {1'b0, sig_pow} - {1'b0, noise_var};
+  reg [POW_W-1:0] corner_reg;
+  reg [POW_W-1:0] noise_reg;
+  reg stage0_valid_reg;
+  reg [CARRY-1:0] floor_pipe;
+  reg [CARRY*2-1:0] mod_pipe;
+
+  always @(posedge clk) begin
+    corner_reg <= excess[POW_W-1:0];
+    noise_reg  <= noise_var;
+    floor_pipe <= {floor_pipe[CARRY-2:0], excess[POW_W] | ~|excess[POW_W-1:0]};
+    mod_pipe   <= {mod_pipe[(CARRY-1)*2-1:0], mod};
+  end
+
   // leading-one detect and normalize
-  reg [EXP_W-1:0] sig_exp;
+  reg [EXP_W-1:0] corner_exp;
   reg [EXP_W-1:0] noise_exp;
   // Only the six bits after the leading one feed the table.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [POW_W-1:0] sig_norm;
+  reg [POW_W-1:0] corner_norm;
   reg [POW_W-1:0] noise_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   integer bit_index;
 
   always @* begin
-    sig_exp   = {EXP_W{1'b0}};
-    noise_exp = {EXP_W{1'b0}};
+    corner_exp = {EXP_W{1'b0}};
+    noise_exp  = {EXP_W{1'b0}};
     for (bit_index = 0; bit_index < POW_W; bit_index = bit_index + 1) begin
-      if (sig_pow[bit_index]) begin
-        sig_exp = bit_index[EXP_W-1:0];
+      if (corner_reg[bit_index]) begin
+        corner_exp = bit_index[EXP_W-1:0];
       end
-      if (noise_var[bit_index]) begin
+      if (noise_reg[bit_index]) begin
         noise_exp = bit_index[EXP_W-1:0];
       end
     end
-    sig_norm   = sig_pow << (LEAD_TOP - sig_exp);
-    noise_norm = noise_var << (LEAD_TOP - noise_exp);
+    corner_norm = corner_reg << (LEAD_TOP - corner_exp);
+    noise_norm  = noise_reg << (LEAD_TOP - noise_exp);
   end
 
   reg             stage1_valid_reg;
-  reg [EXP_W-1:0] sig_exp_reg;
+  reg [EXP_W-1:0] corner_exp_reg;
   reg [EXP_W-1:0] noise_exp_reg;
-  reg [IDX_W-1:0] sig_idx_reg;
+  reg [IDX_W-1:0] corner_idx_reg;
   reg [IDX_W-1:0] noise_idx_reg;
-  reg             sig_zero_reg;
+  reg             corner_zero_reg;
   reg             noise_zero_reg;
 
   always @(posedge clk) begin
-    sig_exp_reg <= sig_exp;
-    noise_exp_reg <= noise_exp;
-    sig_idx_reg <= sig_norm[POW_W-2-:IDX_W];
-    noise_idx_reg <= noise_norm[POW_W-2-:IDX_W];
-    sig_zero_reg <= ~|sig_pow;
-    noise_zero_reg <= ~|noise_var;
+    corner_exp_reg  <= corner_exp;
+    noise_exp_reg   <= noise_exp;
+    corner_idx_reg  <= corner_norm[POW_W-2-:IDX_W];
+    noise_idx_reg   <= noise_norm[POW_W-2-:IDX_W];
+    corner_zero_reg <= ~|corner_reg;
+    noise_zero_reg  <= ~|noise_reg;
   end
 
   // table
-  wire [FRAC_W-1:0] sig_frac;
+  wire [FRAC_W-1:0] corner_frac;
   wire [FRAC_W-1:0] noise_frac;
 
-  dvk_ctl_log2 u_sig_log2 (
-      .index(sig_idx_reg),
-      .frac (sig_frac)
+  dvk_ctl_log2 u_corner_log2 (
+      .index(corner_idx_reg),
+      .frac (corner_frac)
   );
 
   dvk_ctl_log2 u_noise_log2 (
@@ -83,12 +113,12 @@ module dvk_ctl_snr #(
   );
 
   reg             stage2_valid_reg;
-  reg [LOG_W-1:0] sig_log_reg;
+  reg [LOG_W-1:0] corner_log_reg;
   reg [LOG_W-1:0] noise_log_reg;
 
   always @(posedge clk) begin
-    sig_log_reg   <= sig_zero_reg ? {LOG_W{1'b0}} : {sig_exp_reg, sig_frac};
-    noise_log_reg <= noise_zero_reg ? {LOG_W{1'b0}} : {noise_exp_reg, noise_frac};
+    corner_log_reg <= corner_zero_reg ? {LOG_W{1'b0}} : {corner_exp_reg, corner_frac};
+    noise_log_reg  <= noise_zero_reg ? {LOG_W{1'b0}} : {noise_exp_reg, noise_frac};
   end
 
   // difference
@@ -96,7 +126,7 @@ module dvk_ctl_snr #(
   reg signed [DIFF_W-1:0] diff_reg;
 
   always @(posedge clk) begin
-    diff_reg <= $signed({1'b0, sig_log_reg}) - $signed({1'b0, noise_log_reg});
+    diff_reg <= $signed({1'b0, corner_log_reg}) - $signed({1'b0, noise_log_reg});
   end
 
   // scale to dB
@@ -107,33 +137,48 @@ module dvk_ctl_snr #(
     prod_reg <= diff_reg * DB_PER_OCTAVE;
   end
 
-  // round and saturate
-  wire [SNR_W-1:0] snr_round;
-  reg  [SNR_W-1:0] snr_reg;
+  // round with the modulation ratio, saturate
+  reg signed [PROD_W-1:0] bias;
 
-  dvk_rnd_sat #(
-      .IN_W (PROD_W),
-      .SHIFT(SCALE_SHIFT),
+  always @* begin
+    case (mod_pipe[(CARRY-1)*2+:2])
+      DVK_MOD_16QAM: bias = BIAS_16QAM;
+      DVK_MOD_64QAM: bias = BIAS_64QAM;
+      default: bias = BIAS_QPSK;
+    endcase
+  end
+
+  // the bits below the rounding point are dropped by design
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PROD_W-1:0] biased = prod_reg + bias;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SNR_W-1:0] snr_sat;
+  reg [SNR_W-1:0] snr_reg;
+
+  dvk_sat #(
+      .IN_W (OUT_W),
       .OUT_W(SNR_W)
-  ) u_round (
-      .din (prod_reg),
-      .dout(snr_round)
+  ) u_sat (
+      .din (biased[PROD_W-1:SCALE_SHIFT]),
+      .dout(snr_sat)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      stage0_valid_reg <= 1'b0;
       stage1_valid_reg <= 1'b0;
       stage2_valid_reg <= 1'b0;
       stage3_valid_reg <= 1'b0;
       stage4_valid_reg <= 1'b0;
       snr_reg <= {SNR_W{1'b0}};
     end else begin
-      stage1_valid_reg <= in_valid;
+      stage0_valid_reg <= in_valid;
+      stage1_valid_reg <= stage0_valid_reg;
       stage2_valid_reg <= stage1_valid_reg;
       stage3_valid_reg <= stage2_valid_reg;
       stage4_valid_reg <= stage3_valid_reg;
       if (stage4_valid_reg) begin
-        snr_reg <= snr_round;
+        snr_reg <= floor_pipe[CARRY-1] ? SNR_FLOOR : snr_sat;
       end
     end
   end

@@ -130,7 +130,8 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_CD_HELD 0x1u
 #define DVK_CD_SCAN 0x2u
 
-/* CD_SPAN and CD_EST: signed, 1/8 symbol, 12 bits */
+/* CD_SPAN and CD_EST: signed, 1/8 symbol, 12 bits, CD_EST clamped to +-1023 */
+#define DVK_CD_EST_MAX 1023
 #define DVK_CD_SPAN_MASK 0xFFFu
 
 /* SKEW: signed samples, -8 to +8 per tributary */
@@ -141,9 +142,10 @@ uint32_t dvk_rd(uint32_t addr);
 /* dwells and timeouts: clocks, 20 bits */
 #define DVK_TIME_MAX 0xFFFFFu
 
-/* SNR_EST: signed dB with 8 fractional bits per polarization */
+/* SNR_EST: Es/N0, signed dB with 8 fractional bits per polarization */
 #define DVK_SNR_X(v) ((int16_t)((v) & 0xFFFFu))
 #define DVK_SNR_Y(v) ((int16_t)(((v) >> 16) & 0xFFFFu))
+#define DVK_SNR_NONE (-32768) /* signal power not above the noise */
 
 /* FO_EST: signed, symbol rate / 2^20 per LSB */
 #define DVK_FO_EST_FRAC_BITS 20

@@ -132,6 +132,14 @@ module dvk_ctl_sva (
   assert property (@(posedge clk) disable iff (!rst_reg)
       timeout_pending && state >= SIGNAL && state <= EQ_DD |=> dwell == 20'd0);
 
+  // TIMING lasts at least five clocks, so no lock flag left over from before
+  // it (a fall-back from EQ_CMA or later) can advance it
+  a_timing_hold :
+  assert property (@(posedge clk) disable iff (!rst_reg)
+      state == TIMING ##1 state == EQ_CMA |-> $past(
+      dwell
+  ) >= 20'd4);
+
   a_idle_holds :
   assert property (@(posedge clk) disable iff (!rst_reg) state == IDLE && !acq_start |=> state == IDLE);
 

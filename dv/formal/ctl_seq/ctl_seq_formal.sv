@@ -139,6 +139,9 @@ module ctl_seq_formal (
           prev_state >= EQ_DD)
         assert (state == FRAME && cause == CAUSE_FRAME);
 
+      // TIMING advances only after its hold, whatever tim_lock did before
+      if (prev_state == TIMING && state == EQ_CMA) assert (stay >= 5'd5);
+
       // IDLE is left only by ACQ_START, LOCKED is entered only from EQ_DD
       if (prev_state == IDLE && !prev_start) assert (state == IDLE);
       if (state == LOCKED && prev_state != LOCKED) assert (prev_state == EQ_DD);

@@ -169,12 +169,30 @@ module ctl_unit_tb;
     return 256 * e + log2_table[idx];
   endfunction
 
-  function automatic bit [15:0] snr_word(bit [15:0] sig, bit [15:0] noise);
+  // Es/N0 from corner power and noise, with the mean-to-corner power ratio
+  function automatic bit [15:0] snr_word(bit [15:0] sig, bit [15:0] noise, bit [1:0] mod);
     longint d;
     longint p;
-    d = longint'(log2_fixed(sig)) - longint'(log2_fixed(noise));
+    int ratio;
+    if (sig <= noise) return 16'h8000;
+    case (mod)
+      1: ratio = int'($floor(2560.0 * $log10(5.0 / 9.0) + 0.5));
+      2: ratio = int'($floor(2560.0 * $log10(21.0 * 28 * 28 / (196.0 * 196)) + 0.5));
+      default: ratio = 0;
+    endcase
+    d = longint'(log2_fixed(sig - noise)) - longint'(log2_fixed(noise));
     p = d * 12330 + 2048;
-    return 16'(p >>> 12);
+    return 16'((p >>> 12) + ratio);
+  endfunction
+
+  // half the clean tone metric: N for even log2(N), 2N for odd
+  function automatic bit [15:0] tone_reset();
+    int n;
+    int half;
+    n = 0;
+    while ((1 << n) < NFFT) n++;
+    half = (n % 2 == 1) ? 2 * NFFT : NFFT;
+    return half > 65535 ? 16'hFFFF : 16'(half);
   endfunction
 
   // model state
@@ -205,8 +223,8 @@ module ctl_unit_tb;
   bit [2:0] m_cause;
   int m_d;
   bit m_to_seen, m_dw_seen, m_erase;
-  bit m_pipe_v[4];
-  bit [31:0] m_pipe[4];
+  bit m_pipe_v[5];
+  bit [31:0] m_pipe[5];
   bit [31:0] m_snr;
   int m_timeouts = 0;
 
@@ -216,7 +234,7 @@ module ctl_unit_tb;
       2: return 20'(6000 * SCALE);
       3: return 20'(1024 * SCALE);
       4: return 20'(4096 * SCALE);
-      5: return 20'(512 * SCALE);
+      5: return 20'(512 * SCALE > 2048 ? 512 * SCALE : 2048);
       6: return 20'(1024 * SCALE);
       7: return 20'(768 * SCALE);
       default: return 20'(1024 * SCALE);
@@ -244,8 +262,8 @@ module ctl_unit_tb;
     end
     shd_los  = 64;
     act_los  = 64;
-    shd_tone = 512;
-    act_tone = 512;
+    shd_tone = tone_reset();
+    act_tone = tone_reset();
     shd_foe  = 7;
     act_foe  = 7;
     shd_pa   = 8;
@@ -273,7 +291,7 @@ module ctl_unit_tb;
     m_to_seen = 0;
     m_dw_seen = 0;
     m_erase = 1;
-    for (int i = 0; i < 4; i++) m_pipe_v[i] = 0;
+    for (int i = 0; i < 5; i++) m_pipe_v[i] = 0;
     m_snr = 0;
   endtask
 
@@ -376,6 +394,7 @@ module ctl_unit_tb;
     bit hold;
     bit [19:0] cur_to, cur_dw;
     bit [31:0] snr_now;
+    bit [ 1:0] mod_now;
 
     if (!m_rstq) begin
       model_reset();
@@ -383,6 +402,7 @@ module ctl_unit_tb;
       return;
     end
 
+    mod_now = act_mod;
     live = m_rstq && rst_n;
     setup = live && psel && !penable;
     action = live && psel && penable && !m_pready;
@@ -559,10 +579,13 @@ module ctl_unit_tb;
     m_cause = ncause;
     m_erase = nstate != LOCKED;
 
-    // SNR pipeline, five edges from the sampled mon_valid
-    snr_now = {snr_word(s_sig[31:16], s_noise[31:16]), snr_word(s_sig[15:0], s_noise[15:0])};
-    if (m_pipe_v[3]) m_snr = m_pipe[3];
-    for (int i = 3; i > 0; i--) begin
+    // SNR pipeline, six edges from the sampled mon_valid, with the active
+    // modulation of the clock before the first
+    snr_now = {
+      snr_word(s_sig[31:16], s_noise[31:16], mod_now), snr_word(s_sig[15:0], s_noise[15:0], mod_now)
+    };
+    if (m_pipe_v[4]) m_snr = m_pipe[4];
+    for (int i = 4; i > 0; i--) begin
       m_pipe_v[i] = m_pipe_v[i-1];
       m_pipe[i]   = m_pipe[i-1];
     end
@@ -719,7 +742,7 @@ module ctl_unit_tb;
     rd_expect(A_MODE, 0);
     rd_expect(A_SKEW, 0);
     rd_expect(A_LOS_LEVEL, 64);
-    rd_expect(A_TONE_THR, 512);
+    rd_expect(A_TONE_THR, 32'(tone_reset()));
     rd_expect(A_FOE_LEN, 7);
     rd_expect(A_PA_LEN, 8);
     rd_expect(A_RDE_DWELL, 256 * SCALE);
@@ -727,7 +750,7 @@ module ctl_unit_tb;
     rd_expect(a_timeout(1), 256 * SCALE);
     rd_expect(a_timeout(3), 1024 * SCALE);
     rd_expect(a_timeout(4), 4096 * SCALE);
-    rd_expect(a_timeout(5), 512 * SCALE);
+    rd_expect(a_timeout(5), 512 * SCALE > 2048 ? 512 * SCALE : 2048);
     rd_expect(a_timeout(6), 1024 * SCALE);
     rd_expect(a_timeout(7), 768 * SCALE);
     rd_expect(a_timeout(8), 1024 * SCALE);
@@ -803,7 +826,7 @@ module ctl_unit_tb;
     wr(A_TONE_THR, 32'h1234);
     wr(A_MODE, 32'h11);
     clocks(2);
-    check(cfg_tone_thr == 512, "tone threshold changed before COMMIT");
+    check(cfg_tone_thr == tone_reset(), "tone threshold changed before COMMIT");
     wr(A_ACQ, 32'h4);
     check(cfg_tone_thr == 16'h1234, "COMMIT did not copy TONE_THR");
     check(cfg_mod == 0 && !cfg_pilots, "COMMIT copied MODE");
@@ -1079,20 +1102,27 @@ module ctl_unit_tb;
     wr(A_ACQ, 32'h2);
   endtask
 
-  task automatic test_monitors();
-    bit [31:0] d;
-    sig_pow = {16'd0, 16'd4096};
-    noise_var = {16'd0, 16'd64};
-    fo_est = 20'hFFFF0;
-    cd_est = 12'h800;
+  task automatic snr_report(input bit [31:0] sig, input bit [31:0] noise);
+    sig_pow   = sig;
+    noise_var = noise;
     @(negedge clk);
     mon_valid = 1;
     @(negedge clk);
     mon_valid = 0;
+  endtask
+
+  task automatic test_monitors();
+    bit [31:0] d;
+    // the 16QAM example of the control chapter in X, Y below its noise
+    wr(A_MODE, 32'h1);
+    wr(A_ACQ, 32'h1);
+    fo_est = 20'hFFFF0;
+    cd_est = 12'h800;
+    snr_report({16'd100, 16'd29497}, {16'd20000, 16'd256});
     clocks(8);
     rd_expect(A_SNR, 0);
     rd(A_STATUS, d);
-    rd_expect(A_SNR, 32'd4624);
+    rd_expect(A_SNR, {16'h8000, 16'd4612});
     rd_expect(A_FO, 32'hFFFF_FFF0);
     if (CDC_EN != 0) rd_expect(A_CD_EST, 32'hFFFF_F800);
     fo_est = 20'h00123;
@@ -1100,19 +1130,31 @@ module ctl_unit_tb;
     rd_expect(A_FO, 32'hFFFF_FFF0);
     wr(A_ACQ, 32'h8);
     rd_expect(A_FO, 32'h0000_0123);
-    // Y from a second superframe, weak signal
-    sig_pow   = {16'd100, 16'd4096};
-    noise_var = {16'd20000, 16'd64};
-    @(negedge clk);
-    mon_valid = 1;
-    @(negedge clk);
-    mon_valid = 0;
+    // signal power equal to the noise, and no noise at all
+    snr_report({16'd500, 16'd29497}, {16'd500, 16'd0});
     clocks(8);
     wr(A_ACQ, 32'h8);
     rd(A_SNR, d);
-    check(d[15:0] == 4624, "SNR X changed");
-    check($signed(d[31:16]) < -5800 && $signed(d[31:16]) > -5920, $sformatf(
-          "SNR Y %0d, expected about -23 dB", $signed(d[31:16])));
+    check(d[31:16] == 16'h8000, $sformatf("SNR Y %h with signal equal to noise", d[31:16]));
+    check($signed(d[15:0]) == snr_word(16'd29497, 16'd0, 2'd1), $sformatf(
+          "SNR X %0d with zero noise", $signed(d[15:0])));
+    // QPSK, 18.06 dB, and 64QAM, 20.40 dB
+    wr(A_MODE, 32'h0);
+    wr(A_ACQ, 32'h1);
+    snr_report({16'd4160, 16'd4160}, {16'd64, 16'd64});
+    clocks(8);
+    wr(A_ACQ, 32'h8);
+    rd_expect(A_SNR, {16'd4624, 16'd4624});
+    if (QAM64_EN != 0) begin
+      wr(A_MODE, 32'h2);
+      wr(A_ACQ, 32'h1);
+      snr_report({16'd38566, 16'd38566}, {16'd150, 16'd150});
+      clocks(8);
+      wr(A_ACQ, 32'h8);
+      rd_expect(A_SNR, {16'd5223, 16'd5223});
+    end
+    wr(A_MODE, 32'h1);
+    wr(A_ACQ, 32'h2);
   endtask
 
   task automatic test_accounting();
@@ -1133,7 +1175,7 @@ module ctl_unit_tb;
     wr(A_TONE_THR, 32'h777);
     do_reset(3);
     rd_expect(A_BUILD, {4'd0, 1'b0, 1'b0, QAM64_EN != 0, CDC_EN != 0, 16'(NFFT), 8'(SPC)});
-    rd_expect(A_TONE_THR, 512);
+    rd_expect(A_TONE_THR, 32'(tone_reset()));
     rd_expect(A_INT_ENABLE, 0);
     // reset in the first access clock of a write: the write must not act
     @(negedge clk);
@@ -1150,7 +1192,7 @@ module ctl_unit_tb;
     psel = 0;
     penable = 0;
     rst_n = 1;
-    rd_expect(A_TONE_THR, 512);
+    rd_expect(A_TONE_THR, 32'(tone_reset()));
     // an access phase held through reset completes after it
     @(negedge clk);
     rst_n = 0;
@@ -1315,17 +1357,12 @@ module ctl_unit_tb;
     bit [31:0] d;
     int polls;
     flags(1);
-    sig_pow = {16'd8192, 16'd4096};
-    noise_var = {16'd64, 16'd64};
     fo_est = 20'h01234;
     cd_est = 12'h180;
-    @(negedge clk);
-    mon_valid = 1;
-    @(negedge clk);
-    mon_valid = 0;
     wr(A_MODE, 32'h2 | 32'h10, QAM64_EN == 0);
     wr(A_CD_CTRL, 32'h2, CDC_EN == 0);
     wr(A_ACQ, 32'h1);
+    snr_report({16'd16450, 16'd38566}, {16'd1000, 16'd150});
     polls = 0;
     do begin
       rd(A_STATUS, d);
@@ -1334,7 +1371,9 @@ module ctl_unit_tb;
     check(d[0], "firmware never saw LOCKED");
     check(cfg_mod == (QAM64_EN != 0 ? 2'd2 : 2'd1) && cfg_pilots == (QAM64_EN != 0),
           "firmware MODE not active");
-    rd_expect(A_SNR, {16'd5394, 16'd4624});
+    // 64QAM, or 16QAM where the MODE write was refused
+    if (QAM64_EN != 0) rd_expect(A_SNR, {16'd2095, 16'd5223});
+    else rd_expect(A_SNR, {16'd2384, 16'd5512});
     rd_expect(A_FO, 32'h0000_1234);
     if (CDC_EN != 0) rd_expect(A_CD_EST, 32'h180);
     else rd(A_CD_EST, d, 1);
