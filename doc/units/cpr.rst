@@ -108,7 +108,13 @@ beats. With b̂_(-1) the last winner of the previous beat (B/2 after reset or
     c_j = \begin{cases} +1 & \delta_j < -B/2 \\ -1 & \delta_j > B/2 \\
     0 & \text{otherwise} \end{cases}
 
-and the quadrant q_j = (q_carry + Σ_(l<=j) c_l) mod 4, with q_carry the
+A step of exactly ±B/2 is π/4 either way and gets no correction (c_j = 0).
+With B = 32, for example, a winner going from 3 to 19 keeps the quadrant,
+while one going from 3 to 20 (δ = 17) takes c = -1 and the unwrapped index
+moves by -15. Lane 0 follows the same rule against b̂_(-1), so a first winner
+of 0 after reset is a step of exactly -B/2 and stays in quadrant 0.
+
+The quadrant is q_j = (q_carry + Σ_(l<=j) c_l) mod 4, with q_carry the
 quadrant of the previous beat's last lane (0 after reset or ``acq_restart``).
 The sum is a parallel prefix across the beat. The unwrapped index is
 t_j = b̂_j + B·q_j modulo 4B, so the phase is (t_j - B/2)·2π/(4B).

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""CPR unit test: random QAM with phase noise, steps and AWGN through dvk_cpr,
-compared bit for bit and clock for clock with the model, plus error rates."""
+"""CPR unit test against the model: random channels and directed unwrap steps."""
 import math
 import os
 import subprocess
@@ -29,8 +28,8 @@ def clog2(v):
     return int(math.ceil(math.log2(v)))
 
 
-def latencies():
-    lp, lb = clog2(SPC), clog2(TESTS)
+def latencies(tests=TESTS):
+    lp, lb = clog2(SPC), clog2(tests)
     dec = 3 + (lp + 1) // 2 + 1 + (lb + 1) // 2
     main = dec + 1 + (lp + 2) // 2 + 4
     return dec, main
@@ -40,18 +39,29 @@ def q_func(x):
     return 0.5 * math.erfc(x / math.sqrt(2))
 
 
-def build():
-    obj = os.path.join(BUILD, "obj")
+def build_command(tests):
+    obj = os.path.join(BUILD, "obj" if tests == 32 else f"obj{tests}")
     rtl = ["rtl/dvk_cpr.v"] + sorted(
         os.path.join("rtl", f) for f in os.listdir("rtl") if f.startswith("dvk_cpr_"))
     rtl += ["rtl/dvk_foe_sincos.v", "rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", "--top-module", "tb_cpr",
+           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}",
+           f"+define+TB_QAM64={int(tests == 32)}", "--top-module", "tb_cpr",
            "-Mdir", obj, "-o", "tb_cpr", "-j", "0", "--output-split", "3000",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
     cmd += rtl + ["dv/sva/dvk_cpr_sva.sv", "dv/unit/cpr/tb_cpr.sv"]
-    subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
-    return os.path.join(obj, "tb_cpr")
+    return cmd, os.path.join(obj, "tb_cpr")
+
+
+def build():
+    # both phase-search widths side by side
+    jobs = {tests: build_command(tests) for tests in (32, 16)}
+    procs = {tests: subprocess.Popen(cmd, stdout=subprocess.DEVNULL)
+             for tests, (cmd, _) in jobs.items()}
+    for tests, proc in procs.items():
+        if proc.wait() != 0:
+            raise RuntimeError(f"build of the B={tests} testbench failed")
+    return {tests: binary for tests, (_, binary) in jobs.items()}
 
 
 def hexword(values, width):
@@ -93,7 +103,8 @@ def scenario(rng, mod):
     return tx, li, lq, rx, phasors, suspects, sigma
 
 
-def write_stimulus(path, mod, rx, phasors, suspects, rng):
+def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None):
+    beats = rx.shape[0]
     lines = []
     arrival = []
     restart_clock = None
@@ -102,8 +113,8 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng):
     lines.append(f"0 0 {mod} 0 0 0 0 0")
     beat = 0
     clock = len(lines)
-    while beat < BEATS:
-        if beat == RESTART and restart_clock is None:
+    while beat < beats:
+        if beat == restart and restart_clock is None:
             restart_clock = clock
             lines.append(f"0 1 {mod} 1 0 0 0 0")
         elif rng.random() < 0.25:
@@ -116,7 +127,8 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng):
                     data.append((int(np.imag(v)) & 0x3FF) << 10 | (int(np.real(v)) & 0x3FF))
             ph = [((int(np.imag(p)) & 0xFFF) << 12) | (int(np.real(p)) & 0xFFF)
                   for p in phasors[beat]]
-            number = (beat - RESTART if beat >= RESTART else beat) % (8192 // SPC)
+            first = restart if restart is not None and beat >= restart else 0
+            number = (beat - first) % (8192 // SPC)
             lines.append(f"0 0 {mod} 1 {suspects[beat]} {number:x} "
                          f"{hexword(data, 20)} {hexword(ph, 24)}")
             arrival.append(clock)
@@ -142,29 +154,29 @@ def complex_words(word, count, width):
     return np.array([parts[2 * k] + 1j * parts[2 * k + 1] for k in range(count)])
 
 
-def check_mod(binary, mod, rng):
-    name = NAMES[mod]
-    tx, li, lq, rx, phasors, suspects, sigma = scenario(rng, mod)
+def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests):
+    beats = rx.shape[0]
     stim = os.path.join(BUILD, f"stim_{name}.txt")
     resp = os.path.join(BUILD, f"resp_{name}.txt")
-    arrival, restart_clock = write_stimulus(stim, mod, rx, phasors, suspects, rng)
+    arrival, restart_clock = write_stimulus(stim, mod, rx, phasors, suspects, rng, restart)
     subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=100000"], check=True,
                    stdout=subprocess.DEVNULL)
-    lat_dec, lat_main = latencies()
+    lat_dec, lat_main = latencies(tests)
     main, dec = {}, {}
     expect_main, expect_dec = {}, {}
-    for first, last in ((0, RESTART), (RESTART, BEATS)):
+    segments = ((0, restart), (restart, beats)) if restart is not None else ((0, beats),)
+    for first, last in segments:
         beat_nums = [m % (8192 // SPC) for m in range(last - first)]
         seg_main, seg_dec, ahead, ahead_dec = cpr_model.run(
-            rx[first:last], phasors[first:last], suspects[first:last], beat_nums, mod, SPC, TESTS)
+            rx[first:last], phasors[first:last], suspects[first:last], beat_nums, mod, SPC, tests)
         for m, value in seg_main.items():
             cycle = arrival[first + m + ahead] + lat_main
-            if first > 0 or cycle <= restart_clock:
+            if first > 0 or restart_clock is None or cycle <= restart_clock:
                 main[first + m] = value
                 expect_main[first + m] = cycle
         for m, value in seg_dec.items():
             cycle = arrival[first + m + ahead_dec] + lat_dec
-            if first > 0 or cycle <= restart_clock:
+            if first > 0 or restart_clock is None or cycle <= restart_clock:
                 dec[first + m] = value
                 expect_dec[first + m] = cycle
     got_main, got_dec = {}, {}
@@ -213,6 +225,14 @@ def check_mod(binary, mod, rng):
             if fails < 5:
                 print(f"{name}: decision beat {m} differs")
             fails += 1
+    return fails, outputs, main, dec
+
+
+def check_mod(binary, mod, rng):
+    name = NAMES[mod]
+    tx, li, lq, rx, phasors, suspects, sigma = scenario(rng, mod)
+    fails, outputs, main, dec = simulate(binary, name, mod, rx, phasors, suspects, rng,
+                                         RESTART, TESTS)
 
     # decision errors against the transmitted symbols, best fixed quadrant
     kept = sorted(m for m in outputs if m >= RESTART)
@@ -255,15 +275,113 @@ def check_mod(binary, mod, rng):
     return fails
 
 
+def probe_symbols(tests):
+    # QPSK symbols whose own first minimum is at test phase b
+    grid = np.arange(-510, 511, 3)
+    x_i, x_q = (v.ravel() for v in np.meshgrid(grid, grid))
+    d, _, _ = cpr_model.metric(x_i, x_q, 0, tests)
+    first = np.argmin(d, axis=1)
+    probes = []
+    for b in range(tests):
+        phase = (b - tests // 2) * 2 * math.pi / (4 * tests)
+        ideal = 128 * (1 + 1j) * np.exp(1j * phase)
+        dist = np.abs(x_i + 1j * x_q - ideal) + np.where(first == b, 0, 1e9)
+        k = int(np.argmin(dist))
+        if first[k] != b:
+            raise RuntimeError(f"no probe symbol for test phase {b} of {tests}")
+        probes.append(x_i[k] + 1j * x_q[k])
+    return probes
+
+
+def winner_plan(tests):
+    # steps of B/2, B/2 - 1 and B/2 + 1 up and down from a moving base
+    half = tests // 2
+    stride = half // 2 - 1
+    plan = []
+    for cycle in range(SPC):
+        base = (cycle * stride) % (half - 1)
+        plan.append(base)
+        for step in (half, half - 1, half + 1):
+            plan += [base + step, base]
+    return plan
+
+
+def directed_beats(tests, rng):
+    # A small symbol scores 63 at every test phase, so each window's winner is
+    # set by the one probe in it. With a probe every 33 symbols the winner
+    # changes between two neighbours, one lane further on each time.
+    probes = probe_symbols(tests)
+    plan = winner_plan(tests)
+    lead = 20
+    count = lead + 33 * len(plan) + 16 * SPC
+    beats = -(-count // SPC)
+    small = rng.integers(-40, 41, size=(2, beats * SPC, 2))
+    d, _, _ = cpr_model.metric(small[..., 0].ravel(), small[..., 1].ravel(), 0, tests)
+    if np.any(d != 63):
+        raise RuntimeError("small symbol with a distance below 63")
+    x = small[..., 0] + 1j * small[..., 1]
+    for k, b in enumerate(plan):
+        x[0, lead + 33 * k] = probes[b]
+        x[1, lead + 33 * k] = probes[tests - 1 - b]
+    return x.reshape(2, beats, SPC).transpose(1, 0, 2)
+
+
+def check_directed(binary, tests, rng):
+    name = f"directed_B{tests}"
+    half = tests // 2
+    rx = directed_beats(tests, rng)
+    beats = rx.shape[0]
+    addr = rng.integers(0, 1024, size=(beats, GRAD))
+    phasors = cpr_model.COS[addr] - 1j * cpr_model.SIN[addr]
+    suspects = np.zeros(beats, dtype=int)
+    fails, _, main, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, None, tests)
+
+    # the model's own winners must show every step at every lane
+    wanted = (-half - 1, -half, -half + 1, half - 1, half, half + 1)
+    seen = {}
+    wraps = 0
+    for pol in range(2):
+        x = rx[:, pol, :].reshape(-1)
+        d, _, _ = cpr_model.metric(np.real(x).astype(np.int64), np.imag(x).astype(np.int64), 0,
+                                   tests)
+        best = cpr_model.window_best(d)[: len(main) * SPC]
+        quad = cpr_model.unwrap(best, SPC, tests)
+        wraps += int(np.sum(np.diff(quad) != 0))
+        steps = np.diff(np.concatenate([[half], best]))
+        for j, step in enumerate(steps):
+            if step in wanted:
+                seen.setdefault((int(step), j % SPC), 0)
+                seen[(int(step), j % SPC)] += 1
+    missing = [(s, lane) for s in wanted for lane in range(SPC) if (s, lane) not in seen]
+    if missing:
+        print(f"{name}: steps not driven (step, lane): {missing[:8]}")
+        fails += 1
+    at_half = sum(n for (s, _), n in seen.items() if abs(s) == half)
+    print(f"{name}: {len(main)} beats, {at_half} steps of exactly B/2, "
+          f"{sum(seen.values())} steps within one of B/2, quadrant changes {wraps}, "
+          f"mismatches {fails}")
+    return fails
+
+
 def main():
     os.makedirs(BUILD, exist_ok=True)
-    binary = os.environ.get("CPR_BIN") or build()
+    if os.environ.get("CPR_BIN"):
+        binaries = {32: os.environ["CPR_BIN"], 16: os.environ.get("CPR_BIN16")}
+    else:
+        binaries = build()
     rng = np.random.default_rng(SEED)
     fails = 0
     for mod in (0, 1, 2):
-        fails += check_mod(binary, mod, rng)
-    lat_dec, lat_main = latencies()
-    print(f"latency at P={SPC}: decisions {lat_dec}, main {lat_main} clocks")
+        fails += check_mod(binaries[32], mod, rng)
+    for tests in (32, 16):
+        if binaries[tests] is None:
+            print(f"directed_B{tests}: no testbench binary given")
+            fails += 1
+            continue
+        fails += check_directed(binaries[tests], tests, rng)
+    for tests in (32, 16):
+        lat_dec, lat_main = latencies(tests)
+        print(f"latency at P={SPC}, B={tests}: decisions {lat_dec}, main {lat_main} clocks")
     if fails:
         print("FAIL cpr")
         return 1

@@ -3,7 +3,11 @@
 module tb_cpr;
 
   localparam integer SPC = `TB_SPC;
+`ifdef TB_QAM64
+  localparam integer QAM64_EN = `TB_QAM64;
+`else
   localparam integer QAM64_EN = 1;
+`endif
   localparam integer GRAD = (SPC < 16) ? SPC : 16;
   localparam integer SYM_BUS = 2 * SPC * 20;
   localparam integer FPH_BUS = GRAD * 24;
