@@ -506,14 +506,29 @@ module dvk_ted #(
     tim_step_reg <= step_use_reg;
   end
 
+  // entry into TIMING
+  reg [DVK_ST_W-1:0] state_last_reg;
+  wire timing_entry = (seq_state == DVK_ST_TIMING) && (state_last_reg != DVK_ST_TIMING);
+
+  always @(posedge clk) begin
+    if (!rst_reg) begin
+      state_last_reg <= DVK_ST_IDLE;
+    end else begin
+      state_last_reg <= seq_state;
+    end
+  end
+
   // lock detector
   reg lock_reg;
   reg loss_reg;
   reg [COUNT_W-1:0] lock_count_reg;
   wire above = tone_reg > cfg_tone_thr;
 
+  // A fall-back into TIMING drops the lock so that the sequencer waits for a
+  // fresh qualification. The loop and the NCO keep their state because they
+  // are usually still close.
   always @(posedge clk) begin
-    if (!rst_reg || !loop_run) begin
+    if (!rst_reg || !loop_run || timing_entry) begin
       lock_reg <= 1'b0;
       loss_reg <= 1'b0;
       lock_count_reg <= {COUNT_W{1'b0}};

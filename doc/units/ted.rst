@@ -86,9 +86,35 @@ r (32 bits):
 
 A_i = round(atan(2^-i)·65,536/(2π)) is the table ``dvk_ted_atan``. The tone
 metric is min(65,535, (isqrt(r)·2^E) >> 8), where isqrt is the integer square
-root rounded down. At the CDC's bin scale and the level set by the FE, the
-metric of a clean QPSK signal is about 130 at N=32 and 530 at N=128, and it
-saturates only near full-scale bins.
+root rounded down. It saturates only near full-scale bins.
+
+Tone metric level
+~~~~~~~~~~~~~~~~~
+
+The metric of a clean QPSK signal at the CDC's bin scale and the level set by
+the FE is given below. The figures were taken from single beats of the test's
+signal generator (2,400 beats per size, no frequency offset, no DGD). The
+metric does not depend on P.
+
+=====  ===========  ===================
+N      Mean metric  1 % of beats below
+=====  ===========  ===================
+32     130          30
+128    520          270
+256    540          350
+=====  ===========  ===================
+
+From N=64 on, the bin set spans a fixed fraction of the roll-off band, so the
+number of bins that carry the tone, and with it the metric, grows as N. The
+CDC scales its bins by 2^-floor(log2(N)/2), which takes away a factor of two
+at every even log2 N. The metric is therefore about 4N when log2 N is odd and
+about 2N when it is even, and the product size N=256 gives about the same
+metric as N=128. At N=32 the bin set is the minimum of five pairs, which
+covers the whole roll-off band and also gives about 4N.
+
+A threshold for lock must lie below the low tail of the table rather than
+near the mean, because 64 consecutive metrics must exceed it. The ``ted``
+test uses 0.4 times the median of its first 200 beats.
 
 The timing error of the beat, in 2^-16 sample, is
 
@@ -121,7 +147,9 @@ clock, and s one clock after i, from the new i and the error term of the same
 beat. The proportional path corrects 1/32 of the phase error per beat and the
 integral path has a damping of about 0.7. STEP_MAX is defined in the
 resampler chapter. Outside TIMING and later states, and in the clock of
-``acq_restart``, i and s are cleared and the NCO holds mu = 0.
+``acq_restart``, i and s are cleared and the NCO holds mu = 0. A fall-back
+from a later state to TIMING leaves i, s and mu as they are, because the loop
+is usually still close to the right phase.
 
 The phase moves 2P·ppm samples per beat, so the proportional path alone
 leaves an error of 64P·ppm samples while the integrator pulls in. At P=8 and
@@ -143,9 +171,22 @@ Lock
 The lock detector runs while the loop runs, on every tone metric. Unlocked,
 it counts consecutive metrics above ``cfg_tone_thr`` and asserts ``tim_lock``
 on the 64th. Locked, it counts consecutive metrics at or below the threshold,
-and on the 64th it clears ``tim_lock`` and pulses ``tim_loss``. Leaving the
-TIMING and later states, reset and ``acq_restart`` clear the lock and the
-count without a pulse.
+and on the 64th it clears ``tim_lock`` and pulses ``tim_loss``.
+
+Reset, ``acq_restart``, a state before TIMING and a change of ``seq_state``
+into TIMING clear the lock and the count without a pulse. The last case
+covers the sequencer's fall-back from EQ_CMA or a later state after a gearbox
+overflow or a timing loss. Without it the sequencer would pass TIMING again
+on the old lock, so we make the lock be earned again over 64 fresh metrics.
+
+For example, when ``seq_state`` shows EQ_CMA in clock c-1 and TIMING in clock
+c, the lock and the count are cleared at the edge that ends clock c, so
+``tim_lock`` is low from clock c+1, one clock after the TED sees the new
+state and within the three clocks that the control unit chapter allows. A
+metric that arrives in clock c is not counted and gives no ``tim_loss``. The
+first metric that can count arrives in clock c+1, so ``tim_lock`` is high
+again at clock c+65 at the earliest. Only the lock and the count are cleared.
+The loop filter, the NCO and the detector pipeline carry on.
 
 Latency
 -------
@@ -178,3 +219,20 @@ output bit for bit against a clock-stepped model written from this chapter
 and checks that the loop locks on a timing offset
 with the ADC +500 ppm fast, and with a DGD of T/2 at a 45-degree
 polarization state, where the plain X+Y sum vanishes.
+
+From TIMING on, the test's state follows ``tim_lock`` two clocks late, as
+the sequencer would. The first lock leads to 200 clocks of EQ_CMA and a
+fall-back to TIMING, the second to a walk of 40 clocks each through EQ_CMA,
+FO_COARSE, FRAME, EQ_DD and LOCKED and another fall-back, and the third to
+EQ_CMA until the end. The restart keeps the state in its own clock and then
+passes through SIGNAL, and a walk that it cuts short is repeated. Apart from
+the comparison with the model, the testbench checks from this chapter alone
+that ``tim_lock`` is low in the clock after each fall-back taken while
+locked, and that it comes back only after at least 64 tone metrics. The model
+requires two such fall-backs, each followed by a new lock. The checker
+``dvk_ted_sva`` holds the same drop of the lock and the count on every change
+into TIMING.
+
+Note that the test depends on its seed at N=32 with the DGD of T/2. With
+SEED 3, 4 and 5 the model's loop does not settle there (phase jitter of
+several samples), so the test fails for those seeds.

@@ -5,6 +5,8 @@ module dvk_ted_sva #(
     input wire        clk,
     input wire        rst_reg,
     input wire        loop_run,
+    input wire [ 3:0] seq_state,
+    input wire [ 6:0] lock_count_reg,
     input wire        in_valid_reg,
     input wire [15:0] mu_reg,
     input wire        m_tim_valid,
@@ -14,6 +16,8 @@ module dvk_ted_sva #(
     input wire        tim_lock,
     input wire        tim_loss
 );
+
+  `include "dvk_defs.vh"
 
   localparam integer STEP_LIMIT = ((1 << 21) / (2 * SPC + 2) < 32767) ? (1 << 21) / (2 * SPC + 2) : 32767;
 
@@ -40,6 +44,11 @@ module dvk_ted_sva #(
   loss_clears_lock :
   assert property (@(posedge clk) disable iff (!rst_reg) tim_loss |-> !tim_lock);
 
+  timing_entry_drops_lock :
+  assert property (@(posedge clk) disable iff (!rst_reg) seq_state == DVK_ST_TIMING && $past(
+      seq_state
+  ) != DVK_ST_TIMING |=> !tim_lock && lock_count_reg == 7'd0);
+
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_reg) !$isunknown(
       {m_tim_valid, m_tone_valid, tim_lock, tim_loss}
@@ -50,15 +59,17 @@ endmodule
 bind dvk_ted dvk_ted_sva #(
     .SPC(SPC)
 ) u_ted_sva (
-    .clk         (clk),
-    .rst_reg     (rst_reg),
-    .loop_run    (loop_run),
-    .in_valid_reg(in_valid_reg),
-    .mu_reg      (mu_reg),
-    .m_tim_valid (m_tim_valid),
-    .m_tim_mu    (m_tim_mu),
-    .m_tim_step  (m_tim_step),
-    .m_tone_valid(m_tone_valid),
-    .tim_lock    (tim_lock),
-    .tim_loss    (tim_loss)
+    .clk           (clk),
+    .rst_reg       (rst_reg),
+    .loop_run      (loop_run),
+    .seq_state     (seq_state),
+    .lock_count_reg(lock_count_reg),
+    .in_valid_reg  (in_valid_reg),
+    .mu_reg        (mu_reg),
+    .m_tim_valid   (m_tim_valid),
+    .m_tim_mu      (m_tim_mu),
+    .m_tim_step    (m_tim_step),
+    .m_tone_valid  (m_tone_valid),
+    .tim_lock      (tim_lock),
+    .tim_loss      (tim_loss)
 );

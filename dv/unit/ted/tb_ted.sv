@@ -59,6 +59,12 @@ module tb_ted;
   integer words = 0;
   integer tones = 0;
   integer locked_clocks = 0;
+  integer fallbacks = 0;
+  integer relocks = 0;
+  integer cut_short = 0;
+  integer metrics_since = -1;
+  reg [3:0] state_last = 4'd0;
+  reg drop_due = 1'b0;
   integer nclk = 0;
   integer cycle = 0;
   string dir;
@@ -104,6 +110,33 @@ module tb_ted;
         if (errors < 10) $display("ERROR clock %0d: dut %h model %h", index, actual, expected);
         errors++;
       end
+      // fall-back into TIMING while locked
+      if (drop_due && tim_lock) begin
+        $display("ERROR clock %0d: tim_lock still high after entering TIMING", index);
+        errors++;
+      end
+      drop_due = 1'b0;
+      if (metrics_since >= 0 && tim_lock) begin
+        if (metrics_since < 64) begin
+          $display("ERROR clock %0d: lock again after only %0d metrics", index, metrics_since);
+          errors++;
+        end else begin
+          relocks++;
+        end
+        metrics_since = -1;
+      end
+      if (metrics_since >= 0 && seq_state != 4'd3) begin
+        cut_short++;
+        metrics_since = -1;
+      end
+      if (metrics_since >= 0 && m_tone_valid) metrics_since++;
+      if (seq_state == 4'd3 && state_last != 4'd3 && tim_lock) begin
+        fallbacks++;
+        drop_due = 1'b1;
+        metrics_since = 0;
+      end
+      state_last = seq_state;
+
       if (m_tim_valid) words++;
       if (m_tone_valid) tones++;
       if (tim_lock) locked_clocks++;
@@ -112,7 +145,11 @@ module tb_ted;
     end
     $display("ted N=%0d: %0d clocks, %0d timing words, %0d tone metrics, %0d clocks locked", NFFT,
              nclk, words, tones, locked_clocks);
-    if (errors == 0 && words > 0 && tones > 0 && locked_clocks > 0) $display("PASS ted %s", dir);
+    $display("ted N=%0d: %0d fall-backs to TIMING while locked, %0d locked again, %0d cut short",
+             NFFT, fallbacks, relocks, cut_short);
+    if (errors == 0 && words > 0 && tones > 0 && locked_clocks > 0 && relocks > 0 &&
+        relocks + cut_short == fallbacks)
+      $display("PASS ted %s", dir);
     else $display("FAIL ted %s: %0d errors", dir, errors);
     $finish;
   end

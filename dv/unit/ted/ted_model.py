@@ -8,7 +8,14 @@ import numpy as np
 
 BIN_W = 12
 STEPS = 12
+ST_SIGNAL = 1
+ST_CD_SCAN = 2
 ST_TIMING = 3
+ST_EQ_CMA = 4
+ST_FO_COARSE = 5
+ST_FRAME = 7
+ST_EQ_DD = 8
+ST_LOCKED = 9
 LOCK_COUNT = 64
 
 
@@ -90,8 +97,9 @@ def nco_next(spc, mu, step):
     return long_
 
 
-def run_loop(spc, nfft, clocks):
+def run_loop(spc, nfft, clocks, sequencer=None):
     """clocks: list of dicts (valid, bins, offset, bank, state, restart, thr).
+    sequencer(clock, out), when given, sets the state of each clock from the outputs so far.
     Returns per clock the outputs visible in that clock."""
     lanes = 2 * spc
     log2l = int(math.log2(lanes))
@@ -118,11 +126,15 @@ def run_loop(spc, nfft, clocks):
     lock = 0
     loss = 0
     count = 0
+    last_state = 0
     restarts = set(c for c, item in enumerate(clocks) if item["restart"])
     for clock in range(total):
+        if sequencer is not None and clock < len(clocks):
+            clocks[clock]["state"] = sequencer(clock, out)
         item = clocks[clock] if clock < len(clocks) else dict(valid=0, state=clocks[-1]["state"], restart=0,
                                                               thr=clocks[-1]["thr"])
         run = item["state"] >= ST_TIMING and not item["restart"]
+        entry = item["state"] == ST_TIMING and last_state != ST_TIMING
         # bins presented at clock-1 are in the input register now
         prev = clocks[clock - 1] if 0 < clock <= len(clocks) else None
         in_valid = prev is not None and prev["valid"]
@@ -172,7 +184,7 @@ def run_loop(spc, nfft, clocks):
         if tone is not None:
             out[clock]["tone"] = tone
         n_lock, n_loss, n_count = lock, 0, count
-        if not run:
+        if not run or entry:
             n_lock, n_count = 0, 0
         elif tone is not None:
             above = tone[0] > item["thr"]
@@ -193,6 +205,7 @@ def run_loop(spc, nfft, clocks):
         integ, step, step_use, adv_step = n_integ, n_step, n_step_use, n_adv
         lf_sum, lf_prop, lf_prop_d, err_prev = n_lf_sum, n_lf_prop, n_lf_prop_d, n_err_prev
         lock, loss, count = n_lock, n_loss, n_count
+        last_state = item["state"]
     return out[:total]
 
 
@@ -279,11 +292,11 @@ def main():
     tones = [tone_metric(*detector(part, 0, args.nfft)[1:3]) for part in bins[:200]]
     thr = int(np.median(tones) * 0.4)
 
-    # stimulus: sequencer reaches TIMING after 100 beats, one restart later
+    # stimulus: TIMING after 100 beats, one restart later
     clocks = []
     start = 100
     for beat, part in enumerate(bins):
-        state = ST_TIMING if beat >= start else 2
+        state = ST_TIMING if beat >= start else ST_CD_SCAN
         # spectral offsets, beyond the clamp too, before the loop runs
         offset = int(rng.integers(-12000, 12001)) if beat < start else 0
         clocks.append(dict(valid=1, bins=part, offset=offset, bank=beat & 1, state=state, restart=0, thr=thr))
@@ -291,7 +304,40 @@ def main():
             clocks.append(dict(valid=0, bins=None, offset=0, bank=0, state=state, restart=0, thr=thr))
     restart_at = len(clocks) // 2
     clocks[restart_at]["restart"] = 1
-    out = run_loop(args.spc, args.nfft, clocks)
+
+    # From TIMING on the state follows tim_lock two clocks late, as the sequencer would. The first lock
+    # leads to EQ_CMA and a fall-back, the second to a walk up to LOCKED and a fall-back, the third to EQ_CMA.
+    # The restart keeps the state for its own clock and then goes through SIGNAL. A walk that it cuts short,
+    # or whose lock it cuts short after the fall-back, is started again at the next lock.
+    timing_from = next(c for c, item in enumerate(clocks) if item["state"] == ST_TIMING)
+    walk = [ST_EQ_CMA, ST_FO_COARSE, ST_FRAME, ST_EQ_DD, ST_LOCKED]
+    stages = [[ST_EQ_CMA] * 200, [code for code in walk for _ in range(40)], [ST_EQ_CMA] * len(clocks)]
+    plan = dict(stage=0, walking=False, relocking=False, queue=[], dwell=0, state=ST_CD_SCAN)
+
+    def next_state(clock, out):
+        if clock < timing_from:
+            return ST_CD_SCAN
+        if clocks[clock]["restart"]:
+            if plan["relocking"]:
+                plan["stage"] -= 1
+            plan.update(walking=False, relocking=False, queue=[ST_SIGNAL] * 10, dwell=0)
+            return plan["state"]
+        if plan["queue"]:
+            state = plan["queue"].pop(0)
+            if plan["walking"] and not plan["queue"]:
+                plan.update(stage=plan["stage"] + 1, walking=False, relocking=True)
+            return state
+        plan["dwell"] += 1
+        if plan["dwell"] >= 5 and out[clock - 2]["lock"]:
+            plan.update(dwell=0, walking=True, relocking=False, queue=list(stages[min(plan["stage"], 2)]))
+            return plan["queue"].pop(0)
+        return ST_TIMING
+
+    def sequencer(clock, out):
+        plan["state"] = next_state(clock, out)
+        return plan["state"]
+
+    out = run_loop(args.spc, args.nfft, clocks, sequencer)
 
     # lock quality from the model's own words
     words = [o["tim"] for o in out if o["tim"] is not None]
@@ -310,10 +356,33 @@ def main():
     jitter = float(np.std(residual))
     locked = out[-1]["lock"]
     lost = sum(o["loss"] for o in out)
+
+    # every fall-back drops the lock and earns it again over 64 metrics
+    states = [item["state"] for item in clocks]
+    changes = [c for c in range(1, len(states)) if states[c] != states[c - 1]]
+    fallbacks = 0
+    held = 0
+    requalified = 0
+    for c in changes:
+        if states[c] != ST_TIMING or states[c - 1] < ST_EQ_CMA:
+            continue
+        following = [n for n in changes if n > c] + [len(states)]
+        relock = next((n for n in range(c + 1, following[0]) if out[n]["lock"]), None)
+        if relock is None and c < restart_at < following[0]:
+            print(f"fall-back at clock {c}: lock again cut short by the restart")
+            continue
+        fallbacks += 1
+        held += out[c]["lock"]
+        metrics = sum(1 for n in range(c + 1, relock) if out[n]["tone"] is not None) if relock else 0
+        print(f"fall-back at clock {c}: lock {out[c]['lock']} then {out[c + 1]['lock']}, "
+              f"lock again at clock {relock} after {metrics} metrics")
+        if not out[c + 1]["lock"] and relock is not None and metrics >= LOCK_COUNT:
+            requalified += 1
     print(f"model N={args.nfft} dgd={args.dgd}: tone threshold {thr}, plain/determinant ratio {ratio:.3f}, "
           f"mean step {mean_step:.1f} for {expected_step:.1f}, phase jitter {jitter:.4f} samples, "
-          f"lock {locked}, loss pulses {lost}")
-    ok = locked == 1 and abs(mean_step - expected_step) < 0.1 * expected_step and jitter < 0.15
+          f"lock {locked}, loss pulses {lost}, fall-backs {fallbacks} ({held} locked, {requalified} locked again)")
+    ok = locked == 1 and held >= 2 and requalified == fallbacks
+    ok = ok and abs(mean_step - expected_step) < 0.1 * expected_step and jitter < 0.15
     if args.dgd == 0.5:
         ok = ok and ratio < 0.5
     with open(os.path.join(args.out, "model.txt"), "w") as handle:

@@ -1,4 +1,4 @@
-# TED test: bins from a NumPy FFT of RRC QPSK, +500 ppm, DGD 0 and T/2, N=32 and N=128
+# TED test: bins from a NumPy FFT of RRC QPSK, +500 ppm, DGD 0 and T/2, fall-backs to TIMING, N=32 and N=128
 UNIT_TESTS += ted
 
 TED_DIR := dv/unit/ted
