@@ -323,7 +323,7 @@ SKEW                [12:8]   0               XQ skew
 SKEW                [20:16]  0               YI skew
 SKEW                [28:24]  0               YQ skew
 LOS_LEVEL           [15:0]   64              LOS power level, FE power meter units
-TONE_THR            [15:0]   N or 2N         Timing-lock threshold on the tone metric
+TONE_THR            [15:0]   N/2 or N        Timing-lock threshold on the tone metric
 FOE_LEN             [3:0]    7               Coarse offset accumulation, log2 beats,
                                              values above 10 act as 10
 PA_LEN              [3:0]    8               Pilot phase filter length, in pilots
@@ -343,9 +343,9 @@ The acquisition budget is counted in symbols, so the reset values of the
 dwells and timeouts scale with 64/P (at P=8, TIMEOUT_FRAME resets to 6,144).
 The coarse offset estimate counts beats instead, up to 1,024 of them, so
 TIMEOUT_FO_COARSE resets to the larger of 512 x 64/P and 2,048 (2,048 at P=64,
-4,096 at P=8). TONE_THR resets to about half the tone metric of a clean signal
-at the build's N, which is N when log2 N is even and 2N when it is odd, at
-most 65,535 (64 at N=32, 256 at N=128 and N=256).
+4,096 at P=8). TONE_THR resets to about a quarter of the tone metric of a clean
+signal at the build's N, which is N/2 when log2 N is even and N when it is
+odd (32 at N=32, 128 at N=128 and N=256).
 The 20-bit field is the hardware upper bound of every timeout and dwell,
 1,048,575 clocks. The dwell and timeout rules are given in the control
 chapter.

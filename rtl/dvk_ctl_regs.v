@@ -105,9 +105,10 @@ module dvk_ctl_regs #(
   localparam [1:0] MOD_RESET = DVK_MOD_QPSK;
   localparam [1:0] CD_MODE_RESET = DVK_CD_MANUAL;
   localparam [15:0] LOS_LEVEL_RESET = 16'd64;
-  // About half the clean tone metric, which doubles at every second doubling
-  // of NFFT because the CDC scales its bins by 2^-floor(log2(NFFT)/2).
-  localparam integer TONE_THR_FULL = ($clog2(NFFT) % 2 != 0) ? 2 * NFFT : NFFT;
+  // About a quarter of the clean tone metric, which grows fourfold at every
+  // second doubling of NFFT because the CDC scales its bins by
+  // 2^-floor(log2(NFFT)/2). Half the metric is too close to its spread at N=32.
+  localparam integer TONE_THR_FULL = ($clog2(NFFT) % 2 != 0) ? NFFT : NFFT / 2;
   localparam [15:0] TONE_THR_RESET = (TONE_THR_FULL > 65535) ? 16'hFFFF : TONE_THR_FULL[15:0];
   localparam [3:0] FOE_LEN_RESET = 4'd7;
   localparam [3:0] PA_LEN_RESET = 4'd8;

@@ -191,7 +191,7 @@ module ctl_unit_tb;
     int half;
     n = 0;
     while ((1 << n) < NFFT) n++;
-    half = (n % 2 == 1) ? 2 * NFFT : NFFT;
+    half = (n % 2 == 1) ? NFFT : NFFT / 2;
     return half > 65535 ? 16'hFFFF : 16'(half);
   endfunction
 
