@@ -12,6 +12,7 @@ export SPC NFFT SEED VEC BUILD
 .DEFAULT_GOAL := all
 
 RTL_F := rtl/dvk.f
+RTL_SRC := $(shell grep -v '^+' $(RTL_F))
 VERILATOR ?= verilator
 YOSYS ?= yosys
 
@@ -80,7 +81,6 @@ SYN_UNIT ?= dvk_fe
 SYN_SPC ?= 4
 SYN_NFFT ?= 16
 SYN_WORK = $(CURDIR)/$(BUILD)/syn/$(SYN_UNIT)_p$(SYN_SPC)
-RTL_SRC = $(shell grep -v '^+' $(RTL_F))
 SYN_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
   DESIGN_NAME=$(SYN_UNIT) SYN_TAG=p$(SYN_SPC) SYN_DIR=$(CURDIR)/syn SYN_RTL_DIR=$(CURDIR)/rtl \
   SYN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(RTL_SRC))" SYN_PARAMS="SPC $(SYN_SPC) NFFT $(SYN_NFFT)"

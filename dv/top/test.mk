@@ -1,0 +1,115 @@
+# Top-level tests: make test TEST=<name>
+
+TOP_TESTS += regs reset fw_customer seq acq los_relock
+
+TOP_TB_SRC := dv/sva/dvk_top_sva.sv dv/top/tb_adc.sv dv/top/tb_axi_mon.sv dv/top/tb_top.sv
+TOP_TB_CPP := dv/top/tb_fw.cpp
+TOP_CFG_full := -GCDC_EN=1 -GQAM64_EN=1 -GSNAP_EN=1
+TOP_CFG_min := -GCDC_EN=0 -GQAM64_EN=0 -GSNAP_EN=0
+TOP_VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+  -MAKEFLAGS OPT_GLOBAL=-O1 \
+  -CFLAGS -I$(CURDIR)/dv/top -LDFLAGS -rdynamic -LDFLAGS -ldl
+FW_CC ?= gcc
+FW_CFLAGS := -O1 -g -shared -fPIC -Wall -Isw -Idv/top
+
+# top_dir SPC NFFT FEATURES
+top_dir = $(BUILD)/top_p$(1)_n$(2)_$(3)
+top_bin = $(call top_dir,$(1),$(2),$(3))/Vtb_top
+
+define TOP_BUILD_RULE
+$(call top_bin,$(1),$(2),$(3)): $(RTL_F) $(RTL_SRC) $(TOP_TB_SRC) $(TOP_TB_CPP) dv/top/tb_fw.h
+	@mkdir -p $(call top_dir,$(1),$(2),$(3))
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -Irtl -f $(RTL_F) $(TOP_TB_SRC) $(CURDIR)/$(TOP_TB_CPP) \
+	  --top-module tb_top -GSPC=$(1) -GNFFT=$(2) $(TOP_CFG_$(3)) \
+	  -Mdir $(call top_dir,$(1),$(2),$(3)) -o Vtb_top > $(call top_dir,$(1),$(2),$(3))/build.log 2>&1 \
+	  || { tail -30 $(call top_dir,$(1),$(2),$(3))/build.log; exit 1; }
+endef
+
+ACQ_NFFT ?= 128
+TOP_SIZES := $(sort $(SPC):$(NFFT) $(SPC):$(ACQ_NFFT))
+$(foreach size,$(TOP_SIZES),$(foreach features,full min, \
+  $(eval $(call TOP_BUILD_RULE,$(word 1,$(subst :, ,$(size))),$(word 2,$(subst :, ,$(size))),$(features)))))
+
+$(BUILD)/fw/%.so: dv/fw/%.c dv/fw/fw_util.h dv/top/tb_fw.h $(wildcard sw/*.h)
+	@mkdir -p $(BUILD)/fw
+	$(FW_CC) $(FW_CFLAGS) -o $@ $<
+
+TOP_FULL := $(call top_bin,$(SPC),$(NFFT),full)
+TOP_MIN := $(call top_bin,$(SPC),$(NFFT),min)
+TOP_ACQ := $(call top_bin,$(SPC),$(ACQ_NFFT),full)
+TOP_ARGS_full := +spc=$(SPC) +nfft=$(NFFT) +cdc=1 +qam64=1
+TOP_ARGS_min := +spc=$(SPC) +nfft=$(NFFT) +cdc=0 +qam64=0
+
+# Tests run side by side and share builds and vectors, so one test at a time
+# makes them under a lock and the others then find them up to date.
+top_make = @mkdir -p $(BUILD) && flock $(BUILD)/.top_build.lock $(MAKE) -s $(1)
+
+# channel vectors that the tests make for themselves
+CHAN := python3 model/chan.py
+CUSTOMER_CHAN_ARGS := --mod 64qam --snr-at-ber 2e-2 --margin 3 --fo 2e9 --linewidth 200e3 --ppm 500 --clip 0.01
+CUSTOMER_SUPERFRAMES ?= 72
+CUSTOMER_VEC := $(BUILD)/vec_customer_p$(SPC)
+ACQ_VEC_DEFAULT := $(BUILD)/vec_acq_p$(SPC)
+ACQ_VEC = $(if $(VEC),$(VEC),$(ACQ_VEC_DEFAULT))
+RELOCK_VEC := $(BUILD)/vec_relock_p$(SPC)_s$(SEED)
+RELOCK_SUPERFRAMES ?= 132
+# loss of signal in the middle of superframe 66, after the lock budget and
+# longer than the LOS debounce
+RELOCK_LOS := 544768:4000
+ACQ_RUN := $(BUILD)/run_acq
+
+$(CUSTOMER_VEC)/header.json:
+	$(CHAN) $(CUSTOMER_CHAN_ARGS) --seed 11 --superframes $(CUSTOMER_SUPERFRAMES) --spc $(SPC) \
+	  --out $(dir $@)
+
+$(ACQ_VEC_DEFAULT)/header.json:
+	$(CHAN) $(CUSTOMER_CHAN_ARGS) --cd 48 --dgd 2 --sop-rate 1e-5 --seed 11 \
+	  --superframes $(CUSTOMER_SUPERFRAMES) --spc $(SPC) --out $(dir $@)
+
+$(RELOCK_VEC)/header.json:
+	$(CHAN) $(CUSTOMER_CHAN_ARGS) --cd 48 --dgd 2 --sop-rate 1e-5 --seed $(SEED) \
+	  --los $(RELOCK_LOS) --los-swap --superframes $(RELOCK_SUPERFRAMES) --spc $(SPC) --out $(dir $@)
+
+# fields of a vector's header: modulation code, length in clocks, offset in kHz
+vec_field = $$(python3 -c "import json;h=json.load(open('$(1)/header.json'));print($(2))")
+vec_mod = $(call vec_field,$(1),'qpsk 16qam 64qam'.split().index(h['modulation']))
+vec_clocks = $(call vec_field,$(1),h['clocks'])
+vec_fo_khz = $(call vec_field,$(1),int(h['params']['fo']/1e3))
+
+.PHONY: $(addprefix test-,regs reset fw_customer seq acq los_relock)
+
+test-regs:
+	$(call top_make,$(TOP_FULL) $(TOP_MIN) $(BUILD)/fw/regs.so)
+	$(TOP_FULL) +fw=$(BUILD)/fw/regs.so $(TOP_ARGS_full) +max_clocks=200000
+	$(TOP_MIN) +fw=$(BUILD)/fw/regs.so $(TOP_ARGS_min) +max_clocks=200000
+	@echo "PASS regs on the default build and the build without CDC, 64QAM and snapshot"
+
+test-reset:
+	$(call top_make,$(TOP_FULL) $(BUILD)/fw/reset.so)
+	$(TOP_FULL) +fw=$(BUILD)/fw/reset.so $(TOP_ARGS_full) +seed=$(SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +max_clocks=100000
+
+test-seq:
+	$(call top_make,$(TOP_FULL) $(BUILD)/fw/seq.so)
+	$(TOP_FULL) +fw=$(BUILD)/fw/seq.so $(TOP_ARGS_full) +max_clocks=100000
+
+test-fw_customer:
+	$(call top_make,$(TOP_FULL) $(BUILD)/fw/customer.so $(CUSTOMER_VEC)/header.json)
+	$(TOP_FULL) +fw=$(BUILD)/fw/customer.so $(TOP_ARGS_full) +vec=$(CUSTOMER_VEC)/adc.txt \
+	  +fo_khz=$(call vec_fo_khz,$(CUSTOMER_VEC)) +max_clocks=$$(( $(call vec_clocks,$(CUSTOMER_VEC)) + 1000 ))
+
+test-acq:
+	$(call top_make,$(TOP_ACQ) $(BUILD)/fw/acq.so $(if $(VEC),,$(ACQ_VEC_DEFAULT)/header.json))
+	@mkdir -p $(ACQ_RUN)
+	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so +spc=$(SPC) +vec=$(ACQ_VEC)/adc.txt +mod=$(call vec_mod,$(ACQ_VEC)) \
+	  +llr_dump=$(ACQ_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(ACQ_VEC)) + 2000 ))
+	python3 dv/top/acq_check.py --vec $(ACQ_VEC) --llr $(ACQ_RUN)/llr.txt --spc $(SPC)
+
+test-los_relock:
+	$(call top_make,$(TOP_ACQ) $(BUILD)/fw/acq.so $(RELOCK_VEC)/header.json)
+	@mkdir -p $(ACQ_RUN)
+	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so +spc=$(SPC) +relock=1 +vec=$(RELOCK_VEC)/adc.txt \
+	  +mod=$(call vec_mod,$(RELOCK_VEC)) +llr_dump=$(ACQ_RUN)/llr_relock.txt \
+	  +max_clocks=$$(( $(call vec_clocks,$(RELOCK_VEC)) + 2000 ))
+	python3 dv/top/acq_check.py --vec $(RELOCK_VEC) --llr $(ACQ_RUN)/llr_relock.txt --spc $(SPC)
