@@ -31,6 +31,8 @@ def run_one(row, build, timeout):
     shutil.rmtree(copy, ignore_errors=True)
     files = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
     for name in files:
+        if not os.path.exists(name):
+            continue
         target = os.path.join(copy, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
@@ -41,9 +43,9 @@ def run_one(row, build, timeout):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         # the line may have moved since the draw, so look for it once
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row, "line gone", ""
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
@@ -72,15 +74,33 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--units", default="dv/mutants/ci_units.txt")
+    parser.add_argument("--waived", default="dv/mutants/waived.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--test", default="", help="run the rows against this test instead")
+    parser.add_argument("--ids", default="", help="comma-separated rows to run, all selected units by default")
     args = parser.parse_args()
 
     with open(args.units) as handle:
         units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
     rows = [row for row in load(args.table) if row["unit"] in units]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in load(args.table) if row["id"] in wanted]
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
     if not rows:
         print("no mutant rows selected")
+        return 1
+    waived = {}
+    if os.path.exists(args.waived):
+        with open(args.waived) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    name, _, reason = line.strip().partition(" ")
+                    waived[name] = reason
+    if len(waived) > 2:
+        print("more than two waived mutants")
         return 1
     build = os.environ.get("BUILD", "build")
     survivors = []
@@ -89,8 +109,11 @@ def main():
             print(f"{row['id']} {row['unit']:4s} {row['file']}:{row['line']} {row['test']:12s} {outcome}")
             sys.stdout.flush()
             if outcome != "killed":
-                survivors.append(row["id"])
-    print(f"mutants: {len(rows) - len(survivors)} killed of {len(rows)}")
+                if row["id"] in waived:
+                    print(f"    waived: {waived[row['id']]}")
+                else:
+                    survivors.append(row["id"])
+    print(f"mutants: {len(rows) - len(survivors)} killed or waived of {len(rows)}")
     if survivors:
         print("not killed: " + " ".join(survivors))
         return 1
