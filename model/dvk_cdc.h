@@ -70,7 +70,7 @@ Cplx<typename A::V> cdc_coefficient(int k, int n, int spc, int span, int offset)
   int64_t kappa = k < n / 2 ? k : k - n;
   int64_t d = (kappa * (int64_t(1) << (16 - stages)) - offset) & 0xFFFF;
   if (d >= 32768) d -= 65536;
-  int64_t e = (int64_t(k) * delay) % n;
+  int64_t e = (int64_t(k) * (n - delay)) % n;
   int64_t a = d < 0 ? -d : d;
   int64_t m1 = a, m2 = a;
   if (a > CDC_BAND_EDGE) {
@@ -112,6 +112,7 @@ class Cdc {
     std::vector<Cplx<V>> bins;
     int cd_est = 0;
     bool cd_done = false;
+    int offset = 0;
   };
 
   explicit Cdc(const Config& config) : config_(config) {
@@ -131,6 +132,7 @@ class Cdc {
     active_ = previous_active_ = -1;
     bank_span_ = 0;
     restart();
+    build_clock_ = -1;
     pending_.clear();
     out_queue_.clear();
     bin_queue_.clear();
@@ -138,17 +140,35 @@ class Cdc {
     frames_[1].assign(n_, Cplx<V>{});
   }
 
-  // acq_restart: history refills and a new build starts, the active bank stays
+  // acq_restart at the end of the last stepped clock: the beat of that clock is dropped, history
+  // refills, a new build starts, the active bank stays and the offset tracker starts over
   void restart() {
+    const int64_t now = clock_ - 1;
+    while (!pending_.empty() && pending_.back().clock >= now) pending_.pop_back();
     filled_ = 0;
     suspects_.clear();
     build_clock_ = 0;
+    offset_ = 0;
+    tracker_clear();
+    offset_updates_.clear();
   }
 
   // One clock. The span request follows cfg_cd_span one clock late except when held.
-  Out step(const SampleBeat<V>& in, int cd_mode, int cd_span) {
+  Out step(const SampleBeat<V>& in, int cd_mode, int cd_span, int seq_state = 0) {
     const int64_t c = clock_;
     Out out;
+
+    // offset tracker: held in IDLE, block results land 5L + 10 clocks after the beat
+    tracking_ = seq_state != 0;
+    if (!tracking_) {
+      tracker_clear();
+      offset_updates_.clear();
+    }
+    while (!offset_updates_.empty() && offset_updates_.front().first <= c) {
+      offset_ = wrap16(offset_ + offset_updates_.front().second);
+      offset_updates_.pop_front();
+    }
+    out.offset = offset_;
 
     // FFT outputs of this clock meet the bank of the clock before
     while (!pending_.empty() && pending_.front().clock + 4 * stages_ + 1 == c) {
@@ -172,11 +192,15 @@ class Cdc {
 
     // generator: latch at b = 0, the bank changes at the end of b = N/4 + 14
     previous_active_ = active_;
-    if (build_clock_ == 0) build_span_ = request_;
+    if (build_clock_ == 0) {
+      build_span_ = request_;
+      build_offset_ = offset_;
+    }
     if (build_clock_ == build_length_ - 1) {
       int id = builds_ & 1;
       bank_[id].resize(n_);
-      for (int k = 0; k < n_; ++k) bank_[id][k] = cdc_coefficient<A>(k, n_, config_.spc, build_span_, 0);
+      for (int k = 0; k < n_; ++k)
+        bank_[id][k] = cdc_coefficient<A>(k, n_, config_.spc, build_span_, build_offset_);
       active_ = id;
       bank_span_ = build_span_;
       ++builds_;
@@ -190,6 +214,7 @@ class Cdc {
   }
 
   int delay() const { return delay_; }
+  int offset() const { return offset_; }
 
  private:
   struct Bins {
@@ -228,12 +253,14 @@ class Cdc {
     beat.suspect = pending.suspect;
     beat.smp.resize(2 * lanes_);
     Bins bins{config_.cdc_en ? id : 0, std::vector<Cplx<V>>(2 * n_)};
+    int64_t edge_error = 0;
     const int out_shift = 3 + (stages_ & 1);
     for (int p = 0; p < 2; ++p) {
       const auto& frame = pending.frame[p];
       std::vector<Cplx<V>> x(n_);
       for (int i = 0; i < n_; ++i) x[i] = {frame[i].re * 8, frame[i].im * 8};
       auto spectrum = cdc_fft<A>(x, false);
+      for (int k = 0; k < n_; ++k) edge_error += edge_term(k, spectrum[k]);
       if (!config_.cdc_en) {
         for (int k = 0; k < n_; ++k)
           bins.bins[p * n_ + k] = {A::rnd_sat(spectrum[k].re, 3, 12), A::rnd_sat(spectrum[k].im, 3, 12)};
@@ -254,12 +281,56 @@ class Cdc {
         beat.smp[p * lanes_ + l] = {A::rnd_sat(v.re, out_shift, 10), A::rnd_sat(v.im, out_shift, 10)};
       }
     }
+    if (tracking_) track(c, edge_error);
     bin_queue_.push_back({c + 4 * stages_ + 4, bins});
     out_queue_.push_back({c + 8 * stages_ + 5, beat});
   }
 
+  static int wrap16(int64_t v) {
+    v &= 0xFFFF;
+    return int(v >= 32768 ? v - 65536 : v);
+  }
+
+  // band-edge weight of one FFT output bin against the current estimate
+  int64_t edge_term(int k, const Cplx<V>& bin) const {
+    int64_t kappa = k < n_ / 2 ? k : k - n_;
+    int64_t d = wrap16(kappa * (int64_t(1) << (16 - stages_)) - offset_);
+    int64_t re = std::llround(A::real(bin.re)), im = std::llround(A::real(bin.im));
+    int64_t m = ((re < 0 ? -re : re) + (im < 0 ? -im : im)) >> 1;
+    int64_t a = d < 0 ? -d : d;
+    int64_t u = a - 16384;
+    int64_t t = 4096 - (u < 0 ? -u : u);
+    int64_t w = t < 0 ? 0 : (d < 0 ? -t : t);
+    return floor_shift(m * w, 9);
+  }
+
+  void tracker_clear() {
+    block_sum_ = 0;
+    block_beats_ = 0;
+    blocks_ = 0;
+  }
+
+  // one beat with output: add to the block, and at its end move the estimate
+  void track(int64_t c, int64_t error) {
+    const int shift = stages_ + (blocks_ < 16 ? 5 : (blocks_ < 32 ? 7 : 9));
+    if (block_beats_ == 0) block_sum_ = int64_t(1) << (shift - 1);
+    block_sum_ += error;
+    if (++block_beats_ < 32) return;
+    int64_t move = clamp(floor_shift(block_sum_, shift), -4096, 4095);
+    offset_updates_.push_back({c + 5 * stages_ + 10, move});
+    block_beats_ = 0;
+    if (blocks_ < 32) ++blocks_;
+  }
+
   Config config_;
   int n_, lanes_, stages_, history_beats_, delay_, build_length_;
+  int offset_ = 0;
+  int build_offset_ = 0;
+  bool tracking_ = false;
+  int64_t block_sum_ = 0;
+  int block_beats_ = 0;
+  int blocks_ = 0;
+  std::deque<std::pair<int64_t, int64_t>> offset_updates_;
   int64_t clock_ = 0;
   int request_ = 0;
   int builds_ = 0;

@@ -40,11 +40,21 @@ class Fe {
   void reset() {
     clock_ = 0;
     for (auto& h : history_) h.assign(16, 0);
-    restart();
+    raw_count_ = 0;
+    flight_.clear();
+    updates_.clear();
+    emissions_.clear();
+    held_.reset();
+    load_loops();
     meter_ = 0;
     los_ = true;
     los_out_ = true;
     settled_out_ = false;
+    debounce_ = 0;
+    hold_ = FE_HOLD;
+    sequence_ = 0;
+    meter_queue_.clear();
+    los_queue_.clear();
     for (int i = 0; i < 4; ++i) clip_cnt_[i] = 0;
     clip_queue_.clear();
     status_queue_.clear();
@@ -52,9 +62,27 @@ class Fe {
     raw_flags_.clear();
   }
 
-  // acq_restart: loops to their initial values, history refilled, hold reloaded
+  // acq_restart at the end of the last stepped clock: loops to their initial values, hold
+  // reloaded, history count cleared. The beat in stage 1 is dropped and the beat entering
+  // stage 1 is the first of the new history, so it is an empty slot. Later beats keep going.
   void restart() {
-    raw_count_ = 0;
+    const int64_t now = clock_ - 1;
+    std::deque<Beat> kept;
+    for (auto& beat : flight_)
+      if (beat.clock < now - 1) kept.push_back(beat);
+    flight_ = kept;
+    std::deque<Release> releases;
+    for (auto& release : emissions_)
+      if (release.clock_in < now - 1) releases.push_back(release);
+    emissions_ = releases;
+    if (held_.has_value() && held_->clock_in >= now - 1) held_.reset();
+    raw_count_ = entered_now_ ? 1 : 0;
+    for (auto& status : status_queue_) status.settled = false;
+    settled_out_ = false;
+    load_loops();
+  }
+
+  void load_loops() {
     for (int i = 0; i < 4; ++i) {
       dc_[i] = 0;
       gain_[i] = 4096;
@@ -66,11 +94,8 @@ class Fe {
     hold_ = FE_HOLD;
     settled_run_ = 0;
     settled_ = false;
-    debounce_ = 0;
-    flight_.clear();
-    updates_.clear();
-    emissions_.clear();
-    held_.reset();
+    for (auto it = updates_.begin(); it != updates_.end();)
+      it = it->first <= clock_ ? updates_.erase(it) : std::next(it);
   }
 
   Out step(const AdcBeat& in, const bool clip_clear[4]) {
@@ -85,6 +110,7 @@ class Fe {
     // stages that read loop registers in this clock
     for (auto& beat : flight_) {
       int64_t r = c - beat.clock;
+      if (r == 1) stage_skew(beat);
       if (r == 2) stage_dc(beat);
       if (r == 3) stage_gain(beat);
       if (r == 5) stage_c1(beat);
@@ -103,12 +129,28 @@ class Fe {
       next_cnt[i] = uint32_t(std::min<uint64_t>(sum, 0xFFFFFFFFull));
     }
 
+    // power meter and LOS stages of earlier beats
+    while (!los_queue_.empty() && los_queue_.front().first <= c) {
+      los_stage(los_queue_.front().first, los_queue_.front().second);
+      los_queue_.pop_front();
+    }
+    while (!meter_queue_.empty() && meter_queue_.front().clock <= c) {
+      meter(meter_queue_.front());
+      meter_queue_.pop_front();
+    }
+
+    entered_now_ = false;
     if (in.valid) accept(in, c);
 
-    // held beats leave J + 1 clocks after their successor arrived
+    // held beats leave J + 2 clocks after their successor arrived
     Out out;
     while (!emissions_.empty() && emissions_.front().clock <= c) {
-      out.beat = emit(flight_.front(), emissions_.front().suspect);
+      const Release& release = emissions_.front();
+      while (!flight_.empty() && flight_.front().clock < release.clock_in) flight_.pop_front();
+      bool suspect = false;
+      for (int64_t k = release.sequence - fill_; k <= release.sequence + 1; ++k)
+        if (k >= 0 && k < int64_t(raw_flags_.size())) suspect = suspect || raw_flags_[k];
+      out.beat = emit(flight_.front(), suspect);
       flight_.pop_front();
       emissions_.pop_front();
     }
@@ -138,8 +180,17 @@ class Fe {
   struct Beat {
     int64_t clock = 0;
     int64_t raw = 0;
+    int64_t sequence = 0;
+    std::vector<int> window[4];
     std::vector<int> x[4];
     std::vector<V> d[4], z[4], v[2], q[2];
+  };
+
+  struct Meter {
+    int64_t clock;
+    int64_t sequence;
+    int64_t power;
+    int64_t clips;
   };
 
   struct Status {
@@ -156,12 +207,9 @@ class Fe {
     beat.clock = c;
     beat.raw = raw;
     for (int t = 0; t < 4; ++t) {
-      std::vector<int> window = history_[t];
-      window.insert(window.end(), in.code[t].begin(), in.code[t].end());
-      int s = int(clamp(sign_extend5(config_.skew[t]), -8, 8));
-      beat.x[t].resize(lanes_);
-      for (int l = 0; l < lanes_; ++l) beat.x[t][l] = window[8 + l + s];
-      history_[t].assign(window.end() - 16, window.end());
+      beat.window[t] = history_[t];
+      beat.window[t].insert(beat.window[t].end(), in.code[t].begin(), in.code[t].end());
+      history_[t].assign(beat.window[t].end() - 16, beat.window[t].end());
     }
 
     // clip flags and raw power
@@ -177,19 +225,39 @@ class Fe {
     }
     clip_queue_.push_back({c + 2 + l2_, clips});
 
-    // power meter, events and hold
     int64_t power = std::min<int64_t>(65535, squares >> l2_);
-    bool drop = 4 * power < meter_;
-    bool low = power < config_.los_level;
-    bool burst = 4 * total_clips > config_.spc;
+    meter_queue_.push_back({c + l2_ + 5, sequence_, power, total_clips});
+    beat.sequence = sequence_++;
+    entered_now_ = true;
+
+    // release the held beat, its suspect window is read when it leaves
+    if (held_.has_value()) emissions_.push_back({held_->sequence, held_->clock_in, c + join_ + 2});
+    held_.reset();
+    if (raw >= fill_) {
+      flight_.push_back(beat);
+      held_ = Held{beat.sequence, c};
+    }
+  }
+
+  // stage L2+5: events against the meter, meter and hold in the next clock, LOS one stage later
+  void meter(const Meter& entry) {
+    bool drop = 4 * entry.power < meter_;
+    bool low = entry.power < config_.los_level;
+    bool burst = 4 * entry.clips > config_.spc;
     bool event = drop || low || burst;
     bool flag = event || hold_ != 0;
-    meter_ = meter_ - (meter_ >> 3) + (power >> 3);
+    meter_ = meter_ - (meter_ >> 3) + (entry.power >> 3);
     hold_ = event ? FE_HOLD : std::max(0, hold_ - 1);
-    raw_flags_.push_back(flag);
+    if (int64_t(raw_flags_.size()) <= entry.sequence) raw_flags_.resize(entry.sequence + 1, 0);
+    raw_flags_[entry.sequence] = flag;
+    los_queue_.push_back({entry.clock + 1, meter_});
+  }
 
-    // los debounce and settling
-    bool below = meter_ < config_.los_level;
+  // stage L2+6: LOS debounce and settling from the meter after the beat
+  void los_stage(int64_t clock, int64_t meter_after) {
+    // a beat counts towards settling when LOS was already clear before it
+    bool below = meter_after < config_.los_level;
+    const bool was_los = los_;
     if (below != los_) {
       if (++debounce_ >= FE_DEBOUNCE) {
         los_ = below;
@@ -201,25 +269,10 @@ class Fe {
     if (los_) {
       settled_ = false;
       settled_run_ = 0;
-    } else if (++settled_run_ >= FE_SETTLE) {
+    } else if (!was_los && ++settled_run_ >= FE_SETTLE) {
       settled_ = true;
     }
-    status_queue_.push_back({c + l2_ + 7, los_, settled_});
-
-    // release the held beat now that its successor's flag is known
-    if (held_.has_value()) release(*held_, c);
-    held_.reset();
-    if (raw >= fill_) {
-      flight_.push_back(beat);
-      held_ = raw;
-    }
-  }
-
-  void release(int64_t raw, int64_t c) {
-    bool suspect = false;
-    for (int64_t k = raw - fill_; k <= raw + 1; ++k)
-      if (k >= 0 && k < int64_t(raw_flags_.size())) suspect = suspect || raw_flags_[k];
-    emissions_.push_back({raw, c + join_ + 1, suspect});
+    status_queue_.push_back({clock + 1, los_, settled_});
   }
 
   SampleBeat<V> emit(const Beat& beat, bool suspect) const {
@@ -233,6 +286,15 @@ class Fe {
   }
 
   static int64_t sign_extend5(int v) { return (v & 0x10) ? int64_t(v | ~0x1F) : int64_t(v & 0x1F); }
+
+  // stage 1: skew with the setting of this clock
+  void stage_skew(Beat& beat) {
+    for (int t = 0; t < 4; ++t) {
+      int s = int(clamp(sign_extend5(config_.skew[t]), -8, 8));
+      beat.x[t].resize(lanes_);
+      for (int l = 0; l < lanes_; ++l) beat.x[t][l] = beat.window[t][8 + l + s];
+    }
+  }
 
   // stage 2 to 3: DC removal, dc update from the skewed codes
   void stage_dc(Beat& beat) {
@@ -297,9 +359,14 @@ class Fe {
   }
 
   struct Release {
-    int64_t raw;
+    int64_t sequence;
+    int64_t clock_in;
     int64_t clock;
-    bool suspect;
+  };
+
+  struct Held {
+    int64_t sequence;
+    int64_t clock_in;
   };
 
   Config config_;
@@ -321,7 +388,11 @@ class Fe {
   std::multimap<int64_t, std::function<void(Fe&)>> updates_;
   std::deque<Beat> flight_;
   std::deque<Release> emissions_;
-  std::optional<int64_t> held_;
+  std::optional<Held> held_;
+  std::deque<Meter> meter_queue_;
+  std::deque<std::pair<int64_t, int64_t>> los_queue_;
+  int64_t sequence_ = 0;
+  bool entered_now_ = false;
 };
 
 }  // namespace dvk

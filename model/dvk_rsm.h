@@ -79,11 +79,14 @@ class Rsm {
     out_ = Out{};
     if (acq_restart) restart();
 
-    // gearbox arrivals, registered output
+    // gearbox, every clock: an output leaves whenever 2P samples are held, with or without an arrival
+    bool arrived = false;
     while (!flight_.empty() && flight_.front().clock + RSM_GEARBOX_IN <= c) {
-      if (!acq_restart) gearbox(flight_.front());
+      if (!acq_restart) gearbox(&flight_.front());
+      arrived = true;
       flight_.pop_front();
     }
+    if (!arrived && !acq_restart) gearbox(nullptr);
 
     // pop for the beat presented three clocks ago; words pushed up to last clock are readable
     for (auto& beat : flight_) {
@@ -153,21 +156,23 @@ class Rsm {
     }
   }
 
-  void gearbox(const Beat& beat) {
-    if (beat.fill) return;
-    int count = int(beat.flag.size());
-    int first = 0;
-    if (!aligned_) {
-      if (beat.parity == 1 && count > 0) first = 1;
-      if (count > first) aligned_ = true;
-    }
+  void gearbox(const Beat* beat) {
     std::deque<Held> arriving;
-    for (int j = first; j < count; ++j) arriving.push_back({beat.out[j], beat.out[count + j], bool(beat.flag[j])});
+    if (beat && !beat->fill) {
+      int count = int(beat->flag.size());
+      int first = 0;
+      if (!aligned_) {
+        if (beat->parity == 1 && count > 0) first = 1;
+        if (count > first) aligned_ = true;
+      }
+      for (int j = first; j < count; ++j)
+        arriving.push_back({beat->out[j], beat->out[count + j], bool(beat->flag[j])});
+    }
 
     const int cap = 2 * lanes_;
     int total = int(held_.size() + arriving.size());
     int leaving = total >= lanes_ ? lanes_ : 0;
-    if (total - leaving > cap) {
+    if (total - leaving > cap && arriving.size() >= 2) {
       arriving.pop_back();
       arriving.pop_back();
       out_.overflow = true;

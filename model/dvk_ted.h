@@ -112,15 +112,20 @@ class Ted {
   void reset() {
     clock_ = 0;
     words_.clear();
+    previous_state_ = 0;
+    loop_updates_.clear();
+    metrics_.clear();
     restart();
   }
 
-  // acq_restart: beats in flight give no error and no metric, their words are still sent
+  // acq_restart at the end of the last stepped clock: beats in flight give no error and no
+  // metric, their words are still sent, and the beat in the input register carries on
   void restart() {
+    const int64_t now = clock_ - 1;
     integ_ = step_ = 0;
     mu_ = 0;
-    loop_updates_.clear();
-    metrics_.clear();
+    while (!loop_updates_.empty() && loop_updates_.front().source < now) loop_updates_.pop_front();
+    while (!metrics_.empty() && metrics_.front().source < now) metrics_.pop_front();
     lock_ = false;
     lock_count_ = 0;
     lock_out_ = false;
@@ -130,11 +135,17 @@ class Ted {
   Out step(const BinBeat& bins, int seq_state, int tone_thr) {
     const int64_t c = clock_;
     const bool running = seq_state >= 3 && seq_state <= 9;
+    const bool into_timing = seq_state == 3 && previous_state_ != 3;
+    previous_state_ = seq_state;
     Out out;
+
+    // the filter takes an error when seq_state allows it in the error's own clock
+    for (auto& update : loop_updates_)
+      if (update.clock - 3 == c) update.taken = running;
 
     // loop filter updates that reach the word of this clock's bins
     while (!loop_updates_.empty() && loop_updates_.front().clock <= c) {
-      if (running) filter(loop_updates_.front().error);
+      if (running && loop_updates_.front().taken) filter(loop_updates_.front().error);
       loop_updates_.pop_front();
     }
     if (!running) {
@@ -151,8 +162,8 @@ class Ted {
       auto det = ted_detect(bins, n_);
       int64_t e = (-det.angle - 2 * (word.mu & 0x7FFF)) & 0xFFFF;
       if (e >= 32768) e -= 65536;
-      loop_updates_.push_back({c + levels_ + 26, e});
-      metrics_.push_back({c + levels_ + 40, int(det.metric), bins.bank, running});
+      loop_updates_.push_back({c + levels_ + 26, e, c, false});
+      metrics_.push_back({c + levels_ + 40, int(det.metric), bins.bank, c});
     }
 
     while (!words_.empty() && words_.front().first <= c) {
@@ -164,8 +175,12 @@ class Ted {
       out.tone_valid = true;
       out.tone = m.metric;
       out.tone_bank = m.bank;
-      if (running) lock_step(m.metric, tone_thr, c);
+      if (running && !into_timing) lock_step(m.metric, tone_thr, c);
       metrics_.pop_front();
+    }
+    if (into_timing) {
+      lock_ = false;
+      lock_count_ = 0;
     }
     out.tim_lock = lock_out_;
     out.tim_loss = loss_clock_ == c;
@@ -178,13 +193,15 @@ class Ted {
   struct LoopUpdate {
     int64_t clock;
     int64_t error;
+    int64_t source;
+    bool taken;
   };
 
   struct Metric {
     int64_t clock;
     int metric;
     int bank;
-    bool running;
+    int64_t source;
   };
 
   void filter(int64_t e) {
@@ -233,6 +250,7 @@ class Ted {
   bool lock_ = false, lock_out_ = false;
   int lock_count_ = 0;
   int64_t loss_clock_ = -1;
+  int previous_state_ = 0;
 };
 
 }  // namespace dvk

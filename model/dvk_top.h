@@ -62,6 +62,13 @@ struct TopOut {
   DecisionBeat<V> dec;
   bool bin_valid = false;
   int bin_bank = 0;
+  int bin_offset = 0;
+  std::vector<Cplx<V>> bins;
+  TimingWord tim;
+  bool tone_valid = false;
+  int tone_bank = 0;
+  bool tim_loss = false;
+  bool gb_overflow = false;
   int cd_est = 0;
   int tone = 0;
   bool los = true;
@@ -111,10 +118,12 @@ class Top {
     dmp_.reset();
   }
 
-  TopOut<V> step(const AdcBeat& adc, const ApbIn& apb) {
+  // A non-negative state_override replaces the sequencer state that the units see, so the
+  // front end can be checked against a design whose later units take other paths.
+  TopOut<V> step(const AdcBeat& adc, const ApbIn& apb, int state_override = -1) {
     TopOut<V> out;
     const CtlOut cfg = ctl_.outputs();
-    const int state = cfg.seq_state;
+    const int state = state_override >= 0 ? state_override : cfg.seq_state;
     const int mod = int(cfg.mode & 3);
     const bool restart = cfg.acq_restart;
     out.ctl = cfg;
@@ -138,23 +147,31 @@ class Top {
 
     int cd_span = int(cfg.cd_span & 0xFFF);
     if (cd_span >= 2048) cd_span -= 4096;
-    auto cdc = cdc_.step(fe.beat, int(cfg.cd_ctrl & 3), cd_span);
+    auto cdc = cdc_.step(fe.beat, int(cfg.cd_ctrl & 3), cd_span, state);
     out.cdc = cdc.beat;
     out.bin_valid = cdc.bin_valid;
     out.bin_bank = cdc.bin_bank;
+    out.bins = cdc.bins;
+    out.bin_offset = cdc.offset;
     out.cd_est = cdc.cd_est;
 
     BinBeat bins;
     bins.valid = cdc.bin_valid;
     bins.bank = cdc.bin_bank;
+    bins.offset = cdc.offset;
     if (bins.valid)
       for (const auto& b : cdc.bins) bins.bins.push_back({std::llround(A::real(b.re)), std::llround(A::real(b.im))});
     auto ted = ted_.step(bins, state, int(cfg.tone_thr));
     out.tone = ted.tone;
+    out.tone_valid = ted.tone_valid;
+    out.tone_bank = ted.tone_bank;
+    out.tim = ted.word;
     out.tim_lock = ted.tim_lock;
+    out.tim_loss = ted.tim_loss;
 
     auto rsm = rsm_.step(cdc.beat, ted.word, restart);
     out.rsm = rsm.beat;
+    out.gb_overflow = rsm.overflow;
 
     auto taps = mup_.present();
     out.taps = taps.taps;

@@ -76,10 +76,10 @@ def converged_checks(checker):
     out, clocks = outputs(rows)
     out_float, _ = outputs(rows_float)
 
-    # latency: beat b leaves J + 1 clocks after beat b + 1 arrives
-    want = [arrivals[b + 1] + JOIN + 1 for b in range(FILL, len(arrivals) - 1)]
+    # latency: beat b leaves J + 2 clocks after beat b + 1 arrives
+    want = [arrivals[b + 1] + JOIN + 2 for b in range(FILL, len(arrivals) - 1)]
     checker.check("fe latency", clocks == want,
-                  f"{len(clocks)} output beats, expected {len(want)} at next arrival + {JOIN + 1}")
+                  f"{len(clocks)} output beats, expected {len(want)} at next arrival + {JOIN + 2}")
 
     tail = np.stack([v for _, v in out[-1500:]])
     tail_float = np.stack([v for _, v in out_float[-1500:]])

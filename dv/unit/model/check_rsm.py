@@ -21,7 +21,7 @@ def lagrange(samples, pos):
             - (frac + 1) * frac * (frac - 2) / 2 * x1 + (frac + 1) * frac * (frac - 1) / 6 * x2)
 
 
-def build(seed, beats, step_of, suspect_beats=()):
+def build(seed, beats, step_of, suspect_beats=(), idle=0.1):
     rng = np.random.default_rng(seed)
     comps = rng.integers(-300, 301, size=(4, beats * LANES))
     lines, arrivals = [], []
@@ -30,7 +30,7 @@ def build(seed, beats, step_of, suspect_beats=()):
     b = 0
     clock = 0
     while b < beats:
-        if rng.random() < 0.1:
+        if rng.random() < idle:
             lines.append("0 0 0 0 0 " + " ".join(["0 0"] * 2 * LANES))
             clock += 1
             continue
@@ -77,17 +77,19 @@ def expected_stream(comps, words, suspect_beats):
 
 
 def gearbox(per_beat, arrivals):
+    # every clock, with or without an arriving beat, 2P held samples leave as one beat
     held, out, drops = [], [], []
-    for b, items in enumerate(per_beat):
-        items = list(items)
+    by_clock = dict(zip(arrivals, per_beat))
+    for clock in range(arrivals[0], arrivals[-1] + 5):
+        items = list(by_clock.get(clock, []))
         total = len(held) + len(items)
         leaving = LANES if total >= LANES else 0
         if total - leaving > 2 * LANES:
             items = items[:-2]
-            drops.append(arrivals[b] + GEARBOX_OUT)
+            drops.append(clock + GEARBOX_OUT)
         held += items
         if len(held) >= LANES:
-            out.append((arrivals[b] + GEARBOX_OUT, held[:LANES]))
+            out.append((clock + GEARBOX_OUT, held[:LANES]))
             held = held[LANES:]
     return out, drops
 
@@ -103,8 +105,8 @@ def parse(rows):
     return beats, overflows
 
 
-def run_case(checker, name, seed, beats, step_of, suspect_beats=()):
-    comps, lines, arrivals, words = build(seed, beats, step_of, suspect_beats)
+def run_case(checker, name, seed, beats, step_of, suspect_beats=(), idle=0.1):
+    comps, lines, arrivals, words = build(seed, beats, step_of, suspect_beats, idle)
     per_beat = expected_stream(comps, words, suspect_beats)
     want, drops = gearbox(per_beat, arrivals)
     got, overflows = parse(run_unit("rsm", 1, lines, f"rsm_{name}"))
@@ -140,7 +142,8 @@ def main():
     checker = Checker("model_rsm")
     run_case(checker, "fast", 31, 1500, lambda b: int(STEP_MAX * 0.3), suspect_beats=(200, 777))
     run_case(checker, "swing", 32, 1500, lambda b: int(STEP_MAX * math.sin(b / 40.0)))
-    run_case(checker, "overflow", 33, 300, lambda b: -STEP_MAX)
+    # idle clocks drain the gearbox, so the overflow case has none
+    run_case(checker, "overflow", 33, 300, lambda b: -STEP_MAX, idle=0.0)
     return checker.finish()
 
 
