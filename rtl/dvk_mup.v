@@ -162,6 +162,7 @@ module dvk_mup #(
   reg [2:0] blind_rde_reg;
   reg [1:0] blind_mod_reg[0:2];
   wire [2*S*ERR_CPX-1:0] blind_err;
+  wire [2*S*(ERR_W-1)-1:0] blind_disp;
 
   integer stage;
   integer elem;
@@ -194,7 +195,8 @@ module dvk_mup #(
           .sym       (sym_grad[n*SYM_CPX+:SYM_CPX]),
           .rde       (blind_rde_reg[1]),
           .modulation(blind_mod_reg[1]),
-          .err       (blind_err[n*ERR_CPX+:ERR_CPX])
+          .err       (blind_err[n*ERR_CPX+:ERR_CPX]),
+          .disp      (blind_disp[n*(ERR_W-1)+:ERR_W-1])
       );
     end
   endgenerate
@@ -429,7 +431,7 @@ module dvk_mup #(
     end
   end
 
-  // convergence metric
+  // convergence metric: radius error for CMA and RDE, error for DD
   wire [4*S*MSUM_W-1:0] mag_terms;
   reg [4*S*MAG_W-1:0] mag_reg;
   reg [1:0] conv_alg_reg[0:3];
@@ -440,7 +442,7 @@ module dvk_mup #(
       wire [ERR_W-1:0] part = err_now[n*ERR_W+:ERR_W];
       wire [MAG_W-1:0] ones = part[MAG_W-1:0] ^ {MAG_W{part[ERR_W-1]}};
       always @(posedge clk) begin
-        mag_reg[n*MAG_W+:MAG_W] <= ones;
+        mag_reg[n*MAG_W+:MAG_W] <= win_dd_reg[1] ? ones : blind_disp[(n/2)*MAG_W+:MAG_W];
       end
       assign mag_terms[n*MSUM_W+:MSUM_W] = {{(MSUM_W - MAG_W) {1'b0}}, mag_reg[n*MAG_W+:MAG_W]};
     end
@@ -467,24 +469,36 @@ module dvk_mup #(
       .dout(mag_sum)
   );
 
+  // state or algorithm change seen on the inputs
+  reg [DVK_ST_W-1:0] state_seen_reg;
+  reg [1:0] alg_seen_reg;
+  always @(posedge clk) begin
+    state_seen_reg <= seq_state;
+    alg_seen_reg   <= algorithm;
+  end
+
+  wire conv_clear = clear || (seq_state != state_seen_reg) || (algorithm != alg_seen_reg);
+
   // smoothed metric
+  // The first update after a clear loads 16 times its own mean, so that the
+  // metric never starts below the threshold and passes an unconverged run.
   reg [F_W-1:0] metric_reg;
   reg [1:0] last_alg_reg;
   reg alg_change_reg;
   wire alg_change = (conv_alg_reg[2] != last_alg_reg);
-  wire [F_W-1:0] metric_base = alg_change ? {F_W{1'b0}} : metric_reg - (metric_reg >> 4);
   /* verilator lint_off WIDTHTRUNC */
-  // the mean part magnitude is below 2^11, so the top bits of the shifted sum are zero
+  // the mean part magnitude is below 2^11, so the top bits of the shifted sums are zero
   wire [F_W-1:0] metric_step = mag_sum >> (LOG_S + 2);
+  wire [F_W-1:0] metric_load = mag_sum >> (LOG_S - 2);
   /* verilator lint_on WIDTHTRUNC */
 
   always @(posedge clk) begin
-    if (clear) begin
+    if (conv_clear) begin
       metric_reg <= {F_W{1'b0}};
       last_alg_reg <= DVK_EQ_HOLD;
       alg_change_reg <= 1'b0;
     end else if (upd_valid_reg[2]) begin
-      metric_reg <= metric_base + metric_step;
+      metric_reg <= alg_change ? metric_load : metric_reg - (metric_reg >> 4) + metric_step;
       last_alg_reg <= conv_alg_reg[2];
       alg_change_reg <= alg_change;
     end
@@ -493,28 +507,28 @@ module dvk_mup #(
   // thresholds on the metric
   reg [F_W-1:0] threshold;
   always @(*) begin
-    case (conv_alg_reg[3])
-      DVK_EQ_RDE: threshold = (conv_mod_reg[3] == DVK_MOD_64QAM) ? 15'd400 : 15'd960;
-      DVK_EQ_DD:
+    if (conv_alg_reg[3] == DVK_EQ_DD) begin
       case (conv_mod_reg[3])
         DVK_MOD_16QAM: threshold = 15'd370;
         DVK_MOD_64QAM: threshold = 15'd185;
         default: threshold = 15'd830;
       endcase
-      default:
+    end else if (conv_alg_reg[3] == DVK_EQ_RDE) begin
+      threshold = (conv_mod_reg[3] == DVK_MOD_64QAM) ? 15'd600 : 15'd1440;
+    end else begin
       case (conv_mod_reg[3])
-        DVK_MOD_16QAM: threshold = 15'd2620;
-        DVK_MOD_64QAM: threshold = 15'd2740;
-        default: threshold = 15'd2640;
+        DVK_MOD_16QAM: threshold = 15'd5030;
+        DVK_MOD_64QAM: threshold = 15'd5500;
+        default: threshold = 15'd3580;
       endcase
-    endcase
+    end
   end
 
   reg  [CNT_W-1:0] conv_cnt_reg;
   wire [CNT_W-1:0] conv_cnt_base = alg_change_reg ? {CNT_W{1'b0}} : conv_cnt_reg;
 
   always @(posedge clk) begin
-    if (clear) begin
+    if (conv_clear) begin
       conv_cnt_reg <= {CNT_W{1'b0}};
     end else if (upd_valid_reg[3]) begin
       if (metric_reg >= threshold) begin

@@ -1,6 +1,7 @@
 // CMA or radius-directed error of one gradient lane, y*(R - |y|^2) scaled to
 // the symbol grid. The ring for RDE is picked by comparing |y|^2 with the
-// midpoints between neighbouring rings.
+// midpoints between neighbouring rings. The radius error is also given as the
+// lane's dispersion for the convergence flag.
 module dvk_mup_err #(
     parameter integer SYM_W = 10,
     parameter integer ERR_W = 12
@@ -9,7 +10,8 @@ module dvk_mup_err #(
     input  wire [2*SYM_W-1:0] sym,
     input  wire               rde,
     input  wire [        1:0] modulation,
-    output wire [2*ERR_W-1:0] err
+    output wire [2*ERR_W-1:0] err,
+    output wire [  ERR_W-2:0] disp
 );
 
   localparam integer SQ_W = 2 * SYM_W;
@@ -150,6 +152,18 @@ module dvk_mup_err #(
     r3_reg   <= diff_sat;
   end
 
+  // dispersion: ones' complement magnitude, saturated
+  localparam integer DISP_W = ERR_W - 1;
+  wire [R_W-2:0] r_ones = r3_reg[R_W-2:0] ^ {(R_W - 1) {r3_reg[R_W-1]}};
+  wire r_over = |r_ones[R_W-2:DISP_W];
+  reg [DISP_W-1:0] disp4_reg;
+  reg [DISP_W-1:0] disp5_reg;
+
+  always @(posedge clk) begin
+    disp4_reg <= r_over ? {DISP_W{1'b1}} : r_ones[DISP_W-1:0];
+    disp5_reg <= disp4_reg;
+  end
+
   // error products
   reg signed [PROD_W-1:0] p4_i_reg;
   reg signed [PROD_W-1:0] p4_q_reg;
@@ -185,6 +199,7 @@ module dvk_mup_err #(
     err_reg <= {e_q, e_i};
   end
 
-  assign err = err_reg;
+  assign err  = err_reg;
+  assign disp = disp5_reg;
 
 endmodule

@@ -200,22 +200,23 @@ clocks from ``m_sym`` of the MEQ to the decision beat on ``s_dec``:
 * CMA and RDE: 6 + 12 = 18 clocks at every P.
 * DD: 6 + D + 9 = 15 + D clocks.
 
-With the allocation of FOE 3 and CPR 11 clocks, D = 14 at P=64 and the DD loop
-is 29 clocks against a budget of 32. At P < 32 the phase search's 33-symbol
-window for lane S-1 reaches k = ceil((S + 16) / P) - 1 later beats, and each
-adds at least one clock:
+D is the FOE's 3 clocks, plus the CPR's decision latency from the chapter
+Carrier phase recovery (section Pipeline and latency), plus one clock for
+each of the k later beats that the phase search's window for lane S-1 waits
+for, k = floor((S + 15) / P), when there is one beat per clock:
 
-=====  ===  ===  =========================
-P      S    k    DD loop, no idle beats
-=====  ===  ===  =========================
-64     16   0    29
-32     16   0    29
-16     16   1    30
-8      8    2    31
-4      4    4    33
-=====  ===  ===  =========================
+=====  ===  ===  =============  ===  =========================
+P      S    k    CPR decision   D    DD loop, no idle beats
+=====  ===  ===  =============  ===  =========================
+64     16   0    10             13   28
+32     16   0    10             13   28
+16     16   1    9              13   28
+8      8    2    9              14   29
+4      4    4    8              15   30
+=====  ===  ===  =============  ===  =========================
 
-Each idle beat in flight between the MEQ and the CPR output adds its clock.
+At P=64 the DD loop is 28 clocks against a budget of 32. Each idle beat in
+flight between the MEQ and the CPR output adds its clock.
 
 Tap output
 ----------
@@ -230,26 +231,58 @@ ignored.
 Convergence flag
 ----------------
 
-For every update, the sum a of the ones' complement magnitudes
-(v XOR sign, which is \|v\| - 1 for negative v) of the 4S error parts is
-formed, and a smoothed metric is kept in 15 bits:
-F ← F + (a >> (log2(S) + 2)) - (F >> 4), so F settles at 16 times the mean
-part magnitude. A count of updates is incremented up to 64 while F, after
-the same update, is below the threshold in the table and cleared otherwise. ``eq_conv`` is asserted while the
-count is 64. When an update's algorithm differs from the previous update's,
-F and the count are cleared first. After reset the previous algorithm is
-taken as hold, so the first update always clears them. Reset and
-``acq_restart`` clear both.
+``eq_conv`` tells the sequencer that the current algorithm has settled. Every
+update gives a magnitude sum a over 4S terms. For a DD update the terms are
+the ones' complement magnitudes (v XOR sign, which is \|v\| - 1 for negative
+v) of its 4S error parts. For a CMA or RDE update we use the dispersion of
+each lane instead, the ones' complement magnitude of r from step 3 of the
+error, saturated to 2047, and count it twice so that a again has 4S terms.
+The dispersion is the distance of s from the CMA radius (or from the nearest
+ring for RDE) in units of 64.
+
+A smoothed metric F is kept in 15 bits. Every update sets
+
+.. math::
+
+    F \leftarrow F + (a \gg (\log_2 S + 2)) - (F \gg 4)
+
+except the first update after a clear, and any update whose algorithm differs
+from the previous update's, which load F = a >> (log2(S) - 2) and start the
+count from zero. Either way F settles at 16 times the mean term. Loading F
+rather than starting it from zero keeps an unconverged run from passing while
+F is still rising. A count of updates is incremented up to 64 while F, after
+the same update, is below the threshold in the table, and is cleared
+otherwise. ``eq_conv`` is asserted while the count is 64, so the flag needs 64
+updates in a row below the threshold.
 
 =========  ======  ======  ======
 Algorithm  QPSK    16QAM   64QAM
 =========  ======  ======  ======
-CMA        2640    2620    2740
-RDE        none    960     400
+CMA        3580    5030    5500
+RDE        none    1440    600
 DD         830     370     185
 =========  ======  ======  ======
 
-The thresholds are 24 times the mean part magnitude of a converged output
-(16 for the filter, 1.5 as margin) at about 3 dB above the SNR where the pre-FEC
-BER is 2e-2. The magnitudes of an update are registered at the end of E+1, a
-at E+3, F at E+4 and the count at E+5, so ``eq_conv`` follows in clock E+6.
+The CMA and RDE thresholds are 16 x 1.1 times the mean dispersion of the ideal
+constellation with white Gaussian noise at the SNR the receiver targets, which
+is 3 dB above the SNR where the pre-FEC BER is 2e-2 (9.3, 15.7 and 21.4 dB).
+For QPSK, for example, that mean is 203, so the threshold is 3580. An output
+in which the polarizations are fully mixed looks Gaussian and has a mean CMA
+dispersion of about 377, 433 and 455 for the three modulations. The DD
+thresholds are 24 times the mean part magnitude of a converged output (16 for
+the filter, 1.5 as margin) at the same SNR.
+
+F and the count are cleared at the end of every clock in which ``seq_state``
+or the decoded algorithm differs from its value in the clock before, and by
+reset and ``acq_restart``. An update that reaches F or the count in such a
+clock is dropped. So when the state changes at the edge that starts clock t,
+the MUP clears the flag at the end of t and ``eq_conv`` is low from clock t+1,
+inside the three clocks the sequencer allows. A fall-back to SIGNAL or TIMING
+therefore never leaves the flag set for a later EQ_CMA. Updates still in the
+pipeline when the state changes restart F, and the first update of a new
+algorithm restarts it again.
+
+The magnitudes of an update are registered at the end of E+1, a at E+3, F at
+E+4 and the count at E+5, so ``eq_conv`` follows in clock E+6. With one beat
+per clock a CMA run can raise the flag 74 clocks after its first beat at the
+earliest.

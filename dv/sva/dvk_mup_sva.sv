@@ -18,7 +18,8 @@ module dvk_mup_sva #(
     input wire [2:0] m_tap_offset,
     input wire read_valid,
     input wire read_dd,
-    input wire [15:0] drop_count
+    input wire [15:0] drop_count,
+    input wire eq_conv
 );
 
   localparam integer DEPTH = 32;
@@ -77,6 +78,15 @@ module dvk_mup_sva #(
   assert property (@(posedge clk) disable iff (!rst_n_q)
     acq_restart |=> m_tap_valid ##1 (!m_tap_valid) [* 8]);
 
+  // the flag drops in the clock after a new state is seen
+  p_conv_clear_on_state :
+  assert property (@(posedge clk) disable iff (!rst_n_q) ##1 (seq_state != $past(
+      seq_state
+  )) |=> !eq_conv);
+
+  p_conv_low_after_clear :
+  assert property (@(posedge clk) clear |=> !eq_conv);
+
   p_offset_zero :
   assert property (@(posedge clk) m_tap_offset == 3'd0);
 
@@ -101,5 +111,6 @@ bind dvk_mup dvk_mup_sva #(
     .m_tap_offset(m_tap_offset),
     .read_valid  (read_valid_reg),
     .read_dd     (read_dd_reg),
-    .drop_count  (dec_drop_reg)
+    .drop_count  (dec_drop_reg),
+    .eq_conv     (eq_conv)
 );

@@ -127,3 +127,129 @@ def wiener_snr(rx, sym, mod, first, count, base_delay):
                     best = (snr, q, delay)
         res.append(best)
     return res
+
+
+# convergence flag of the MUP, clock by clock
+
+ST_EQ_CMA, ST_FO_COARSE, ST_EQ_RDE, ST_FRAME, ST_EQ_DD, ST_LOCKED = 4, 5, 6, 7, 8, 9
+ALG_HOLD, ALG_CMA, ALG_RDE, ALG_DD = 0, 1, 2, 3
+RINGS = {0: [2], 1: [2, 10, 18], 2: [2, 10, 18, 26, 34, 50, 58, 74, 98]}
+CONV_THRESHOLD = {ALG_CMA: {0: 3580, 1: 5030, 2: 5500}, ALG_RDE: {1: 1440, 2: 600},
+                  ALG_DD: {0: 830, 1: 370, 2: 185}}
+CMA_RADIUS = {0: 32768, 1: 42887, 2: 45472}
+CONV_COUNT = 64
+
+
+def algorithm(state, mod):
+    qam = mod in (1, 2)
+    if state in (ST_EQ_CMA, ST_FO_COARSE):
+        return ALG_CMA
+    if state in (ST_EQ_RDE, ST_FRAME):
+        return ALG_RDE if qam else ALG_CMA
+    if state in (ST_EQ_DD, ST_LOCKED):
+        return ALG_DD
+    return ALG_HOLD
+
+
+def ones(v, bits):
+    """Ones' complement magnitude, saturated to `bits` bits."""
+    m = v if v >= 0 else -v - 1
+    return min(m, (1 << bits) - 1)
+
+
+def dispersion(y, mod, alg):
+    """Distance of |y|^2 to the CMA radius or, for RDE, the nearest ring, in
+    units of 64, as the flag sees it."""
+    s = int(y.real) ** 2 + int(y.imag) ** 2
+    if alg == ALG_RDE:
+        d = GRID[mod]
+        rings = [r * d * d for r in RINGS[mod]]
+        radius = rings[0]
+        for i in range(1, len(rings)):
+            if s >= (rings[i - 1] + rings[i]) // 2:
+                radius = rings[i]
+    else:
+        radius = CMA_RADIUS.get(mod, CMA_RADIUS[0])
+    r = max(-8192, min(8191, (radius + 32 - s) >> 6))
+    return ones(r, 11)
+
+
+def slicer(v, mod):
+    d = GRID.get(mod, GRID[0])
+    m = ORDER.get(mod, ORDER[0])
+    idx = int(np.floor(v / (2.0 * d) + m / 2.0))
+    idx = max(0, min(m - 1, idx))
+    return (2 * idx - (m - 1)) * d
+
+
+def conv_flag(trace, outputs, mod, spc):
+    """Expected eq_conv per traced clock. trace rows: cycle, reset done,
+    restart, seq_state, sym valid, decision valid, decision beat. outputs maps
+    the clock of a MEQ output beat to (beat, 2 x P symbols). Decisions are the
+    ideal slicer of the stored output with a unit phasor."""
+    s = min(spc, 16)
+    log_s = s.bit_length() - 1
+    store = {}
+    metric, last_alg, change_reg, count = 0, ALG_HOLD, False, 0
+    prev_state, prev_alg = None, None
+    blind_pending = {}
+    pend = {}
+    expect = []
+    for row in trace:
+        cycle, ready, restart, state, sym_valid, dec_valid, dec_beat = row[:7]
+        alg = algorithm(state, mod)
+        clear = (not ready) or restart
+        conv_clear = clear or prev_state is None or state != prev_state or alg != prev_alg
+        prev_state, prev_alg = state, alg
+
+        # store and launches
+        dd_in = dec_valid and alg == ALG_DD and not clear
+        if clear:
+            store = {}
+            blind_pending = {}
+            pend = {}
+        if dd_in:
+            hit = store.get(dec_beat % 32)
+            if hit is not None and hit[0] == dec_beat:
+                y = hit[1]
+                total = 0
+                for p in range(2):
+                    for n in range(s):
+                        for part in (y[p, n].real, y[p, n].imag):
+                            e = max(-2048, min(2047, slicer(part, mod) - int(part)))
+                            total += ones(e, 11)
+                pend[cycle + 2 + 4] = (ALG_DD, total)
+        blind = blind_pending.pop(cycle, None)
+        if blind is not None and not dd_in:
+            pend[cycle + 2 + 4] = blind
+        if sym_valid and not clear and cycle in outputs:
+            beat, y = outputs[cycle]
+            store[beat % 32] = (beat, y)
+            if alg in (ALG_CMA, ALG_RDE):
+                total = 2 * sum(dispersion(y[p, n], mod, alg) for p in range(2) for n in range(s))
+                blind_pending[cycle + 3] = (alg, total)
+
+        # count at E+5 uses the metric written at E+4
+        expect.append(count == CONV_COUNT)
+        upd_count = pend.pop(("count", cycle), None)
+        upd_metric = pend.pop(cycle, None)
+        if conv_clear:
+            new_count = 0
+        elif upd_count is not None:
+            base = 0 if change_reg else count
+            if metric >= CONV_THRESHOLD[upd_count][mod if mod in (1, 2) else 0]:
+                new_count = 0
+            else:
+                new_count = min(base + 1, CONV_COUNT)
+        else:
+            new_count = count
+        if conv_clear:
+            metric, last_alg, change_reg = 0, ALG_HOLD, False
+        elif upd_metric is not None:
+            ualg, total = upd_metric
+            change = ualg != last_alg
+            metric = (total >> (log_s - 2)) if change else metric - (metric >> 4) + (total >> (log_s + 2))
+            last_alg, change_reg = ualg, change
+            pend[("count", cycle + 1)] = ualg
+        count = new_count
+    return expect

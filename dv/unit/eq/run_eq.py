@@ -26,8 +26,18 @@ MUP_BLIND = 12
 MUP_DD = 9
 LOOP_BUDGET_64 = 32
 
-# decision delay standing in for FOE 3 + CPR 11 clocks and the look-ahead beats
+# decision delay: FOE 3 clocks, CPR decisions and the CPR's look-ahead beats
+FOE_LATENCY = 3
+CPR_DECISION = {4: 8, 8: 9, 16: 9, 32: 10, 64: 10}
 LOOKAHEAD = {4: 4, 8: 2, 16: 1, 32: 0, 64: 0}
+
+# an output this far below the CMA phase's final SNR counts as unconverged,
+# and the run must start there
+CONV_START_DB = 6.0
+
+
+def decision_delay(spc):
+    return FOE_LATENCY + CPR_DECISION[spc] + LOOKAHEAD[spc]
 
 
 def write_input(path, rx, spc, valid=None, suspect=None):
@@ -57,6 +67,47 @@ def read_output(path, spc):
             v = np.array(f[3:]).reshape(2 * spc, 2)
             data.append((v[:, 0] + 1j * v[:, 1]).reshape(2, spc))
     return np.array(clocks), np.array(beats), np.array(sus), data
+
+
+def read_trace(path):
+    with open(path) as handle:
+        return [[int(x) for x in line.split()] for line in handle]
+
+
+def check_flag(trace, out, mod, spc, tag):
+    """Compare eq_conv clock by clock with the model of the flag."""
+    clocks, beats, _, data = read_output(out, spc)
+    # output lines carry the clock relative to the first input line, 11 before the trace's
+    outputs = {int(c) + 11: (int(b), d) for c, b, d in zip(clocks, beats, data)}
+    expect = em.conv_flag(trace, outputs, mod, spc)
+    got = [row[7] == 1 for row in trace]
+    bad = [row[0] for row, e, g in zip(trace, expect, got) if e != g]
+    print("flag %s: %d clocks, %d clocks with eq_conv set, %d mismatches with the model%s" % (
+        tag, len(trace), sum(got), len(bad), (", first at clock %d" % bad[0]) if bad else ""))
+    return not bad
+
+
+def window_snr(y, sym, first_out, count, spc):
+    """SNR of the output beats first_out.. against the sent symbols, with a
+    complex gain fitted per polarization, best input polarization and delay."""
+    hb = -(-23 // (2 * spc))
+    res = []
+    for p in range(2):
+        best = None
+        yp = y[p, first_out * spc:(first_out + count) * spc]
+        for q in range(2):
+            for delay_sym in range(-8, 9):
+                first = first_out * spc + hb * spc - 6 - delay_sym
+                if first < 0:
+                    continue
+                ref = sym[q, first:first + len(yp)]
+                gain = np.vdot(ref, yp) / np.vdot(ref, ref)
+                err = np.mean(np.abs(yp - gain * ref) ** 2)
+                snr = 10 * np.log10(np.abs(gain) ** 2 * np.mean(np.abs(ref) ** 2) / err)
+                if best is None or snr > best:
+                    best = snr
+        res.append(best)
+    return min(res)
 
 
 def run_tb(binary, work, tag, plus):
@@ -152,18 +203,58 @@ def check_conv(args):
         ("16qam", 20.0, 800, 800, 3200, 1.5),
         ("64qam", 26.0, 800, 800, 3200, 2.0),
     ]
-    delay = 14 + LOOKAHEAD[spc]
+    delay = decision_delay(spc)
     for name, snr, ncma, nrde, ndd, allow in plan:
         mod = em.NAMES[name]
         nbeat = ncma + nrde + ndd + 8
         sym, rx = em.channel(mod, nbeat * spc, snr, 0.7, 1e-5, args.seed + mod)
         inp = os.path.join(args.work, "conv_%s.in" % name)
         write_input(inp, rx, spc)
+        trace_path = os.path.join(args.work, "conv_%s.trace" % name)
         out, text = run_tb(args.bin, args.work, "conv_" + name,
                            ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=%d" % nrde,
-                            "+dddelay=%d" % delay, "+maxcycles=%d" % (nbeat + 1000)])
+                            "+dddelay=%d" % delay, "+maxcycles=%d" % (nbeat + 1000),
+                            "+trace=" + trace_path])
         clocks, beats, sus, data = read_output(out, spc)
         y = np.concatenate(data, axis=1)
+
+        # flag against its model, then against the equalizer's real state
+        trace = read_trace(trace_path)
+        flag_ok = check_flag(trace, out, mod, spc, name)
+        conv_at = {row[0]: row[7] for row in trace}
+        flag = np.array([conv_at.get(int(c) + 11, 0) for c in clocks])
+        phases = [("cma", 0, ncma)]
+        if nrde:
+            phases.append(("rde", ncma, ncma + nrde))
+        phases.append(("dd", ncma + nrde, len(flag)))
+        early = window_snr(y, sym, 0, 32, spc)
+        for phase, lo, hi in phases:
+            # the flag of a beat's update shows 11 clocks after the beat
+            seg = flag[lo + 11:hi]
+            rise = int(np.argmax(seg)) + lo + 11 if seg.any() else None
+            end_high = bool(seg[-1]) if len(seg) else False
+            line = "flag %s %s: " % (name, phase)
+            if phase == "cma":
+                # the flag after beat j (11 clocks later) must be low while the
+                # 32 beats up to j are still unconverged
+                final = window_snr(y, sym, hi - 200, 200, spc)
+                low_ok = True
+                last_unconv = None
+                for j in range(lo + 32, hi, 4):
+                    if window_snr(y, sym, j - 32, 32, spc) < final - CONV_START_DB:
+                        last_unconv = j
+                        low_ok = low_ok and not flag[j + 11]
+                at = window_snr(y, sym, max(0, rise - 11 - 64), 64, spc) if rise is not None else None
+                phase_ok = end_high and rise is not None and low_ok and early <= final - CONV_START_DB
+                line += "SNR %.2f dB over beats 0-31, %.2f dB over the last 200, last unconverged " \
+                        "window ends at beat %s, flag low there %d, first set at beat %s (SNR %s dB " \
+                        "over the 64 beats before it), set at the end %d: %s" % (
+                            early, final, last_unconv, low_ok, rise, "%.2f" % at if at is not None else "-",
+                            end_high, "ok" if phase_ok else "FAIL")
+                flag_ok = flag_ok and phase_ok
+            else:
+                line += "first set at beat %s, set at the end %d (not checked)" % (rise, end_high)
+            print(line)
         # output symbol i of the stream is input symbol i + first beat * P - 6
         hb = -(-23 // (2 * spc))
         skip = (ncma + nrde + ndd // 2) * spc
@@ -187,13 +278,42 @@ def check_conv(args):
         bound_db = min(b[0] for b in bound)
         summary = [x for x in text.splitlines() if x.startswith("tb_eq:")][0]
         conv_end = int(summary.split("eq_conv at end")[1].split(",")[0])
-        this_ok = all(m[0] >= bound_db - allow for m in meas) and meas[0][1] != meas[1][1] and conv_end == 1
+        this_ok = (all(m[0] >= bound_db - allow for m in meas) and meas[0][1] != meas[1][1] and conv_end == 1
+                   and flag_ok)
         print("conv %-5s input SNR %.1f dB, LS bound %.2f dB, output %.2f / %.2f dB (pol %d/%d), "
               "allowance %.1f dB: %s  [%s]" % (name, snr, bound_db, meas[0][0], meas[1][0], meas[0][1],
                                                  meas[1][1], allow, "ok" if this_ok else "FAIL",
                                                  summary))
         ok = ok and this_ok
     return ok
+
+
+def check_fallback(args):
+    """CMA converges, then FO_COARSE for 20 beats, TIMING for 40 beats and
+    EQ_CMA again. The flag must drop within three clocks of each state change
+    and follow the model clock by clock, so a re-entered EQ_CMA sees no stale
+    flag."""
+    spc = args.spc
+    mod = 0
+    nbeat = 1100
+    sym, rx = em.channel(mod, nbeat * spc, 14.0, 0.7, 1e-5, args.seed + 11)
+    inp = os.path.join(args.work, "fallback.in")
+    write_input(inp, rx, spc)
+    trace_path = os.path.join(args.work, "fallback.trace")
+    out, _ = run_tb(args.bin, args.work, "fallback",
+                    ["+in=" + inp, "+mod=0", "+cma=1000000", "+fallback=700",
+                     "+maxcycles=%d" % (nbeat + 1000), "+trace=" + trace_path])
+    trace = read_trace(trace_path)
+    ok = check_flag(trace, out, mod, spc, "fallback")
+    changes = [i for i in range(1, len(trace)) if trace[i][3] != trace[i - 1][3] and trace[i][1]]
+    late = [trace[i][0] for i in changes if i + 3 < len(trace) and trace[i + 3][7]]
+    was_set = [trace[i][0] for i in changes if trace[i - 1][7]]
+    states = [trace[i][3] for i in changes]
+    this_ok = ok and not late and len(changes) == 4 and len(was_set) >= 1
+    print("fallback: state changes at clocks %s to states %s, flag set before %d of them, "
+          "still set 3 clocks after %d: %s" % ([trace[i][0] for i in changes], states, len(was_set),
+                                                len(late), "ok" if this_ok else "FAIL"))
+    return this_ok
 
 
 def check_pairing(args):
@@ -240,7 +360,7 @@ def measure_latency(args, mode):
     rx[:, first:first + 2 * grad] = 200 + 150j
     inp = os.path.join(args.work, "lat_%s.in" % mode)
     write_input(inp, rx, spc)
-    delay = 14 + LOOKAHEAD[spc]
+    delay = decision_delay(spc)
     plus = ["+in=" + inp, "+dddelay=%d" % delay, "+maxcycles=2000"]
     plus += {STATE_CMA: ["+mod=0", "+cma=1000000"],
              STATE_RDE: ["+mod=1", "+cma=0", "+rde=1000000"],
@@ -279,13 +399,13 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("checks", nargs="+", choices=["exact", "conv", "latency", "pairing"])
+    parser.add_argument("checks", nargs="+", choices=["exact", "conv", "latency", "pairing", "fallback"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
         ok = {"exact": check_exact, "conv": check_conv, "latency": check_latency,
-              "pairing": check_pairing}[check](args) and ok
+              "pairing": check_pairing, "fallback": check_fallback}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))
         return 1

@@ -143,9 +143,12 @@ module tb_eq #(
   integer tail = 0;
   integer conv_first = -1;
   integer restart_line = -1;
+  integer fallback = -1;
+  integer ftrace = 0;
   string in_name;
   string out_name;
   string tap_name;
+  string trace_name;
 
   initial begin
     if (!$value$plusargs("in=%s", in_name)) $fatal(1, "no +in");
@@ -156,6 +159,11 @@ module tb_eq #(
     if (!$value$plusargs("dddelay=%d", dec_delay)) dec_delay = 14;
     if (!$value$plusargs("maxcycles=%d", max_cycles)) max_cycles = 100000;
     if (!$value$plusargs("restart=%d", restart_line)) restart_line = -1;
+    if (!$value$plusargs("fallback=%d", fallback)) fallback = -1;
+    if ($value$plusargs("trace=%s", trace_name)) begin
+      ftrace = $fopen(trace_name, "w");
+      if (ftrace == 0) $fatal(1, "cannot open %s", trace_name);
+    end
     cfg_mod = modulation[1:0];
     fin = $fopen(in_name, "r");
     if (fin == 0) $fatal(1, "cannot open %s", in_name);
@@ -184,9 +192,21 @@ module tb_eq #(
   // sequencer schedule in MEQ output beats
   always @(posedge clk) begin
     if (started != 0) begin
-      if (out_beats < n_cma) seq_state <= DVK_ST_EQ_CMA;
+      if (fallback >= 0 && out_beats >= fallback && out_beats < fallback + 20)
+        seq_state <= DVK_ST_FO_COARSE;
+      else if (fallback >= 0 && out_beats >= fallback + 20 && out_beats < fallback + 60)
+        seq_state <= DVK_ST_TIMING;
+      else if (out_beats < n_cma) seq_state <= DVK_ST_EQ_CMA;
       else if (out_beats < n_cma + n_rde) seq_state <= DVK_ST_EQ_RDE;
       else seq_state <= DVK_ST_EQ_DD;
+    end
+  end
+
+  // per-clock trace of the MUP inputs and flag
+  always @(posedge clk) begin
+    if (ftrace != 0) begin
+      $fwrite(ftrace, "%0d %0d %0d %0d %0d %0d %0d %0d\n", cycles, u_mup.rst_n_reg, acq_restart,
+              seq_state, sym_valid, dec_valid, dec_beat, eq_conv);
     end
   end
 
@@ -223,6 +243,7 @@ module tb_eq #(
       tail <= tail + 1;
       if (tail == 200) begin
         $fclose(fout);
+        if (ftrace != 0) $fclose(ftrace);
         $display(
             "tb_eq: %0d output beats, eq_conv first at beat %0d, eq_conv at end %0d, drops %0d",
             out_beats, conv_first, eq_conv, u_mup.dec_drop_reg);

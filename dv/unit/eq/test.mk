@@ -5,22 +5,24 @@ UNIT_TESTS += eq eq_latency
 EQ_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_meq_tree.v rtl/dvk_meq_lane.v rtl/dvk_meq.v \
 	rtl/dvk_mup_err.v rtl/dvk_mup_tap.v rtl/dvk_mup.v
 EQ_SVA := dv/sva/dvk_meq_sva.sv dv/sva/dvk_mup_sva.sv
-EQ_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Irtl --hierarchical \
-	-CFLAGS -O0 -j 8 --output-split 30000
+# Flat build: hierarchical blocks were verilated but the top still carried
+# the full lane code, so they only added time.
+EQ_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j 8
 
-$(BUILD)/eq/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv dv/unit/eq/eq.vlt
+$(BUILD)/eq/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv
 	mkdir -p $(@D)
 	$(VERILATOR) $(EQ_VFLAGS) -GSPC=$(EQ_SPC) --top-module tb_eq --Mdir $(@D) -o Vtb_eq \
-	  dv/unit/eq/eq.vlt $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+	  $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 .PHONY: test-eq test-eq_latency
+# both tests share the SPC=8 build, so it is made under a lock
 test-eq:
-	$(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
-	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) exact pairing conv
+	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
+	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) exact pairing conv fallback
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model
 test-eq_latency:
-	$(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
+	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
 	$(MAKE) -s EQ_SPC=64 $(BUILD)/eq_latency/spc64/Vtb_eq
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_latency/spc8 \
 	  --spc 8 latency
