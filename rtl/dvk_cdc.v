@@ -75,6 +75,7 @@ module dvk_cdc #(
   localparam integer GEN_LANES = 4;
   localparam integer COEF_W = 32;
   localparam integer CNT_W = $clog2(HIST_BEATS + 1);
+  localparam integer SPAN_LIMIT = 1023;
 
   // registered reset
   reg reset_n_reg;
@@ -233,6 +234,12 @@ module dvk_cdc #(
         end
       end
 
+      // request as the generator clamps it
+      wire signed [DVK_CD_W-1:0] span_req = span_req_reg;
+      wire signed [DVK_CD_W-1:0] span_limit = SPAN_LIMIT[DVK_CD_W-1:0];
+      wire [DVK_CD_W-1:0] span_req_clamp = (span_req > span_limit) ? span_limit :
+          ((span_req < -span_limit) ? -span_limit : span_req);
+
       // generator and banks
       wire gen_valid;
       wire gen_first;
@@ -244,10 +251,11 @@ module dvk_cdc #(
       wire [DVK_CD_W-1:0] active_span;
 
       dvk_cdc_coef #(
-          .NFFT  (NFFT),
-          .DELAY (DELAY),
-          .LANES (GEN_LANES),
-          .SPAN_W(DVK_CD_W)
+          .NFFT(NFFT),
+          .DELAY(DELAY),
+          .LANES(GEN_LANES),
+          .SPAN_W(DVK_CD_W),
+          .SPAN_LIMIT(SPAN_LIMIT)
       ) u_coef (
           .clk     (clk),
           .rst_n   (reset_n_reg),
@@ -280,7 +288,7 @@ module dvk_cdc #(
 
       assign bank_ready = bank_valid;
       assign cd_est = active_span;
-      assign cd_done = bank_valid && (active_span == span_req_reg);
+      assign cd_done = bank_valid && (active_span == span_req_clamp);
 
       // bank id alongside the bank multiply
       reg [2:0] bank_pipe_reg;

@@ -2,10 +2,11 @@
 // request and the offset estimate, scales the span once, and then feeds four
 // bins per clock through the lanes into the inactive bank.
 module dvk_cdc_coef #(
-    parameter integer NFFT   = 32,
-    parameter integer DELAY  = 8,
-    parameter integer LANES  = 4,
-    parameter integer SPAN_W = 12
+    parameter integer NFFT = 32,
+    parameter integer DELAY = 8,
+    parameter integer LANES = 4,
+    parameter integer SPAN_W = 12,
+    parameter integer SPAN_LIMIT = 1023
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -28,8 +29,9 @@ module dvk_cdc_coef #(
   localparam integer COUNT_W = $clog2(BUILD_LEN);
   localparam integer LAST_COUNT = BUILD_LEN - 1;
   localparam integer ISSUE_END = ISSUE_START + GROUPS;
-  localparam signed [SPAN_W-1:0] SPAN_MAX = 1023;
-  localparam signed [SPAN_W-1:0] SPAN_MIN = -1023;
+  localparam integer SPAN_LOW = -SPAN_LIMIT;
+  localparam signed [SPAN_W-1:0] SPAN_MAX = SPAN_LIMIT[SPAN_W-1:0];
+  localparam signed [SPAN_W-1:0] SPAN_MIN = SPAN_LOW[SPAN_W-1:0];
   localparam signed [15:0] SPAN_GAIN = 16'sd27307;
   localparam signed [27:0] SCALE_HALF = 28'sd512;
 
@@ -113,6 +115,6 @@ module dvk_cdc_coef #(
 
   assign wr_valid = valid_pipe_reg[LANE_DEPTH-1];
   assign wr_first = first_pipe_reg[LANE_DEPTH-1];
-  assign wr_span  = span_reg;
+  assign wr_span  = span_clamp_reg;
 
 endmodule

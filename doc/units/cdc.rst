@@ -30,7 +30,7 @@ m_bin_valid        out  one bins beat for every valid sample beat
 m_bin_data         out  2 x N bins after the bank multiply, 12-bit, natural order
 m_bin_bank         out  id (0 or 1) of the bank that multiplied these bins
 m_bin_offset       out  spectral offset estimate, Fs/65,536 per LSB, signed
-cd_est             out  span of the active bank (1/8 symbol per LSB)
+cd_est             out  span of the active bank after the clamp, 1/8 symbol per LSB
 cd_done            out  the active bank was built from the requested span
 cd_fail            out  always 0, because the blind scan is not built
 =================  ===  =======================================================
@@ -104,7 +104,9 @@ copy of the active bank is registered every clock in front of the multiply.
 A beat whose FFT output appears at clock c is multiplied by the bank that was
 active during clock c-1, and ``m_bin_bank`` carries that bank's id. The first
 bank after reset becomes active N/4 + 15 clocks after the first clock in which
-the unit's registered copy of ``rst_n`` is high.
+the unit's registered copy of ``rst_n`` is high. Reset makes bank 0 the active
+one, so the first build is written into bank 1 and the first bins carry id 1.
+The ids then alternate with every completed build.
 ``acq_restart`` leaves the active bank in use and starts a new build.
 
 Coefficient generator
@@ -124,7 +126,7 @@ computes, in order:
 =====  =========================================================  ========
 Step   Operation                                                  Width
 =====  =========================================================  ========
-1      d = (κ·2^(16-L) - o) mod 2^16, signed, e = k·(N-D) mod N   16
+1      d = (κ·2^(16-L) - o) mod 2^16, signed, e = -k·D mod N      16
 2      a = \|d\|                                                  17
 3      (m1, m2) = (a, a) if a <= 19661, else (19661, 2a - 19661)  16
 4      q = m1·m2, unsigned                                        30
@@ -145,7 +147,14 @@ inside the band and its tangent at the edge outside it, so the group delay is
 flat beyond the band. θ is the coefficient's phase in turns times 2^24. The
 quarter-wave cosine table is T[i] = round(16384 cos(2 pi i / 4096)) for
 i = 0 .. 1024. The coefficient is (t, t') for u = 0, (-t', t) for u = 1,
-(-t, -t') for u = 2 and (t', -t) for u = 3, written as (cr, ci).
+(-t, -t') for u = 2 and (t', -t) for u = 3, written as (cr, ci), so c is
+exp(j 2 pi θ/2^24) and e carries the centring delay with its minus sign.
+
+As an example, take bin k = 1 at N = 128, P = 8 (D = 56) with S = 0. Then
+e = -56 mod 128 = 72, θ = 72·2^17, n = 2304, u = 2 and r = 256, and the
+coefficient is (-T[256], -T[768]) = (-15137, -6270), which is
+16384 exp(-j 2 pi 56/128) rounded. With S = 0 the bank is a pure delay, so
+a sample at x[i] of the frame leaves the IFFT at x'[(i+D) mod N].
 
 The result is close to
 
@@ -170,9 +179,10 @@ to 0. The blind scan is not built. Scan mode therefore behaves as manual mode,
 the ``s_tone_*`` inputs are not used, and ``cd_fail`` is never set. The scan
 will drive the span request in place of ``cfg_cd_span``.
 
-``cd_est`` is the span that the active bank was built from, as requested
-before clamping, and 0 until the first bank is active. ``cd_done`` is high
-while a bank is active and ``cd_est`` equals the span request register.
+``cd_est`` is the span that the active bank was built from, after the clamp
+to ±1023, and 0 until the first bank is active. A request of 1,500 therefore
+reads back as 1,023. ``cd_done`` is high while a bank is active and
+``cd_est`` equals the span request register clamped the same way.
 
 Offset tracker
 --------------
@@ -243,10 +253,19 @@ The chirp's response is not strictly confined to (N-2P)/2 symbols, so a
 floating-point overlap-save with exact coefficients already leaves an error
 of about -19.5 dB against the ideal compensation at 56 symbols (N=128) and
 -20.5 dB at 8 symbols (N=32). At 48 symbols and N=128 the same model reaches
-about -35 dB. The fixed-point unit loses 0.1 to 1.4 dB against that model in the
-cases below. An offset estimate error of Δ shifts the group delay by
-S·2Δ/(65,536·1.2) symbols, so the wander of the estimate is a likely cause,
-but it has not been separated from the rounding of the datapath.
+about -35 dB. The floor is lowest with the response centred. In the same
+model a delay of D±2 samples in place of D is 0.7 to 0.9 dB worse at 56
+symbols (N=128) and 3.6 to 3.7 dB worse at 8 symbols (N=32). The
+fixed-point unit loses 0.1 to 1.4 dB against that model in the cases below.
+
+Most of that loss comes from the offset estimate rather than from rounding.
+An estimate error of Δ shifts the group delay by S·2Δ/(65,536·1.2) symbols,
+and the test measures against a reference with exact timing. For example,
+the floating-point model with its bank built at the estimate 4071 in place
+of the true 4096 (S=+56, +Rs/8) gives -18.2 dB instead of -19.5 dB, and at
+-24 in place of 0 (S=-56) it gives -18.3 dB, close to the unit's -18.3 and
+-18.4 dB. These two model runs used a different random record from the
+test.
 
 Without the compensator the sample delay line is built from registers,
 8L+4 stages of 4P words, which is large at the product size.
@@ -269,7 +288,11 @@ offset, and compares the output of the last quarter of the run with the
 transmitted signal with its offset, delayed by D. It also checks the
 latencies, the pairing of bins and sample beats, the history fill, the
 suspect window, ``cd_est`` and ``cd_done``, and the final offset estimate,
-and computes the floating-point overlap-save error on the same beats.
+and computes the floating-point overlap-save error on the same beats. At
+N=32 it also requests +2047 and -2048, beyond the clamp, and expects
+``cd_est`` to read +1023 and -1023 with ``cd_done`` high. These two cases
+check everything except the error, because such spans do not fit the
+frame.
 
 ``cdc_bank`` drives the bank with tagged builds, aborted builds, gaps and
 resets and checks every clock that the registered bank copy holds one whole

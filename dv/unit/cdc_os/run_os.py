@@ -14,12 +14,11 @@ LEVEL = 64.0
 # longer than the run, so the tracker never sees the same spectrum twice
 RECORD = 65536
 IDLE_EVERY = 5
-# pass criteria: the first three were fixed before the first run, the loss
-# against the floating-point overlap-save model was added after the model
-# showed its own floor of about -19.5 dB at the span limit
+# pass limits
 ERROR_LIMIT_DB = -20.0
 OFFSET_TOL = 64
 LOSS_LIMIT_DB = 1.0
+SPAN_LIMIT = 1023
 
 
 def case_list(nfft, spc):
@@ -29,7 +28,14 @@ def case_list(nfft, spc):
         return [("pos_s", limit, 0), ("neg_s", -limit, 0),
                 ("pos_s_pos_f", limit, quarter), ("neg_s_neg_f", -limit, -quarter),
                 ("pos_s_neg_f", limit, -quarter), ("example_48", 48 * 8, quarter)]
-    return [("pos_s_pos_f", limit, quarter), ("neg_s_neg_f", -limit, -quarter)]
+    # The clamp cases request spans far beyond the frame, so only the
+    # contract, cd_est and the offset estimate are checked there.
+    return [("pos_s_pos_f", limit, quarter), ("neg_s_neg_f", -limit, -quarter),
+            ("clamp_pos", 2047, 0), ("clamp_neg", -2048, 0)]
+
+
+def clamp(span):
+    return max(-SPAN_LIMIT, min(SPAN_LIMIT, span))
 
 
 def transmit(rng):
@@ -130,6 +136,7 @@ def check(args, name, cfg_span, offset, ideal, streams):
     log_n = args.nfft.bit_length() - 1
     hist = args.nfft // lanes - 1
     delay = (args.nfft - lanes) // 2
+    limit_span = delay * 8
     bin_lat = 4 * log_n + 4
     smp_lat = 8 * log_n + 5
     valid_clocks = [c for c in range(args.clocks) if c >= 16 and (c % IDLE_EVERY) != 0]
@@ -190,25 +197,27 @@ def check(args, name, cfg_span, offset, ideal, streams):
     err_db = 10 * np.log10(err / power) if power > 0 else 0.0
     model_err = 0.0
     for pol in range(2):
-        model = float_overlap_save(streams[pol], tail, args.nfft, args.spc, cfg_span, offset)
+        model = float_overlap_save(streams[pol], tail, args.nfft, args.spc, clamp(cfg_span), offset)
         for b in tail:
             idx = (b * lanes + np.arange(lanes) - delay) % RECORD
             model_err += float(np.sum(np.abs(model[b] - ideal[pol][idx]) ** 2))
     model_db = 10 * np.log10(model_err / power) if power > 0 else 0.0
+    in_frame = abs(cfg_span) <= limit_span
     final_offset = signed(int(last[6], 16), 16)
     cd_est = signed(int(last[7], 16), 12)
     print(f"cdc_os N={args.nfft} P={args.spc} {name}: span {cfg_span / 8:+.1f} symbols, "
           f"offset {offset:+d}: error {err_db:.1f} dB over {len(tail)} beats "
           f"(floating-point overlap-save {model_db:.1f} dB), "
-          f"offset estimate {final_offset:+d}, cd_est {cd_est}, cd_done {last[8]}")
-    if err_db > ERROR_LIMIT_DB:
+          f"offset estimate {final_offset:+d}, cd_est {cd_est}, cd_done {last[8]}"
+          + ("" if in_frame else ", error not checked beyond the frame"))
+    if in_frame and err_db > ERROR_LIMIT_DB:
         problems.append(f"error {err_db:.1f} dB above {ERROR_LIMIT_DB} dB")
-    if err_db > model_db + LOSS_LIMIT_DB:
+    if in_frame and err_db > model_db + LOSS_LIMIT_DB:
         problems.append(f"loss {err_db - model_db:.1f} dB against the floating-point model")
     if abs(final_offset - offset) > OFFSET_TOL:
         problems.append(f"offset estimate {final_offset} not within {OFFSET_TOL} of {offset}")
-    if cd_est != cfg_span or last[8] != "1" or last[9] != "0":
-        problems.append("cd_est, cd_done or cd_fail wrong")
+    if cd_est != clamp(cfg_span) or last[8] != "1" or last[9] != "0":
+        problems.append(f"cd_est {cd_est}, cd_done {last[8]} or cd_fail {last[9]} wrong")
     return not problems, problems
 
 

@@ -6,20 +6,34 @@ CDC_OS_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_cdc_qcos_rom.v rtl/dvk_cdc
   rtl/dvk_cdc_coef.v rtl/dvk_cdc_ofs.v rtl/dvk_cdc_delay.v rtl/dvk_cdc.v
 CDC_OS_SIZES ?= 32 128
 
+# The sizes build at once and the cases of a size run side by side. The C++
+# is compiled at -O0, which costs less CPU time in all than -O1 here because
+# the compile of the flat N=128 model takes far longer than the runs.
 test-cdc_os:
 	@set -e; for n in $(CDC_OS_SIZES); do \
-	  dir=$(CDC_OS_DIR)/n$$n; mkdir -p $$dir; \
+	  dir=$(CDC_OS_DIR)/n$$n; mkdir -p $$dir; rm -f $$dir/build.rc $$dir/sim_*.rc $$dir/out_*.txt; \
 	  python3 dv/unit/cdc_os/run_os.py gen --nfft $$n --spc 8 --seed $(SEED) --dir $$dir; \
-	  $(VERILATOR) --binary --assert -Wno-fatal --build-jobs 8 -CFLAGS -O1 -Irtl \
-	    --top-module tb_cdc_os -GSPC=8 -GNFFT=$$n --Mdir $$dir/obj -o tb \
-	    $(CDC_OS_RTL) dv/sva/dvk_cdc_sva.sv dv/unit/cdc_os/tb_cdc_os.sv >$$dir/build.log 2>&1 \
-	    || { tail -20 $$dir/build.log; exit 1; }; \
+	  ( $(VERILATOR) --binary --assert -Wno-fatal --build-jobs 8 -CFLAGS -O0 -Irtl \
+	      --top-module tb_cdc_os -GSPC=8 -GNFFT=$$n --Mdir $$dir/obj -o tb \
+	      $(CDC_OS_RTL) dv/sva/dvk_cdc_sva.sv dv/unit/cdc_os/tb_cdc_os.sv >$$dir/build.log 2>&1; \
+	    echo $$? >$$dir/build.rc ) & \
+	done; wait; \
+	for n in $(CDC_OS_SIZES); do \
+	  dir=$(CDC_OS_DIR)/n$$n; \
+	  [ "$$(cat $$dir/build.rc 2>/dev/null)" = 0 ] || { tail -20 $$dir/build.log; exit 1; }; \
 	  for c in $$(python3 dv/unit/cdc_os/run_os.py cases --nfft $$n --spc 8); do \
 	    name=$${c%%:*}; span=$${c##*:}; \
-	    (cd $$dir && ./obj/tb +in=in_$$name.hex +out=out_$$name.txt +span=$$span) \
-	      >$$dir/sim_$$name.log 2>&1 || { tail -20 $$dir/sim_$$name.log; exit 1; }; \
+	    ( cd $$dir && ./obj/tb +in=in_$$name.hex +out=out_$$name.txt +span=$$span \
+	        >sim_$$name.log 2>&1; echo $$? >sim_$$name.rc ) & \
+	  done; wait; \
+	  for c in $$(python3 dv/unit/cdc_os/run_os.py cases --nfft $$n --spc 8); do \
+	    name=$${c%%:*}; \
+	    [ "$$(cat $$dir/sim_$$name.rc 2>/dev/null)" = 0 ] || { tail -20 $$dir/sim_$$name.log; exit 1; }; \
 	  done; \
+	done; \
+	fail=0; for n in $(CDC_OS_SIZES); do \
+	  dir=$(CDC_OS_DIR)/n$$n; \
 	  python3 dv/unit/cdc_os/run_os.py check --nfft $$n --spc 8 --seed $(SEED) --dir $$dir \
 	    | tee $$dir/check.log; \
-	  grep -q '^PASS' $$dir/check.log; \
-	done; echo "PASS cdc_os (N=$(CDC_OS_SIZES))"
+	  grep -q '^PASS' $$dir/check.log || fail=1; \
+	done; [ $$fail = 0 ]; echo "PASS cdc_os (N=$(CDC_OS_SIZES))"
