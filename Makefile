@@ -20,6 +20,7 @@ YOSYS ?= yosys
 BUILD_FULL := CDC_EN=1 QAM64_EN=1 SNAP_EN=1
 BUILD_MIN := CDC_EN=0 QAM64_EN=0 SNAP_EN=0
 CHECK_SIZES := SPC=$(SPC) NFFT=$(NFFT)
+PRODUCT_SIZES := SPC=64 NFFT=256
 
 vl_params = $(foreach p,$(1),-G$(p))
 
@@ -31,11 +32,11 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include model/model.mk
 
-.PHONY: all check lint lint-verilator lint-slang lint-format elab test test-list formal synth pnr clean
+.PHONY: all check lint lint-verilator lint-slang lint-format elab lint-product test test-list formal mutants synth pnr clean
 
 all: check
 
-check: lint elab test
+check: lint elab test formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -45,9 +46,19 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
 	  $(call vl_params,$(CHECK_SIZES) $(BUILD_MIN))
 
+# Verilator at the product size takes about 9 minutes and 8 GB, so it runs
+# outside CI
+lint-product:
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
+	  $(call vl_params,$(PRODUCT_SIZES) $(BUILD_FULL))
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
+	  $(call vl_params,$(PRODUCT_SIZES) $(BUILD_MIN))
+
 lint-slang:
 	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_FULL))
 	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_MIN))
+	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(call vl_params,$(PRODUCT_SIZES) $(BUILD_FULL))
+	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(call vl_params,$(PRODUCT_SIZES) $(BUILD_MIN))
 
 lint-format:
 	@fail=0; for f in rtl/*.v dv/*/*.sv dv/*/*/*.sv; do \
@@ -74,6 +85,10 @@ test-list:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
 
 formal: $(addprefix formal-,$(FORMAL_TESTS))
+
+# deliberate test bugs of the units whose own tests pass, each on a copy
+mutants:
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
 
 # OpenROAD flow on ASAP7, one unit at a time (outside CI)
 FLOW_HOME ?= /opt/orfs/flow
