@@ -26,6 +26,8 @@ vl_params = $(foreach p,$(1),-G$(p))
 
 UNIT_TESTS :=
 TOP_TESTS :=
+# long tests run only by name, outside CI
+LONG_TESTS :=
 FORMAL_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/top/test.mk
@@ -82,7 +84,7 @@ test:
 	python3 dv/run_tests.py --test $(TEST)
 
 test-list:
-	@echo $(UNIT_TESTS) $(TOP_TESTS)
+	@echo $(UNIT_TESTS) $(filter-out $(if $(filter all,$(TEST)),$(LONG_TESTS)),$(TOP_TESTS))
 
 formal: $(addprefix formal-,$(FORMAL_TESTS))
 

@@ -27,6 +27,8 @@ void fw_main(void) {
 
   // the STATUS poll latched the set, so the monitors hold lock-time values
   TB_EXPECT(DVK_SNR_X(snr) > 0 && DVK_SNR_Y(snr) > 0, "SNR_EST %08x after LOCKED, expected a latched positive SNR", snr);
+  TB_EXPECT(DVK_SNR_X(snr) <= 12321 && DVK_SNR_Y(snr) <= 12321, "SNR_EST %08x above the largest word of 12,321",
+            snr);
   TB_EXPECT(slips == 0, "SLIP_CNT %u, slip detection is not built", slips);
   TB_EXPECT(cd == 0, "CD_EST %d, expected 0 because the scan is not built and CD_SPAN is 0", (int32_t)cd);
   {

@@ -63,6 +63,18 @@ static const struct reg regs[] = {
 
 #define NREGS (sizeof(regs) / sizeof(regs[0]))
 
+static uint32_t log2_of(uint32_t value) {
+  uint32_t bits = 0;
+  while (value > 1) {
+    value >>= 1;
+    bits++;
+  }
+  return bits;
+}
+
+// a quarter of a clean tone metric, N/2 for even log2 N and N for odd
+static uint32_t tone_thr_reset(void) { return log2_of((uint32_t)nfft) % 2 ? (uint32_t)nfft : (uint32_t)nfft / 2; }
+
 static uint32_t reset_value(const struct reg *r) {
   uint32_t scale = 64u / (uint32_t)spc;
   switch (r->addr) {
@@ -70,7 +82,7 @@ static uint32_t reset_value(const struct reg *r) {
       return (uint32_t)spc | ((uint32_t)nfft << 8) | (has_cdc ? DVK_BUILD_CDC : 0) |
              (has_qam64 ? DVK_BUILD_QAM64 : 0);
     case DVK_LOS_LEVEL: return 64;
-    case DVK_TONE_THR: return 512;
+    case DVK_TONE_THR: return tone_thr_reset();
     case DVK_FOE_LEN: return 7;
     case DVK_PA_LEN: return 8;
     case DVK_RDE_DWELL: return 256 * scale;
@@ -79,7 +91,7 @@ static uint32_t reset_value(const struct reg *r) {
     case DVK_TIMEOUT_CD_SCAN: return 6000 * scale;
     case DVK_TIMEOUT_TIMING: return 1024 * scale;
     case DVK_TIMEOUT_EQ_CMA: return 4096 * scale;
-    case DVK_TIMEOUT_FO_COARSE: return 512 * scale;
+    case DVK_TIMEOUT_FO_COARSE: return 512 * scale > 2048 ? 512 * scale : 2048;
     case DVK_TIMEOUT_EQ_RDE: return 1024 * scale;
     case DVK_TIMEOUT_FRAME: return 768 * scale;
     case DVK_TIMEOUT_EQ_DD: return 1024 * scale;
@@ -161,6 +173,10 @@ static void check_reset_values(void) {
     TB_EXPECT((status & ~(0x3Eu)) == 0, "STATUS after reset %08x, expected IDLE, no cause, no errors", status);
     TB_EXPECT(status & DVK_STATUS_LOS, "STATUS after reset %08x, expected LOS set", status);
   }
+
+  // the STATUS read latched a live SNR pair that no superframe has changed
+  // yet, because the ADC has been idle since reset
+  expect_rd(DVK_SNR_EST, 0, "SNR_EST latched before any superframe");
   TB_EXPECT(tb_query(TB_Q_IRQ) == 0, "irq high after reset with INT_ENABLE clear");
 }
 
@@ -328,8 +344,9 @@ static void check_first_access(void) {
   tb_wait(1);
   tb_rst(1);
   value = dvk_rd(DVK_TONE_THR);
-  TB_EXPECT(tb_apb_status() == TB_APB_OK && value == 512, "TONE_THR after a one-clock reset = %08x status %d",
-            value, tb_apb_status());
+  TB_EXPECT(tb_apb_status() == TB_APB_OK && value == tone_thr_reset(),
+            "TONE_THR after a one-clock reset = %08x status %d, expected %08x", value, tb_apb_status(),
+            tone_thr_reset());
 
   // an access that starts a few clocks after release
   for (uint32_t delay = 1; delay <= 4; delay++) {
@@ -339,8 +356,9 @@ static void check_first_access(void) {
     release = tb_query(TB_Q_CLOCK);
     tb_wait(delay);
     value = dvk_rd(DVK_TONE_THR);
-    TB_EXPECT(tb_apb_status() == TB_APB_OK && value == 512, "read %u clocks after release = %08x status %d", delay,
-              value, tb_apb_status());
+    TB_EXPECT(tb_apb_status() == TB_APB_OK && value == tone_thr_reset(),
+              "read %u clocks after release = %08x status %d, expected TONE_THR %08x", delay, value,
+              tb_apb_status(), tone_thr_reset());
     uint32_t earliest = delay + 3 > 5 ? delay + 3 : 5;
     TB_EXPECT(tb_query(TB_Q_APB_DONE) - release == earliest, "read %u clocks after release completed at +%u, expected +%u",
               delay, tb_query(TB_Q_APB_DONE) - release, earliest);
@@ -524,23 +542,34 @@ static void check_clip_counters(void) {
 }
 
 // APB3 allows PSEL to stay high from one access phase into the next setup
+static void expect_b2b(const char *what, uint32_t value, uint32_t expect) {
+  int status = tb_apb_status();
+  uint32_t waits = tb_query(TB_Q_APB_WAITS);
+  TB_EXPECT(status == TB_APB_OK && waits == 1 && value == expect,
+            "back-to-back %s: %08x status %d, %u wait states, expected %08x, OK, 1", what, value, status, waits,
+            expect);
+}
+
 static void check_back_to_back(void) {
-  uint32_t first, second;
-  int status;
+  uint32_t value, done;
   tb_wait(4);
-  first = dvk_rd(DVK_BUILD);
-  status = tb_apb_status();
-  second = dvk_rd(DVK_LOS_LEVEL);
-  TB_EXPECT(status == TB_APB_OK && first == reset_value(&regs[0]), "first of two back-to-back reads: %08x status %d",
-            first, status);
-  TB_EXPECT(tb_apb_status() == TB_APB_OK && second == 64,
-            "second of two back-to-back reads (PSEL held high into its setup phase): LOS_LEVEL %08x status %d",
-            second, tb_apb_status());
+
+  // Queries take no simulated time, so every transfer below starts its
+  // setup phase in the clock after the previous completion.
+  value = dvk_rd(DVK_BUILD);
+  expect_b2b("BUILD read", value, reset_value(&regs[0]));
+  done = tb_query(TB_Q_APB_DONE);
+  value = dvk_rd(DVK_LOS_LEVEL);
+  expect_b2b("LOS_LEVEL read", value, 64);
+  TB_EXPECT(tb_query(TB_Q_APB_DONE) - done == 3, "back-to-back read completed %u clocks after the previous one",
+            tb_query(TB_Q_APB_DONE) - done);
   dvk_wr(DVK_PA_LEN, 3);
-  status = tb_apb_status();
-  second = dvk_rd(DVK_PA_LEN);
-  TB_EXPECT(status == TB_APB_OK && tb_apb_status() == TB_APB_OK && second == 3,
-            "write then back-to-back read of PA_LEN: %08x, statuses %d %d", second, status, tb_apb_status());
+  expect_b2b("PA_LEN write, PRDATA", tb_query(TB_Q_APB_RDATA), 0);
+  value = dvk_rd(DVK_PA_LEN);
+  expect_b2b("PA_LEN read after write", value, 3);
+  value = dvk_rd(DVK_LOS_LEVEL);
+  expect_b2b("LOS_LEVEL read after PA_LEN", value, 64);
+  dvk_wr(DVK_PA_LEN, 8);
   tb_wait(4);
 }
 

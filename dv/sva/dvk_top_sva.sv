@@ -4,6 +4,9 @@ module dvk_top_sva (
     input logic rst_n,
     input logic s_apb_psel,
     input logic s_apb_penable,
+    input logic s_apb_pwrite,
+    input logic [11:0] s_apb_paddr,
+    input logic [31:0] s_apb_pwdata,
     input logic s_apb_pready,
     input logic m_axis_tvalid,
     input logic irq
@@ -38,6 +41,25 @@ module dvk_top_sva (
                    !s_apb_pready)
   else $error("PREADY high in the first access clock");
 
+  // the testbench's own APB3 master
+  a_master_enable_with_select :
+  assert property (@(posedge clk) s_apb_penable |-> s_apb_psel)
+  else $error("PENABLE high without PSEL");
+
+  a_master_setup_first :
+  assert property (@(posedge clk) $rose(s_apb_penable) |-> $past(s_apb_psel && !s_apb_penable))
+  else $error("access phase without a setup phase");
+
+  wire [44:0] apb_request = {s_apb_pwrite, s_apb_paddr, s_apb_pwdata};
+
+  a_master_hold_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_apb_psel && s_apb_penable && !s_apb_pready |=>
+                   s_apb_psel && s_apb_penable && $stable(
+      apb_request
+  ))
+  else $error("access phase changed before PREADY");
+
 endmodule
 
 bind dvk_top dvk_top_sva u_dvk_top_sva (
@@ -45,6 +67,9 @@ bind dvk_top dvk_top_sva u_dvk_top_sva (
     .rst_n(rst_n),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
     .s_apb_pready(s_apb_pready),
     .m_axis_tvalid(m_axis_tvalid),
     .irq(irq)

@@ -124,15 +124,37 @@ module tb_top;
     end
   end
 
+  // per-clock bus trace, printed mid-clock
+  bit apb_trace = 0;
+  initial apb_trace = $test$plusargs("apb_trace");
+
+  always @(negedge clk) begin
+    if (apb_trace)
+      $display(
+          "apb clock %0d rst_n %b psel %b penable %b pwrite %b paddr %03x pready %b pslverr %b prdata %08x",
+          clocks,
+          rst_n,
+          apb_psel,
+          apb_penable,
+          apb_pwrite,
+          apb_paddr,
+          apb_pready,
+          apb_pslverr,
+          apb_prdata
+      );
+  end
+
   // APB3 master
   int apb_wait_limit = 64;
   int apb_waits = 0;
   longint apb_done_clock = 0;
   logic [31:0] apb_rdata = '0;
+  bit apb_open = 0;
 
   task automatic apb_transfer(input bit write, input logic [11:0] address, input logic [31:0] wdata,
                               output logic [31:0] rdata, output int status);
     int waits;
+    apb_open = 1;
     apb_psel <= 1;
     apb_penable <= 0;
     apb_pwrite <= write;
@@ -153,8 +175,17 @@ module tb_top;
     if (!apb_pready) status = ApbTimeout;
     else if (apb_pslverr) status = ApbSlverr;
     else status = ApbOk;
-    apb_psel <= 0;
-    apb_penable <= 0;
+  endtask
+
+  // The bus goes idle only when the firmware lets time pass. Under Verilator
+  // the clear of PSEL at the end of one transfer won over the set of the next
+  // setup phase in the same time step, so PSEL is written once per step.
+  task automatic apb_idle();
+    if (apb_open) begin
+      apb_psel <= 0;
+      apb_penable <= 0;
+      apb_open = 0;
+    end
   endtask
 
   function automatic int query(int what);
@@ -225,6 +256,7 @@ module tb_top;
       status = 0;
       case (kind)
         ReqDone: begin
+          apb_idle();
           fw_errors = arg0;
           break;
         end
@@ -236,7 +268,10 @@ module tb_top;
           apb_transfer(0, arg0[11:0], 0, rdata, status);
           data = int'(rdata);
         end
-        ReqWait:  repeat (arg0) @(posedge clk);
+        ReqWait: begin
+          apb_idle();
+          repeat (arg0) @(posedge clk);
+        end
         ReqReset: rst_n <= arg0[0];
         ReqAdc:   u_adc.set_source(arg0, arg1);
         ReqQuery: data = query(arg0);

@@ -2,7 +2,12 @@
 
 TOP_TESTS += regs reset fw_customer seq acq los_relock
 
-TOP_TB_SRC := dv/sva/dvk_top_sva.sv dv/top/tb_adc.sv dv/top/tb_axi_mon.sv dv/top/tb_top.sv
+# Too long for CI because only they need the NFFT=128 build, so they run by name only.
+LONG_TESTS += acq los_relock
+
+# every unit's checker runs in every top-level test
+TOP_SVA := $(sort $(wildcard dv/sva/dvk_*_sva.sv)) dv/unit/gearbox/dvk_rsm_gearbox_sva.sv dv/top/tb_bind.sv
+TOP_TB_SRC := $(TOP_SVA) dv/top/tb_adc.sv dv/top/tb_axi_mon.sv dv/top/tb_top.sv
 TOP_TB_CPP := dv/top/tb_fw.cpp
 TOP_CFG_full := -GCDC_EN=1 -GQAM64_EN=1 -GSNAP_EN=1
 TOP_CFG_min := -GCDC_EN=0 -GQAM64_EN=0 -GSNAP_EN=0
@@ -41,9 +46,13 @@ TOP_ACQ := $(call top_bin,$(SPC),$(ACQ_NFFT),full)
 TOP_ARGS_full := +spc=$(SPC) +nfft=$(NFFT) +cdc=1 +qam64=1
 TOP_ARGS_min := +spc=$(SPC) +nfft=$(NFFT) +cdc=0 +qam64=0
 
-# Tests run side by side and share builds and vectors, so one test at a time
-# makes them under a lock and the others then find them up to date.
-top_make = @mkdir -p $(BUILD) && flock $(BUILD)/.top_build.lock $(MAKE) -s $(1)
+# Tests run side by side and share builds and vectors, so each one is made
+# under its own lock and the other tests then find it up to date. One lock per
+# output directory keeps a test from waiting on a build it does not use. The
+# regs and fw_customer tests make their other inputs first, so that these are
+# made alongside the default build instead of queueing behind it.
+top_lock = $(BUILD)/.lock_$(notdir $(patsubst %/,%,$(dir $(1))))
+top_make = @mkdir -p $(BUILD) && $(foreach target,$(1),flock $(call top_lock,$(target)) $(MAKE) -s $(target) &&) true
 
 # channel vectors that the tests make for themselves
 CHAN := python3 model/chan.py
@@ -80,7 +89,7 @@ vec_fo_khz = $(call vec_field,$(1),int(h['params']['fo']/1e3))
 .PHONY: $(addprefix test-,regs reset fw_customer seq acq los_relock)
 
 test-regs:
-	$(call top_make,$(TOP_FULL) $(TOP_MIN) $(BUILD)/fw/regs.so)
+	$(call top_make,$(BUILD)/fw/regs.so $(TOP_MIN) $(TOP_FULL))
 	$(TOP_FULL) +fw=$(BUILD)/fw/regs.so $(TOP_ARGS_full) +max_clocks=200000
 	$(TOP_MIN) +fw=$(BUILD)/fw/regs.so $(TOP_ARGS_min) +max_clocks=200000
 	@echo "PASS regs on the default build and the build without CDC, 64QAM and snapshot"
@@ -95,7 +104,7 @@ test-seq:
 	$(TOP_FULL) +fw=$(BUILD)/fw/seq.so $(TOP_ARGS_full) +max_clocks=100000
 
 test-fw_customer:
-	$(call top_make,$(TOP_FULL) $(BUILD)/fw/customer.so $(CUSTOMER_VEC)/header.json)
+	$(call top_make,$(CUSTOMER_VEC)/header.json $(BUILD)/fw/customer.so $(TOP_FULL))
 	$(TOP_FULL) +fw=$(BUILD)/fw/customer.so $(TOP_ARGS_full) +vec=$(CUSTOMER_VEC)/adc.txt \
 	  +fo_khz=$(call vec_fo_khz,$(CUSTOMER_VEC)) +max_clocks=$$(( $(call vec_clocks,$(CUSTOMER_VEC)) + 1000 ))
 
