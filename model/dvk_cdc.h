@@ -128,7 +128,6 @@ class Cdc {
   void reset() {
     clock_ = 0;
     request_ = 0;
-    builds_ = 0;
     active_ = previous_active_ = -1;
     bank_span_ = 0;
     restart();
@@ -186,7 +185,7 @@ class Cdc {
       out_queue_.pop_front();
     }
     out.cd_est = config_.cdc_en && active_ >= 0 ? bank_span_ : 0;
-    out.cd_done = config_.cdc_en && active_ >= 0 && bank_span_ == request_;
+    out.cd_done = config_.cdc_en && active_ >= 0 && bank_span_ == clamp(request_, -1023, 1023);
 
     if (in.valid) accept(in, c);
 
@@ -197,13 +196,14 @@ class Cdc {
       build_offset_ = offset_;
     }
     if (build_clock_ == build_length_ - 1) {
-      int id = builds_ & 1;
+      // the first build after reset fills bank 1, a restart keeps writing the inactive bank
+      const int id = next_bank_;
       bank_[id].resize(n_);
       for (int k = 0; k < n_; ++k)
         bank_[id][k] = cdc_coefficient<A>(k, n_, config_.spc, build_span_, build_offset_);
       active_ = id;
-      bank_span_ = build_span_;
-      ++builds_;
+      bank_span_ = int(clamp(build_span_, -1023, 1023));
+      next_bank_ = 1 - id;
       build_clock_ = 0;
     } else {
       ++build_clock_;
@@ -333,7 +333,7 @@ class Cdc {
   std::deque<std::pair<int64_t, int64_t>> offset_updates_;
   int64_t clock_ = 0;
   int request_ = 0;
-  int builds_ = 0;
+  int next_bank_ = 1;
   int active_ = -1, previous_active_ = -1;
   int bank_span_ = 0;
   int build_clock_ = 0;

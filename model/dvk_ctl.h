@@ -1,5 +1,6 @@
 // Control unit: APB3 register file, shadowed configuration, sequencer, interrupts, monitors
 #pragma once
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 
@@ -32,9 +33,13 @@ inline int ctl_log2(uint32_t w) {
   return 256 * e + t;
 }
 
-inline int ctl_snr(uint32_t sig, uint32_t noise) {
-  int64_t d = int64_t(ctl_log2(sig & 0xFFFF)) - ctl_log2(noise & 0xFFFF);
-  return int(floor_shift(d * 12330 + 2048, 12));
+inline int ctl_snr(uint32_t sig, uint32_t noise, int mod) {
+  sig &= 0xFFFF;
+  noise &= 0xFFFF;
+  if (sig <= noise) return -32768;
+  const int64_t k = mod == MOD_64QAM ? -942 : (mod == MOD_16QAM ? -653 : 0);
+  int64_t d = int64_t(ctl_log2(sig - noise)) - ctl_log2(noise);
+  return int(floor_shift(d * 12330 + 2048 + 4096 * k, 12));
 }
 
 struct CtlIn {
@@ -168,15 +173,13 @@ class Ctl {
     state_ = next;
     cause_ = cause;
 
-    // SNR pipeline: a report reaches the live pair five edges after it is sampled
-    snr_pipe_[4] = snr_pipe_[3];
-    snr_pipe_[3] = snr_pipe_[2];
-    snr_pipe_[2] = snr_pipe_[1];
-    snr_pipe_[1] = snr_pipe_[0];
-    snr_pipe_[0] = {s.mon_valid, s.sig_pow, s.noise_var};
-    if (snr_pipe_[4].valid)
-      live_snr_ = (uint32_t(ctl_snr(snr_pipe_[4].sig >> 16, snr_pipe_[4].noise >> 16)) << 16) |
-                  (uint32_t(ctl_snr(snr_pipe_[4].sig & 0xFFFF, snr_pipe_[4].noise & 0xFFFF)) & 0xFFFF);
+    // SNR pipeline, six stages from the sampled report to the live pair
+    for (int k = SNR_STAGES - 1; k > 0; --k) snr_pipe_[k] = snr_pipe_[k - 1];
+    snr_pipe_[0] = {s.mon_valid, s.sig_pow, s.noise_var, int(active_[0] & 3)};
+    const SnrStage& last = snr_pipe_[SNR_STAGES - 1];
+    if (last.valid)
+      live_snr_ = (uint32_t(ctl_snr(last.sig >> 16, last.noise >> 16, last.mod)) << 16) |
+                  (uint32_t(ctl_snr(last.sig & 0xFFFF, last.noise & 0xFFFF, last.mod)) & 0xFFFF);
 
     // APB phase for the next clock
     if (setup) {
@@ -235,7 +238,10 @@ class Ctl {
   struct SnrStage {
     bool valid = false;
     uint32_t sig = 0, noise = 0;
+    int mod = 0;
   };
+
+  static constexpr int SNR_STAGES = 6;
 
   static uint32_t sat_add(uint32_t a, uint32_t b) { return uint64_t(a) + b > 0xFFFFFFFFull ? 0xFFFFFFFFu : a + b; }
 
@@ -255,13 +261,14 @@ class Ctl {
     const uint32_t scale = 64 / uint32_t(config_.spc);
     switch (index) {
       case 4: return 64;
-      case 5: return 512;
+      case 5: return floor_log2(uint64_t(config_.nfft)) % 2 ? config_.nfft : config_.nfft / 2;
       case 6: return 7;
       case 7: return 8;
       case 8: case 9: return 256 * scale;
       default: break;
     }
     static const uint32_t timeouts[8] = {256, 6000, 1024, 4096, 512, 1024, 768, 1024};
+    if (index == 10 + ST_FO_COARSE - 1) return std::max<uint32_t>(timeouts[index - 10] * scale, 2048);
     if (index >= 10) return timeouts[index - 10] * scale;
     return 0;
   }
@@ -452,7 +459,7 @@ class Ctl {
   uint32_t slip_cnt_ = 0, retry_cnt_ = 0;
   uint32_t mon_snr_ = 0, mon_fo_ = 0, mon_cd_ = 0, live_snr_ = 0;
   bool acq_restart_ = false;
-  SnrStage snr_pipe_[5];
+  SnrStage snr_pipe_[SNR_STAGES];
   uint32_t read_data_ = 0;
   bool error_ = false;
   Sampled sampled_, previous_;

@@ -45,6 +45,8 @@ class Mup {
     clock_ = 0;
     restart();
     dropped_ = 0;
+    previous_state_ = 0;
+    previous_algorithm_ = EQ_HOLD;
   }
 
   void restart() {
@@ -55,8 +57,10 @@ class Mup {
     pending_.clear();
     reads_.clear();
     outputs_.clear();
-    metric_ = count_ = conv_count_ = 0;
+    counts_.clear();
+    metric_ = count_ = 0;
     last_algorithm_ = -1;
+    first_ = true;
     spike_pending_ = true;
   }
 
@@ -77,10 +81,9 @@ class Mup {
     }
     while (!outputs_.empty() && outputs_.front().clock <= c) {
       out.taps = outputs_.front().taps;
-      conv_count_ = outputs_.front().count;
       outputs_.pop_front();
     }
-    out.eq_conv = conv_count_ == 64;
+    out.eq_conv = count_ == 64;
     out.dropped = dropped_;
     return out;
   }
@@ -88,14 +91,27 @@ class Mup {
   // inputs of this clock; with acq_restart high they are ignored
   void advance(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart) {
     const int64_t c = clock_;
+    const int algorithm = mup_algorithm(seq_state, mod);
+    const bool changed = seq_state != previous_state_ || algorithm != previous_algorithm_;
+    previous_state_ = seq_state;
+    previous_algorithm_ = algorithm;
     if (acq_restart) {
       restart();
       ++clock_;
       return;
     }
 
+    // count at the end of E + 5 from F of the same update
+    while (!counts_.empty() && counts_.front().clock <= c) {
+      const Count& next = counts_.front();
+      if (!changed) {
+        const int base = next.load ? 0 : count_;
+        count_ = next.metric < next.threshold ? std::min(64, base + 1) : 0;
+      }
+      counts_.pop_front();
+    }
+
     {
-      const int algorithm = mup_algorithm(seq_state, mod);
       bool dd_read = false;
       if (dec.valid && algorithm == EQ_DD) {
         const Entry& entry = store_[dec.beat % MUP_STORE];
@@ -109,7 +125,9 @@ class Mup {
 
       // CMA and RDE windows are read three clocks after their beat; DD wins the port
       while (!reads_.empty() && reads_.front().clock <= c) {
-        if (!dd_read) schedule(reads_.front().entry, reads_.front().error, reads_.front().algorithm, mod, c + 2);
+        if (!dd_read)
+          schedule(reads_.front().entry, reads_.front().error, reads_.front().dispersion, reads_.front().algorithm, mod,
+                   c + 2);
         reads_.pop_front();
       }
 
@@ -120,8 +138,11 @@ class Mup {
         entry.sym = sym.sym;
         entry.window = sym.window;
         store_[sym.beat % MUP_STORE] = entry;
-        if (algorithm == EQ_CMA || algorithm == EQ_RDE)
-          reads_.push_back({c + 3, entry, blind_error(entry, algorithm, mod), algorithm});
+        if (algorithm == EQ_CMA || algorithm == EQ_RDE) {
+          std::vector<int64_t> dispersion;
+          auto error = blind_error(entry, algorithm, mod, dispersion);
+          reads_.push_back({c + 3, entry, error, dispersion, algorithm});
+        }
       }
     }
 
@@ -129,11 +150,18 @@ class Mup {
     while (!pending_.empty() && pending_.begin()->first <= c) {
       const Update& update = pending_.begin()->second;
       apply(update);
-      converge(update.error, update.algorithm, update.mod);
+      if (!changed) converge(update, c + 1);
       TapSet<V> taps = rounded();
       taps.valid = true;
-      outputs_.push_back({c + 2, taps, count_});
+      outputs_.push_back({c + 2, taps});
       pending_.erase(pending_.begin());
+    }
+
+    // a change of state or algorithm clears F and the count at the end of this clock
+    if (changed) {
+      metric_ = count_ = 0;
+      first_ = true;
+      counts_.clear();
     }
     ++clock_;
   }
@@ -149,12 +177,14 @@ class Mup {
     int64_t clock;
     Entry entry;
     std::vector<Cplx<int64_t>> error;
+    std::vector<int64_t> dispersion;
     int algorithm;
   };
 
   struct Update {
     Entry entry;
     std::vector<Cplx<int64_t>> error;
+    std::vector<int64_t> dispersion;
     int algorithm;
     int mod;
   };
@@ -162,7 +192,13 @@ class Mup {
   struct Result {
     int64_t clock;
     TapSet<V> taps;
-    int count;
+  };
+
+  struct Count {
+    int64_t clock;
+    int metric;
+    int threshold;
+    bool load;
   };
 
   static int64_t radius(int mod) { return mod == MOD_64QAM ? 45472 : (mod == MOD_16QAM ? 42887 : 32768); }
@@ -179,8 +215,10 @@ class Mup {
     return out;
   }
 
-  std::vector<Cplx<int64_t>> blind_error(const Entry& entry, int algorithm, int mod) const {
+  std::vector<Cplx<int64_t>> blind_error(const Entry& entry, int algorithm, int mod,
+                                        std::vector<int64_t>& dispersion) const {
     std::vector<Cplx<int64_t>> error(2 * grad_);
+    dispersion.assign(2 * grad_, 0);
     const auto ring = rings(mod == 3 ? MOD_QPSK : mod);
     for (int p = 0; p < 2; ++p) {
       for (int n = 0; n < grad_; ++n) {
@@ -195,6 +233,7 @@ class Mup {
           target = ring[index];
         }
         int64_t r = sat_signed(floor_shift(target + 32 - s, 6), 14);
+        dispersion[p * grad_ + n] = std::min<int64_t>(2047, r < 0 ? -r - 1 : r);
         error[p * grad_ + n] = {Fixed::rnd_sat(yi * r, 8, 12), Fixed::rnd_sat(yq * r, 8, 12)};
       }
     }
@@ -214,12 +253,13 @@ class Mup {
         error[i] = {sat_signed(ui - std::llround(A::real(y.re)), 12), sat_signed(uq - std::llround(A::real(y.im)), 12)};
       }
     }
-    schedule(entry, error, EQ_DD, mod, c + 2);
+    schedule(entry, error, {}, EQ_DD, mod, c + 2);
   }
 
   // E is the clock whose end holds the error; M follows at the end of E + 4
-  void schedule(const Entry& entry, const std::vector<Cplx<int64_t>>& error, int algorithm, int mod, int64_t e) {
-    pending_.emplace(e + 4, Update{entry, error, algorithm, mod});
+  void schedule(const Entry& entry, const std::vector<Cplx<int64_t>>& error, const std::vector<int64_t>& dispersion,
+                int algorithm, int mod, int64_t e) {
+    pending_.emplace(e + 4, Update{entry, error, dispersion, algorithm, mod});
   }
 
   void apply(const Update& update) {
@@ -245,19 +285,24 @@ class Mup {
     }
   }
 
-  void converge(const std::vector<Cplx<int64_t>>& error, int algorithm, int mod_in) {
-    static const int thresholds[3][3] = {{2640, 2620, 2740}, {0, 960, 400}, {830, 370, 185}};
-    if (algorithm != last_algorithm_) {
-      metric_ = 0;
-      count_ = 0;
-      last_algorithm_ = algorithm;
-    }
+  // F at the end of E + 4, its count one clock later
+  void converge(const Update& update, int64_t count_clock) {
+    static const int thresholds[3][3] = {{3580, 5030, 5500}, {0, 1440, 600}, {830, 370, 185}};
     int64_t sum = 0;
-    for (const auto& e : error) sum += (e.re < 0 ? -e.re - 1 : e.re) + (e.im < 0 ? -e.im - 1 : e.im);
-    metric_ = int(sat_unsigned(metric_ + (sum >> (lg_ + 2)) - (metric_ >> 4), 15));
-    const int mod = mod_in == 3 ? MOD_QPSK : mod_in;
-    const int threshold = thresholds[algorithm - 1][mod];
-    count_ = metric_ < threshold ? std::min(64, count_ + 1) : 0;
+    if (update.algorithm == EQ_DD) {
+      for (const auto& e : update.error) sum += (e.re < 0 ? -e.re - 1 : e.re) + (e.im < 0 ? -e.im - 1 : e.im);
+    } else {
+      for (int64_t d : update.dispersion) sum += 2 * d;
+    }
+    const bool load = first_ || update.algorithm != last_algorithm_;
+    if (load)
+      metric_ = int(sat_unsigned(sum >> (lg_ - 2), 15));
+    else
+      metric_ = int(sat_unsigned(metric_ + (sum >> (lg_ + 2)) - (metric_ >> 4), 15));
+    first_ = false;
+    last_algorithm_ = update.algorithm;
+    const int mod = update.mod == 3 ? MOD_QPSK : update.mod;
+    counts_.push_back({count_clock, metric_, thresholds[update.algorithm - 1][mod], load});
   }
 
   TapSet<V> rounded() const {
@@ -277,7 +322,10 @@ class Mup {
   std::deque<Read> reads_;
   std::multimap<int64_t, Update> pending_;
   std::deque<Result> outputs_;
-  int metric_ = 0, count_ = 0, last_algorithm_ = -1, conv_count_ = 0;
+  std::deque<Count> counts_;
+  int metric_ = 0, count_ = 0, last_algorithm_ = -1;
+  int previous_state_ = 0, previous_algorithm_ = EQ_HOLD;
+  bool first_ = true;
   int dropped_ = 0;
   bool spike_pending_ = true;
 };

@@ -108,6 +108,21 @@ def overlap_save_check(checker, n, span):
                   f"{len(got)} output beats, NMSE {nmse:.1f} dB against the undispersed signal delayed {delay}")
 
 
+def clamp_check(checker, n):
+    idle = " ".join(["0 0"] * 2 * LANES)
+    rows = [f"0 0 0 2047 {idle}"] * 200 + [f"0 0 0 -2048 {idle}"] * 200
+    rows += [f"1 0 0 -2048 " + " ".join(["8 -8"] * 2 * LANES)] * (n // LANES + 8 * int(math.log2(n)) + 8)
+    out = run_unit("cdc", 1, rows, f"cdc_{n}_clamp", extra=[f"nfft={n}"])
+    est = [(int(out[c][4]), int(out[c][5])) for c in (199, 399)]
+    checker.check(f"cdc n{n} clamp", est == [(1023, 1), (-1023, 1)], f"cd_est and cd_done {est} for 2047 and -2048")
+
+    # beats from the first clock, so the first bins meet the first bank built after reset
+    rows = [f"1 0 0 0 " + " ".join(["8 -8"] * 2 * LANES)] * 120
+    out = run_unit("cdc", 1, rows, f"cdc_{n}_bank", extra=[f"nfft={n}"])
+    banks = [int(r[3]) for r in out if r[2] == "1"]
+    checker.check(f"cdc n{n} first bank", banks[:1] == [1], f"first bins from bank {banks[:1]}")
+
+
 def main():
     if sys.argv[1:] == ["fft"]:
         checker = Checker("model_fft")
@@ -118,6 +133,7 @@ def main():
     for span in (0, 48, -48):
         overlap_save_check(checker, 128, span)
     overlap_save_check(checker, 32, 4)
+    clamp_check(checker, 32)
     return checker.finish()
 
 

@@ -71,10 +71,11 @@ def main():
 
     # reset values
     reads = {name: bench.read(name) for name in REG if name not in ("ACQ_CTRL", "SNAP_DATA")}
-    expect = {"BUILD": SPC | NFFT << 8 | 1 << 24 | 1 << 25, "LOS_LEVEL": 64, "TONE_THR": 512, "FOE_LEN": 7,
+    tone_thr = NFFT if int(math.log2(NFFT)) % 2 else NFFT // 2
+    expect = {"BUILD": SPC | NFFT << 8 | 1 << 24 | 1 << 25, "LOS_LEVEL": 64, "TONE_THR": tone_thr, "FOE_LEN": 7,
               "PA_LEN": 8, "RDE_DWELL": 256 * scale, "DD_DWELL": 256 * scale, "TIMEOUT_SIGNAL": 256 * scale,
               "TIMEOUT_CD_SCAN": 6000 * scale, "TIMEOUT_TIMING": 1024 * scale, "TIMEOUT_EQ_CMA": 4096 * scale,
-              "TIMEOUT_FO_COARSE": 512 * scale, "TIMEOUT_EQ_RDE": 1024 * scale, "TIMEOUT_FRAME": 768 * scale,
+              "TIMEOUT_FO_COARSE": max(512 * scale, 2048), "TIMEOUT_EQ_RDE": 1024 * scale, "TIMEOUT_FRAME": 768 * scale,
               "TIMEOUT_EQ_DD": 1024 * scale}
 
     # errors that change nothing
@@ -144,10 +145,10 @@ def main():
     bench.idle(3)
     slip_left = bench.read("SLIP_CNT")
 
-    # SNR example and latch timing, then random pairs against 10 log10
-    bench.mon = (1, 4096 | 5000 << 16, 64 | 64 << 16)
+    # SNR examples and latch timing, then random pairs against 10 log10 of the corner power ratio
+    bench.mon = (1, 4160 | 64 << 16, 64 | 64 << 16)
     report = bench.clock()
-    bench.idle(3)
+    bench.idle(4)
     bench.clock(1, 0, 1, REG["ACQ_CTRL"], LATCH)
     early = bench.clock(1, 1, 1, REG["ACQ_CTRL"], LATCH)
     bench.clock(1, 1, 1, REG["ACQ_CTRL"], LATCH)
@@ -162,6 +163,19 @@ def main():
         bench.idle(8)
         bench.write("ACQ_CTRL", LATCH)
         pairs.append((sig, noise, bench.read("SNR_EST")))
+    bench.mon = (1, 300 | 0 << 16, 0 | 0 << 16)
+    bench.idle(8)
+    bench.write("ACQ_CTRL", LATCH)
+    snr_zero_noise = bench.read("SNR_EST")
+
+    # 16QAM needs the modulation in the active set
+    bench.write("MODE", 1)
+    bench.write("ACQ_CTRL", START)
+    bench.mon = (1, 29497 | 29497 << 16, 256 | 256 << 16)
+    bench.idle(8)
+    bench.write("ACQ_CTRL", LATCH)
+    snr_16qam = bench.read("SNR_EST")
+    bench.write("ACQ_CTRL", STOP)
 
     # first access after reset completes at R4
     bench.rst = 0
@@ -215,15 +229,28 @@ def main():
                   f"SLIP_CNT read {field(out, slip_read, 0)} of 5, then {field(out, slip_left, 0)} of 1")
 
     x_snr = field(out, snr_read, 0) & 0xFFFF
-    checker.check("ctl snr example", x_snr == 4624 and field(out, snr_early, 0) == 0 and early - report == 5,
-                  f"SNR_EST X {x_snr} for 4096/64, latch at E+5 gave {field(out, snr_early, 0)}")
+    y_snr = field(out, snr_read, 0) >> 16
+    checker.check("ctl snr example", x_snr == 4624 and y_snr == 0x8000 and field(out, snr_early, 0) == 0
+                  and early - report == 6,
+                  f"SNR_EST X {x_snr} for 4160/64, Y {y_snr:#x} for 64/64, latch at E+6 gave {field(out, snr_early, 0)}")
+    zero = field(out, snr_zero_noise, 0)
+    l300 = 256 * 8 + math.floor(256 * math.log2(1 + (((300 << 7) >> 9) & 63) / 64) + 0.5)
+    checker.check("ctl snr zero noise", zero & 0xFFFF == math.floor((l300 * 12330 + 2048) / 4096) and zero >> 16 == 0x8000,
+                  f"SNR_EST {zero:#x} for 300/0 and 0/0")
+    word16 = field(out, snr_16qam, 0)
+    checker.check("ctl snr 16qam", word16 == (4612 | 4612 << 16), f"SNR_EST {word16:#x} for 29497/256, expected 4612 each")
     worst = 0.0
+    floors = 0
     for sig, noise, clock in pairs:
         word = field(out, clock, 0) & 0xFFFF
+        if sig <= noise:
+            floors += word != 0x8000
+            continue
         word = word - 65536 if word >= 32768 else word
-        worst = max(worst, abs(word / 256 - 10 * math.log10(sig / noise)))
+        worst = max(worst, abs(word / 256 - 10 * math.log10((sig - noise) / noise)))
     bound = 2 * 10 * math.log10(1 + 1 / 64) + 2 / 256
-    checker.check("ctl snr float", worst <= bound, f"worst {worst:.3f} dB from 10 log10, bound {bound:.3f} dB")
+    checker.check("ctl snr float", worst <= bound and floors == 0,
+                  f"worst {worst:.3f} dB from 10 log10, bound {bound:.3f} dB, {floors} floor words wrong")
 
     checker.check("ctl first access", field(out, first_action, 1) == 0 and field(out, first_done, 1) == 1
                   and field(out, first_done, 0) == expect["BUILD"],

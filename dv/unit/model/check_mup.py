@@ -62,6 +62,7 @@ def main():
     # DD with a decision for a beat number that was never stored
     missing = (beats + 50) % (8192 // SPC)
     phasor = [(complex(128, 128), complex(1024, 0))] * (2 * GRAD)
+    first_dd = len(rows)
     rows += [line(0, EQ_DD, 0)] * 3
     rows.append(line(0, EQ_DD, 0, dec=(missing, phasor)))
     rows += [line(0, EQ_DD, 0)] * 12
@@ -110,9 +111,29 @@ def main():
     spread = np.std(np.abs(out_x) ** 2) / 32768
     checker.check("mup cma modulus", abs(np.mean(np.abs(out_x) ** 2) / 32768 - 1) < 0.1 and spread < 0.25,
                   f"mean |y|^2 {np.mean(np.abs(out_x) ** 2):.0f} against 32768, spread {spread:.3f}")
-    conv = [int(row[3]) for _, row in sym_rows]
-    checker.check("mup eq_conv", conv[-1] == 1, f"eq_conv {conv[-1]} at the end, first set at output beat "
+    conv = [int(row[3]) for c, row in sym_rows if c <= first_dd]
+    checker.check("mup eq_conv", conv[-1] == 1, f"eq_conv {conv[-1]} at the end of EQ_CMA, first set at output beat "
                   f"{conv.index(1) if 1 in conv else None}")
+
+    # flag from the dispersion of every output beat: F loaded by the first update, count at E+5, flag at E+6
+    metric, count, want_conv = 0, 0, {}
+    for k, (c, row) in enumerate(sym_rows):
+        y = np.array([int(float(v)) for v in row[5:5 + 4 * SPC]]).reshape(-1, 2)
+        total = 0
+        for p in range(2):
+            for n in range(GRAD):
+                yi, yq = y[p * SPC + n]
+                rr = max(-8192, min(8191, (32768 + 32 - yi * yi - yq * yq) >> 6))
+                total += 2 * min(2047, -rr - 1 if rr < 0 else rr)
+        lg = int(math.log2(GRAD))
+        metric = total >> (lg - 2) if k == 0 else min(32767, metric + (total >> (lg + 2)) - (metric >> 4))
+        count = (1 if k == 0 else min(64, count + 1)) if metric < 3580 else 0
+        want_conv[c + 11] = int(count == 64)
+    wrong = [c for c, v in want_conv.items() if c < len(out) and int(out[c][3]) != v and c < first_dd]
+    checker.check("mup eq_conv metric", not wrong, f"{len(wrong)} of {len(want_conv)} clocks differ from the "
+                  f"dispersion sum, first at {wrong[:3]}")
+    flag = [int(out[c][3]) for c in (first_dd, first_dd + 1)]
+    checker.check("mup eq_conv clear", flag == [1, 0], f"eq_conv {flag} in the clock of the change to EQ_DD and after")
     dropped = int(out[-1][4])
     checker.check("mup dd pairing", dropped == 1, f"{dropped} decisions dropped (one for an unseen beat number)")
     return checker.finish()
