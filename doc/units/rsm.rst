@@ -142,7 +142,9 @@ Samples that wait in the gearbox leave with a later beat. ``gb_overflow``
 is presented in the same clock as the output it accompanies.
 
 Reset clears the timing FIFO, the parity, the history-valid bit, every
-pipeline valid bit and the gearbox (occupancy zero, not aligned).
+pipeline valid bit and the gearbox (occupancy zero, not aligned). It also
+clears the suspect bit kept from the previous valid beat, so the first beat
+after reset is marked suspect only when its own samples are.
 ``acq_restart`` clears the history-valid bit and empties the gearbox but
 leaves the FIFO and the parity. Samples that reach the gearbox in the clock of
 ``acq_restart`` are discarded, and later beats already in the pipeline still

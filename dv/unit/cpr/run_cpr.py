@@ -363,6 +363,26 @@ def check_directed(binary, tests, rng):
     return fails
 
 
+def check_restart(binary, tests, rng, restart):
+    # A restart while the unwrap stages still hold the steps of dropped beats.
+    # Those steps must not reach q_carry, so the beats after the restart
+    # start again from quadrant 0.
+    name = f"restart_B{tests}"
+    rx = directed_beats(tests, rng)
+    beats = rx.shape[0]
+    addr = rng.integers(0, 1024, size=(beats, GRAD))
+    phasors = cpr_model.COS[addr] - 1j * cpr_model.SIN[addr]
+    suspects = np.zeros(beats, dtype=int)
+    fails, _, main, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, restart, tests)
+    after = sum(1 for m in main if m >= restart)
+    if after == 0:
+        print(f"{name}: no beat compared after the restart")
+        fails += 1
+    print(f"{name}: restart at beat {restart} of {beats}, {after} beats compared after it, "
+          f"mismatches {fails}")
+    return fails
+
+
 def main():
     os.makedirs(BUILD, exist_ok=True)
     if os.environ.get("CPR_BIN"):
@@ -379,6 +399,10 @@ def main():
             fails += 1
             continue
         fails += check_directed(binaries[tests], tests, rng)
+
+    # restarts swept over the first quadrant crossings of the step plan
+    for restart in range(28, 40):
+        fails += check_restart(binaries[32], 32, rng, restart)
     for tests in (32, 16):
         lat_dec, lat_main = latencies(tests)
         print(f"latency at P={SPC}, B={tests}: decisions {lat_dec}, main {lat_main} clocks")

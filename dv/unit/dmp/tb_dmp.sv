@@ -119,6 +119,29 @@ module tb_dmp;
     end
   end
 
+  // no measurement handed over after reset or a restart
+  // The closed sums only reach the scale stage through u_meas, and a stray
+  // hand-over there is always overwritten before the next apply beat, so we
+  // watch that strobe directly rather than the monitors.
+  reg restart_q = 1'b0;
+  reg rst_n_q1 = 1'b0;
+  reg rst_n_q2 = 1'b0;
+  integer clear_checks = 0;
+
+  always @(posedge clk) begin
+    restart_q <= acq_restart;
+    rst_n_q1  <= rst_n;
+    rst_n_q2  <= rst_n_q1;
+    if (restart_q || !rst_n_q2) begin
+      clear_checks <= clear_checks + 1;
+      if (dut.g_pol[0].u_meas.m_valid !== 1'b0 || dut.g_pol[1].u_meas.m_valid !== 1'b0) begin
+        errors <= errors + 1;
+        $display("ERROR cycle %0d: measurement handed over in the clock after reset or restart",
+                 cycle);
+      end
+    end
+  end
+
   // stimulus
   initial begin
     integer code;
@@ -189,6 +212,10 @@ module tb_dmp;
     if (!$feof(expect_fd)) begin
       errors = errors + 1;
       $display("ERROR: expected beats left over");
+    end
+    if (clear_checks == 0) begin
+      errors = errors + 1;
+      $display("ERROR: no clock after reset or restart was checked");
     end
     if (errors == 0 && mons > 0) begin
       $display("PASS dmp: %0d beats, %0d LLRs bit-exact, %0d monitor updates, SPC=%0d QAM64_EN=%0d",

@@ -52,6 +52,10 @@ module tb_rsm;
   integer beats = 0;
   integer drops = 0;
   integer cycle = 0;
+  reg first_seen = 1'b0;
+  reg first_suspect = 1'b0;
+  reg first_checked = 1'b0;
+  integer reset_errors = 0;
 
   initial begin
     if (!$value$plusargs("dir=%s", dir)) dir = "build/farrow";
@@ -95,9 +99,29 @@ module tb_rsm;
     end
     $display("farrow SPC=%0d: %0d clocks, %0d output beats compared, %0d dropped pairs", SPC, nclk,
              beats, drops);
-    if (errors == 0 && beats > 0) $display("PASS farrow SPC=%0d", SPC);
-    else $display("FAIL farrow SPC=%0d: %0d errors", SPC, errors);
+    if (!first_checked) $display("ERROR first beat after reset never reached stage 4");
+    if (errors == 0 && reset_errors == 0 && first_checked && beats > 0)
+      $display("PASS farrow SPC=%0d", SPC);
+    else $display("FAIL farrow SPC=%0d: %0d errors", SPC, errors + reset_errors);
     $finish;
+  end
+
+  // first beat after reset, suspect from its own samples only
+  // That beat only fills the history and never reaches the output, so we
+  // check the flag it carries at stage 4.
+  always @(posedge clk) begin
+    if (rst_n && s_smp_valid && !first_seen) begin
+      first_seen <= 1'b1;
+      first_suspect <= s_smp_suspect;
+    end
+    if (first_seen && u_dut.r4_valid_reg && !first_checked) begin
+      first_checked <= 1'b1;
+      if (u_dut.r4_suspect_reg !== first_suspect) begin
+        reset_errors <= reset_errors + 1;
+        $display("ERROR first beat after reset: suspect %b, its samples %b", u_dut.r4_suspect_reg,
+                 first_suspect);
+      end
+    end
   end
 
   // watchdog

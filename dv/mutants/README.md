@@ -1,0 +1,32 @@
+Mutants
+=======
+
+Each row of ``table.tsv`` changes one RTL line. ``run.py`` applies the row to
+a copy of the tree under ``$BUILD/mutants/<id>`` and runs the row's test in
+that copy. A row counts as killed only when the simulation of its test fails,
+so a build error or a wall-clock time-out is never a kill.
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py                          # rows of the units in ci_units.txt
+   python3 dv/mutants/run.py --ids M08 --units /dev/null
+   python3 dv/mutants/run.py --ids M04 --test farrow --units /dev/null
+
+Equivalent mutants
+------------------
+
+A mutant that no test can kill because it does not change the logic is
+proved equivalent with eqy and listed in ``waived.txt`` with its reason, one
+line per id. At most two rows may be waived. The proofs are in ``eqy/``, one
+``.eqy`` per row, and each is run from the repository root:
+
+.. code-block:: sh
+
+   make -f dv/mutants/eqy/eqy.mk eqy-M11
+   make -f dv/mutants/eqy/eqy.mk eqy        # every proof
+
+The rule writes the mutated file to ``build/eqy/<id>/`` with
+``eqy/mutate.py``, which finds the line the same way as the runner, and
+compares it with the original module. It fails unless eqy reports PASS.
+The M30 proof is slow because eqy partitions the whole correlator, which
+takes about 13 minutes at SPC=8 before the first partition is solved.
