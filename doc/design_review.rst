@@ -28,7 +28,8 @@ last column says so.
        the spectral offset. The span is defined over the occupied band and
        the group delay is flat outside it.
      - ``cdc_os``: overlap-save against linear convolution at the span limit,
-       both signs, at ±Rs/8.
+       both signs, at ±Rs/8. It passes at N = 32 and misses its -20 dB limit
+       by up to 1.7 dB at N = 128.
    * - DR-2
      - At ±4.8 GHz the band edges move N/16 bins, out of a fixed timing bin
        set. The tone metric becomes noise, the scan picks a random span and
@@ -101,21 +102,24 @@ last column says so.
        only run at P = 64.
      - Serious
      - NFFT is its own parameter. P = 8 with N = 128 carries 56 symbols.
-     - ``cdc_os`` runs at P = 8 with N = 128. Top-level tests with the
-       example dispersion do not exist yet.
+     - ``cdc_os`` and ``top_front`` run at P = 8 with N = 128. ``acq`` runs
+       the example channel at N = 128 but does not lock yet.
    * - DR-10
      - The customer's firmware reads the monitors without latching them and
        would read stale values.
      - Minor
      - Every STATUS read also latches the monitor set.
-     - ``regs`` and ``fw_customer`` at the top level.
+     - ``regs`` checks the latch on a STATUS read. ``fw_customer`` runs the
+       sequence as written but does not reach LOCKED yet.
    * - DR-11
      - Unreset history feeds loop integrators on the first beat after reset,
        so runs from a random initial state and the netlist run from X fail.
      - Minor
      - History-valid bits, with the output held invalid or the history taken
        as zero until filled, as each unit chapter states.
-     - ``reset`` at the top level. The netlist run from X is not done.
+     - ``reset`` at the top level, which fails today because some unit
+       checkers fire before the first reset reaches the units. The netlist
+       run from X is not done.
    * - DR-12
      - An ADC at +1,000 ppm makes the clock 600.6 MHz.
      - Minor
