@@ -28,5 +28,7 @@ line per id. At most two rows may be waived. The proofs are in ``eqy/``, one
 The rule writes the mutated file to ``build/eqy/<id>/`` with
 ``eqy/mutate.py``, which finds the line the same way as the runner, and
 compares it with the original module. It fails unless eqy reports PASS.
-The M30 proof is slow because eqy partitions the whole correlator, which
-takes about 13 minutes at SPC=8 before the first partition is solved.
+M30 is proved with Yosys's own equivalence passes (``eqy/M30.ys``, about five
+minutes), because eqy's partitioning of the correlator's popcount trees did
+not converge. The mutation adds one pass of a loop that only writes elements
+past the declared arrays, which Verilog ignores.
