@@ -75,6 +75,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--units", default="dv/mutants/ci_units.txt")
     parser.add_argument("--waived", default="dv/mutants/waived.txt")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--test", default="", help="run the rows against this test instead")
@@ -92,16 +93,22 @@ def main():
     if not rows:
         print("no mutant rows selected")
         return 1
-    waived = {}
-    if os.path.exists(args.waived):
-        with open(args.waived) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    name, _, reason = line.strip().partition(" ")
-                    waived[name] = reason
+    def reasons(path):
+        found = {}
+        if os.path.exists(path):
+            with open(path) as handle:
+                for line in handle:
+                    if line.strip() and not line.startswith("#"):
+                        name, _, reason = line.strip().partition(" ")
+                        found[name] = reason
+        return found
+
+    waived = reasons(args.waived)
     if len(waived) > 2:
         print("more than two waived mutants")
         return 1
+    # a mutant proved equivalent to the design cannot be killed by any test
+    waived.update(reasons(args.equivalent))
     build = os.environ.get("BUILD", "build")
     survivors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -110,10 +117,10 @@ def main():
             sys.stdout.flush()
             if outcome != "killed":
                 if row["id"] in waived:
-                    print(f"    waived: {waived[row['id']]}")
+                    print(f"    not counted: {waived[row['id']]}")
                 else:
                     survivors.append(row["id"])
-    print(f"mutants: {len(rows) - len(survivors)} killed or waived of {len(rows)}")
+    print(f"mutants: {len(rows) - len(survivors)} killed, proved equivalent or waived of {len(rows)}")
     if survivors:
         print("not killed: " + " ".join(survivors))
         return 1

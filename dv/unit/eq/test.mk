@@ -9,7 +9,7 @@ EQ_SVA := dv/sva/dvk_meq_sva.sv dv/sva/dvk_mup_sva.sv
 # the full lane code, so they only added time.
 EQ_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j 8
 
-$(BUILD)/eq/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv
+$(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv
 	mkdir -p $(@D)
 	$(VERILATOR) $(EQ_VFLAGS) -GSPC=$(EQ_SPC) --top-module tb_eq --Mdir $(@D) -o Vtb_eq \
 	  $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
@@ -19,6 +19,9 @@ $(BUILD)/eq/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit
 test-eq:
 	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) exact pairing conv fallback
+	# at SPC=4 the history takes three beats, so its count is exercised
+	$(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq
+	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) exact
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model
 test-eq_latency:

@@ -16,8 +16,9 @@ Equivalent mutants
 ------------------
 
 A mutant that no test can kill because it does not change the logic is
-proved equivalent with eqy and listed in ``waived.txt`` with its reason, one
-line per id. At most two rows may be waived. The proofs are in ``eqy/``, one
+proved equivalent and listed in ``equivalent.txt`` with its proof, one line
+per id. A survivor with neither a test nor a proof may be waived in
+``waived.txt`` with its reason, and at most two rows may be. The proofs are in ``eqy/``, one
 ``.eqy`` per row, and each is run from the repository root:
 
 .. code-block:: sh
