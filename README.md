@@ -87,8 +87,12 @@ chain does not reach LOCKED yet (see known issues).
 | `make test TEST=foe` | Coarse estimate within 19.6 MHz across ±4.8 GHz (±Rs/8 taken modulo Rs/4 at the edge) |
 | `make test TEST=frm` | 12 scenarios, 32,972 beats bit-exact against the model, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart |
 | `make test TEST=dmp` | 295,680 LLR fields per build bit-exact against brute-force max-log; noise variance 237 to 230 with 20 erased pilots per polarization |
-| `make test TEST=top_front` | FE, CDC, TED and RSM streams bit-exact against the reference model at the top level over about 8,180 beats at N=32 and N=128, apart from the bank id (fails, see known issues) |
+| `make test TEST=top_front` | FE, CDC, TED and RSM streams, the bank ids and the tone metric bit-exact against the reference model at the top level over about 8,180 beats at N=32 and N=128; the sequencer state differs in 2 of 9,055 clocks at N=32 (fails, see known issues) |
+| `make test TEST=regs` | Every register's reset value and access, every PSLVERR case on both builds, back-to-back transfers with one wait state, an access in the first clock after reset |
+| `make test TEST=seq` | Sequencer fall-backs from directed stimuli: 14 retries over 8,317 clocks, every LLR erased outside LOCKED |
+| `make test` | 30 passed, 0 failed, and the 4 listed known issues failed (`cdc_os`, `top_front`, `reset`, `fw_customer`), on a clean clone with `.ci/run` |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction at depth 12 |
+| `make mutants` | 27 rows of the ten units whose own tests pass: 23 killed by their tests, 3 proved equivalent (M11 by eqy, M16 and M30 by Yosys's equivalence passes) and 1 waived with its reason (M26). The 3 CDC rows wait for `cdc_os` to pass |
 | `make lint-product` | Verilator `-Wall` at SPC=64, NFFT=256, default build: clean, 9 minutes and 7.9 GB (the reduced build was not run at this size) |
 
 ## Known issues
@@ -100,11 +104,11 @@ Each failing test below stays in the suite and is listed in
 |---|---|
 | The chain does not reach LOCKED (`acq`, `los_relock`, `fw_customer` fail) | On the example channel the sequencer falls back with a gearbox overflow and state timeouts. The accuracy, acquisition and robustness targets are therefore not measured, and the customer's firmware sequence polls STATUS until the watchdog ends it. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against a -20 dB limit. A floating-point overlap-save with exact coefficients reaches only -19.5 dB there, and the offset estimate costs up to 1.4 dB more. |
-| `top_front` fails at NFFT=32 | The design leaves FO_COARSE one clock before the model. The FOE part of the model predates the FOE chapter. Every front-end stream matches bit for bit. |
+| `top_front` fails at NFFT=32 | The design leaves FO_COARSE one clock before the model, whose FOE part predates the FOE chapter. Every front-end stream matches bit for bit. |
 | `reset` fails | From a random initial state some unit checkers fire at the first clock edge, before the reset has reached the units. |
 | TED at N=32 with DGD = T/2 | For seeds 3 to 5 the loop does not settle (the `ted` test fails at SEED=4). CI runs seed 1. |
 | Scoreboard | The top-level scoreboard compares the front-end streams only. MEQ to DMP streams, LLRs, erasures and monitors are not yet compared with the model at the top level. |
 | Not built | Blind dispersion scan, pilot-aided phase recovery, slip detection and correction, misalignment checks in LOCKED, tap-centroid recentering and re-seed, DGD monitor, snapshot buffer. |
 | Not run | Synthesis and layout (`make synth`, `make pnr`), the gate-level run from X, coverage. Yosys elaboration at SPC=64, NFFT=256 ran out of memory after 6.5 minutes, so `make elab` runs at SPC=8, NFFT=32. |
 | Test plan cases not written | Dropouts at every position in a beat and a clipping burst over a training word at the top level, acquisition at ±4.8 GHz with dispersion, slip and shift cases, pilot-aided cases and the 45-degree PDL corner. |
-| CI time | `make check` takes longer than the ten minutes aimed at, mostly Verilator builds of the unit and top-level testbenches and the mutant runs. |
+| CI time | `make check` took 26 minutes up to the end of `make formal` on a clean clone on 8 cores, against the ten minutes aimed at, mostly Verilator builds of the testbenches (`top_front` alone 10 minutes). `make mutants` took 12 minutes more. |
