@@ -42,19 +42,17 @@ check: lint elab test formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
+vl_lint = $(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top $(call vl_params,$(1))
+
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
-	  $(call vl_params,$(CHECK_SIZES) $(BUILD_FULL))
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
-	  $(call vl_params,$(CHECK_SIZES) $(BUILD_MIN))
+	$(call vl_lint,$(CHECK_SIZES) $(BUILD_FULL))
+	$(call vl_lint,$(CHECK_SIZES) $(BUILD_MIN))
 
 # Verilator at the product size takes about 9 minutes and 8 GB, so it runs
 # outside CI
 lint-product:
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
-	  $(call vl_params,$(PRODUCT_SIZES) $(BUILD_FULL))
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module dvk_top \
-	  $(call vl_params,$(PRODUCT_SIZES) $(BUILD_MIN))
+	$(call vl_lint,$(PRODUCT_SIZES) $(BUILD_FULL))
+	$(call vl_lint,$(PRODUCT_SIZES) $(BUILD_MIN))
 
 lint-slang:
 	slang --quiet -Irtl -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_FULL))

@@ -26,27 +26,31 @@ def load(path):
     return rows
 
 
-def run_one(row, build, timeout):
+def mutate_lines(lines, row):
+    """Apply the row to the file's lines in place; return the line index, or None if gone."""
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line may have moved since the draw, so take the nearest match
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return None
+        index = min(matches, key=lambda number: abs(number - index))
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    return index
+
+
+def run_one(row, files, build, timeout):
     copy = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(copy, ignore_errors=True)
-    files = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
     for name in files:
-        if not os.path.exists(name):
-            continue
         target = os.path.join(copy, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved since the draw, so look for it once
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return row, "line gone", ""
-        index = min(matches, key=lambda number: abs(number - index))
-    lines[index] = lines[index].replace(row["old"], row["new"])
+    if mutate_lines(lines, row) is None:
+        return row, "line gone", ""
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     env = dict(os.environ, BUILD="build")
@@ -84,10 +88,11 @@ def main():
 
     with open(args.units) as handle:
         units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    rows = [row for row in load(args.table) if row["unit"] in units]
+    table = load(args.table)
+    rows = [row for row in table if row["unit"] in units]
     if args.ids:
         wanted = set(args.ids.split(","))
-        rows = [row for row in load(args.table) if row["id"] in wanted]
+        rows = [row for row in table if row["id"] in wanted]
     if args.test:
         rows = [dict(row, test=args.test) for row in rows]
     if not rows:
@@ -110,9 +115,11 @@ def main():
     # a mutant proved equivalent to the design cannot be killed by any test
     waived.update(reasons(args.equivalent))
     build = os.environ.get("BUILD", "build")
+    listed = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
+    files = [name for name in listed if os.path.exists(name)]
     survivors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, _ in pool.map(lambda r: run_one(r, build, args.timeout), rows):
+        for row, outcome, _ in pool.map(lambda r: run_one(r, files, build, args.timeout), rows):
             print(f"{row['id']} {row['unit']:4s} {row['file']}:{row['line']} {row['test']:12s} {outcome}")
             sys.stdout.flush()
             if outcome != "killed":

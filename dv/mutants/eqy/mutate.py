@@ -5,7 +5,7 @@ import sys
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run import load  # noqa: E402
+from run import load, mutate_lines  # noqa: E402
 
 
 def main():
@@ -21,15 +21,10 @@ def main():
     with open(row["file"]) as handle:
         lines = handle.read().split("\n")
 
-    # same line search as the runner, the line may have moved since the draw
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            print(f"FAIL {ident}: line gone from {row['file']}")
-            return 1
-        index = min(matches, key=lambda number: abs(number - index))
-    lines[index] = lines[index].replace(row["old"], row["new"])
+    index = mutate_lines(lines, row)
+    if index is None:
+        print(f"FAIL {ident}: line gone from {row['file']}")
+        return 1
 
     os.makedirs(outdir, exist_ok=True)
     target = os.path.join(outdir, os.path.basename(row["file"]))
