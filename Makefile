@@ -19,6 +19,8 @@ YOSYS ?= yosys
 # default build and the build with the CDC, 64QAM and snapshot left out
 BUILD_FULL := CDC_EN=1 QAM64_EN=1 SNAP_EN=1
 BUILD_MIN := CDC_EN=0 QAM64_EN=0 SNAP_EN=0
+FEATURES_full := $(BUILD_FULL)
+FEATURES_min := $(BUILD_MIN)
 CHECK_SIZES := SPC=$(SPC) NFFT=$(NFFT)
 PRODUCT_SIZES := SPC=64 NFFT=256
 
@@ -34,11 +36,20 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include model/model.mk
 
-.PHONY: all check lint lint-verilator lint-slang lint-format elab lint-product test test-list formal mutants synth pnr clean
+.PHONY: all check check-parallel lint lint-verilator lint-slang lint-format elab elab-full elab-min lint-product \
+  test test-list formal mutants synth pnr clean
 
 all: check
 
-check: lint elab test formal mutants
+# Lint, elaboration and the proofs run beside the tests, each target's output
+# kept together, and the mutants run after them.
+CHECK_JOBS ?= 4
+
+check:
+	$(MAKE) -j$(CHECK_JOBS) --output-sync=target check-parallel
+	$(MAKE) mutants
+
+check-parallel: lint elab test formal
 
 lint: lint-verilator lint-slang lint-format
 
@@ -70,16 +81,19 @@ lint-format:
 ELAB_SCRIPT = hierarchy -check -top dvk_top; proc; opt_clean; check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; stat
 
-elab:
-	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/full.log \
-	  -p 'read_slang -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_FULL)); $(ELAB_SCRIPT)'
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/min.log \
-	  -p 'read_slang -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(BUILD_MIN)); $(ELAB_SCRIPT)'
+elab: elab-full elab-min
 	@echo "elab: both builds clean at $(CHECK_SIZES)"
 
+elab-full elab-min: elab-%:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	  -p 'read_slang -f $(RTL_F) --top dvk_top $(call vl_params,$(CHECK_SIZES) $(FEATURES_$*)); $(ELAB_SCRIPT)'
+
+# The runner starts its own makes, which must not join this make's job server,
+# or the Verilator builds inside them would be limited to its few job slots.
 test:
-	python3 dv/run_tests.py --test $(TEST)
+	MAKEFLAGS='$(filter-out -j% --jobserver-auth=% --jobserver-fds=%,$(MAKEFLAGS))' \
+	  python3 dv/run_tests.py --test $(TEST)
 
 test-list:
 	@echo $(UNIT_TESTS) $(filter-out $(if $(filter all,$(TEST)),$(LONG_TESTS)),$(TOP_TESTS))
@@ -90,23 +104,47 @@ formal: $(addprefix formal-,$(FORMAL_TESTS))
 mutants:
 	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
 
-# OpenROAD flow on ASAP7, one unit at a time (outside CI)
+# OpenROAD flow on ASAP7, one unit or sub-module at a time (outside CI)
 FLOW_HOME ?= /opt/orfs/flow
 SYN_UNIT ?= dvk_fe
 SYN_SPC ?= 4
 SYN_NFFT ?= 16
-SYN_WORK = $(CURDIR)/$(BUILD)/syn/$(SYN_UNIT)_p$(SYN_SPC)
+SYN_SLICE ?=
+SYN_BLACKBOXES ?=
+include syn/slices.mk
+
+# a slice is one sub-module with the parameters its unit gives it
+SYN_SLICE_DEF = $(slice_$(SYN_SLICE))
+ifneq ($(SYN_SLICE),)
+ifeq ($(strip $(SYN_SLICE_DEF)),)
+$(error no slice $(SYN_SLICE) in syn/slices.mk)
+endif
+override SYN_UNIT := $(word 1,$(SYN_SLICE_DEF))
+SYN_NAME = $(SYN_SLICE)
+else
+SYN_NAME = $(SYN_UNIT)
+endif
+
+SYN_TAG = p$(SYN_SPC)_n$(SYN_NFFT)
+SYN_WORK = $(CURDIR)/$(BUILD)/syn/$(SYN_NAME)$(if $(SYN_BLACKBOXES),_shell)_$(SYN_TAG)
+SYN_SIZES = SPC $(SYN_SPC) NFFT $(SYN_NFFT)
 SYN_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
-  DESIGN_NAME=$(SYN_UNIT) SYN_TAG=p$(SYN_SPC) SYN_DIR=$(CURDIR)/syn SYN_RTL_DIR=$(CURDIR)/rtl \
-  SYN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(RTL_SRC))" SYN_PARAMS="SPC $(SYN_SPC) NFFT $(SYN_NFFT)"
+  DESIGN_NAME=$(SYN_UNIT) SYN_TAG=$(SYN_TAG) SYN_BLACKBOXES="$(SYN_BLACKBOXES)" SYN_DIR=$(CURDIR)/syn SYN_RTL_DIR=$(CURDIR)/rtl \
+  SYN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(RTL_SRC))"
+SYN_PARAMS_CMD = $(if $(SYN_SLICE),python3 syn/slice_params.py --filelist $(RTL_F) --incdir rtl \
+  --top $(word 2,$(SYN_SLICE_DEF)) --scope '$(word 3,$(SYN_SLICE_DEF))' --module $(SYN_UNIT) $(SYN_SIZES),echo $(SYN_SIZES))
 
 synth:
 	mkdir -p $(SYN_WORK)
-	TMPDIR=/tmp $(SYN_FLOW) synth
+	params="$$($(SYN_PARAMS_CMD))" || exit 1; \
+	TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params" synth || exit 1; \
+	SYN_PRE_PLACE=1 TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params" \
+	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=1_3_report run
 
 pnr:
 	mkdir -p $(SYN_WORK)
-	TMPDIR=/tmp $(SYN_FLOW)
+	params="$$($(SYN_PARAMS_CMD))" || exit 1; \
+	TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params"
 
 clean:
 	rm -rf $(BUILD)
