@@ -17,6 +17,7 @@ module dvk_cdc #(
     s_smp_suspect,
     cfg_cd_mode,
     cfg_cd_span,
+    cfg_cd_range,
     s_tone_valid,
     s_tone_metric,
     s_tone_bank,
@@ -43,6 +44,7 @@ module dvk_cdc #(
   input wire s_smp_suspect;
   input wire [2-1:0] cfg_cd_mode;
   input wire [DVK_CD_W-1:0] cfg_cd_span;
+  input wire [DVK_CD_RANGE_W-1:0] cfg_cd_range;
   input wire s_tone_valid;
   input wire [DVK_TONE_W-1:0] s_tone_metric;
   input wire s_tone_bank;
@@ -74,6 +76,8 @@ module dvk_cdc #(
   localparam integer SMP_LAT = 2 * FFT_LAT + 5;
   localparam integer GEN_LANES = 4;
   localparam integer COEF_W = 32;
+  localparam integer COEF_FRAC = COEF_W / 2 - 2;
+  localparam integer PROD_W = DATA_W + COEF_W / 2;
   localparam integer CNT_W = $clog2(HIST_BEATS + 1);
   localparam integer SPAN_LIMIT = 1023;
 
@@ -234,8 +238,14 @@ module dvk_cdc #(
         end
       end
 
-      // request as the generator clamps it
-      wire signed [DVK_CD_W-1:0] span_req = span_req_reg;
+      // scan or register request, as the generator clamps it
+      wire scan_own;
+      wire [DVK_CD_W-1:0] scan_span;
+      wire scan_done;
+      wire scan_fail;
+      wire build_start;
+      wire [DVK_CD_W-1:0] span_use = scan_own ? scan_span : span_req_reg;
+      wire signed [DVK_CD_W-1:0] span_req = span_use;
       wire signed [DVK_CD_W-1:0] span_limit = SPAN_LIMIT[DVK_CD_W-1:0];
       wire [DVK_CD_W-1:0] span_req_clamp = (span_req > span_limit) ? span_limit :
           ((span_req < -span_limit) ? -span_limit : span_req);
@@ -257,15 +267,16 @@ module dvk_cdc #(
           .SPAN_W(DVK_CD_W),
           .SPAN_LIMIT(SPAN_LIMIT)
       ) u_coef (
-          .clk     (clk),
-          .rst_n   (reset_n_reg),
-          .restart (acq_restart),
-          .req_span(span_req_reg),
-          .offset  (offset),
-          .wr_valid(gen_valid),
-          .wr_first(gen_first),
-          .wr_data (gen_data),
-          .wr_span (gen_span)
+          .clk        (clk),
+          .rst_n      (reset_n_reg),
+          .restart    (acq_restart),
+          .req_span   (span_use),
+          .offset     (offset),
+          .wr_valid   (gen_valid),
+          .wr_first   (gen_first),
+          .wr_data    (gen_data),
+          .wr_span    (gen_span),
+          .build_start(build_start)
       );
 
       dvk_cdc_bank #(
@@ -288,7 +299,34 @@ module dvk_cdc #(
 
       assign bank_ready = bank_valid;
       assign cd_est = active_span;
-      assign cd_done = bank_valid && (active_span == span_req_clamp);
+      assign cd_done = bank_valid && (active_span == span_req_clamp) &&
+          ((cfg_cd_mode != DVK_CD_SCAN) || scan_done);
+      assign cd_fail = scan_fail;
+
+      // blind scan
+      dvk_cdc_scan #(
+          .SPC (SPC),
+          .NFFT(NFFT)
+      ) u_scan (
+          .clk          (clk),
+          .rst_n        (reset_n_reg),
+          .restart      (acq_restart),
+          .seq_state    (seq_state),
+          .cfg_cd_mode  (cfg_cd_mode),
+          .cfg_cd_span  (cfg_cd_span),
+          .cfg_cd_range (cfg_cd_range),
+          .build_start  (build_start),
+          .active_bank  (coef_bank),
+          .s_bin_valid  (m_bin_valid),
+          .s_bin_bank   (bin_bank),
+          .s_tone_valid (s_tone_valid),
+          .s_tone_metric(s_tone_metric),
+          .s_tone_bank  (s_tone_bank),
+          .scan_own     (scan_own),
+          .scan_span    (scan_span),
+          .scan_done    (scan_done),
+          .scan_fail    (scan_fail)
+      );
 
       // bank id alongside the bank multiply
       reg [2:0] bank_pipe_reg;
@@ -307,17 +345,70 @@ module dvk_cdc #(
 
       for (p = 0; p < 2; p = p + 1) begin : g_pol_comp
         for (k = 0; k < NFFT; k = k + 1) begin : g_bin
+          wire [2*PROD_W-1:0] prod;
+          wire [DATA_W-1:0] data_re;
+          wire [DATA_W-1:0] data_im;
+          wire [DVK_BIN_W-1:0] bin_re;
+          wire [DVK_BIN_W-1:0] bin_im;
+
           dvk_cdc_cmul #(
-              .DATA_W(DATA_W),
-              .COEF_W(COEF_W / 2),
-              .BIN_W (DVK_BIN_W)
+              .A_W  (DATA_W),
+              .B_W  (COEF_W / 2),
+              .OUT_W(PROD_W)
           ) u_cmul (
               .clk   (clk),
-              .s_data(fft_out[(p*NFFT+k)*WORD_W+:WORD_W]),
-              .coef  (coef[k*COEF_W+:COEF_W]),
-              .m_data(ifft_in[(p*NFFT+k)*WORD_W+:WORD_W]),
-              .m_bin (bin_out[(p*NFFT+k)*BIN_WORD_W+:BIN_WORD_W])
+              .s_a   (fft_out[(p*NFFT+k)*WORD_W+:WORD_W]),
+              .s_b   (coef[k*COEF_W+:COEF_W]),
+              .m_prod(prod)
           );
+
+          // round to the IFFT word and to the bin word
+          dvk_rnd_sat #(
+              .IN_W (PROD_W),
+              .SHIFT(COEF_FRAC),
+              .OUT_W(DATA_W)
+          ) u_rnd_data_re (
+              .din (prod[PROD_W-1:0]),
+              .dout(data_re)
+          );
+
+          dvk_rnd_sat #(
+              .IN_W (PROD_W),
+              .SHIFT(COEF_FRAC),
+              .OUT_W(DATA_W)
+          ) u_rnd_data_im (
+              .din (prod[2*PROD_W-1:PROD_W]),
+              .dout(data_im)
+          );
+
+          dvk_rnd_sat #(
+              .IN_W (PROD_W),
+              .SHIFT(COEF_FRAC + BIN_SHIFT),
+              .OUT_W(DVK_BIN_W)
+          ) u_rnd_bin_re (
+              .din (prod[PROD_W-1:0]),
+              .dout(bin_re)
+          );
+
+          dvk_rnd_sat #(
+              .IN_W (PROD_W),
+              .SHIFT(COEF_FRAC + BIN_SHIFT),
+              .OUT_W(DVK_BIN_W)
+          ) u_rnd_bin_im (
+              .din (prod[2*PROD_W-1:PROD_W]),
+              .dout(bin_im)
+          );
+
+          reg [WORD_W-1:0] data_reg;
+          reg [BIN_WORD_W-1:0] bin_reg;
+
+          always @(posedge clk) begin
+            data_reg <= {data_im, data_re};
+            bin_reg  <= {bin_im, bin_re};
+          end
+
+          assign ifft_in[(p*NFFT+k)*WORD_W+:WORD_W] = data_reg;
+          assign bin_out[(p*NFFT+k)*BIN_WORD_W+:BIN_WORD_W] = bin_reg;
         end
 
         dvk_cdc_fft #(
@@ -354,15 +445,12 @@ module dvk_cdc #(
         end
       end
 
-      // The blind scan that will read the tone metric is not built yet.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_tone = s_tone_valid ^ s_tone_bank ^ (|s_tone_metric);
-      /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_bypass
       assign bank_ready = 1'b1;
       assign bin_bank = 1'b0;
       assign cd_est = {DVK_CD_W{1'b0}};
       assign cd_done = 1'b0;
+      assign cd_fail = 1'b0;
 
       // bins without a bank
       wire [2*NFFT*WORD_W-1:0] fft_late;
@@ -400,7 +488,7 @@ module dvk_cdc #(
       // Without the compensator there is no dispersion setting or scan.
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_cfg = s_tone_valid ^ s_tone_bank ^ (|s_tone_metric) ^ (|cfg_cd_mode) ^
-          (|cfg_cd_span);
+          (|cfg_cd_span) ^ (|cfg_cd_range);
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -413,6 +501,5 @@ module dvk_cdc #(
   assign m_bin_data = bin_out;
   assign m_bin_bank = bin_bank;
   assign m_bin_offset = offset;
-  assign cd_fail = 1'b0;
 
 endmodule

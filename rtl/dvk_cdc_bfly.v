@@ -25,8 +25,6 @@ module dvk_cdc_bfly #(
   wire signed [ SUM_W-1:0] a_im_ext = {a_im[DATA_W-1], a_im};
   wire signed [ SUM_W-1:0] b_re_ext = {b_re[DATA_W-1], b_re};
   wire signed [ SUM_W-1:0] b_im_ext = {b_im[DATA_W-1], b_im};
-  wire signed [  TW_W-1:0] tw_re = twiddle[TW_W-1:0];
-  wire signed [  TW_W-1:0] tw_im = twiddle[2*TW_W-1:TW_W];
 
   // sum and difference
   reg signed  [ SUM_W-1:0] sum_re_reg;
@@ -41,35 +39,29 @@ module dvk_cdc_bfly #(
     dif_im_reg <= a_im_ext - b_im_ext;
   end
 
-  // twiddle products
-  // The top product bit only repeats the sign because |W| <= 2^TW_FRAC.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [MUL_W-1:0] prod_rr_reg;
-  reg signed [MUL_W-1:0] prod_ii_reg;
-  reg signed [MUL_W-1:0] prod_ri_reg;
-  reg signed [MUL_W-1:0] prod_ir_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // twiddle product, |a - b| |W| stays below 2^(ACC_W-1)
+  wire [2*ACC_W-1:0] low;
+
+  dvk_cdc_cmul #(
+      .A_W  (SUM_W),
+      .B_W  (TW_W),
+      .OUT_W(ACC_W)
+  ) u_cmul (
+      .clk   (clk),
+      .s_a   ({dif_im_reg, dif_re_reg}),
+      .s_b   (twiddle),
+      .m_prod(low)
+  );
+
+  // sum alongside the product
   reg signed [SUM_W-1:0] up_re_reg;
   reg signed [SUM_W-1:0] up_im_reg;
-
-  always @(posedge clk) begin
-    prod_rr_reg <= dif_re_reg * tw_re;
-    prod_ii_reg <= dif_im_reg * tw_im;
-    prod_ri_reg <= dif_re_reg * tw_im;
-    prod_ir_reg <= dif_im_reg * tw_re;
-    up_re_reg   <= sum_re_reg;
-    up_im_reg   <= sum_im_reg;
-  end
-
-  // product sums, |a - b| |W| stays below 2^(ACC_W-1)
-  reg signed [ACC_W-1:0] low_re_reg;
-  reg signed [ACC_W-1:0] low_im_reg;
   reg signed [SUM_W-1:0] up2_re_reg;
   reg signed [SUM_W-1:0] up2_im_reg;
 
   always @(posedge clk) begin
-    low_re_reg <= prod_rr_reg[ACC_W-1:0] - prod_ii_reg[ACC_W-1:0];
-    low_im_reg <= prod_ri_reg[ACC_W-1:0] + prod_ir_reg[ACC_W-1:0];
+    up_re_reg  <= sum_re_reg;
+    up_im_reg  <= sum_im_reg;
     up2_re_reg <= up_re_reg;
     up2_im_reg <= up_im_reg;
   end
@@ -103,7 +95,7 @@ module dvk_cdc_bfly #(
       .SHIFT(TW_FRAC + SCALE),
       .OUT_W(DATA_W)
   ) u_rnd_b_re (
-      .din (low_re_reg),
+      .din (low[ACC_W-1:0]),
       .dout(out_b_re)
   );
 
@@ -112,7 +104,7 @@ module dvk_cdc_bfly #(
       .SHIFT(TW_FRAC + SCALE),
       .OUT_W(DATA_W)
   ) u_rnd_b_im (
-      .din (low_im_reg),
+      .din (low[2*ACC_W-1:ACC_W]),
       .dout(out_b_im)
   );
 

@@ -16,7 +16,8 @@ module dvk_cdc_coef #(
     output wire                wr_valid,
     output wire                wr_first,
     output wire [LANES*32-1:0] wr_data,
-    output wire [  SPAN_W-1:0] wr_span
+    output wire [  SPAN_W-1:0] wr_span,
+    output wire                build_start
 );
 
   localparam integer LOG_N = $clog2(NFFT);
@@ -115,6 +116,7 @@ module dvk_cdc_coef #(
 
   assign wr_valid = valid_pipe_reg[LANE_DEPTH-1];
   assign wr_first = first_pipe_reg[LANE_DEPTH-1];
-  assign wr_span  = span_clamp_reg;
+  assign wr_span = span_clamp_reg;
+  assign build_start = (count_reg == {COUNT_W{1'b0}});
 
 endmodule

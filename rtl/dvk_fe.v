@@ -70,7 +70,7 @@ module dvk_fe #(
   localparam integer JOIN = (L2 + 6 > 10) ? L2 + 6 : 10;
   localparam integer SUS_PAD = JOIN - AT_SUS;
   localparam integer DATA_PAD = JOIN - 10;
-  localparam integer BURST = SPC / 4;
+  localparam integer BURST = 2 * SPC;
   localparam signed [G_W+2:0] LIMIT = 19'sd32767;
   localparam [3:0] DEBOUNCE_LAST = 4'd15;
   localparam [6:0] SETTLE_LAST = 7'd95;
@@ -510,7 +510,7 @@ module dvk_fe #(
     sus_reg <= event_reg || (hold_reg != {HOLD_W{1'b0}});
     if (!rst_reg) begin
       meter_reg <= {DVK_POW_W{1'b0}};
-      hold_reg  <= {HOLD_W{1'b0}};
+      hold_reg  <= SETTLE[HOLD_W-1:0];
     end else begin
       if (raw_valid_reg[AT_EVENT]) begin
         meter_reg <= meter_reg - (meter_reg >> 3) + (pw_reg >> 3);
@@ -533,26 +533,28 @@ module dvk_fe #(
   reg settled_reg;
   reg [6:0] settle_count_reg;
 
+  wire los_disagree = (meter_reg < cfg_los_level) != los_reg;
+  wire los_flip = raw_valid_reg[AT_SUS] && los_disagree && (debounce_reg == DEBOUNCE_LAST);
+  wire los_next = los_flip ? !los_reg : los_reg;
+
   always @(posedge clk) begin
     if (!rst_reg) begin
       los_reg <= 1'b1;
       debounce_reg <= 4'd0;
     end else if (raw_valid_reg[AT_SUS]) begin
-      if ((meter_reg < cfg_los_level) != los_reg) begin
-        if (debounce_reg == DEBOUNCE_LAST) begin
-          los_reg <= !los_reg;
-          debounce_reg <= 4'd0;
-        end else begin
-          debounce_reg <= debounce_reg + 4'd1;
-        end
+      los_reg <= los_next;
+      if (los_disagree && !los_flip) begin
+        debounce_reg <= debounce_reg + 4'd1;
       end else begin
         debounce_reg <= 4'd0;
       end
     end
-    if (!rst_reg || acq_restart || los_reg) begin
+
+    // A beat counts towards settling only when LOS was clear before and after it.
+    if (!rst_reg || acq_restart || los_next) begin
       settled_reg <= 1'b0;
       settle_count_reg <= 7'd0;
-    end else if (raw_valid_reg[AT_SUS] && !settled_reg) begin
+    end else if (raw_valid_reg[AT_SUS] && !los_reg && !settled_reg) begin
       if (settle_count_reg == SETTLE_LAST) begin
         settled_reg <= 1'b1;
       end

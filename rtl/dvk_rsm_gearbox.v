@@ -83,8 +83,19 @@ module dvk_rsm_gearbox #(
   endgenerate
 
   // append behind the held samples
+  // The shift moves whole slots, one level per bit of occ_reg, so synthesis
+  // does not build a bit-granular shifter for the product occ_reg * TAG_W.
+  reg [ALL_N*TAG_W-1:0] shifted;
+
+  integer level;
   always @(*) begin
-    combined = held | ((skip ? arriving >> TAG_W : arriving) << (occ_reg * TAG_W));
+    shifted = skip ? arriving >> TAG_W : arriving;
+    for (level = 0; level < OCC_W; level = level + 1) begin
+      if (occ_reg[level]) begin
+        shifted = shifted << ((1 << level) * TAG_W);
+      end
+    end
+    combined = held | shifted;
     if (emit) begin
       buffer_next = combined[OUT_N*TAG_W+:CAP*TAG_W];
     end else begin

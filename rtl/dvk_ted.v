@@ -1,4 +1,4 @@
-// Godard timing detector, PI loop filter and NCO.
+// Godard timing detector, frequency-aided PI loop filter and NCO.
 // Each bins beat contributes the 2x2 matrix of band-edge products between
 // the polarizations. The matrix is scaled to a common exponent and its
 // determinant goes through a CORDIC: half its angle is the timing phase, the
@@ -78,7 +78,8 @@ module dvk_ted #(
   localparam integer LOCK_LAST_INT = LOCK_COUNT - 1;
   localparam [COUNT_W-1:0] LOCK_LAST = LOCK_LAST_INT[COUNT_W-1:0];
   localparam integer MU_FRAC = 15;
-  localparam integer KI_SHIFT = 11;
+  localparam integer KI_SHIFT = 13;
+  localparam integer KF_SHIFT = 12;
   localparam integer KP_SHIFT = 5;
   localparam integer TONE_SHIFT = 8;
   localparam integer NCO_W = DVK_MU_W + 9;
@@ -408,6 +409,8 @@ module dvk_ted #(
   reg lf_valid_reg;
   reg signed [INT_W-1:0] lf_sum_reg;
   reg signed [INT_W-1:0] lf_prop_reg;
+  reg signed [15:0] err_last_reg;
+  reg signed [15:0] lf_diff_reg;
   reg lf_int_valid_reg;
   reg signed [INT_W-1:0] lf_prop_d_reg;
   reg signed [INT_W-1:0] integ_reg;
@@ -420,7 +423,10 @@ module dvk_ted #(
   wire signed [INT_W-1:0] err_wide = {{(INT_W - 16) {err_reg[15]}}, err_reg};
   wire signed [INT_W-1:0] int_term = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT);
   wire signed [INT_W-1:0] prop_term = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT);
-  wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg};
+  wire signed [INT_W-1:0] diff_wide = {{(INT_W - 16) {lf_diff_reg[15]}}, lf_diff_reg};
+  wire signed [INT_W-1:0] freq_term = (diff_wide <<< 13) >>> (LOG2_LANES + KF_SHIFT);
+  wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
+      {freq_term[INT_W-1], freq_term};
   wire signed [INT_W:0] integ_limit = {1'b0, INTEG_LIMIT};
   wire signed [INT_W-1:0] step_sum = (integ_reg >>> 8) + lf_prop_d_reg;
   wire signed [INT_W-1:0] step_limit = STEP_LIMIT_W;
@@ -436,6 +442,7 @@ module dvk_ted #(
     if (!rst_reg || !loop_run) begin
       lf_valid_reg <= 1'b0;
       lf_int_valid_reg <= 1'b0;
+      err_last_reg <= 16'sd0;
       integ_reg <= {INT_W{1'b0}};
       step_reg <= {DVK_STEP_W{1'b0}};
       step_use_reg <= {DVK_STEP_W{1'b0}};
@@ -445,6 +452,9 @@ module dvk_ted #(
     end else begin
       lf_valid_reg <= err_valid_reg;
       lf_int_valid_reg <= lf_valid_reg;
+      if (err_valid_reg) begin
+        err_last_reg <= err_reg;
+      end
       if (lf_valid_reg) begin
         if (integ_sum > integ_limit) begin
           integ_reg <= integ_limit[INT_W-1:0];
@@ -469,6 +479,7 @@ module dvk_ted #(
       adv_long_reg  <= move_long[DVK_MU_W+1:0];
     end
     lf_sum_reg <= int_term;
+    lf_diff_reg <= err_reg - err_last_reg;
     lf_prop_reg <= prop_term;
     lf_prop_d_reg <= lf_prop_reg;
   end

@@ -24,6 +24,7 @@ s_smp_*            in   samples from the FE, see the design overview
 seq_state          in   sequencer state, the offset tracker runs outside IDLE
 cfg_cd_mode        in   DVK_CD_MANUAL, DVK_CD_HELD or DVK_CD_SCAN
 cfg_cd_span        in   requested span S, signed, 1/8 symbol per LSB
+cfg_cd_range       in   half-width of the blind scan, whole symbols, 0 for the limit
 s_tone_*           in   clock-tone metric and the bank id of its bins
 m_smp_*            out  compensated samples, same packing and level as s_smp
 m_bin_valid        out  one bins beat for every valid sample beat
@@ -32,7 +33,7 @@ m_bin_bank         out  id (0 or 1) of the bank that multiplied these bins
 m_bin_offset       out  spectral offset estimate, Fs/65,536 per LSB, signed
 cd_est             out  span of the active bank after the clamp, 1/8 symbol per LSB
 cd_done            out  the active bank was built from the requested span
-cd_fail            out  always 0, because the blind scan is not built
+cd_fail            out  the blind scan found no peak
 =================  ===  =======================================================
 
 Frame and history
@@ -172,17 +173,176 @@ this delay a span up to (N-2P)/2 symbols fits the overlap at any offset.
 Span request and modes
 ----------------------
 
-The generator builds from a span request register. In DVK_CD_MANUAL and
-DVK_CD_SCAN the register follows ``cfg_cd_span`` one clock later. In
-DVK_CD_HELD it keeps its value, so the last loaded span stays. Reset clears it
-to 0. The blind scan is not built. Scan mode therefore behaves as manual mode,
-the ``s_tone_*`` inputs are not used, and ``cd_fail`` is never set. The scan
-will drive the span request in place of ``cfg_cd_span``.
+The generator builds from a span request register. In DVK_CD_MANUAL the
+register follows ``cfg_cd_span`` one clock later. In DVK_CD_HELD it keeps its
+value, so the last loaded span stays. In DVK_CD_SCAN it follows
+``cfg_cd_span`` like manual mode until a blind scan starts, and from then on
+the scan owns it (see Blind scan). Reset clears it to 0.
 
 ``cd_est`` is the span that the active bank was built from, after the clamp
 to ±1023, and 0 until the first bank is active. A request of 1,500 therefore
-reads back as 1,023. ``cd_done`` is high while a bank is active and
-``cd_est`` equals the span request register clamped the same way.
+reads back as 1,023. In manual and held mode ``cd_done`` is high while a bank
+is active and ``cd_est`` equals the span request register clamped the same
+way, and ``cd_fail`` is low.
+
+Blind scan
+----------
+
+In DVK_CD_SCAN the CDC finds the span by itself. It gives every trial span
+one bank, scores the trial by the TED's tone metric of the bins that this
+bank multiplied, and sweeps a coarse grid and then a fine grid around the
+best coarse trial. The best trial is loaded and stays loaded.
+
+The clock tone lives in the band-edge bins. A residual span ΔS turns the
+phase of X(a)·conj(X(a+N/2)) by about 2πΔS·δ/((1+β)Rs) across the bins, where
+δ is the distance from the band edge, and the roll-off band is β·Rs wide. The
+products then stop adding up once ΔS reaches about (1+β)/β = 6 symbols, so
+the metric's peak is about 12 symbols wide at its base. We use a coarse step
+of 8 symbols, which leaves the true span within 4 symbols of a coarse trial,
+and a fine step of 1 symbol.
+
+Range and trials
+~~~~~~~~~~~~~~~~
+
+All spans are in 1/8 symbol. Let G = 4(N-2P), the span limit (N-2P)/2 in
+those units (448 at P=8 and N=128, 512 at the product size). The half-width
+is R = 8·``cfg_cd_range``, or G when ``cfg_cd_range`` is 0, and the centre
+C is ``cfg_cd_span``. The scan covers
+
+.. math::
+
+    lo = \mathrm{clamp}(C - R, -G, G), \qquad hi = \mathrm{clamp}(C + R, -G, G)
+
+The coarse trials are lo, lo + 64, lo + 128 and so on, up to the last one not
+above hi, so there are Nc = floor((hi - lo)/64) + 1 of them (15 at P=8,
+N=128 and 17 at the product size, for the whole range). With b the best
+coarse trial, the Nf = 8 fine trials are b - 32, b - 24, b - 16, b - 8,
+b + 8, b + 16, b + 24 and b + 32 in this order, each clamped to [lo, hi]. Trials
+are numbered from 0 in the order they are built, coarse first.
+
+Start and builds
+~~~~~~~~~~~~~~~~
+
+A scan starts in the clock in which the CDC sees ``seq_state`` at CD_SCAN
+after a clock in which it did not, with ``cfg_cd_mode`` at DVK_CD_SCAN. At the
+edge that ends that clock the scan clears its results, its trial count and
+the tags of both banks, and loads its request register with
+``cfg_cd_span``. At the next edge it forms C - R and C + R, and at the edge
+after that it clamps them and loads the first coarse trial, lo, into the
+request. From the scan's start on the generator reads the scan's request
+directly, so a build that starts in the clock after that edge already takes
+trial 0.
+
+The generator keeps running builds back to back, B = N/4 + 15 clocks each.
+Each trial gets K consecutive builds, with
+
+.. math::
+
+    M = 3072 / P, \qquad K = \lceil 3M / (2B) \rceil
+
+where M is the number of readings that score a trial (48 at P=64, 384 at
+P=8). So a trial's banks are active for at least M clocks even when a third
+of the ADC clocks are idle (K = 1 at the product size, 13 at P=8 and N=128,
+26 at P=8 and N=32). In the clock with build clock b = 0 the build latches the
+request. If the request holds a trial, the build is tagged with that trial's
+number, and after the K-th such build the request moves on to the next trial
+of the grid at the same edge. After the last coarse trial's K-th build the
+request keeps that trial and the builds are untagged, until every coarse
+trial has been scored. A reading presented in clock r enters its trial's
+score at the edge that ends clock r+3, and a trial counts as scored from
+that edge on. Call x the first clock after the last coarse trial's K-th build
+in which every coarse trial is scored. The scan forms b - 32 at the end of
+clock x+1 and loads it, clamped, into the request at the end of clock x+2.
+The fine grid ends the same way. With y the first clock after the last fine
+trial's K-th build in which every trial is scored, the scan decides at the
+end of clock y+1.
+A bank carries the tag of the build that wrote it.
+
+Readings
+~~~~~~~~
+
+The TED sends one tone reading for every valid bins beat, in order, tagged
+with the bank id of the bins. The scan numbers the valid bins beats it sends
+on ``m_bin_*`` and the readings it receives on ``s_tone_*``, each modulo
+4096. Reset clears both counts. In the clock of ``acq_restart`` the reading
+count takes the value of the bins count, and a reading presented in that
+clock is not counted, because the TED drops exactly the beats in its
+pipeline at the restart. The reading numbered j is then always the metric of
+the bins beat numbered j.
+
+Trial k starts with the first valid bins beat whose bank carries tag k, and
+its number becomes start_k. The score of trial k is the sum of the metrics of
+the M readings numbered start_k to start_k + M - 1 (16 + log2(M) bits,
+rounded up). The scan keeps start_k, the trial's span and the bank id of its
+first bins beat until the trial is scored, for up to four trials at once.
+Readings outside every window are ignored. Because the numbering is exact,
+the bank id is needed only as a check, and the scan fails when any of these
+holds:
+
+* the first reading of a window carries another bank id than the trial's
+  first bins beat,
+* a bins beat of another trial, or of an untagged bank, follows fewer than M
+  beats of the current trial, so the trial was short,
+* the tag of a new trial is not one more than the tag before, so a trial got
+  no valid beat at all,
+* a fifth trial would have to be kept.
+
+For example, at P=8 and N=128 (B = 47, M = 384, K = 13) trial 3's banks are
+active for 611 clocks, so with an idle ADC clock in five they multiply about
+489 valid beats. If its first beat leaves as bins number 2,000, the readings
+numbered 2,000 to 2,383 form its score, whatever trials 2 and 4 are doing at
+the time.
+
+Decision
+~~~~~~~~
+
+A trial's score replaces the best so far only when it is larger, so a tie
+keeps the earlier trial. The scan also keeps the smallest coarse score. When
+the last fine trial has been scored, the scan decides:
+
+* it fails when a trial was short or missing, or when the best coarse score
+  is not larger than the smallest coarse score plus that score shifted right
+  by 3, that is when the peak stands less than 1/8 above the floor,
+* otherwise the best trial of both grids wins and the request register takes
+  it.
+
+After a win ``cd_done`` follows the rule of manual mode, so it rises when the
+winner's bank is active, and ``cd_est`` then reads the winner. After a
+failure ``cd_fail`` is high until the next scan starts, ``acq_restart`` or
+reset, and the sequencer falls back to SIGNAL with cause CD_FAIL. While a
+scan runs both flags are low. The request keeps the winner, or after a
+failure its last trial, in every state until the next scan starts or
+``acq_restart``. A scan abandoned because ``seq_state`` left CD_SCAN makes no
+decision and leaves the request as it is. In scan mode ``cd_done`` is
+therefore low at every time except after a win, also before the first scan
+after reset or ``acq_restart``.
+
+Duration
+~~~~~~~~
+
+The scan takes (Nc + Nf)·K·B clocks of builds, up to B before the first
+tagged build, the time to score the last trial of each grid (at most the
+TED's V + 40 clocks and the window of M readings after the trial's last
+build), and up to 2B for the winner's bank. With the whole range that is
+about 2,400 clocks (154,000 symbols) at the product size, with Nc = 17, K = 1
+and B = 79, and about 14,100 clocks (113,000 symbols) at P=8 and N=128, where
+each trial sees eight times fewer symbols per clock. The example's
+48-symbol span needs the whole range, so the scan takes about 2,400 of the
+8,192 clocks of the 2^19-symbol acquisition budget at P=64, within the 3,000
+clocks that the budget gives it.
+
+The scan has no test in the suite yet. In a bench outside it, built from
+dvk_cdc and dvk_ted at P=8 with the ``cdc_os`` stimulus at N=128 (its
+3,200-clock record repeated), the scan found 47, 55, 54 and 56 symbols for
+true spans of +48 and +56 symbols (at offsets of 0, +Rs/8 and -Rs/8), but for
+-56 symbols, at the span limit, it picked +24 and +23 symbols. At N=32 it
+found +8 symbols for +8 and raised ``cd_fail`` for -8. The score of repeated
+trials of one span spread by about ±8 %. At the span limit the frame is
+hardly longer than the dispersed pulse, and a floating-point sketch of the
+metric over 300 beats of a QPSK signal at N=128 showed no clear peak at
+either +56 or -56 symbols, while at ±40 symbols it fell from the peak to
+0.87 at 4 symbols away and to about 0.7 beyond 8. The scan is therefore only
+reliable well inside the span limit.
 
 Offset tracker
 --------------
@@ -243,7 +403,7 @@ are the FFT output rounded half up by 3 bits and saturated to 12 bits, after
 two more registers, ``m_bin_bank`` is 0, and the samples are x[D .. D+2P-1]
 of the frame, delayed to the same latency, so both outputs have the latencies
 above and the samples the same delay D. ``cd_est``, ``cd_done`` and
-``cd_fail`` are 0.
+``cd_fail`` are 0 and there is no scan.
 
 Limits
 ------
@@ -270,7 +430,9 @@ test.
 Without the compensator the sample delay line is built from registers,
 8L+4 stages of 4P words, which is large at the product size.
 
-The blind scan is not built.
+At N=32 the tone metric of a single beat is noisy (see the timing detector
+chapter) and the bin set covers few bins, so the blind scan's margin of 1/8
+leaves less room there than at N=128.
 
 Verification
 ------------

@@ -111,21 +111,32 @@ evaluated against the meter register m as it stands in that clock:
 
 * drop: 4·pw < m, a drop of more than 6 dB in one beat,
 * low: pw < ``cfg_los_level``,
-* burst: more than P/4 of the beat's 8P codes were clipped (density over
-  1/32).
+* burst: more than 2P of the beat's 8P codes were clipped (density over
+  1/4).
+
+The burst level sits well clear of ordinary clipping. With 1 % of the samples
+clipped, as on the example channel of the requirements, a beat at P=8 holds
+0.64 clipped codes on average, and a few percent of the beats hold more than
+two. A level of P/4 codes would take those beats as bursts, and because every
+event holds the flag for 96 beats, nearly every beat would be suspect and the
+coarse offset estimate would find almost no beat to take. A clipping burst of
+12 dB, the channel model's default, clips about half of the codes of a
+Gaussian-like signal.
 
 The beat's event is the OR of the three. In the next clock
 m = m - (m >>> 3) + (pw >>> 3) (16 bits, reset to 0), and the hold counter
 becomes 96 after an event beat and counts down by one per valid beat
 otherwise. The beat's suspect flag is its event ORed with a nonzero hold
 count from before the beat, so a beat is suspect while power is low and for
-96 beats after the last event. ``acq_restart`` loads the hold counter with 96
-because the loops restart.
+96 beats after the last event. Reset and ``acq_restart`` load the hold
+counter with 96, because the loops start again from their initial values.
 
 ``los`` is debounced from m < ``cfg_los_level`` per valid beat, one stage
 after the meter: it changes after 16 consecutive beats disagreeing with it.
 Reset sets ``los``. ``fe_settled`` is set after 96 consecutive valid beats
-without ``los`` and is cleared by ``los``, reset and ``acq_restart``.
+with ``los`` clear both before and after the beat, so the beat on which
+``los`` clears does not count. It is cleared by reset, ``acq_restart`` and
+``los``, and the beat that sets ``los`` clears it in the same clock.
 
 The data of output beat b and the flag of raw beat b reach the join together
 in stage J+1, with J = max(10, L2+6) (10 up to P=8, 13 at P=64) and the

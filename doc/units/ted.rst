@@ -133,29 +133,55 @@ Loop filter and NCO
 -------------------
 
 The loop filter runs on every valid error while ``seq_state`` is TIMING or a
-later state, with L = log2(2P):
+later state, with L = log2(2P). Besides the phase error e it uses the wrapped
+difference d = (e - e') mod 2^16, read as a signed 16-bit number, where e' is
+the previous valid error that the loop filter took (0 for the first error
+after the loop starts):
 
-=========  =========================================================  ======
-Register   Update                                                     Width
-=========  =========================================================  ======
-i          clamp(i + ((e·2^13) >>> (L+11)), ±STEP_MAX·2^8)            32
-s          clamp((i >>> 8) + ((e·2^5) >>> (L+5)), ±STEP_MAX)          16
-=========  =========================================================  ======
+=========  ================================================================  ======
+Register   Update                                                            Width
+=========  ================================================================  ======
+i          clamp(i + ((e·2^13) >>> (L+13)) + ((d·2^13) >>> (L+12)),          32
+           ±STEP_MAX·2^8)
+s          clamp((i >>> 8) + ((e·2^5) >>> (L+5)), ±STEP_MAX)                 16
+=========  ================================================================  ======
 
-The error term of i is registered one clock after e, i updates in the next
-clock, and s one clock after i, from the new i and the error term of the same
-beat. The proportional path corrects 1/32 of the phase error per beat and the
-integral path has a damping of about 0.7. STEP_MAX is defined in the
-resampler chapter. Outside TIMING and later states, and in the clock of
-``acq_restart``, i and s are cleared and the NCO holds mu = 0. A fall-back
-from a later state to TIMING leaves i, s and mu as they are, because the loop
-is usually still close to the right phase.
+Both error terms of i and the difference d are registered one clock after e,
+i updates in the next clock, and s one clock after i, from the new i and the
+error term of the same beat. Per beat, the proportional path corrects 1/32 of
+the phase error and the integral path adds 1/8,192 of it to the phase advance.
+The difference term adds 1/4,096 of the beat-to-beat change of the error to
+the phase advance, so it works as a frequency detector.
 
-The phase moves 2P·ppm samples per beat, so the proportional path alone
-leaves an error of 64P·ppm samples while the integrator pulls in. At P=8 and
-+1,000 ppm that is half a sample, the largest offset pulled in without a
-cycle slip. At P=64 the loop slips cycles during pull-in and has not been
-shown to lock.
+We need the frequency term because the error reaches the NCO about V+26
+beats after its bins, and with the beats back to back that delay sits inside
+the loop. A phase-only loop fast enough to follow the ramp of an ADC 500 ppm
+fast (2P·ppm samples per beat) then has almost no phase margin left. It can
+settle on a false frequency at which it slips a sample every few dozen
+beats, because the delayed and wrapped error then averages to zero. Without
+the difference term, and with an integral gain of 1/2,048, the loop settles
+that way at N=32 with the DGD of T/2, where the beat noise is highest, on
+three of the five seeds of the ``ted`` test. The wrapped difference d does not
+see such slips, so the integrator keeps moving towards the true frequency,
+and the lower integral gain gives the delayed loop back its margin. The
+damping of the phase loop alone is about 1.4.
+
+STEP_MAX is defined in the resampler chapter. Outside TIMING and later
+states, and in the clock of ``acq_restart``, i, s and e' are cleared and the
+NCO holds mu = 0. A fall-back from a later state to TIMING leaves i, s, e'
+and mu as they are, because the loop is usually still close to the right
+phase.
+
+Noise can move the error by more than half a sample from one beat to the
+next, and then d wraps and adds a step of the wrong sign to i. On the example
+channel at N=128 (QPSK, DGD of two symbols, 1 % clipping) such wraps are
+frequent, and with a difference gain of 1/1,024 they hold i at two to three
+times the right step at +500 ppm, so the resampler delivers far too many
+symbols. With 1/4,096 the loop holds the right step there and also pulls in
+at +1,000 ppm.
+The ``ted`` test covers +500 ppm at P=8. At P=64 the ramp is eight times
+steeper, the pull-in takes several thousand beats, more than the acquisition
+budget gives to TIMING, and the loop has not been shown to meet that budget.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three
@@ -233,6 +259,9 @@ requires two such fall-backs, each followed by a new lock. The checker
 ``dvk_ted_sva`` holds the same drop of the lock and the count on every change
 into TIMING.
 
-Note that the test depends on its seed at N=32 with the DGD of T/2. With
-SEED 3, 4 and 5 the model's loop does not settle there (phase jitter of
-several samples), so the test fails for those seeds.
+A clock-stepped loop model written from this chapter meets the test's lock
+criteria for SEED 1 to 5 at both sizes and both DGD values. At N=32 with the
+DGD of T/2 the single-beat tone metric falls below the test's threshold often
+enough that, on some other seeds (8 and 9), 64 metrics in a row above it are
+not seen again before the stimulus ends. That is a property of the lock
+detector on the noisy N=32 metric and does not depend on the loop.
