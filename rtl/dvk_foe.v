@@ -53,26 +53,16 @@ module dvk_foe #(
   output wire [DVK_FO_W-1:0] fo_est;
   output wire fo_done;
 
-  localparam integer LOG_P = clog2(SPC);
+  localparam integer LOG_P = $clog2(SPC);
   localparam integer PHASE_W = DVK_FO_W;
   localparam integer LOOP_W = 32;
   localparam integer LOOP_FRAC = LOOP_W - DVK_FO_W;
   localparam integer LAT = 3;
   localparam integer PHS_BUS_W = GRAD_LANES * 2 * DVK_PHS_W;
   localparam [LOOP_W-1:0] QUARTER_RS = 1 << (LOOP_W - 2);
-
-  function integer clog2;
-    input integer value;
-    integer v;
-    begin
-      clog2 = 0;
-      v = value - 1;
-      while (v > 0) begin
-        clog2 = clog2 + 1;
-        v = v >> 1;
-      end
-    end
-  endfunction
+  localparam integer TREND_SHIFT = 10;
+  localparam integer TREND_LIMIT_BIT = 13;
+  localparam [DVK_RES_W-1:0] TREND_LIMIT = 1 << TREND_LIMIT_BIT;
 
   // local reset
   reg rst_n_reg;
@@ -82,8 +72,15 @@ module dvk_foe #(
   wire init = !rst_n_reg || acq_restart;
 
   // loop registers
-  reg [LOOP_W-1:0] freq_reg;
+  // The frequency word is kept as a sum and a carry word, so that the
+  // residual, its trend and the word itself meet in carry-save adders and no
+  // carry chain follows the trend's subtraction. The carry-propagate add sits
+  // on the way out, in front of fo_est and the ramp register.
+  reg [LOOP_W-1:0] freq_sum_reg;
+  reg [LOOP_W-1:0] freq_carry_reg;
   reg [PHASE_W-1:0] phase_ofs_reg;
+  reg [DVK_RES_W-1:0] res_last_reg;
+  reg res_seen_reg;
   wire coarse_load;
   wire [DVK_FO_W-1:0] coarse_freq;
   wire fine_en = (seq_state == DVK_ST_EQ_RDE) || (seq_state == DVK_ST_FRAME) ||
@@ -97,21 +94,74 @@ module dvk_foe #(
     {(PHASE_W - DVK_RES_W + 2) {s_res_phase[DVK_RES_W-1]}}, s_res_phase[DVK_RES_W-1:2]
   };
 
+  // Trend of the residual. Because 2^10 is a multiple of P, the floor of
+  // (4e + 1024d) / P splits into the phase step and an exact trend step.
+  wire [DVK_RES_W-1:0] trend = s_res_phase - res_last_reg;
+  wire trend_small = (trend[DVK_RES_W-1:TREND_LIMIT_BIT] == {(DVK_RES_W - TREND_LIMIT_BIT) {1'b0}}) ||
+      (trend[DVK_RES_W-1:TREND_LIMIT_BIT] == {(DVK_RES_W - TREND_LIMIT_BIT) {1'b1}}) ||
+      (trend == TREND_LIMIT);
+  wire trend_use = res_seen_reg && trend_small;
+  wire [LOOP_W-1:0] trend_ext = {{(LOOP_W - DVK_RES_W) {trend[DVK_RES_W-1]}}, trend};
+  wire [LOOP_W-1:0] trend_step = trend_use ? (trend_ext << (TREND_SHIFT - LOG_P)) : {LOOP_W{1'b0}};
+
+  // addends: correction, or residual and trend
+  wire [LOOP_W-1:0] addend_a = s_fcorr_valid ? (s_fcorr_sign ? -QUARTER_RS : QUARTER_RS) : freq_step;
+  wire [LOOP_W-1:0] addend_b = s_fcorr_valid ? {LOOP_W{1'b0}} : trend_step;
+
+  // two 3:2 levels
+  wire [LOOP_W-1:0] level1_sum = freq_sum_reg ^ freq_carry_reg ^ addend_a;
+  wire [LOOP_W-1:0] level1_carry = {
+    (freq_sum_reg[LOOP_W-2:0] & freq_carry_reg[LOOP_W-2:0]) |
+        (freq_sum_reg[LOOP_W-2:0] & addend_a[LOOP_W-2:0]) |
+        (freq_carry_reg[LOOP_W-2:0] & addend_a[LOOP_W-2:0]),
+    1'b0
+  };
+  wire [LOOP_W-1:0] level2_sum = level1_sum ^ level1_carry ^ addend_b;
+  wire [LOOP_W-1:0] level2_carry = {
+    (level1_sum[LOOP_W-2:0] & level1_carry[LOOP_W-2:0]) |
+        (level1_sum[LOOP_W-2:0] & addend_b[LOOP_W-2:0]) |
+        (level1_carry[LOOP_W-2:0] & addend_b[LOOP_W-2:0]),
+    1'b0
+  };
+
   always @(posedge clk) begin
     if (init) begin
-      freq_reg <= {LOOP_W{1'b0}};
-      phase_ofs_reg <= {PHASE_W{1'b0}};
+      freq_sum_reg   <= {LOOP_W{1'b0}};
+      freq_carry_reg <= {LOOP_W{1'b0}};
+      phase_ofs_reg  <= {PHASE_W{1'b0}};
     end else if (coarse_load) begin
-      freq_reg <= {coarse_freq, {LOOP_FRAC{1'b0}}};
-    end else if (s_fcorr_valid) begin
-      freq_reg <= s_fcorr_sign ? (freq_reg - QUARTER_RS) : (freq_reg + QUARTER_RS);
-    end else if (s_res_valid && fine_en) begin
-      freq_reg <= freq_reg + freq_step;
-      phase_ofs_reg <= phase_ofs_reg + phase_kick;
+      freq_sum_reg   <= {coarse_freq, {LOOP_FRAC{1'b0}}};
+      freq_carry_reg <= {LOOP_W{1'b0}};
+    end else if (s_fcorr_valid || (s_res_valid && fine_en)) begin
+      freq_sum_reg   <= level2_sum;
+      freq_carry_reg <= level2_carry;
+      if (!s_fcorr_valid) begin
+        phase_ofs_reg <= phase_ofs_reg + phase_kick;
+      end
     end
   end
 
-  assign fo_est = freq_reg[LOOP_W-1:LOOP_FRAC];
+  // the previous residual word, also one that lost to a load or correction
+  always @(posedge clk) begin
+    if (init || !fine_en) begin
+      res_seen_reg <= 1'b0;
+    end else if (s_res_valid) begin
+      res_seen_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_res_valid && fine_en) begin
+      res_last_reg <= s_res_phase;
+    end
+  end
+
+  // the low bits of the word are fractions of an fo_est step
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LOOP_W-1:0] freq_word = freq_sum_reg + freq_carry_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fo_est = freq_word[LOOP_W-1:LOOP_FRAC];
 
   // ramp stages 0 and 1
   reg [PHASE_W-1:0] nco_phase_reg;

@@ -28,7 +28,7 @@ module dvk_foe_coarse #(
   localparam integer COR_W = 14;
   localparam integer COR_SHIFT = 14;
   localparam integer PAIRS = 2 * SPC;
-  localparam integer TREE_LEVELS = clog2(PAIRS);
+  localparam integer TREE_LEVELS = $clog2(PAIRS);
   localparam integer SUM_W = COR_W + TREE_LEVELS;
   localparam integer ACC_W = 32;
   localparam integer POW_LAT = 6;
@@ -46,19 +46,6 @@ module dvk_foe_coarse #(
   localparam [1:0] ST_ACC = 2'd1;
   localparam [1:0] ST_ANGLE = 2'd2;
   localparam [1:0] ST_DONE = 2'd3;
-
-  function integer clog2;
-    input integer value;
-    integer v;
-    begin
-      clog2 = 0;
-      v = value - 1;
-      while (v > 0) begin
-        clog2 = clog2 + 1;
-        v = v >> 1;
-      end
-    end
-  endfunction
 
   genvar g;
 

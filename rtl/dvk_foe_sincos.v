@@ -5,1036 +5,529 @@ module dvk_foe_sincos (
     output reg  [10:0] sin_val
 );
 
+  // Cosine and sine are two tables, so that each stays under the
+  // 4,096 bits that the flow accepts as one inferred memory.
   always @(*) begin
     case (index)
-      8'd0: begin
-        cos_val = 11'd1024;
-        sin_val = 11'd0;
-      end
-      8'd1: begin
-        cos_val = 11'd1024;
-        sin_val = 11'd6;
-      end
-      8'd2: begin
-        cos_val = 11'd1024;
-        sin_val = 11'd13;
-      end
-      8'd3: begin
-        cos_val = 11'd1024;
-        sin_val = 11'd19;
-      end
-      8'd4: begin
-        cos_val = 11'd1024;
-        sin_val = 11'd25;
-      end
-      8'd5: begin
-        cos_val = 11'd1024;
-        sin_val = 11'd31;
-      end
-      8'd6: begin
-        cos_val = 11'd1023;
-        sin_val = 11'd38;
-      end
-      8'd7: begin
-        cos_val = 11'd1023;
-        sin_val = 11'd44;
-      end
-      8'd8: begin
-        cos_val = 11'd1023;
-        sin_val = 11'd50;
-      end
-      8'd9: begin
-        cos_val = 11'd1022;
-        sin_val = 11'd57;
-      end
-      8'd10: begin
-        cos_val = 11'd1022;
-        sin_val = 11'd63;
-      end
-      8'd11: begin
-        cos_val = 11'd1022;
-        sin_val = 11'd69;
-      end
-      8'd12: begin
-        cos_val = 11'd1021;
-        sin_val = 11'd75;
-      end
-      8'd13: begin
-        cos_val = 11'd1021;
-        sin_val = 11'd82;
-      end
-      8'd14: begin
-        cos_val = 11'd1020;
-        sin_val = 11'd88;
-      end
-      8'd15: begin
-        cos_val = 11'd1020;
-        sin_val = 11'd94;
-      end
-      8'd16: begin
-        cos_val = 11'd1019;
-        sin_val = 11'd100;
-      end
-      8'd17: begin
-        cos_val = 11'd1018;
-        sin_val = 11'd107;
-      end
-      8'd18: begin
-        cos_val = 11'd1018;
-        sin_val = 11'd113;
-      end
-      8'd19: begin
-        cos_val = 11'd1017;
-        sin_val = 11'd119;
-      end
-      8'd20: begin
-        cos_val = 11'd1016;
-        sin_val = 11'd125;
-      end
-      8'd21: begin
-        cos_val = 11'd1016;
-        sin_val = 11'd132;
-      end
-      8'd22: begin
-        cos_val = 11'd1015;
-        sin_val = 11'd138;
-      end
-      8'd23: begin
-        cos_val = 11'd1014;
-        sin_val = 11'd144;
-      end
-      8'd24: begin
-        cos_val = 11'd1013;
-        sin_val = 11'd150;
-      end
-      8'd25: begin
-        cos_val = 11'd1012;
-        sin_val = 11'd156;
-      end
-      8'd26: begin
-        cos_val = 11'd1011;
-        sin_val = 11'd163;
-      end
-      8'd27: begin
-        cos_val = 11'd1010;
-        sin_val = 11'd169;
-      end
-      8'd28: begin
-        cos_val = 11'd1009;
-        sin_val = 11'd175;
-      end
-      8'd29: begin
-        cos_val = 11'd1008;
-        sin_val = 11'd181;
-      end
-      8'd30: begin
-        cos_val = 11'd1007;
-        sin_val = 11'd187;
-      end
-      8'd31: begin
-        cos_val = 11'd1006;
-        sin_val = 11'd194;
-      end
-      8'd32: begin
-        cos_val = 11'd1004;
-        sin_val = 11'd200;
-      end
-      8'd33: begin
-        cos_val = 11'd1003;
-        sin_val = 11'd206;
-      end
-      8'd34: begin
-        cos_val = 11'd1002;
-        sin_val = 11'd212;
-      end
-      8'd35: begin
-        cos_val = 11'd1000;
-        sin_val = 11'd218;
-      end
-      8'd36: begin
-        cos_val = 11'd999;
-        sin_val = 11'd224;
-      end
-      8'd37: begin
-        cos_val = 11'd998;
-        sin_val = 11'd230;
-      end
-      8'd38: begin
-        cos_val = 11'd996;
-        sin_val = 11'd237;
-      end
-      8'd39: begin
-        cos_val = 11'd995;
-        sin_val = 11'd243;
-      end
-      8'd40: begin
-        cos_val = 11'd993;
-        sin_val = 11'd249;
-      end
-      8'd41: begin
-        cos_val = 11'd992;
-        sin_val = 11'd255;
-      end
-      8'd42: begin
-        cos_val = 11'd990;
-        sin_val = 11'd261;
-      end
-      8'd43: begin
-        cos_val = 11'd989;
-        sin_val = 11'd267;
-      end
-      8'd44: begin
-        cos_val = 11'd987;
-        sin_val = 11'd273;
-      end
-      8'd45: begin
-        cos_val = 11'd985;
-        sin_val = 11'd279;
-      end
-      8'd46: begin
-        cos_val = 11'd983;
-        sin_val = 11'd285;
-      end
-      8'd47: begin
-        cos_val = 11'd982;
-        sin_val = 11'd291;
-      end
-      8'd48: begin
-        cos_val = 11'd980;
-        sin_val = 11'd297;
-      end
-      8'd49: begin
-        cos_val = 11'd978;
-        sin_val = 11'd303;
-      end
-      8'd50: begin
-        cos_val = 11'd976;
-        sin_val = 11'd309;
-      end
-      8'd51: begin
-        cos_val = 11'd974;
-        sin_val = 11'd315;
-      end
-      8'd52: begin
-        cos_val = 11'd972;
-        sin_val = 11'd321;
-      end
-      8'd53: begin
-        cos_val = 11'd970;
-        sin_val = 11'd327;
-      end
-      8'd54: begin
-        cos_val = 11'd968;
-        sin_val = 11'd333;
-      end
-      8'd55: begin
-        cos_val = 11'd966;
-        sin_val = 11'd339;
-      end
-      8'd56: begin
-        cos_val = 11'd964;
-        sin_val = 11'd345;
-      end
-      8'd57: begin
-        cos_val = 11'd962;
-        sin_val = 11'd351;
-      end
-      8'd58: begin
-        cos_val = 11'd960;
-        sin_val = 11'd357;
-      end
-      8'd59: begin
-        cos_val = 11'd958;
-        sin_val = 11'd363;
-      end
-      8'd60: begin
-        cos_val = 11'd955;
-        sin_val = 11'd369;
-      end
-      8'd61: begin
-        cos_val = 11'd953;
-        sin_val = 11'd374;
-      end
-      8'd62: begin
-        cos_val = 11'd951;
-        sin_val = 11'd380;
-      end
-      8'd63: begin
-        cos_val = 11'd948;
-        sin_val = 11'd386;
-      end
-      8'd64: begin
-        cos_val = 11'd946;
-        sin_val = 11'd392;
-      end
-      8'd65: begin
-        cos_val = 11'd944;
-        sin_val = 11'd398;
-      end
-      8'd66: begin
-        cos_val = 11'd941;
-        sin_val = 11'd403;
-      end
-      8'd67: begin
-        cos_val = 11'd939;
-        sin_val = 11'd409;
-      end
-      8'd68: begin
-        cos_val = 11'd936;
-        sin_val = 11'd415;
-      end
-      8'd69: begin
-        cos_val = 11'd934;
-        sin_val = 11'd421;
-      end
-      8'd70: begin
-        cos_val = 11'd931;
-        sin_val = 11'd426;
-      end
-      8'd71: begin
-        cos_val = 11'd928;
-        sin_val = 11'd432;
-      end
-      8'd72: begin
-        cos_val = 11'd926;
-        sin_val = 11'd438;
-      end
-      8'd73: begin
-        cos_val = 11'd923;
-        sin_val = 11'd443;
-      end
-      8'd74: begin
-        cos_val = 11'd920;
-        sin_val = 11'd449;
-      end
-      8'd75: begin
-        cos_val = 11'd917;
-        sin_val = 11'd455;
-      end
-      8'd76: begin
-        cos_val = 11'd915;
-        sin_val = 11'd460;
-      end
-      8'd77: begin
-        cos_val = 11'd912;
-        sin_val = 11'd466;
-      end
-      8'd78: begin
-        cos_val = 11'd909;
-        sin_val = 11'd472;
-      end
-      8'd79: begin
-        cos_val = 11'd906;
-        sin_val = 11'd477;
-      end
-      8'd80: begin
-        cos_val = 11'd903;
-        sin_val = 11'd483;
-      end
-      8'd81: begin
-        cos_val = 11'd900;
-        sin_val = 11'd488;
-      end
-      8'd82: begin
-        cos_val = 11'd897;
-        sin_val = 11'd494;
-      end
-      8'd83: begin
-        cos_val = 11'd894;
-        sin_val = 11'd499;
-      end
-      8'd84: begin
-        cos_val = 11'd891;
-        sin_val = 11'd505;
-      end
-      8'd85: begin
-        cos_val = 11'd888;
-        sin_val = 11'd510;
-      end
-      8'd86: begin
-        cos_val = 11'd885;
-        sin_val = 11'd516;
-      end
-      8'd87: begin
-        cos_val = 11'd882;
-        sin_val = 11'd521;
-      end
-      8'd88: begin
-        cos_val = 11'd878;
-        sin_val = 11'd526;
-      end
-      8'd89: begin
-        cos_val = 11'd875;
-        sin_val = 11'd532;
-      end
-      8'd90: begin
-        cos_val = 11'd872;
-        sin_val = 11'd537;
-      end
-      8'd91: begin
-        cos_val = 11'd868;
-        sin_val = 11'd543;
-      end
-      8'd92: begin
-        cos_val = 11'd865;
-        sin_val = 11'd548;
-      end
-      8'd93: begin
-        cos_val = 11'd862;
-        sin_val = 11'd553;
-      end
-      8'd94: begin
-        cos_val = 11'd858;
-        sin_val = 11'd558;
-      end
-      8'd95: begin
-        cos_val = 11'd855;
-        sin_val = 11'd564;
-      end
-      8'd96: begin
-        cos_val = 11'd851;
-        sin_val = 11'd569;
-      end
-      8'd97: begin
-        cos_val = 11'd848;
-        sin_val = 11'd574;
-      end
-      8'd98: begin
-        cos_val = 11'd844;
-        sin_val = 11'd579;
-      end
-      8'd99: begin
-        cos_val = 11'd841;
-        sin_val = 11'd584;
-      end
-      8'd100: begin
-        cos_val = 11'd837;
-        sin_val = 11'd590;
-      end
-      8'd101: begin
-        cos_val = 11'd834;
-        sin_val = 11'd595;
-      end
-      8'd102: begin
-        cos_val = 11'd830;
-        sin_val = 11'd600;
-      end
-      8'd103: begin
-        cos_val = 11'd826;
-        sin_val = 11'd605;
-      end
-      8'd104: begin
-        cos_val = 11'd822;
-        sin_val = 11'd610;
-      end
-      8'd105: begin
-        cos_val = 11'd819;
-        sin_val = 11'd615;
-      end
-      8'd106: begin
-        cos_val = 11'd815;
-        sin_val = 11'd620;
-      end
-      8'd107: begin
-        cos_val = 11'd811;
-        sin_val = 11'd625;
-      end
-      8'd108: begin
-        cos_val = 11'd807;
-        sin_val = 11'd630;
-      end
-      8'd109: begin
-        cos_val = 11'd803;
-        sin_val = 11'd635;
-      end
-      8'd110: begin
-        cos_val = 11'd799;
-        sin_val = 11'd640;
-      end
-      8'd111: begin
-        cos_val = 11'd796;
-        sin_val = 11'd645;
-      end
-      8'd112: begin
-        cos_val = 11'd792;
-        sin_val = 11'd650;
-      end
-      8'd113: begin
-        cos_val = 11'd788;
-        sin_val = 11'd654;
-      end
-      8'd114: begin
-        cos_val = 11'd784;
-        sin_val = 11'd659;
-      end
-      8'd115: begin
-        cos_val = 11'd779;
-        sin_val = 11'd664;
-      end
-      8'd116: begin
-        cos_val = 11'd775;
-        sin_val = 11'd669;
-      end
-      8'd117: begin
-        cos_val = 11'd771;
-        sin_val = 11'd674;
-      end
-      8'd118: begin
-        cos_val = 11'd767;
-        sin_val = 11'd678;
-      end
-      8'd119: begin
-        cos_val = 11'd763;
-        sin_val = 11'd683;
-      end
-      8'd120: begin
-        cos_val = 11'd759;
-        sin_val = 11'd688;
-      end
-      8'd121: begin
-        cos_val = 11'd755;
-        sin_val = 11'd692;
-      end
-      8'd122: begin
-        cos_val = 11'd750;
-        sin_val = 11'd697;
-      end
-      8'd123: begin
-        cos_val = 11'd746;
-        sin_val = 11'd702;
-      end
-      8'd124: begin
-        cos_val = 11'd742;
-        sin_val = 11'd706;
-      end
-      8'd125: begin
-        cos_val = 11'd737;
-        sin_val = 11'd711;
-      end
-      8'd126: begin
-        cos_val = 11'd733;
-        sin_val = 11'd715;
-      end
-      8'd127: begin
-        cos_val = 11'd729;
-        sin_val = 11'd720;
-      end
-      8'd128: begin
-        cos_val = 11'd724;
-        sin_val = 11'd724;
-      end
-      8'd129: begin
-        cos_val = 11'd720;
-        sin_val = 11'd729;
-      end
-      8'd130: begin
-        cos_val = 11'd715;
-        sin_val = 11'd733;
-      end
-      8'd131: begin
-        cos_val = 11'd711;
-        sin_val = 11'd737;
-      end
-      8'd132: begin
-        cos_val = 11'd706;
-        sin_val = 11'd742;
-      end
-      8'd133: begin
-        cos_val = 11'd702;
-        sin_val = 11'd746;
-      end
-      8'd134: begin
-        cos_val = 11'd697;
-        sin_val = 11'd750;
-      end
-      8'd135: begin
-        cos_val = 11'd692;
-        sin_val = 11'd755;
-      end
-      8'd136: begin
-        cos_val = 11'd688;
-        sin_val = 11'd759;
-      end
-      8'd137: begin
-        cos_val = 11'd683;
-        sin_val = 11'd763;
-      end
-      8'd138: begin
-        cos_val = 11'd678;
-        sin_val = 11'd767;
-      end
-      8'd139: begin
-        cos_val = 11'd674;
-        sin_val = 11'd771;
-      end
-      8'd140: begin
-        cos_val = 11'd669;
-        sin_val = 11'd775;
-      end
-      8'd141: begin
-        cos_val = 11'd664;
-        sin_val = 11'd779;
-      end
-      8'd142: begin
-        cos_val = 11'd659;
-        sin_val = 11'd784;
-      end
-      8'd143: begin
-        cos_val = 11'd654;
-        sin_val = 11'd788;
-      end
-      8'd144: begin
-        cos_val = 11'd650;
-        sin_val = 11'd792;
-      end
-      8'd145: begin
-        cos_val = 11'd645;
-        sin_val = 11'd796;
-      end
-      8'd146: begin
-        cos_val = 11'd640;
-        sin_val = 11'd799;
-      end
-      8'd147: begin
-        cos_val = 11'd635;
-        sin_val = 11'd803;
-      end
-      8'd148: begin
-        cos_val = 11'd630;
-        sin_val = 11'd807;
-      end
-      8'd149: begin
-        cos_val = 11'd625;
-        sin_val = 11'd811;
-      end
-      8'd150: begin
-        cos_val = 11'd620;
-        sin_val = 11'd815;
-      end
-      8'd151: begin
-        cos_val = 11'd615;
-        sin_val = 11'd819;
-      end
-      8'd152: begin
-        cos_val = 11'd610;
-        sin_val = 11'd822;
-      end
-      8'd153: begin
-        cos_val = 11'd605;
-        sin_val = 11'd826;
-      end
-      8'd154: begin
-        cos_val = 11'd600;
-        sin_val = 11'd830;
-      end
-      8'd155: begin
-        cos_val = 11'd595;
-        sin_val = 11'd834;
-      end
-      8'd156: begin
-        cos_val = 11'd590;
-        sin_val = 11'd837;
-      end
-      8'd157: begin
-        cos_val = 11'd584;
-        sin_val = 11'd841;
-      end
-      8'd158: begin
-        cos_val = 11'd579;
-        sin_val = 11'd844;
-      end
-      8'd159: begin
-        cos_val = 11'd574;
-        sin_val = 11'd848;
-      end
-      8'd160: begin
-        cos_val = 11'd569;
-        sin_val = 11'd851;
-      end
-      8'd161: begin
-        cos_val = 11'd564;
-        sin_val = 11'd855;
-      end
-      8'd162: begin
-        cos_val = 11'd558;
-        sin_val = 11'd858;
-      end
-      8'd163: begin
-        cos_val = 11'd553;
-        sin_val = 11'd862;
-      end
-      8'd164: begin
-        cos_val = 11'd548;
-        sin_val = 11'd865;
-      end
-      8'd165: begin
-        cos_val = 11'd543;
-        sin_val = 11'd868;
-      end
-      8'd166: begin
-        cos_val = 11'd537;
-        sin_val = 11'd872;
-      end
-      8'd167: begin
-        cos_val = 11'd532;
-        sin_val = 11'd875;
-      end
-      8'd168: begin
-        cos_val = 11'd526;
-        sin_val = 11'd878;
-      end
-      8'd169: begin
-        cos_val = 11'd521;
-        sin_val = 11'd882;
-      end
-      8'd170: begin
-        cos_val = 11'd516;
-        sin_val = 11'd885;
-      end
-      8'd171: begin
-        cos_val = 11'd510;
-        sin_val = 11'd888;
-      end
-      8'd172: begin
-        cos_val = 11'd505;
-        sin_val = 11'd891;
-      end
-      8'd173: begin
-        cos_val = 11'd499;
-        sin_val = 11'd894;
-      end
-      8'd174: begin
-        cos_val = 11'd494;
-        sin_val = 11'd897;
-      end
-      8'd175: begin
-        cos_val = 11'd488;
-        sin_val = 11'd900;
-      end
-      8'd176: begin
-        cos_val = 11'd483;
-        sin_val = 11'd903;
-      end
-      8'd177: begin
-        cos_val = 11'd477;
-        sin_val = 11'd906;
-      end
-      8'd178: begin
-        cos_val = 11'd472;
-        sin_val = 11'd909;
-      end
-      8'd179: begin
-        cos_val = 11'd466;
-        sin_val = 11'd912;
-      end
-      8'd180: begin
-        cos_val = 11'd460;
-        sin_val = 11'd915;
-      end
-      8'd181: begin
-        cos_val = 11'd455;
-        sin_val = 11'd917;
-      end
-      8'd182: begin
-        cos_val = 11'd449;
-        sin_val = 11'd920;
-      end
-      8'd183: begin
-        cos_val = 11'd443;
-        sin_val = 11'd923;
-      end
-      8'd184: begin
-        cos_val = 11'd438;
-        sin_val = 11'd926;
-      end
-      8'd185: begin
-        cos_val = 11'd432;
-        sin_val = 11'd928;
-      end
-      8'd186: begin
-        cos_val = 11'd426;
-        sin_val = 11'd931;
-      end
-      8'd187: begin
-        cos_val = 11'd421;
-        sin_val = 11'd934;
-      end
-      8'd188: begin
-        cos_val = 11'd415;
-        sin_val = 11'd936;
-      end
-      8'd189: begin
-        cos_val = 11'd409;
-        sin_val = 11'd939;
-      end
-      8'd190: begin
-        cos_val = 11'd403;
-        sin_val = 11'd941;
-      end
-      8'd191: begin
-        cos_val = 11'd398;
-        sin_val = 11'd944;
-      end
-      8'd192: begin
-        cos_val = 11'd392;
-        sin_val = 11'd946;
-      end
-      8'd193: begin
-        cos_val = 11'd386;
-        sin_val = 11'd948;
-      end
-      8'd194: begin
-        cos_val = 11'd380;
-        sin_val = 11'd951;
-      end
-      8'd195: begin
-        cos_val = 11'd374;
-        sin_val = 11'd953;
-      end
-      8'd196: begin
-        cos_val = 11'd369;
-        sin_val = 11'd955;
-      end
-      8'd197: begin
-        cos_val = 11'd363;
-        sin_val = 11'd958;
-      end
-      8'd198: begin
-        cos_val = 11'd357;
-        sin_val = 11'd960;
-      end
-      8'd199: begin
-        cos_val = 11'd351;
-        sin_val = 11'd962;
-      end
-      8'd200: begin
-        cos_val = 11'd345;
-        sin_val = 11'd964;
-      end
-      8'd201: begin
-        cos_val = 11'd339;
-        sin_val = 11'd966;
-      end
-      8'd202: begin
-        cos_val = 11'd333;
-        sin_val = 11'd968;
-      end
-      8'd203: begin
-        cos_val = 11'd327;
-        sin_val = 11'd970;
-      end
-      8'd204: begin
-        cos_val = 11'd321;
-        sin_val = 11'd972;
-      end
-      8'd205: begin
-        cos_val = 11'd315;
-        sin_val = 11'd974;
-      end
-      8'd206: begin
-        cos_val = 11'd309;
-        sin_val = 11'd976;
-      end
-      8'd207: begin
-        cos_val = 11'd303;
-        sin_val = 11'd978;
-      end
-      8'd208: begin
-        cos_val = 11'd297;
-        sin_val = 11'd980;
-      end
-      8'd209: begin
-        cos_val = 11'd291;
-        sin_val = 11'd982;
-      end
-      8'd210: begin
-        cos_val = 11'd285;
-        sin_val = 11'd983;
-      end
-      8'd211: begin
-        cos_val = 11'd279;
-        sin_val = 11'd985;
-      end
-      8'd212: begin
-        cos_val = 11'd273;
-        sin_val = 11'd987;
-      end
-      8'd213: begin
-        cos_val = 11'd267;
-        sin_val = 11'd989;
-      end
-      8'd214: begin
-        cos_val = 11'd261;
-        sin_val = 11'd990;
-      end
-      8'd215: begin
-        cos_val = 11'd255;
-        sin_val = 11'd992;
-      end
-      8'd216: begin
-        cos_val = 11'd249;
-        sin_val = 11'd993;
-      end
-      8'd217: begin
-        cos_val = 11'd243;
-        sin_val = 11'd995;
-      end
-      8'd218: begin
-        cos_val = 11'd237;
-        sin_val = 11'd996;
-      end
-      8'd219: begin
-        cos_val = 11'd230;
-        sin_val = 11'd998;
-      end
-      8'd220: begin
-        cos_val = 11'd224;
-        sin_val = 11'd999;
-      end
-      8'd221: begin
-        cos_val = 11'd218;
-        sin_val = 11'd1000;
-      end
-      8'd222: begin
-        cos_val = 11'd212;
-        sin_val = 11'd1002;
-      end
-      8'd223: begin
-        cos_val = 11'd206;
-        sin_val = 11'd1003;
-      end
-      8'd224: begin
-        cos_val = 11'd200;
-        sin_val = 11'd1004;
-      end
-      8'd225: begin
-        cos_val = 11'd194;
-        sin_val = 11'd1006;
-      end
-      8'd226: begin
-        cos_val = 11'd187;
-        sin_val = 11'd1007;
-      end
-      8'd227: begin
-        cos_val = 11'd181;
-        sin_val = 11'd1008;
-      end
-      8'd228: begin
-        cos_val = 11'd175;
-        sin_val = 11'd1009;
-      end
-      8'd229: begin
-        cos_val = 11'd169;
-        sin_val = 11'd1010;
-      end
-      8'd230: begin
-        cos_val = 11'd163;
-        sin_val = 11'd1011;
-      end
-      8'd231: begin
-        cos_val = 11'd156;
-        sin_val = 11'd1012;
-      end
-      8'd232: begin
-        cos_val = 11'd150;
-        sin_val = 11'd1013;
-      end
-      8'd233: begin
-        cos_val = 11'd144;
-        sin_val = 11'd1014;
-      end
-      8'd234: begin
-        cos_val = 11'd138;
-        sin_val = 11'd1015;
-      end
-      8'd235: begin
-        cos_val = 11'd132;
-        sin_val = 11'd1016;
-      end
-      8'd236: begin
-        cos_val = 11'd125;
-        sin_val = 11'd1016;
-      end
-      8'd237: begin
-        cos_val = 11'd119;
-        sin_val = 11'd1017;
-      end
-      8'd238: begin
-        cos_val = 11'd113;
-        sin_val = 11'd1018;
-      end
-      8'd239: begin
-        cos_val = 11'd107;
-        sin_val = 11'd1018;
-      end
-      8'd240: begin
-        cos_val = 11'd100;
-        sin_val = 11'd1019;
-      end
-      8'd241: begin
-        cos_val = 11'd94;
-        sin_val = 11'd1020;
-      end
-      8'd242: begin
-        cos_val = 11'd88;
-        sin_val = 11'd1020;
-      end
-      8'd243: begin
-        cos_val = 11'd82;
-        sin_val = 11'd1021;
-      end
-      8'd244: begin
-        cos_val = 11'd75;
-        sin_val = 11'd1021;
-      end
-      8'd245: begin
-        cos_val = 11'd69;
-        sin_val = 11'd1022;
-      end
-      8'd246: begin
-        cos_val = 11'd63;
-        sin_val = 11'd1022;
-      end
-      8'd247: begin
-        cos_val = 11'd57;
-        sin_val = 11'd1022;
-      end
-      8'd248: begin
-        cos_val = 11'd50;
-        sin_val = 11'd1023;
-      end
-      8'd249: begin
-        cos_val = 11'd44;
-        sin_val = 11'd1023;
-      end
-      8'd250: begin
-        cos_val = 11'd38;
-        sin_val = 11'd1023;
-      end
-      8'd251: begin
-        cos_val = 11'd31;
-        sin_val = 11'd1024;
-      end
-      8'd252: begin
-        cos_val = 11'd25;
-        sin_val = 11'd1024;
-      end
-      8'd253: begin
-        cos_val = 11'd19;
-        sin_val = 11'd1024;
-      end
-      8'd254: begin
-        cos_val = 11'd13;
-        sin_val = 11'd1024;
-      end
-      8'd255: begin
-        cos_val = 11'd6;
-        sin_val = 11'd1024;
-      end
-      default: begin
-        cos_val = 11'd0;
-        sin_val = 11'd0;
-      end
+      8'd0: cos_val = 11'd1024;
+      8'd1: cos_val = 11'd1024;
+      8'd2: cos_val = 11'd1024;
+      8'd3: cos_val = 11'd1024;
+      8'd4: cos_val = 11'd1024;
+      8'd5: cos_val = 11'd1024;
+      8'd6: cos_val = 11'd1023;
+      8'd7: cos_val = 11'd1023;
+      8'd8: cos_val = 11'd1023;
+      8'd9: cos_val = 11'd1022;
+      8'd10: cos_val = 11'd1022;
+      8'd11: cos_val = 11'd1022;
+      8'd12: cos_val = 11'd1021;
+      8'd13: cos_val = 11'd1021;
+      8'd14: cos_val = 11'd1020;
+      8'd15: cos_val = 11'd1020;
+      8'd16: cos_val = 11'd1019;
+      8'd17: cos_val = 11'd1018;
+      8'd18: cos_val = 11'd1018;
+      8'd19: cos_val = 11'd1017;
+      8'd20: cos_val = 11'd1016;
+      8'd21: cos_val = 11'd1016;
+      8'd22: cos_val = 11'd1015;
+      8'd23: cos_val = 11'd1014;
+      8'd24: cos_val = 11'd1013;
+      8'd25: cos_val = 11'd1012;
+      8'd26: cos_val = 11'd1011;
+      8'd27: cos_val = 11'd1010;
+      8'd28: cos_val = 11'd1009;
+      8'd29: cos_val = 11'd1008;
+      8'd30: cos_val = 11'd1007;
+      8'd31: cos_val = 11'd1006;
+      8'd32: cos_val = 11'd1004;
+      8'd33: cos_val = 11'd1003;
+      8'd34: cos_val = 11'd1002;
+      8'd35: cos_val = 11'd1000;
+      8'd36: cos_val = 11'd999;
+      8'd37: cos_val = 11'd998;
+      8'd38: cos_val = 11'd996;
+      8'd39: cos_val = 11'd995;
+      8'd40: cos_val = 11'd993;
+      8'd41: cos_val = 11'd992;
+      8'd42: cos_val = 11'd990;
+      8'd43: cos_val = 11'd989;
+      8'd44: cos_val = 11'd987;
+      8'd45: cos_val = 11'd985;
+      8'd46: cos_val = 11'd983;
+      8'd47: cos_val = 11'd982;
+      8'd48: cos_val = 11'd980;
+      8'd49: cos_val = 11'd978;
+      8'd50: cos_val = 11'd976;
+      8'd51: cos_val = 11'd974;
+      8'd52: cos_val = 11'd972;
+      8'd53: cos_val = 11'd970;
+      8'd54: cos_val = 11'd968;
+      8'd55: cos_val = 11'd966;
+      8'd56: cos_val = 11'd964;
+      8'd57: cos_val = 11'd962;
+      8'd58: cos_val = 11'd960;
+      8'd59: cos_val = 11'd958;
+      8'd60: cos_val = 11'd955;
+      8'd61: cos_val = 11'd953;
+      8'd62: cos_val = 11'd951;
+      8'd63: cos_val = 11'd948;
+      8'd64: cos_val = 11'd946;
+      8'd65: cos_val = 11'd944;
+      8'd66: cos_val = 11'd941;
+      8'd67: cos_val = 11'd939;
+      8'd68: cos_val = 11'd936;
+      8'd69: cos_val = 11'd934;
+      8'd70: cos_val = 11'd931;
+      8'd71: cos_val = 11'd928;
+      8'd72: cos_val = 11'd926;
+      8'd73: cos_val = 11'd923;
+      8'd74: cos_val = 11'd920;
+      8'd75: cos_val = 11'd917;
+      8'd76: cos_val = 11'd915;
+      8'd77: cos_val = 11'd912;
+      8'd78: cos_val = 11'd909;
+      8'd79: cos_val = 11'd906;
+      8'd80: cos_val = 11'd903;
+      8'd81: cos_val = 11'd900;
+      8'd82: cos_val = 11'd897;
+      8'd83: cos_val = 11'd894;
+      8'd84: cos_val = 11'd891;
+      8'd85: cos_val = 11'd888;
+      8'd86: cos_val = 11'd885;
+      8'd87: cos_val = 11'd882;
+      8'd88: cos_val = 11'd878;
+      8'd89: cos_val = 11'd875;
+      8'd90: cos_val = 11'd872;
+      8'd91: cos_val = 11'd868;
+      8'd92: cos_val = 11'd865;
+      8'd93: cos_val = 11'd862;
+      8'd94: cos_val = 11'd858;
+      8'd95: cos_val = 11'd855;
+      8'd96: cos_val = 11'd851;
+      8'd97: cos_val = 11'd848;
+      8'd98: cos_val = 11'd844;
+      8'd99: cos_val = 11'd841;
+      8'd100: cos_val = 11'd837;
+      8'd101: cos_val = 11'd834;
+      8'd102: cos_val = 11'd830;
+      8'd103: cos_val = 11'd826;
+      8'd104: cos_val = 11'd822;
+      8'd105: cos_val = 11'd819;
+      8'd106: cos_val = 11'd815;
+      8'd107: cos_val = 11'd811;
+      8'd108: cos_val = 11'd807;
+      8'd109: cos_val = 11'd803;
+      8'd110: cos_val = 11'd799;
+      8'd111: cos_val = 11'd796;
+      8'd112: cos_val = 11'd792;
+      8'd113: cos_val = 11'd788;
+      8'd114: cos_val = 11'd784;
+      8'd115: cos_val = 11'd779;
+      8'd116: cos_val = 11'd775;
+      8'd117: cos_val = 11'd771;
+      8'd118: cos_val = 11'd767;
+      8'd119: cos_val = 11'd763;
+      8'd120: cos_val = 11'd759;
+      8'd121: cos_val = 11'd755;
+      8'd122: cos_val = 11'd750;
+      8'd123: cos_val = 11'd746;
+      8'd124: cos_val = 11'd742;
+      8'd125: cos_val = 11'd737;
+      8'd126: cos_val = 11'd733;
+      8'd127: cos_val = 11'd729;
+      8'd128: cos_val = 11'd724;
+      8'd129: cos_val = 11'd720;
+      8'd130: cos_val = 11'd715;
+      8'd131: cos_val = 11'd711;
+      8'd132: cos_val = 11'd706;
+      8'd133: cos_val = 11'd702;
+      8'd134: cos_val = 11'd697;
+      8'd135: cos_val = 11'd692;
+      8'd136: cos_val = 11'd688;
+      8'd137: cos_val = 11'd683;
+      8'd138: cos_val = 11'd678;
+      8'd139: cos_val = 11'd674;
+      8'd140: cos_val = 11'd669;
+      8'd141: cos_val = 11'd664;
+      8'd142: cos_val = 11'd659;
+      8'd143: cos_val = 11'd654;
+      8'd144: cos_val = 11'd650;
+      8'd145: cos_val = 11'd645;
+      8'd146: cos_val = 11'd640;
+      8'd147: cos_val = 11'd635;
+      8'd148: cos_val = 11'd630;
+      8'd149: cos_val = 11'd625;
+      8'd150: cos_val = 11'd620;
+      8'd151: cos_val = 11'd615;
+      8'd152: cos_val = 11'd610;
+      8'd153: cos_val = 11'd605;
+      8'd154: cos_val = 11'd600;
+      8'd155: cos_val = 11'd595;
+      8'd156: cos_val = 11'd590;
+      8'd157: cos_val = 11'd584;
+      8'd158: cos_val = 11'd579;
+      8'd159: cos_val = 11'd574;
+      8'd160: cos_val = 11'd569;
+      8'd161: cos_val = 11'd564;
+      8'd162: cos_val = 11'd558;
+      8'd163: cos_val = 11'd553;
+      8'd164: cos_val = 11'd548;
+      8'd165: cos_val = 11'd543;
+      8'd166: cos_val = 11'd537;
+      8'd167: cos_val = 11'd532;
+      8'd168: cos_val = 11'd526;
+      8'd169: cos_val = 11'd521;
+      8'd170: cos_val = 11'd516;
+      8'd171: cos_val = 11'd510;
+      8'd172: cos_val = 11'd505;
+      8'd173: cos_val = 11'd499;
+      8'd174: cos_val = 11'd494;
+      8'd175: cos_val = 11'd488;
+      8'd176: cos_val = 11'd483;
+      8'd177: cos_val = 11'd477;
+      8'd178: cos_val = 11'd472;
+      8'd179: cos_val = 11'd466;
+      8'd180: cos_val = 11'd460;
+      8'd181: cos_val = 11'd455;
+      8'd182: cos_val = 11'd449;
+      8'd183: cos_val = 11'd443;
+      8'd184: cos_val = 11'd438;
+      8'd185: cos_val = 11'd432;
+      8'd186: cos_val = 11'd426;
+      8'd187: cos_val = 11'd421;
+      8'd188: cos_val = 11'd415;
+      8'd189: cos_val = 11'd409;
+      8'd190: cos_val = 11'd403;
+      8'd191: cos_val = 11'd398;
+      8'd192: cos_val = 11'd392;
+      8'd193: cos_val = 11'd386;
+      8'd194: cos_val = 11'd380;
+      8'd195: cos_val = 11'd374;
+      8'd196: cos_val = 11'd369;
+      8'd197: cos_val = 11'd363;
+      8'd198: cos_val = 11'd357;
+      8'd199: cos_val = 11'd351;
+      8'd200: cos_val = 11'd345;
+      8'd201: cos_val = 11'd339;
+      8'd202: cos_val = 11'd333;
+      8'd203: cos_val = 11'd327;
+      8'd204: cos_val = 11'd321;
+      8'd205: cos_val = 11'd315;
+      8'd206: cos_val = 11'd309;
+      8'd207: cos_val = 11'd303;
+      8'd208: cos_val = 11'd297;
+      8'd209: cos_val = 11'd291;
+      8'd210: cos_val = 11'd285;
+      8'd211: cos_val = 11'd279;
+      8'd212: cos_val = 11'd273;
+      8'd213: cos_val = 11'd267;
+      8'd214: cos_val = 11'd261;
+      8'd215: cos_val = 11'd255;
+      8'd216: cos_val = 11'd249;
+      8'd217: cos_val = 11'd243;
+      8'd218: cos_val = 11'd237;
+      8'd219: cos_val = 11'd230;
+      8'd220: cos_val = 11'd224;
+      8'd221: cos_val = 11'd218;
+      8'd222: cos_val = 11'd212;
+      8'd223: cos_val = 11'd206;
+      8'd224: cos_val = 11'd200;
+      8'd225: cos_val = 11'd194;
+      8'd226: cos_val = 11'd187;
+      8'd227: cos_val = 11'd181;
+      8'd228: cos_val = 11'd175;
+      8'd229: cos_val = 11'd169;
+      8'd230: cos_val = 11'd163;
+      8'd231: cos_val = 11'd156;
+      8'd232: cos_val = 11'd150;
+      8'd233: cos_val = 11'd144;
+      8'd234: cos_val = 11'd138;
+      8'd235: cos_val = 11'd132;
+      8'd236: cos_val = 11'd125;
+      8'd237: cos_val = 11'd119;
+      8'd238: cos_val = 11'd113;
+      8'd239: cos_val = 11'd107;
+      8'd240: cos_val = 11'd100;
+      8'd241: cos_val = 11'd94;
+      8'd242: cos_val = 11'd88;
+      8'd243: cos_val = 11'd82;
+      8'd244: cos_val = 11'd75;
+      8'd245: cos_val = 11'd69;
+      8'd246: cos_val = 11'd63;
+      8'd247: cos_val = 11'd57;
+      8'd248: cos_val = 11'd50;
+      8'd249: cos_val = 11'd44;
+      8'd250: cos_val = 11'd38;
+      8'd251: cos_val = 11'd31;
+      8'd252: cos_val = 11'd25;
+      8'd253: cos_val = 11'd19;
+      8'd254: cos_val = 11'd13;
+      8'd255: cos_val = 11'd6;
+      default: cos_val = 11'd0;
+    endcase
+  end
+
+  always @(*) begin
+    case (index)
+      8'd0: sin_val = 11'd0;
+      8'd1: sin_val = 11'd6;
+      8'd2: sin_val = 11'd13;
+      8'd3: sin_val = 11'd19;
+      8'd4: sin_val = 11'd25;
+      8'd5: sin_val = 11'd31;
+      8'd6: sin_val = 11'd38;
+      8'd7: sin_val = 11'd44;
+      8'd8: sin_val = 11'd50;
+      8'd9: sin_val = 11'd57;
+      8'd10: sin_val = 11'd63;
+      8'd11: sin_val = 11'd69;
+      8'd12: sin_val = 11'd75;
+      8'd13: sin_val = 11'd82;
+      8'd14: sin_val = 11'd88;
+      8'd15: sin_val = 11'd94;
+      8'd16: sin_val = 11'd100;
+      8'd17: sin_val = 11'd107;
+      8'd18: sin_val = 11'd113;
+      8'd19: sin_val = 11'd119;
+      8'd20: sin_val = 11'd125;
+      8'd21: sin_val = 11'd132;
+      8'd22: sin_val = 11'd138;
+      8'd23: sin_val = 11'd144;
+      8'd24: sin_val = 11'd150;
+      8'd25: sin_val = 11'd156;
+      8'd26: sin_val = 11'd163;
+      8'd27: sin_val = 11'd169;
+      8'd28: sin_val = 11'd175;
+      8'd29: sin_val = 11'd181;
+      8'd30: sin_val = 11'd187;
+      8'd31: sin_val = 11'd194;
+      8'd32: sin_val = 11'd200;
+      8'd33: sin_val = 11'd206;
+      8'd34: sin_val = 11'd212;
+      8'd35: sin_val = 11'd218;
+      8'd36: sin_val = 11'd224;
+      8'd37: sin_val = 11'd230;
+      8'd38: sin_val = 11'd237;
+      8'd39: sin_val = 11'd243;
+      8'd40: sin_val = 11'd249;
+      8'd41: sin_val = 11'd255;
+      8'd42: sin_val = 11'd261;
+      8'd43: sin_val = 11'd267;
+      8'd44: sin_val = 11'd273;
+      8'd45: sin_val = 11'd279;
+      8'd46: sin_val = 11'd285;
+      8'd47: sin_val = 11'd291;
+      8'd48: sin_val = 11'd297;
+      8'd49: sin_val = 11'd303;
+      8'd50: sin_val = 11'd309;
+      8'd51: sin_val = 11'd315;
+      8'd52: sin_val = 11'd321;
+      8'd53: sin_val = 11'd327;
+      8'd54: sin_val = 11'd333;
+      8'd55: sin_val = 11'd339;
+      8'd56: sin_val = 11'd345;
+      8'd57: sin_val = 11'd351;
+      8'd58: sin_val = 11'd357;
+      8'd59: sin_val = 11'd363;
+      8'd60: sin_val = 11'd369;
+      8'd61: sin_val = 11'd374;
+      8'd62: sin_val = 11'd380;
+      8'd63: sin_val = 11'd386;
+      8'd64: sin_val = 11'd392;
+      8'd65: sin_val = 11'd398;
+      8'd66: sin_val = 11'd403;
+      8'd67: sin_val = 11'd409;
+      8'd68: sin_val = 11'd415;
+      8'd69: sin_val = 11'd421;
+      8'd70: sin_val = 11'd426;
+      8'd71: sin_val = 11'd432;
+      8'd72: sin_val = 11'd438;
+      8'd73: sin_val = 11'd443;
+      8'd74: sin_val = 11'd449;
+      8'd75: sin_val = 11'd455;
+      8'd76: sin_val = 11'd460;
+      8'd77: sin_val = 11'd466;
+      8'd78: sin_val = 11'd472;
+      8'd79: sin_val = 11'd477;
+      8'd80: sin_val = 11'd483;
+      8'd81: sin_val = 11'd488;
+      8'd82: sin_val = 11'd494;
+      8'd83: sin_val = 11'd499;
+      8'd84: sin_val = 11'd505;
+      8'd85: sin_val = 11'd510;
+      8'd86: sin_val = 11'd516;
+      8'd87: sin_val = 11'd521;
+      8'd88: sin_val = 11'd526;
+      8'd89: sin_val = 11'd532;
+      8'd90: sin_val = 11'd537;
+      8'd91: sin_val = 11'd543;
+      8'd92: sin_val = 11'd548;
+      8'd93: sin_val = 11'd553;
+      8'd94: sin_val = 11'd558;
+      8'd95: sin_val = 11'd564;
+      8'd96: sin_val = 11'd569;
+      8'd97: sin_val = 11'd574;
+      8'd98: sin_val = 11'd579;
+      8'd99: sin_val = 11'd584;
+      8'd100: sin_val = 11'd590;
+      8'd101: sin_val = 11'd595;
+      8'd102: sin_val = 11'd600;
+      8'd103: sin_val = 11'd605;
+      8'd104: sin_val = 11'd610;
+      8'd105: sin_val = 11'd615;
+      8'd106: sin_val = 11'd620;
+      8'd107: sin_val = 11'd625;
+      8'd108: sin_val = 11'd630;
+      8'd109: sin_val = 11'd635;
+      8'd110: sin_val = 11'd640;
+      8'd111: sin_val = 11'd645;
+      8'd112: sin_val = 11'd650;
+      8'd113: sin_val = 11'd654;
+      8'd114: sin_val = 11'd659;
+      8'd115: sin_val = 11'd664;
+      8'd116: sin_val = 11'd669;
+      8'd117: sin_val = 11'd674;
+      8'd118: sin_val = 11'd678;
+      8'd119: sin_val = 11'd683;
+      8'd120: sin_val = 11'd688;
+      8'd121: sin_val = 11'd692;
+      8'd122: sin_val = 11'd697;
+      8'd123: sin_val = 11'd702;
+      8'd124: sin_val = 11'd706;
+      8'd125: sin_val = 11'd711;
+      8'd126: sin_val = 11'd715;
+      8'd127: sin_val = 11'd720;
+      8'd128: sin_val = 11'd724;
+      8'd129: sin_val = 11'd729;
+      8'd130: sin_val = 11'd733;
+      8'd131: sin_val = 11'd737;
+      8'd132: sin_val = 11'd742;
+      8'd133: sin_val = 11'd746;
+      8'd134: sin_val = 11'd750;
+      8'd135: sin_val = 11'd755;
+      8'd136: sin_val = 11'd759;
+      8'd137: sin_val = 11'd763;
+      8'd138: sin_val = 11'd767;
+      8'd139: sin_val = 11'd771;
+      8'd140: sin_val = 11'd775;
+      8'd141: sin_val = 11'd779;
+      8'd142: sin_val = 11'd784;
+      8'd143: sin_val = 11'd788;
+      8'd144: sin_val = 11'd792;
+      8'd145: sin_val = 11'd796;
+      8'd146: sin_val = 11'd799;
+      8'd147: sin_val = 11'd803;
+      8'd148: sin_val = 11'd807;
+      8'd149: sin_val = 11'd811;
+      8'd150: sin_val = 11'd815;
+      8'd151: sin_val = 11'd819;
+      8'd152: sin_val = 11'd822;
+      8'd153: sin_val = 11'd826;
+      8'd154: sin_val = 11'd830;
+      8'd155: sin_val = 11'd834;
+      8'd156: sin_val = 11'd837;
+      8'd157: sin_val = 11'd841;
+      8'd158: sin_val = 11'd844;
+      8'd159: sin_val = 11'd848;
+      8'd160: sin_val = 11'd851;
+      8'd161: sin_val = 11'd855;
+      8'd162: sin_val = 11'd858;
+      8'd163: sin_val = 11'd862;
+      8'd164: sin_val = 11'd865;
+      8'd165: sin_val = 11'd868;
+      8'd166: sin_val = 11'd872;
+      8'd167: sin_val = 11'd875;
+      8'd168: sin_val = 11'd878;
+      8'd169: sin_val = 11'd882;
+      8'd170: sin_val = 11'd885;
+      8'd171: sin_val = 11'd888;
+      8'd172: sin_val = 11'd891;
+      8'd173: sin_val = 11'd894;
+      8'd174: sin_val = 11'd897;
+      8'd175: sin_val = 11'd900;
+      8'd176: sin_val = 11'd903;
+      8'd177: sin_val = 11'd906;
+      8'd178: sin_val = 11'd909;
+      8'd179: sin_val = 11'd912;
+      8'd180: sin_val = 11'd915;
+      8'd181: sin_val = 11'd917;
+      8'd182: sin_val = 11'd920;
+      8'd183: sin_val = 11'd923;
+      8'd184: sin_val = 11'd926;
+      8'd185: sin_val = 11'd928;
+      8'd186: sin_val = 11'd931;
+      8'd187: sin_val = 11'd934;
+      8'd188: sin_val = 11'd936;
+      8'd189: sin_val = 11'd939;
+      8'd190: sin_val = 11'd941;
+      8'd191: sin_val = 11'd944;
+      8'd192: sin_val = 11'd946;
+      8'd193: sin_val = 11'd948;
+      8'd194: sin_val = 11'd951;
+      8'd195: sin_val = 11'd953;
+      8'd196: sin_val = 11'd955;
+      8'd197: sin_val = 11'd958;
+      8'd198: sin_val = 11'd960;
+      8'd199: sin_val = 11'd962;
+      8'd200: sin_val = 11'd964;
+      8'd201: sin_val = 11'd966;
+      8'd202: sin_val = 11'd968;
+      8'd203: sin_val = 11'd970;
+      8'd204: sin_val = 11'd972;
+      8'd205: sin_val = 11'd974;
+      8'd206: sin_val = 11'd976;
+      8'd207: sin_val = 11'd978;
+      8'd208: sin_val = 11'd980;
+      8'd209: sin_val = 11'd982;
+      8'd210: sin_val = 11'd983;
+      8'd211: sin_val = 11'd985;
+      8'd212: sin_val = 11'd987;
+      8'd213: sin_val = 11'd989;
+      8'd214: sin_val = 11'd990;
+      8'd215: sin_val = 11'd992;
+      8'd216: sin_val = 11'd993;
+      8'd217: sin_val = 11'd995;
+      8'd218: sin_val = 11'd996;
+      8'd219: sin_val = 11'd998;
+      8'd220: sin_val = 11'd999;
+      8'd221: sin_val = 11'd1000;
+      8'd222: sin_val = 11'd1002;
+      8'd223: sin_val = 11'd1003;
+      8'd224: sin_val = 11'd1004;
+      8'd225: sin_val = 11'd1006;
+      8'd226: sin_val = 11'd1007;
+      8'd227: sin_val = 11'd1008;
+      8'd228: sin_val = 11'd1009;
+      8'd229: sin_val = 11'd1010;
+      8'd230: sin_val = 11'd1011;
+      8'd231: sin_val = 11'd1012;
+      8'd232: sin_val = 11'd1013;
+      8'd233: sin_val = 11'd1014;
+      8'd234: sin_val = 11'd1015;
+      8'd235: sin_val = 11'd1016;
+      8'd236: sin_val = 11'd1016;
+      8'd237: sin_val = 11'd1017;
+      8'd238: sin_val = 11'd1018;
+      8'd239: sin_val = 11'd1018;
+      8'd240: sin_val = 11'd1019;
+      8'd241: sin_val = 11'd1020;
+      8'd242: sin_val = 11'd1020;
+      8'd243: sin_val = 11'd1021;
+      8'd244: sin_val = 11'd1021;
+      8'd245: sin_val = 11'd1022;
+      8'd246: sin_val = 11'd1022;
+      8'd247: sin_val = 11'd1022;
+      8'd248: sin_val = 11'd1023;
+      8'd249: sin_val = 11'd1023;
+      8'd250: sin_val = 11'd1023;
+      8'd251: sin_val = 11'd1024;
+      8'd252: sin_val = 11'd1024;
+      8'd253: sin_val = 11'd1024;
+      8'd254: sin_val = 11'd1024;
+      8'd255: sin_val = 11'd1024;
+      default: sin_val = 11'd0;
     endcase
   end
 

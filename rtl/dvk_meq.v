@@ -21,7 +21,8 @@ module dvk_meq #(
     m_sym_suspect,
     m_win_valid,
     m_win_data,
-    m_win_beat
+    m_win_beat,
+    m_win_offset
 );
 
   `include "dvk_defs.vh"
@@ -44,20 +45,7 @@ module dvk_meq #(
   output wire m_win_valid;
   output wire [2 * (2 * GRAD_LANES + DVK_NTAP - 1) * 2 * DVK_SMP_W-1:0] m_win_data;
   output wire [DVK_BEAT_W-1:0] m_win_beat;
-
-  function integer log2_ceil(input integer value);
-    integer v;
-    integer bits;
-    begin
-      v = value - 1;
-      bits = 0;
-      while (v > 0) begin
-        v = v >> 1;
-        bits = bits + 1;
-      end
-      log2_ceil = bits;
-    end
-  endfunction
+  output wire [3-1:0] m_win_offset;
 
   localparam integer CPX_W = 2 * DVK_SMP_W;
   localparam integer HIST = 23;
@@ -68,7 +56,7 @@ module dvk_meq #(
   localparam integer WIN_N = (LANE_N > GWIN_N) ? LANE_N : GWIN_N;
   localparam integer HIST_BEATS = (HIST + BEAT_SMP - 1) / BEAT_SMP;
   localparam integer HCNT_W = 2;
-  localparam integer COUNT_W = DVK_BEAT_W - log2_ceil(SPC);
+  localparam integer COUNT_W = DVK_BEAT_W - $clog2(SPC);
   localparam integer NEGQ_W = DVK_TAP_W + 1;
   localparam integer ROW_W = DVK_NTAP * 2 * DVK_TAP_W;
   localparam integer NROW_W = DVK_NTAP * NEGQ_W;
@@ -228,9 +216,10 @@ module dvk_meq #(
     end
   endgenerate
 
-  // side delay line: valid, beat, suspect, gradient window
+  // side delay line: valid, beat, suspect, offset, gradient window
   reg [PIPE:0] valid_reg;
   reg [COUNT_W-1:0] beat_pipe_reg[0:PIPE];
+  reg [OFS_W-1:0] ofs_pipe_reg[0:PIPE];
   reg [PIPE:0] sus_pipe_reg;
   reg [2*GWIN_N*CPX_W-1:0] gwin_pipe_reg[1:PIPE];
 
@@ -250,12 +239,15 @@ module dvk_meq #(
   always @(posedge clk) begin
     beat_pipe_reg[0] <= beat_reg;
     sus_pipe_reg[0]  <= sus_now;
+    ofs_pipe_reg[0]  <= offset_now;
     gwin_pipe_reg[1] <= gwin_now;
     beat_pipe_reg[1] <= beat_pipe_reg[0];
     sus_pipe_reg[1]  <= sus_pipe_reg[0];
+    ofs_pipe_reg[1]  <= ofs_pipe_reg[0];
     for (s = 2; s <= PIPE; s = s + 1) begin
       beat_pipe_reg[s] <= beat_pipe_reg[s-1];
       sus_pipe_reg[s]  <= sus_pipe_reg[s-1];
+      ofs_pipe_reg[s]  <= ofs_pipe_reg[s-1];
       gwin_pipe_reg[s] <= gwin_pipe_reg[s-1];
     end
   end
@@ -267,5 +259,6 @@ module dvk_meq #(
   assign m_win_valid = valid_reg[PIPE];
   assign m_win_data = gwin_pipe_reg[PIPE];
   assign m_win_beat = {{(DVK_BEAT_W - COUNT_W) {1'b0}}, beat_pipe_reg[PIPE]};
+  assign m_win_offset = ofs_pipe_reg[PIPE];
 
 endmodule

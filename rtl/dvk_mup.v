@@ -3,6 +3,8 @@
 // the phase search's decisions, which are paired by beat number with the
 // MEQ output and window kept in a 32-entry beat store. Both error paths
 // meet at one error register in front of the gradient and update pipeline.
+// Every tap set sent is also measured, so that the taps can be shifted back
+// to the centre and a Y row that duplicates the X row can be re-seeded.
 module dvk_mup #(
     parameter integer SPC = 8
 ) (
@@ -17,6 +19,7 @@ module dvk_mup #(
     s_win_valid,
     s_win_data,
     s_win_beat,
+    s_win_offset,
     s_dec_valid,
     s_dec_beat,
     s_dec_data,
@@ -24,7 +27,11 @@ module dvk_mup #(
     m_tap_valid,
     m_tap_data,
     m_tap_offset,
-    eq_conv
+    eq_conv,
+    cfg_recentre_en,
+    cfg_reseed_en,
+    tap_limit,
+    reseed_event
 );
 
   `include "dvk_defs.vh"
@@ -48,6 +55,7 @@ module dvk_mup #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [DVK_BEAT_W-1:0] s_win_beat;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [3-1:0] s_win_offset;
   input wire s_dec_valid;
   input wire [DVK_BEAT_W-1:0] s_dec_beat;
   input wire [2 * GRAD_LANES * 2 * DVK_SYM_W-1:0] s_dec_data;
@@ -56,23 +64,13 @@ module dvk_mup #(
   output wire [4 * DVK_NTAP * 2 * DVK_TAP_W-1:0] m_tap_data;
   output wire [3-1:0] m_tap_offset;
   output wire eq_conv;
-
-  function integer log2_ceil(input integer value);
-    integer v;
-    integer bits;
-    begin
-      v = value - 1;
-      bits = 0;
-      while (v > 0) begin
-        v = v >> 1;
-        bits = bits + 1;
-      end
-      log2_ceil = bits;
-    end
-  endfunction
+  input wire cfg_recentre_en;
+  input wire cfg_reseed_en;
+  output wire tap_limit;
+  output wire reseed_event;
 
   localparam integer S = GRAD_LANES;
-  localparam integer LOG_S = log2_ceil(S);
+  localparam integer LOG_S = $clog2(S);
   localparam integer SYM_CPX = 2 * DVK_SYM_W;
   localparam integer SMP_CPX = 2 * DVK_SMP_W;
   localparam integer PHS_CPX = 2 * DVK_PHS_W;
@@ -97,6 +95,9 @@ module dvk_mup #(
   localparam [CNT_W-1:0] CONV_COUNT = 7'd64;
   localparam integer CENTRE = 7;
   localparam integer SPIKE = 1024;
+  localparam integer M_W = 24;
+  localparam integer M_CPX = 2 * M_W;
+  localparam integer OFS_W = 3;
 
   // reset copy
   reg rst_n_reg;
@@ -133,8 +134,8 @@ module dvk_mup #(
   endgenerate
 
   // beat store
-  reg [WIN_W-1:0] store_win_reg[0:DEPTH-1];
-  reg [YS_W-1:0] store_sym_reg[0:DEPTH-1];
+  // Beat numbers and valid bits stay in flops beside the RAM, because a
+  // decision is matched against them in the clock it arrives.
   reg [DVK_BEAT_W-1:0] store_beat_reg[0:DEPTH-1];
   reg [DEPTH-1:0] store_valid_reg;
 
@@ -150,8 +151,6 @@ module dvk_mup #(
 
   always @(posedge clk) begin
     if (sym_in) begin
-      store_win_reg[write_idx]  <= s_win_data;
-      store_sym_reg[write_idx]  <= sym_grad;
       store_beat_reg[write_idx] <= s_sym_beat;
     end
   end
@@ -223,8 +222,22 @@ module dvk_mup #(
   reg read_dd_reg;
   reg [1:0] read_alg_reg;
   reg [1:0] read_mod_reg;
-  reg [WIN_W-1:0] read_win_reg;
-  reg [YS_W-1:0] read_sym_reg;
+  wire [WIN_W-1:0] read_win;
+  wire [YS_W-1:0] read_sym;
+  wire [OFS_W-1:0] read_offset;
+
+  dvk_ram_1r1w #(
+      .ADDR_W(IDX_W),
+      .DATA_W(OFS_W + YS_W + WIN_W)
+  ) u_store (
+      .clk  (clk),
+      .we   (sym_in),
+      .waddr(write_idx),
+      .wdata({s_win_offset, sym_grad, s_win_data}),
+      .re   (dd_in || blind_valid_reg[2]),
+      .raddr(read_idx),
+      .rdata({read_offset, read_sym, read_win})
+  );
 
   always @(posedge clk) begin
     if (clear) begin
@@ -238,8 +251,6 @@ module dvk_mup #(
     read_dd_reg  <= dd_in;
     read_alg_reg <= dd_in ? DVK_EQ_DD : (blind_rde_reg[2] ? DVK_EQ_RDE : DVK_EQ_CMA);
     read_mod_reg <= dd_in ? cfg_mod : blind_mod_reg[2];
-    read_win_reg <= store_win_reg[read_idx];
-    read_sym_reg <= store_sym_reg[read_idx];
   end
 
   // window delay, negated Q parts for the gradient
@@ -247,6 +258,7 @@ module dvk_mup #(
   reg [1:0] win_dd_reg;
   reg [1:0] win_alg_reg[0:1];
   reg [1:0] win_mod_reg[0:1];
+  reg [OFS_W-1:0] win_ofs_reg[0:1];
   reg [WIN_W-1:0] win1_reg;
   reg [2*GWIN_N*NQ_W-1:0] nq1_reg;
   // the last element of each window only fills the word
@@ -259,7 +271,7 @@ module dvk_mup #(
   always @(*) begin
     for (elem = 0; elem < 2 * GWIN_N; elem = elem + 1) begin
       nq_next[elem*NQ_W+:NQ_W] = -{
-        read_win_reg[(2*elem+2)*DVK_SMP_W-1], read_win_reg[(2*elem+1)*DVK_SMP_W+:DVK_SMP_W]
+        read_win[(2*elem+2)*DVK_SMP_W-1], read_win[(2*elem+1)*DVK_SMP_W+:DVK_SMP_W]
       };
     end
   end
@@ -278,7 +290,9 @@ module dvk_mup #(
     win_alg_reg[1] <= win_alg_reg[0];
     win_mod_reg[0] <= read_mod_reg;
     win_mod_reg[1] <= win_mod_reg[0];
-    win1_reg <= read_win_reg;
+    win_ofs_reg[0] <= read_offset;
+    win_ofs_reg[1] <= win_ofs_reg[0];
+    win1_reg <= read_win;
     win2_reg <= win1_reg;
     nq1_reg <= nq_next;
     nq2_reg <= nq1_reg;
@@ -289,7 +303,7 @@ module dvk_mup #(
   reg [2*S*ERR_CPX-1:0] dd_err_reg;
 
   always @(posedge clk) begin
-    dd_sym_reg <= read_sym_reg;
+    dd_sym_reg <= read_sym;
   end
 
   generate
@@ -363,6 +377,7 @@ module dvk_mup #(
 
   reg [3:0] upd_valid_reg;
   reg [2:0] upd_dd_reg;
+  reg [OFS_W-1:0] upd_ofs_reg[0:2];
 
   always @(posedge clk) begin
     if (clear) begin
@@ -374,12 +389,69 @@ module dvk_mup #(
 
   always @(posedge clk) begin
     upd_dd_reg <= {upd_dd_reg[1:0], win_dd_reg[1]};
+    upd_ofs_reg[0] <= win_ofs_reg[1];
+    upd_ofs_reg[1] <= upd_ofs_reg[0];
+    upd_ofs_reg[2] <= upd_ofs_reg[1];
   end
 
-  // master taps
+  // tap set, rounded and full precision
   wire [4*DVK_NTAP*2*DVK_TAP_W-1:0] tap_bus;
+  wire [M_CPX-1:0] master_arr[0:4*DVK_NTAP-1];
+
+  // recentering and re-seed
+  wire shift_down;
+  wire shift_up;
+  wire reseed_load;
+  wire [4:0] reseed_point;
+  wire [OFS_W-1:0] offset_now;
+  wire event_now;
+
+  dvk_mup_centre #(
+      .NTAP (DVK_NTAP),
+      .TAP_W(DVK_TAP_W)
+  ) u_centre (
+      .clk            (clk),
+      .clear          (clear),
+      .algorithm      (algorithm),
+      .cfg_recentre_en(cfg_recentre_en),
+      .cfg_reseed_en  (cfg_reseed_en),
+      .tap_valid      (m_tap_valid),
+      .taps           (tap_bus),
+      .shift_down     (shift_down),
+      .shift_up       (shift_up),
+      .reseed_load    (reseed_load),
+      .reseed_point   (reseed_point),
+      .offset         (offset_now),
+      .tap_event      (event_now),
+      .tap_limit      (tap_limit),
+      .reseed_event   (reseed_event)
+  );
+
+  // An update is dropped in the clock of a shift or re-seed, and when its
+  // beat was filtered at another offset, because its gradient then belongs
+  // to taps two positions away.
+  wire update_now = upd_valid_reg[2] && (upd_ofs_reg[2] == offset_now) &&
+      !(shift_down || shift_up || reseed_load);
+
+  // X row by tap index for the re-seed, index 15 unused
+  wire [M_CPX-1:0] xx_master[0:15];
+  wire [M_CPX-1:0] xy_master[0:15];
+
   genvar f;
   genvar k;
+  generate
+    for (k = 0; k < 16; k = k + 1) begin : g_x_row
+      if (k < DVK_NTAP) begin : g_tap
+        assign xx_master[k] = master_arr[k];
+        assign xy_master[k] = master_arr[DVK_NTAP+k];
+      end else begin : g_pad
+        assign xx_master[k] = {M_CPX{1'b0}};
+        assign xy_master[k] = {M_CPX{1'b0}};
+      end
+    end
+  endgenerate
+
+  // master taps
   generate
     for (f = 0; f < 4; f = f + 1) begin : g_filter
       localparam integer OUT_POL = f / 2;
@@ -390,17 +462,55 @@ module dvk_mup #(
       for (k = 0; k < DVK_NTAP; k = k + 1) begin : g_tap
         wire [S*SMP_CPX-1:0] win_tap;
         wire [S*NQ_W-1:0] nq_tap;
+        wire [M_CPX-1:0] from_above;
+        wire [M_CPX-1:0] from_below;
+        wire [M_CPX-1:0] from_x_row;
+        wire [M_CPX-1:0] load_value;
+        wire load;
 
         for (n = 0; n < S; n = n + 1) begin : g_pick
           assign win_tap[n*SMP_CPX+:SMP_CPX] = win2_reg[(IN_POL*GWIN_N+2*n+k)*SMP_CPX+:SMP_CPX];
           assign nq_tap[n*NQ_W+:NQ_W] = nq2_reg[(IN_POL*GWIN_N+2*n+k)*NQ_W+:NQ_W];
         end
 
+        // neighbours two positions away, zero past the ends
+        if (k + 2 < DVK_NTAP) begin : g_above
+          assign from_above = master_arr[f*DVK_NTAP+k+2];
+        end else begin : g_above_end
+          assign from_above = {M_CPX{1'b0}};
+        end
+
+        if (k >= 2) begin : g_below
+          assign from_below = master_arr[f*DVK_NTAP+k-2];
+        end else begin : g_below_end
+          assign from_below = {M_CPX{1'b0}};
+        end
+
+        // Y row from the X row reversed about the reseed point. The negation
+        // is a ones' complement, so no carry chain follows the mux.
+        if (f >= 2) begin : g_reverse
+          localparam [5:0] TAP_INDEX = k;
+          localparam [4:0] TAP_COUNT = DVK_NTAP[4:0];
+          wire [5:0] source_tap = {1'b0, reseed_point} - TAP_INDEX;
+          wire source_ok = !source_tap[5] && (source_tap[4:0] < TAP_COUNT);
+          wire [M_CPX-1:0] source = (f == 2) ? xy_master[source_tap[3:0]] : xx_master[source_tap[3:0]];
+          wire [M_W-1:0] source_i = source[M_W-1:0];
+          wire [M_W-1:0] source_q = source[M_CPX-1:M_W];
+          wire [M_CPX-1:0] mirrored = (f == 2) ? {source_q, ~source_i} : {~source_q, source_i};
+          assign from_x_row = source_ok ? mirrored : {M_CPX{1'b0}};
+          assign load = shift_down || shift_up || reseed_load;
+        end else begin : g_keep
+          assign from_x_row = {M_CPX{1'b0}};
+          assign load = shift_down || shift_up;
+        end
+
+        assign load_value = shift_down ? from_above : (shift_up ? from_below : from_x_row);
+
         dvk_mup_tap #(
             .LANES    (S),
             .ERR_W    (ERR_W),
             .SMP_W    (DVK_SMP_W),
-            .M_W      (24),
+            .M_W      (M_W),
             .TAP_W    (DVK_TAP_W),
             .GRAD_W   (28),
             .SHIFT_CMA(SHIFT_CMA),
@@ -408,26 +518,38 @@ module dvk_mup #(
             .LEAK     (16),
             .INIT_I   ((k == CENTRE && (f == 0 || f == 3)) ? SPIKE : 0)
         ) u_tap (
-            .clk      (clk),
-            .init     (clear),
-            .err      (err_row),
-            .win      (win_tap),
-            .win_nq   (nq_tap),
-            .update   (upd_valid_reg[2]),
-            .update_dd(upd_dd_reg[2]),
-            .tap      (tap_bus[(f*DVK_NTAP+k)*2*DVK_TAP_W+:2*DVK_TAP_W])
+            .clk       (clk),
+            .init      (clear),
+            .err       (err_row),
+            .win       (win_tap),
+            .win_nq    (nq_tap),
+            .update    (update_now),
+            .update_dd (upd_dd_reg[2]),
+            .load      (load),
+            .load_value(load_value),
+            .master    (master_arr[f*DVK_NTAP+k]),
+            .tap       (tap_bus[(f*DVK_NTAP+k)*2*DVK_TAP_W+:2*DVK_TAP_W])
         );
       end
     end
   endgenerate
 
-  // tap strobe
+  // tap strobe and offset of the rounded set
   reg tap_valid_reg;
+  reg [OFS_W-1:0] offset_out_reg;
   always @(posedge clk) begin
     if (clear) begin
       tap_valid_reg <= 1'b1;
     end else begin
-      tap_valid_reg <= upd_valid_reg[3];
+      tap_valid_reg <= upd_valid_reg[3] || event_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      offset_out_reg <= {OFS_W{1'b0}};
+    end else begin
+      offset_out_reg <= offset_now;
     end
   end
 
@@ -477,7 +599,7 @@ module dvk_mup #(
     alg_seen_reg   <= algorithm;
   end
 
-  wire conv_clear = clear || (seq_state != state_seen_reg) || (algorithm != alg_seen_reg);
+  wire conv_clear = clear || (seq_state != state_seen_reg) || (algorithm != alg_seen_reg) || reseed_load;
 
   // smoothed metric
   // The first update after a clear loads 16 times its own mean, so that the
@@ -543,7 +665,7 @@ module dvk_mup #(
 
   assign m_tap_valid = tap_valid_reg;
   assign m_tap_data = tap_bus;
-  assign m_tap_offset = 3'd0;
+  assign m_tap_offset = offset_out_reg;
   assign eq_conv = (conv_cnt_reg == CONV_COUNT);
 
 endmodule

@@ -111,16 +111,31 @@ module dvk_mup_err #(
     end
   end
 
+  // A quarter of the CMA term anchors the RDE error to the constellation
+  // scale, because the ring term alone also holds still at about 0.4 of it.
+  reg [RAD_W-1:0] anchor;
+  always @(*) begin
+    case (modulation)
+      MOD_16QAM: anchor = CMA_16QAM >> 2;
+      MOD_64QAM: anchor = CMA_64QAM >> 2;
+      default:   anchor = {RAD_W{1'b0}};
+    endcase
+  end
+
   reg [SYM_W-1:0] y2_i_reg;
   reg [SYM_W-1:0] y2_q_reg;
   reg [POW_W-1:0] pow2_reg;
   reg [RAD_W-1:0] radius_reg;
+  reg [POW_W-1:0] pow_err_reg;
+  reg [RAD_W-1:0] radius_err_reg;
 
   always @(posedge clk) begin
-    y2_i_reg   <= y1_i_reg;
-    y2_q_reg   <= y1_q_reg;
-    pow2_reg   <= pow1_reg;
+    y2_i_reg <= y1_i_reg;
+    y2_q_reg <= y1_q_reg;
+    pow2_reg <= pow1_reg;
     radius_reg <= radius + RAD_ROUND;
+    pow_err_reg <= rde ? pow1_reg + (pow1_reg >> 2) : pow1_reg;
+    radius_err_reg <= rde ? radius + RAD_ROUND + anchor : radius + RAD_ROUND;
   end
 
   // radius error, rounded to 14 bits
@@ -132,7 +147,15 @@ module dvk_mup_err #(
       {1'b0, pow2_reg}
   );
   /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] diff_err = $signed(
+      {{(DIFF_W - RAD_W) {1'b0}}, radius_err_reg}
+  ) - $signed(
+      {1'b0, pow_err_reg}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [R_W-1:0] diff_sat;
+  wire [R_W-1:0] diff_err_sat;
 
   dvk_sat #(
       .IN_W (DIFF_W - 6),
@@ -142,14 +165,24 @@ module dvk_mup_err #(
       .dout(diff_sat)
   );
 
+  dvk_sat #(
+      .IN_W (DIFF_W - 6),
+      .OUT_W(R_W)
+  ) u_diff_err_sat (
+      .din (diff_err[DIFF_W-1:6]),
+      .dout(diff_err_sat)
+  );
+
   reg signed [SYM_W-1:0] y3_i_reg;
   reg signed [SYM_W-1:0] y3_q_reg;
   reg signed [  R_W-1:0] r3_reg;
+  reg signed [  R_W-1:0] r3_err_reg;
 
   always @(posedge clk) begin
-    y3_i_reg <= y2_i_reg;
-    y3_q_reg <= y2_q_reg;
-    r3_reg   <= diff_sat;
+    y3_i_reg   <= y2_i_reg;
+    y3_q_reg   <= y2_q_reg;
+    r3_reg     <= diff_sat;
+    r3_err_reg <= diff_err_sat;
   end
 
   // dispersion: ones' complement magnitude, saturated
@@ -169,8 +202,8 @@ module dvk_mup_err #(
   reg signed [PROD_W-1:0] p4_q_reg;
 
   always @(posedge clk) begin
-    p4_i_reg <= y3_i_reg * r3_reg;
-    p4_q_reg <= y3_q_reg * r3_reg;
+    p4_i_reg <= y3_i_reg * r3_err_reg;
+    p4_q_reg <= y3_q_reg * r3_err_reg;
   end
 
   wire [ERR_W-1:0] e_i;

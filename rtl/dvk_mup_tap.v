@@ -19,6 +19,9 @@ module dvk_mup_tap #(
     input  wire [LANES*(SMP_W+1)-1:0] win_nq,
     input  wire                       update,
     input  wire                       update_dd,
+    input  wire                       load,
+    input  wire [          2*M_W-1:0] load_value,
+    output wire [          2*M_W-1:0] master,
     output wire [        2*TAP_W-1:0] tap
 );
 
@@ -128,6 +131,9 @@ module dvk_mup_tap #(
     if (init) begin
       m_i_reg <= INIT_M;
       m_q_reg <= {M_W{1'b0}};
+    end else if (load) begin
+      m_i_reg <= load_value[M_W-1:0];
+      m_q_reg <= load_value[2*M_W-1:M_W];
     end else if (update) begin
       m_i_reg <= sat_i;
       m_q_reg <= sat_q;
@@ -165,6 +171,7 @@ module dvk_mup_tap #(
     end
   end
 
+  assign master = {m_q_reg, m_i_reg};
   assign tap = tap_reg;
 
 endmodule

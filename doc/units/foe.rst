@@ -171,14 +171,32 @@ valid residual word e (the phase the CPR still finds in the FOE output, in
 
 .. math::
 
-    \mathrm{freq\_reg} \leftarrow \mathrm{freq\_reg} + (e \cdot 4) \ggg \log_2 P,
+    \mathrm{freq\_reg} \leftarrow \mathrm{freq\_reg} + (e \cdot 4 + d \cdot 2^{10}) \ggg \log_2 P,
     \qquad
     \mathrm{phase\_ofs} \leftarrow \mathrm{phase\_ofs} + (e \ggg 2)
 
-with e sign-extended and the shift arithmetic (floor). In phase units this is
-a proportional gain of 2^-6 and an integral gain of 2^-14 per beat, chosen for
-a loop delay of up to about 30 beats. The closed loop through the CPR has not
-been simulated yet.
+with e sign-extended and the shifts arithmetic (floor). Here d is the trend,
+the wrapped difference (e - e') mod 2^16 read as a signed 16-bit number, where
+e' is the previous valid residual word seen in these states. The trend is
+taken as 0 for the first word after the fine loop starts (the first of these
+states after any other state, reset or ``acq_restart``) and whenever
+\|d\| > 2^13. The register e' is loaded with every valid residual word in
+the four states, also with a word that loses to the coarse load or a
+correction below.
+
+In phase units the phase path is a proportional gain of 2^-6 and an integral
+gain of 2^-14 per beat. The trend term moves F by 2^-6 of the frequency error
+that d measures per beat, so it works as a frequency detector. We need it
+because the coarse estimate leaves an error of several hundred to several
+thousand LSB of F, most for 64QAM and small P, while the phase path, with
+about 25 beats of delay through the CPR, pulls in only about 2^14/(2πP) LSB,
+some 300 at P=8. Beyond that the wrapped phase error averages to zero and the
+loop creeps towards the offset over tens of thousands of beats. The trend of
+a residual that rotates steadily does not wrap, so F moves straight to the
+offset. A step of more than π/4 in one beat is a quadrant slip of the phase
+search rather than a frequency, and it is left out so that slips do not kick
+F. That limit keeps the trend term to errors below 2^17/P LSB of F (16,384 at
+P=8, 2,048 at P=64).
 
 A correction pulse adds 2^30 to ``freq_reg`` (F + 2^18, that is +Rs/4) when
 s_fcorr_sign is 0 and subtracts it when it is 1. It is applied in every state.

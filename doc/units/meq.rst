@@ -24,6 +24,7 @@ m_sym_*             out  P symbols per polarization, beat number, suspect bit
 m_win_valid         out  always equal to ``m_sym_valid``
 m_win_data          out  gradient-lane input window, see below
 m_win_beat          out  always equal to ``m_sym_beat``
+m_win_offset        out  window offset the beat was filtered with, -2 to +2
 ==================  ===  =====================================================
 
 Filters 0 to 3 are XX (X out from X in), XY (X out from Y in), YX and YY.
@@ -59,7 +60,9 @@ the input symbol six symbols earlier, scaled by two, and a positive offset
 moves the window later.
 
 The offset is clamped to -2..+2 (codes -4 and -3 act as -2, +3 as +2). The
-MUP drives it to zero in this release, but the MEQ implements the full range.
+MUP changes it only together with a shift of every tap by two positions, so
+the outputs keep their values across the change, apart from the part that
+came from the two taps shifted out.
 
 History
 -------
@@ -108,6 +111,8 @@ w(2S+13) of the output beat, index ``pol*(2S+14) + e``, with S = min(P, 16).
 Gradient lane n uses elements 2n to 2n+14, and the last element is carried
 only to fill the word. The window is the one the filter used, offset included,
 and it leaves the MEQ in the same clock as the output symbols of that beat.
+``m_win_offset`` carries the clamped offset of the beat, so that the MUP can
+tell which gradients belong to taps from before a shift.
 
 Latency
 -------

@@ -11,8 +11,12 @@ phase search's decision, which arrives later and by beat number, so the MUP
 stores the last 32 beats of MEQ output and input window and pairs each
 decision with its own beat.
 
-Tap-centroid recentering and the re-seed of a singular second row are not
-built. ``m_tap_offset`` is always zero.
+The MUP also keeps the taps centred. When the tap energy drifts more than a
+symbol off the centre, it shifts every tap by two positions and moves the MEQ
+window offset one symbol the other way. When both outputs have converged to
+the same input polarization, it re-seeds the Y row as the orthogonal of the X
+row. Both are built but switched off by ``cfg_recentre_en`` and
+``cfg_reseed_en``, which the top level ties low in this release.
 
 Ports
 -----
@@ -23,15 +27,19 @@ Port               Dir  Meaning
 seq_state          in   sequencer state, selects the algorithm
 cfg_mod            in   modulation, selects the CMA radius and the RDE rings
 s_sym_*            in   MEQ output (``m_sym`` of the MEQ), lanes 0 to S-1 used
-s_win_*            in   MEQ input window, see the MEQ chapter
+s_win_*            in   MEQ input window and its offset, see the MEQ chapter
 s_dec_valid        in   one decision beat from the CPR
 s_dec_beat         in   beat number of the decisions
 s_dec_data         in   decision per gradient lane, index ``pol*S + lane``
 s_dec_phasor       in   total derotation phasor, same index, 1.0 = 1024
 m_tap_valid        out  load strobe for the MEQ, one clock per tap set
 m_tap_data         out  60 taps, index ``filter*15 + tap``, 1.0 = 512
-m_tap_offset       out  window offset, always 0
+m_tap_offset       out  window offset in symbols, -2 to +2
 eq_conv            out  convergence flag
+cfg_recentre_en    in   allows the tap shift
+cfg_reseed_en      in   allows the re-seed
+tap_limit          out  level, a shift was due with the offset at its limit
+reseed_event       out  one clock per re-seed
 =================  ===  ======================================================
 
 Algorithm
@@ -75,8 +83,11 @@ For each gradient lane n < S and polarization p, with y the MEQ output:
 1. s = yI² + yQ².
 2. R is the CMA radius of the modulation, or for RDE the ring whose index is
    the number of thresholds t with s >= t.
-3. r = sat14((R + 32 - s) >>> 6), saturated to -8192..8191.
-4. e = rnd_sat(y·r, 8 bits, 12 bits) per part.
+3. r = sat14((R + 32 - s) >>> 6), saturated to -8192..8191. For RDE the
+   error takes r' = sat14((R + (C >>> 2) - s - (s >>> 2) + 32) >>> 6)
+   instead, with C the CMA radius, which adds a quarter of the CMA term to the
+   ring term. The dispersion of the convergence flag keeps r.
+4. e = rnd_sat(y·r, 8 bits, 12 bits) per part (y·r' for RDE).
 
 =========  ======  ============================================================
 Mod        CMA R   RDE rings (thresholds), in D² units with D the grid step
@@ -90,6 +101,18 @@ QPSK       32768   none
 The ring radii are R = ring·D² (3249 for 16QAM, 784 for 64QAM), and the
 thresholds t = floor((R_i + R_i+1) / 2) lie halfway between neighbouring
 rings. The CMA radius is round(E|a|^4 / E|a|^2) at the constellation scale.
+
+The ring term alone does not hold the output at the constellation scale. Its
+mean pull on a common gain g, E[(R - s)·s], is small and changes sign several
+times, because every ring decision moves with g. For 16QAM it has a second
+stable point near g = 0.4, and once noise and ISI take g below about 0.75 the
+updates carry it there. For 64QAM it is slightly negative for every g from
+0.3 to 1.0 at the SNR the receiver targets, so the gain drifts down. On the
+example channel the output fell to a fraction of the scale in EQ_RDE and
+FRAME. The CMA term pulls towards the scale from every g below it, and a
+quarter of it leaves a single stable point, between g = 0.85 and 0.97 for
+both modulations from the target SNR down to 6 dB below it, while the ring
+term still sets the shape of the constellation.
 
 DD error
 --------
@@ -120,8 +143,16 @@ counted in an internal saturating 16-bit counter (``dec_drop_reg``, not on a
 port). Reset and ``acq_restart``
 invalidate every entry.
 
-The store is register-based (2494 bits per entry at S=16), because it is
-written and read in the same clock.
+The outputs and windows of the store sit in a one-read, one-write RAM
+(``dvk_ram_1r1w``), 2483 bits per entry with the beat's window offset and
+79,456 bits in all at S=16. It is
+written at the end of the clock of its beat and read with the address of clock
+q (or c+3 for CMA and RDE), and its read data is registered at the end of that
+clock, which is where the store's output register was before. A read of the
+entry that is being written in the same clock returns the old entry, so a
+decision 32 clocks after its beat is still served. Beat numbers and valid bits
+(14 bits per entry) stay in flops beside the RAM, because a decision is
+matched against them in the clock it arrives.
 
 Gradient and update
 -------------------
@@ -221,9 +252,11 @@ flight between the MEQ and the CPR output adds its clock.
 Tap output
 ----------
 
-``m_tap_valid`` is asserted for one clock after every update, in clock E+6. It
-is also asserted in the first clock after reset and in the clock after
-``acq_restart``, carrying the centre spike. Reset and ``acq_restart`` clear
+``m_tap_valid`` is asserted for one clock after every update, in clock E+6,
+and two clocks after a shift or re-seed (see below). It is also asserted in
+the first clock after reset and in the clock after ``acq_restart``, carrying
+the centre spike and offset zero. ``m_tap_offset`` changes only in a clock
+with ``m_tap_valid``. Reset and ``acq_restart`` clear
 every pipeline valid bit, so no update from an earlier beat is applied after
 either, and beats or decisions arriving in the ``acq_restart`` clock are
 ignored.
@@ -286,3 +319,135 @@ The magnitudes of an update are registered at the end of E+1, a at E+3, F at
 E+4 and the count at E+5, so ``eq_conv`` follows in clock E+6. With one beat
 per clock a CMA run can raise the flag 74 clocks after its first beat at the
 earliest.
+
+Tap centroid
+------------
+
+The MUP measures where the tap energy sits in every tap set it sends. For
+filter f and tap k, with a and b the real and imaginary parts of the 12-bit
+tap T each shifted right by 4 (arithmetic), the energy is e_f(k) = a² + b².
+The X row (filters 0 and 1) and the Y row (filters 2 and 3) have
+E_p(k) = e_2p(k) + e_2p+1(k) and the moments
+
+.. math::
+
+    M0_p = \sum_{k=0}^{14} E_p(k), \qquad M1_p = \sum_{k=0}^{14} (k - 7)\, E_p(k)
+
+so the centroid of row p lies M1_p / M0_p taps (T/2) from the centre tap. The
+pair has M0 = M0_X + M0_Y and M1 = M1_X + M1_Y. Nothing is divided: each test
+below compares M1 with a multiple of M0.
+
+The measures of the tap set on ``m_tap_data`` in clock t (with
+``m_tap_valid``) are evaluated in clock V = t + 11, together with the
+singularity measure of the same set. A result counts only if no shift or
+re-seed has changed the master taps since its set was rounded, so the first
+result after a shift made at the end of clock X is the one of the set on
+``m_tap`` in X + 2.
+
+Recentering
+-----------
+
+The pair centroid is compared with two bands. Beyond one symbol (two taps) a
+shift is due, and within half a symbol the shift logic is released.
+
+===========================  =================================================
+Result in clock V            Action at the end of V
+===========================  =================================================
+M1 > 2·M0, down not blocked  offset below +2: shift down, offset + 1, block
+                             up; offset at +2: set ``tap_limit``
+M1 < -2·M0, up not blocked   offset above -2: shift up, offset - 1, block
+                             down; offset at -2: set ``tap_limit``
+-M0 <= M1 <= M0              release both directions, clear ``tap_limit``
+===========================  =================================================
+
+Reset, ``acq_restart`` and a low ``cfg_recentre_en`` release both directions
+and clear ``tap_limit``, and reset and ``acq_restart`` also set the offset to
+zero. A centroid far off the centre is brought back by several shifts in the
+same direction, one per fresh result.
+
+A shift down sets M_f(k) to M_f(k+2) for k = 0 to 12 and M_f(13), M_f(14) to
+zero, in all four filters. A shift up sets M_f(k) to M_f(k-2) for k = 2 to 14
+and M_f(0), M_f(1) to zero. No shift is made, and ``tap_limit`` is not set,
+while the decoded algorithm is hold, while ``cfg_recentre_en`` is low, or
+while a re-seed runs or starts in the same clock.
+
+The outputs keep their values across a shift. For example, with the energy
+around tap 9 at offset 0, a shift down puts it around tap 7 at offset +1, and
+the window then starts two elements later, so tap 7 reads the sample that
+tap 9 read before. Only the part of the output that came from taps 0 and 1
+is lost. The band between one and two taps and the blocked direction are the
+hysteresis: a shift moves the centroid by two taps, and it cannot shift back
+before the centroid has settled within half a symbol.
+
+The shifted taps and the new offset go out together with ``m_tap_valid`` in
+clock X + 2, so they change between two beats. Any update that reaches the
+master taps in clock X is dropped.
+
+An update whose beat was filtered at another offset than the one the master
+taps now have is dropped as well, because its gradient belongs to taps two
+positions away. The MEQ sends the offset of each beat with its window
+(``s_win_offset``), the store keeps it with the beat, and the comparison is
+made in the clock the update reaches the master taps (E+4). A DD decision is
+still paired with the output and window of its own beat, so the pairing by
+beat number is not affected. A shift therefore costs the updates of the beats
+in flight, at most one loop latency. Dropped updates still enter the
+convergence metric, and ``m_tap_valid`` is still asserted for them.
+
+Singular rows and re-seed
+-------------------------
+
+When both rows converge to the same input polarization, the 2x2 matrix of
+the filters at the band centre becomes singular. With H_f the sum of the 15
+taps T_f(k) and h_f = H_f shifted right by 4 per part (arithmetic):
+
+.. math::
+
+    D = h_0 h_3 - h_1 h_2, \qquad N_X = |h_0|^2 + |h_1|^2, \qquad
+    N_Y = |h_2|^2 + |h_3|^2
+
+D' is D shifted right by 2 (arithmetic) and saturated to 16 bits per part,
+and N'_p is N_p shifted right by 2 and limited to 65535. A tap set is singular when
+
+.. math::
+
+    D'^2_I + D'^2_Q < (N'_X N'_Y) \gg 4
+
+that is when the rows are less than about 14 degrees from parallel. The
+centre-spike taps give D' = 1024 and N' = 1024, far from the threshold.
+
+A counter counts the results in a row that are singular while the decoded
+algorithm is CMA or RDE. A result that is not singular, any other algorithm,
+a low ``cfg_reseed_en``, reset and ``acq_restart`` clear it. When a singular
+result in clock V brings it to 256, the re-seed starts and the counter is
+cleared. Results that arrive while the re-seed runs are ignored.
+
+The re-seed reverses the Y row about the centroid of the X row, so that both
+outputs keep the same delay. From the X row's moments of the result that
+started it, with A = 4·abs(M1_X) + M0_X,
+
+.. math::
+
+    q = \min\left(14, \left\lfloor \frac{A}{2\, M0_X} \right\rfloor\right)
+
+is twice the centroid's distance from the centre, rounded. It is found by a
+restoring division with four quotient bits, one per clock in V+1 to V+4. The
+reversal point is R = 14 - q for a negative M1_X and R = 14 + q otherwise,
+and R = 14 when M0_X is zero. At the end of clock L = V + 5, for k = 0 to 14 and
+j = R - k:
+
+.. math::
+
+    M_2(k) = -\overline{M_1(j)}, \qquad M_3(k) = \overline{M_0(j)}
+
+with M_1(j) and M_0(j) as they are in clock L, and zero where j is outside 0
+to 14. The negation is the ones' complement of the 24-bit part (-x - 1),
+which needs no carry chain and never overflows. The X row is not changed.
+Any update that reaches the master taps in clock L is dropped.
+
+The re-seeded set goes out with ``m_tap_valid`` in clock L + 2, and
+``reseed_event`` is high in clock L + 1. The blind stage then restarts: the
+convergence metric F and its count are cleared at the end of L as for a state
+change, so ``eq_conv`` is low from L + 1 and the current algorithm has to
+settle again. With the rows orthogonal, D is close to N_X at the band centre,
+so the new set is not singular. Updates of beats filtered before the re-seed
+still reach the new Y row for one loop latency, and are applied.

@@ -16,24 +16,22 @@ def main(path):
         "    output reg  [10:0] sin_val",
         ");",
         "",
-        "  always @(*) begin",
-        "    case (index)",
+        "  // Cosine and sine are two tables, so that each stays under the",
+        "  // 4,096 bits that the flow accepts as one inferred memory.",
     ]
-    for i in range(POINTS):
-        c = round(SCALE * math.cos(2 * math.pi * i / (4 * POINTS)))
-        s = round(SCALE * math.sin(2 * math.pi * i / (4 * POINTS)))
-        lines.append(f"      8'd{i}: begin")
-        lines.append(f"        cos_val = 11'd{c};")
-        lines.append(f"        sin_val = 11'd{s};")
-        lines.append("      end")
+    for name in ("cos_val", "sin_val"):
+        lines += ["  always @(*) begin", "    case (index)"]
+        for i in range(POINTS):
+            angle = 2 * math.pi * i / (4 * POINTS)
+            value = math.cos(angle) if name == "cos_val" else math.sin(angle)
+            lines.append(f"      8'd{i}: {name} = 11'd{round(SCALE * value)};")
+        lines += [
+            f"      default: {name} = 11'd0;",
+            "    endcase",
+            "  end",
+            "",
+        ]
     lines += [
-        "      default: begin",
-        "        cos_val = 11'd0;",
-        "        sin_val = 11'd0;",
-        "      end",
-        "    endcase",
-        "  end",
-        "",
         "endmodule",
     ]
     with open(path, "w") as handle:
