@@ -23,11 +23,15 @@ module dvk_cpr #(
     s_tb_swap,
     s_tb_conj,
     s_tb_sync,
+    s_slip_valid,
+    s_slip_pol,
+    s_slip_turn,
     m_sym_valid,
     m_sym_data,
     m_sym_beat,
     m_sym_suspect,
     m_sym_mode,
+    m_sym_turn,
     m_dec_valid,
     m_dec_beat,
     m_dec_data,
@@ -59,11 +63,15 @@ module dvk_cpr #(
   input wire s_tb_swap;
   input wire [2-1:0] s_tb_conj;
   input wire [2-1:0] s_tb_sync;
+  input wire s_slip_valid;
+  input wire s_slip_pol;
+  input wire [2-1:0] s_slip_turn;
   output wire m_sym_valid;
   output wire [2 * SPC * 2 * DVK_SYM_W-1:0] m_sym_data;
   output wire [DVK_BEAT_W-1:0] m_sym_beat;
   output wire m_sym_suspect;
   output wire m_sym_mode;
+  output wire [2*2-1:0] m_sym_turn;
   output wire m_dec_valid;
   output wire [DVK_BEAT_W-1:0] m_dec_beat;
   output wire [2 * GRAD_LANES * 2 * DVK_SYM_W-1:0] m_dec_data;
@@ -71,23 +79,10 @@ module dvk_cpr #(
   output wire m_res_valid;
   output wire [DVK_RES_W-1:0] m_res_phase;
 
-  function integer clog2;
-    input integer value;
-    integer v;
-    begin
-      clog2 = 0;
-      v = value - 1;
-      while (v > 0) begin
-        clog2 = clog2 + 1;
-        v = v >> 1;
-      end
-    end
-  endfunction
-
   // search size and window geometry
   localparam integer TESTS = (QAM64_EN != 0) ? 32 : 16;
-  localparam integer IDX_W = clog2(TESTS);
-  localparam integer LOG_P = clog2(SPC);
+  localparam integer IDX_W = $clog2(TESTS);
+  localparam integer LOG_P = $clog2(SPC);
   localparam integer HALF = 16;
   localparam integer AHEAD = (HALF + SPC - 1) / SPC;
   localparam integer AHEAD_DEC = (GRAD_LANES + HALF - 1) / SPC;
@@ -134,6 +129,21 @@ module dvk_cpr #(
 
   always @(posedge clk) begin
     tb_reg <= {s_tb_sync, s_tb_conj, s_tb_swap, s_tb_offset};
+  end
+
+  // slip turns from the frame unit
+  reg slip_valid_reg;
+  reg slip_pol_reg;
+  reg [1:0] slip_turn_reg;
+
+  always @(posedge clk) begin
+    if (init) begin
+      slip_valid_reg <= 1'b0;
+    end else begin
+      slip_valid_reg <= s_slip_valid;
+    end
+    slip_pol_reg  <= s_slip_pol;
+    slip_turn_reg <= s_slip_turn;
   end
 
   // valid pipeline to the window stage
@@ -407,6 +417,25 @@ module dvk_cpr #(
     dec_cand_reg <= cand_dec;
   end
 
+  // decision payloads of the gradient lanes
+  wire [2*GRAD_LANES*TESTS*DEC_PAY_W-1:0] dec_pay;
+
+  generate
+    for (pol = 0; pol < 2; pol = pol + 1) begin : g_ppol
+      for (lane = 0; lane < GRAD_LANES; lane = lane + 1) begin : g_plane
+        localparam integer GIDX = pol * GRAD_LANES + lane;
+        for (b = 0; b < TESTS; b = b + 1) begin : g_ptest
+          localparam [IDX_W-1:0] BV = b;
+          assign dec_pay[(GIDX*TESTS+b)*DEC_PAY_W+:DEC_PAY_W] = {
+            dec_cand_reg[(lane*TESTS+b)*PHS2_W+:PHS2_W],
+            dec_code_reg[(GIDX*TESTS+b)*CODE_W+:CODE_W],
+            BV
+          };
+        end
+      end
+    end
+  endgenerate
+
   // minimum search
   wire [2*SPC*IDX_W-1:0] best_index;
   wire [2*GRAD_LANES*DEC_PAY_W-1:0] best_dec;
@@ -422,16 +451,7 @@ module dvk_cpr #(
         end
 
         if ((FAST == 0) && (lane < GRAD_LANES)) begin : g_shared
-          wire [TESTS*DEC_PAY_W-1:0] pay;
           wire [DEC_PAY_W-1:0] best;
-          for (b = 0; b < TESTS; b = b + 1) begin : g_pay
-            localparam [IDX_W-1:0] BV = b;
-            assign pay[b*DEC_PAY_W+:DEC_PAY_W] = {
-              dec_cand_reg[(lane*TESTS+b)*PHS2_W+:PHS2_W],
-              dec_code_reg[(GIDX*TESTS+b)*CODE_W+:CODE_W],
-              BV
-            };
-          end
 
           dvk_cpr_min #(
               .TESTS(TESTS),
@@ -440,7 +460,7 @@ module dvk_cpr #(
           ) u_min (
               .clk    (clk),
               .sums   (sums_main),
-              .payload(pay),
+              .payload(dec_pay[GIDX*TESTS*DEC_PAY_W+:TESTS*DEC_PAY_W]),
               .best   (best)
           );
 
@@ -467,16 +487,9 @@ module dvk_cpr #(
 
         if ((FAST != 0) && (lane < GRAD_LANES)) begin : g_fast
           wire [TESTS*SUM_W-1:0] sums_fast;
-          wire [TESTS*DEC_PAY_W-1:0] pay;
           for (b = 0; b < TESTS; b = b + 1) begin : g_col
-            localparam [IDX_W-1:0] BV = b;
             assign sums_fast[b*SUM_W+:SUM_W] =
                 win_fast[((pol*TESTS+b)*GRAD_LANES+lane)*SUM_W+:SUM_W];
-            assign pay[b*DEC_PAY_W+:DEC_PAY_W] = {
-              dec_cand_reg[(lane*TESTS+b)*PHS2_W+:PHS2_W],
-              dec_code_reg[(GIDX*TESTS+b)*CODE_W+:CODE_W],
-              BV
-            };
           end
 
           dvk_cpr_min #(
@@ -486,7 +499,7 @@ module dvk_cpr #(
           ) u_min_fast (
               .clk    (clk),
               .sums   (sums_fast),
-              .payload(pay),
+              .payload(dec_pay[GIDX*TESTS*DEC_PAY_W+:TESTS*DEC_PAY_W]),
               .best   (best_dec[GIDX*DEC_PAY_W+:DEC_PAY_W])
           );
         end
@@ -562,6 +575,7 @@ module dvk_cpr #(
   wire main_valid_min;
   wire [2*SPC*IDX_W-1:0] unwrap_index;
   wire [2*SPC*2-1:0] unwrap_quad;
+  wire [2*2-1:0] unwrap_tag;
 
   dvk_cpr_vpipe #(
       .DEPTH(MIN_LAT)
@@ -578,12 +592,15 @@ module dvk_cpr #(
           .LANES(SPC),
           .IDX_W(IDX_W)
       ) u_unwrap (
-          .clk      (clk),
-          .init     (init),
-          .valid    (main_valid_min),
-          .index_in (best_index[pol*SPC*IDX_W+:SPC*IDX_W]),
-          .index_out(unwrap_index[pol*SPC*IDX_W+:SPC*IDX_W]),
-          .quad_out (unwrap_quad[pol*SPC*2+:SPC*2])
+          .clk       (clk),
+          .init      (init),
+          .valid     (main_valid_min),
+          .index_in  (best_index[pol*SPC*IDX_W+:SPC*IDX_W]),
+          .turn_valid(slip_valid_reg && (slip_pol_reg == (pol != 0))),
+          .turn      (slip_turn_reg),
+          .index_out (unwrap_index[pol*SPC*IDX_W+:SPC*IDX_W]),
+          .quad_out  (unwrap_quad[pol*SPC*2+:SPC*2]),
+          .tag_out   (unwrap_tag[pol*2+:2])
       );
     end
   endgenerate
@@ -624,12 +641,12 @@ module dvk_cpr #(
   wire [DVK_RES_W-1:0] res_out;
 
   dvk_cpr_delay #(
-      .WIDTH(DVK_RES_W),
+      .WIDTH(DVK_RES_W + 2 * 2),
       .DEPTH(ROT_LAT)
   ) u_res_delay (
       .clk (clk),
-      .din (res_phase),
-      .dout(res_out)
+      .din ({unwrap_tag, res_phase}),
+      .dout({m_sym_turn, res_out})
   );
 
   // side channels to the output

@@ -12,21 +12,8 @@ module dvk_cpr_min #(
     output wire [      PAY_W-1:0] best
 );
 
-  localparam integer LEVELS = clog2(TESTS);
+  localparam integer LEVELS = $clog2(TESTS);
   localparam integer NODE_W = SUM_W + PAY_W;
-
-  function integer clog2;
-    input integer value;
-    integer v;
-    begin
-      clog2 = 0;
-      v = value - 1;
-      while (v > 0) begin
-        clog2 = clog2 + 1;
-        v = v >> 1;
-      end
-    end
-  endfunction
 
   wire [TESTS*NODE_W-1:0] level_w[0:LEVELS];
 

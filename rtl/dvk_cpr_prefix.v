@@ -10,20 +10,7 @@ module dvk_cpr_prefix #(
     output wire [LANES*SUM_W-1:0] dout
 );
 
-  localparam integer LEVELS = clog2(LANES);
-
-  function integer clog2;
-    input integer value;
-    integer v;
-    begin
-      clog2 = 0;
-      v = value - 1;
-      while (v > 0) begin
-        clog2 = clog2 + 1;
-        v = v >> 1;
-      end
-    end
-  endfunction
+  localparam integer LEVELS = $clog2(LANES);
 
   wire [LANES*SUM_W-1:0] level_w[0:LEVELS];
 

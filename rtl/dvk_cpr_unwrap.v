@@ -1,6 +1,8 @@
 // Quadrant unwrapping of one polarization. Each lane's step against its
 // left neighbour gives a correction of -1, 0 or +1 quadrant, and a parallel
 // prefix modulo 4 with the carry of the previous beat gives the quadrant.
+// A slip turn from the frame unit is added to the carry, and the sum of the
+// turns applied so far leaves as a tag with each beat.
 module dvk_cpr_unwrap #(
     parameter integer LANES = 8,
     parameter integer IDX_W = 5
@@ -9,30 +11,20 @@ module dvk_cpr_unwrap #(
     input  wire                   init,
     input  wire                   valid,
     input  wire [LANES*IDX_W-1:0] index_in,
+    input  wire                   turn_valid,
+    input  wire [            1:0] turn,
     output wire [LANES*IDX_W-1:0] index_out,
-    output wire [    LANES*2-1:0] quad_out
+    output wire [    LANES*2-1:0] quad_out,
+    output wire [            1:0] tag_out
 );
 
-  localparam integer LEVELS = clog2(LANES) + 1;
+  localparam integer LEVELS = $clog2(LANES) + 1;
   localparam integer STAGES = (LEVELS + 1) / 2;
   localparam integer TESTS = 1 << IDX_W;
   localparam integer MID_I = TESTS / 2;
   localparam [IDX_W-1:0] MID = MID_I[IDX_W-1:0];
   localparam [IDX_W:0] HALF_V = MID_I[IDX_W:0];
   localparam integer STEP_W = IDX_W + 1;
-
-  function integer clog2;
-    input integer value;
-    integer v;
-    begin
-      clog2 = 0;
-      v = value - 1;
-      while (v > 0) begin
-        clog2 = clog2 + 1;
-        v = v >> 1;
-      end
-    end
-  endfunction
 
   // steps against the left neighbour
   reg [IDX_W-1:0] prev_reg;
@@ -126,16 +118,32 @@ module dvk_cpr_unwrap #(
     end
   endgenerate
 
-  // carry into the next beat
+  // carry into the next beat, with the slip turn
+  reg  [1:0] applied_reg;
+  reg  [1:0] tag_reg;
+  wire [1:0] turn_now = turn_valid ? turn : 2'd0;
+
   always @(posedge clk) begin
     if (init) begin
       carry_reg <= 2'd0;
     end else if (valid_pipe_reg[STAGES-1]) begin
-      carry_reg <= last_quad;
+      carry_reg <= last_quad + turn_now;
+    end else begin
+      carry_reg <= carry_reg + turn_now;
     end
+  end
+
+  always @(posedge clk) begin
+    if (init) begin
+      applied_reg <= 2'd0;
+    end else begin
+      applied_reg <= applied_reg + turn_now;
+    end
+    tag_reg <= applied_reg;
   end
 
   assign index_out = index_reg[STAGES];
   assign quad_out  = level_w[LEVELS];
+  assign tag_out   = tag_reg;
 
 endmodule

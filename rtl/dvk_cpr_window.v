@@ -54,75 +54,37 @@ module dvk_cpr_window #(
   // main windows, centred AHEAD beats back
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_main
-      reg  [SUM_W-1:0] win_reg;
-      wire [SUM_W-1:0] run_hi;
-      wire [SUM_W-1:0] run_lo;
-
       dvk_cpr_window_tap #(
           .LANES(LANES),
           .DEPTH(DEPTH),
-          .POS  (j - AHEAD * LANES + HALF),
+          .POS  (j - AHEAD * LANES),
+          .HALF (HALF),
           .SUM_W(SUM_W)
-      ) u_hi (
+      ) u_tap (
+          .clk       (clk),
           .run_cur   (run_cur),
           .hist_flat (hist_flat),
           .hist_valid(hist_valid),
-          .run       (run_hi)
+          .win       (win_main[j*SUM_W+:SUM_W])
       );
-
-      dvk_cpr_window_tap #(
-          .LANES(LANES),
-          .DEPTH(DEPTH),
-          .POS  (j - AHEAD * LANES - HALF - 1),
-          .SUM_W(SUM_W)
-      ) u_lo (
-          .run_cur   (run_cur),
-          .hist_flat (hist_flat),
-          .hist_valid(hist_valid),
-          .run       (run_lo)
-      );
-
-      always @(posedge clk) begin
-        win_reg <= run_hi - run_lo;
-      end
-      assign win_main[j*SUM_W+:SUM_W] = win_reg;
     end
 
     // decision windows on the newest beat
     for (j = 0; j < GRAD; j = j + 1) begin : g_fast
       if (FAST != 0) begin : g_on
-        reg  [SUM_W-1:0] win_reg;
-        wire [SUM_W-1:0] run_hi;
-        wire [SUM_W-1:0] run_lo;
-
         dvk_cpr_window_tap #(
             .LANES(LANES),
             .DEPTH(DEPTH),
-            .POS  (j + HALF),
+            .POS  (j),
+            .HALF (HALF),
             .SUM_W(SUM_W)
-        ) u_hi (
+        ) u_tap (
+            .clk       (clk),
             .run_cur   (run_cur),
             .hist_flat (hist_flat),
             .hist_valid(hist_valid),
-            .run       (run_hi)
+            .win       (win_fast[j*SUM_W+:SUM_W])
         );
-
-        dvk_cpr_window_tap #(
-            .LANES(LANES),
-            .DEPTH(DEPTH),
-            .POS  (j - HALF - 1),
-            .SUM_W(SUM_W)
-        ) u_lo (
-            .run_cur   (run_cur),
-            .hist_flat (hist_flat),
-            .hist_valid(hist_valid),
-            .run       (run_lo)
-        );
-
-        always @(posedge clk) begin
-          win_reg <= run_hi - run_lo;
-        end
-        assign win_fast[j*SUM_W+:SUM_W] = win_reg;
       end else begin : g_off
         assign win_fast[j*SUM_W+:SUM_W] = {SUM_W{1'b0}};
       end

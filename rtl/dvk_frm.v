@@ -3,7 +3,8 @@
 // frame offset, word, conjugation and quadrant, and the output stage uses them
 // to hand the DMP aligned symbols with erasure, known-symbol and start flags.
 module dvk_frm #(
-    parameter integer SPC = 8
+    parameter integer SPC = 8,
+    parameter integer CHECKS = 0
 ) (
     clk,
     rst_n,
@@ -15,6 +16,7 @@ module dvk_frm #(
     s_sym_beat,
     s_sym_suspect,
     s_sym_mode,
+    s_sym_turn,
     m_frm_valid,
     m_frm_data,
     m_frm_erase,
@@ -27,6 +29,9 @@ module dvk_frm #(
     m_tb_sync,
     m_fcorr_valid,
     m_fcorr_sign,
+    m_slip_valid,
+    m_slip_pol,
+    m_slip_turn,
     frm_sync,
     frm_loss,
     frm_degen,
@@ -45,6 +50,7 @@ module dvk_frm #(
   input wire [DVK_BEAT_W-1:0] s_sym_beat;
   input wire s_sym_suspect;
   input wire s_sym_mode;
+  input wire [2*2-1:0] s_sym_turn;
   output wire m_frm_valid;
   output wire [2 * SPC * 2 * DVK_SYM_W-1:0] m_frm_data;
   output wire [2 * SPC-1:0] m_frm_erase;
@@ -57,6 +63,9 @@ module dvk_frm #(
   output wire [2-1:0] m_tb_sync;
   output wire m_fcorr_valid;
   output wire m_fcorr_sign;
+  output wire m_slip_valid;
+  output wire m_slip_pol;
+  output wire [2-1:0] m_slip_turn;
   output wire frm_sync;
   output wire frm_loss;
   output wire frm_degen;
@@ -104,6 +113,7 @@ module dvk_frm #(
   reg [FBEAT_W-1:0] in_beat_reg;
   reg in_suspect_reg;
   reg in_mode_reg;
+  reg [3:0] in_turn_reg;
 
   always @(posedge clk) begin
     if (~rst_n_reg) begin
@@ -115,6 +125,7 @@ module dvk_frm #(
     in_beat_reg <= s_sym_beat[FBEAT_W-1:0];
     in_suspect_reg <= s_sym_suspect;
     in_mode_reg <= s_sym_mode;
+    in_turn_reg <= s_sym_turn;
   end
 
   // the beat number never exceeds 8192/P - 1, so its top bits stay zero
@@ -171,6 +182,7 @@ module dvk_frm #(
   reg [FBEAT_W-1:0] pipe_beat_reg[2:PIPE];
   reg pipe_suspect_reg[2:PIPE];
   reg pipe_mode_reg[2:PIPE];
+  reg [3:0] pipe_turn_reg[2:PIPE];
 
   always @(posedge clk) begin : beat_pipe
     integer s;
@@ -183,11 +195,13 @@ module dvk_frm #(
     pipe_beat_reg[2] <= in_beat_reg;
     pipe_suspect_reg[2] <= in_suspect_reg;
     pipe_mode_reg[2] <= in_mode_reg;
+    pipe_turn_reg[2] <= in_turn_reg;
     for (s = 3; s <= PIPE; s = s + 1) begin
       pipe_data_reg[s] <= pipe_data_reg[s-1];
       pipe_beat_reg[s] <= pipe_beat_reg[s-1];
       pipe_suspect_reg[s] <= pipe_suspect_reg[s-1];
       pipe_mode_reg[s] <= pipe_mode_reg[s-1];
+      pipe_turn_reg[s] <= pipe_turn_reg[s-1];
     end
   end
 
@@ -334,6 +348,21 @@ module dvk_frm #(
   end
 
   // output stage
+  wire align_valid;
+  wire [BUS_W-1:0] align_data;
+  wire [2*SPC-1:0] align_erase;
+  wire [2*SPC-1:0] align_known;
+  wire [4*SPC-1:0] align_ref;
+  wire align_start;
+  // the beat, sync and mode of an aligned beat serve only the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FBEAT_W-1:0] align_beat;
+  wire align_sync;
+  wire [2*SPC-1:0] align_blind;
+  wire [4*SPC-1:0] align_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] slip_counted;
+
   dvk_frm_align #(
       .SPC   (SPC),
       .LANE_W(LANE_W),
@@ -349,6 +378,7 @@ module dvk_frm #(
       .s_data   (pipe_data_reg[PIPE]),
       .s_suspect(pipe_suspect_reg[PIPE]),
       .s_mode   (pipe_mode_reg[PIPE]),
+      .s_turn   (pipe_turn_reg[PIPE]),
       .cfg_sync (cfg_sync_reg),
       .cfg_swap (cfg_swap_reg),
       .cfg_newer(cfg_newer_reg),
@@ -360,13 +390,148 @@ module dvk_frm #(
       .train_y  (train_y),
       .pilot_x  (pilot_x),
       .pilot_y  (pilot_y),
-      .m_valid  (m_frm_valid),
-      .m_data   (m_frm_data),
-      .m_erase  (m_frm_erase),
-      .m_known  (m_frm_known),
-      .m_ref    (m_frm_ref),
-      .m_start  (m_frm_start)
+      .m_valid  (align_valid),
+      .m_data   (align_data),
+      .m_erase  (align_erase),
+      .m_known  (align_known),
+      .m_ref    (align_ref),
+      .m_start  (align_start),
+      .m_beat   (align_beat),
+      .m_sync   (align_sync),
+      .m_blind  (align_blind),
+      .m_tag    (align_tag)
   );
+
+  // known-symbol checks and hold
+  generate
+    if (CHECKS != 0) begin : g_checks
+      `include "dvk_frm_slot.vh"
+      wire dec_re;
+      wire [DEC_A_W-1:0] dec_raddr;
+      wire [6*GROUPS-1:0] dec_rdata;
+      wire [3:0] slip_turn;
+      wire [1:0] slip_found;
+
+      dvk_frm_check #(
+          .SPC   (SPC),
+          .SYM_W (DVK_SYM_W),
+          .BEAT_W(FBEAT_W)
+      ) u_check (
+          .clk           (clk),
+          .clear         (clear),
+          .cfg_mod       (cfg_mod),
+          .s_valid       (align_valid),
+          .s_beat        (align_beat),
+          .s_sync        (align_sync),
+          .s_data        (align_data),
+          .s_erase       (align_erase),
+          .s_known       (align_known),
+          .s_ref         (align_ref),
+          .s_blind       (align_blind),
+          .s_tag         (align_tag),
+          .dec_re        (dec_re),
+          .dec_raddr     (dec_raddr),
+          .dec_rdata     (dec_rdata),
+          .m_confirm     (slip_found),
+          .m_counted     (slip_counted),
+          .m_confirm_turn(slip_turn)
+      );
+
+      dvk_frm_hold #(
+          .SPC   (SPC),
+          .SYM_W (DVK_SYM_W),
+          .BEAT_W(FBEAT_W)
+      ) u_hold (
+          .clk      (clk),
+          .rst      (~rst_n_reg),
+          .s_valid  (align_valid),
+          .s_beat   (align_beat),
+          .s_sync   (align_sync),
+          .s_data   (align_data),
+          .s_erase  (align_erase),
+          .s_known  (align_known),
+          .s_ref    (align_ref),
+          .s_start  (align_start),
+          .s_blind  (align_blind),
+          .s_tag    (align_tag),
+          .dec_re   (dec_re),
+          .dec_raddr(dec_raddr),
+          .dec_rdata(dec_rdata),
+          .m_valid  (m_frm_valid),
+          .m_data   (m_frm_data),
+          .m_erase  (m_frm_erase),
+          .m_known  (m_frm_known),
+          .m_ref    (m_frm_ref),
+          .m_start  (m_frm_start)
+      );
+
+      // Turn requests to the CPR, one per clock. A second confirmation for
+      // the same output before its request leaves is added to it, because
+      // only the sum of the turns matters.
+      reg [1:0] req_pending_reg;
+      reg [3:0] req_turn_reg;
+      reg req_last_reg;
+      reg slip_valid_reg;
+      reg slip_pol_reg;
+      reg [1:0] slip_turn_reg;
+      wire [3:0] cpr_turn;
+      wire [1:0] found_cpr;
+      wire [1:0] send;
+
+      for (p = 0; p < 2; p = p + 1) begin : g_request
+        // CPR output p feeds output polarization p ^ swap
+        localparam [0:0] P_BIT = p;
+        wire from_pol = cfg_swap_reg ^ P_BIT;
+        wire [1:0] seen = slip_turn[from_pol*2+:2];
+        assign found_cpr[p] = slip_found[from_pol];
+        assign cpr_turn[p*2+:2] = cfg_conj_reg[p] ? (2'd0 - seen) : seen;
+      end
+
+      assign send[0] = req_pending_reg[0] && (!req_pending_reg[1] || req_last_reg);
+      assign send[1] = req_pending_reg[1] && !send[0];
+
+      always @(posedge clk) begin : requests
+        integer q;
+        if (clear) begin
+          req_pending_reg <= 2'b00;
+          req_turn_reg <= 4'd0;
+          req_last_reg <= 1'b0;
+          slip_valid_reg <= 1'b0;
+        end else begin
+          for (q = 0; q < 2; q = q + 1) begin
+            if (found_cpr[q]) begin
+              req_pending_reg[q]   <= 1'b1;
+              req_turn_reg[q*2+:2] <= (send[q] ? 2'd0 : req_turn_reg[q*2+:2]) + cpr_turn[q*2+:2];
+            end else if (send[q]) begin
+              req_pending_reg[q]   <= 1'b0;
+              req_turn_reg[q*2+:2] <= 2'd0;
+            end
+          end
+          if (send != 2'b00) begin
+            req_last_reg <= send[1];
+          end
+          slip_valid_reg <= (send != 2'b00);
+        end
+        slip_pol_reg  <= send[1];
+        slip_turn_reg <= send[1] ? req_turn_reg[3:2] : req_turn_reg[1:0];
+      end
+
+      assign m_slip_valid = slip_valid_reg;
+      assign m_slip_pol   = slip_pol_reg;
+      assign m_slip_turn  = slip_turn_reg;
+    end else begin : g_direct
+      assign m_frm_valid = align_valid;
+      assign m_frm_data = align_data;
+      assign m_frm_erase = align_erase;
+      assign m_frm_known = align_known;
+      assign m_frm_ref = align_ref;
+      assign m_frm_start = align_start;
+      assign slip_counted = 2'b00;
+      assign m_slip_valid = 1'b0;
+      assign m_slip_pol = 1'b0;
+      assign m_slip_turn = 2'd0;
+    end
+  endgenerate
 
   // frequency correction requests
   reg [HOLD_W-1:0] hold_reg;
@@ -443,6 +608,8 @@ module dvk_frm #(
   assign frm_sync = sync_reg;
   assign frm_loss = loss_reg;
   assign frm_degen = degen_reg;
-  assign frm_slip = 1'b0;
+  // Both polarizations share the one slip flag until the control unit counts
+  // each of them.
+  assign frm_slip = |slip_counted;
 
 endmodule

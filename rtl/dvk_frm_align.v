@@ -19,6 +19,7 @@ module dvk_frm_align #(
     input  wire [SPC*4*SYM_W-1:0] s_data,
     input  wire                   s_suspect,
     input  wire                   s_mode,
+    input  wire [            3:0] s_turn,
     input  wire                   cfg_sync,
     input  wire                   cfg_swap,
     input  wire [    2*DLY_W-1:0] cfg_newer,
@@ -35,26 +36,24 @@ module dvk_frm_align #(
     output reg  [      2*SPC-1:0] m_erase,
     output reg  [      2*SPC-1:0] m_known,
     output reg  [      4*SPC-1:0] m_ref,
-    output reg                    m_start
+    output reg                    m_start,
+    output reg  [     BEAT_W-1:0] m_beat,
+    output reg                    m_sync,
+    output reg  [      2*SPC-1:0] m_blind,
+    output reg  [      4*SPC-1:0] m_tag
 );
 
   localparam integer CPLX_W = 2 * SYM_W;
   localparam integer POL_W = SPC * CPLX_W;
   localparam integer POS_W = 13;
-  localparam [SYM_W-1:0] SYM_MIN = {1'b1, {(SYM_W - 1) {1'b0}}};
-  localparam [SYM_W-1:0] SYM_MAX = {1'b0, {(SYM_W - 1) {1'b1}}};
 
-  function automatic [SYM_W-1:0] negate;
-    input [SYM_W-1:0] value;
-    begin
-      negate = (value == SYM_MIN) ? SYM_MAX : (~value + 1'b1);
-    end
-  endfunction
+  `include "dvk_frm_turn.vh"
 
   // delay line of valid beats, newest at 0
   reg [2*POL_W-1:0] line_data_reg[0:DEPTH-1];
   reg line_suspect_reg[0:DEPTH-1];
   reg line_mode_reg[0:DEPTH-1];
+  reg [3:0] line_turn_reg[0:DEPTH-1];
   reg [BEAT_W-1:0] line_beat_reg;
   reg push_reg;
 
@@ -64,10 +63,12 @@ module dvk_frm_align #(
       line_data_reg[0] <= s_data;
       line_suspect_reg[0] <= s_suspect;
       line_mode_reg[0] <= s_mode;
+      line_turn_reg[0] <= s_turn;
       for (d = 1; d < DEPTH; d = d + 1) begin
         line_data_reg[d] <= line_data_reg[d-1];
         line_suspect_reg[d] <= line_suspect_reg[d-1];
         line_mode_reg[d] <= line_mode_reg[d-1];
+        line_turn_reg[d] <= line_turn_reg[d-1];
       end
       line_beat_reg <= s_beat;
     end
@@ -79,6 +80,7 @@ module dvk_frm_align #(
   reg [POL_W-1:0] older1_reg[0:1];
   reg [1:0] newer_flags1_reg[0:1];
   reg [1:0] older_flags1_reg[0:1];
+  reg [3:0] turns1_reg[0:1];
   reg [LANE_W-1:0] shift1_reg[0:1];
   reg [1:0] rot1_reg[0:1];
   reg conj1_reg[0:1];
@@ -96,6 +98,7 @@ module dvk_frm_align #(
       older1_reg[o] <= line_data_reg[newer+1'b1][src*POL_W+:POL_W];
       newer_flags1_reg[o] <= {line_mode_reg[newer], line_suspect_reg[newer]};
       older_flags1_reg[o] <= {line_mode_reg[newer+1'b1], line_suspect_reg[newer+1'b1]};
+      turns1_reg[o] <= {line_turn_reg[newer][src*2+:2], line_turn_reg[newer+1'b1][src*2+:2]};
       shift1_reg[o] <= cfg_shift[src*LANE_W+:LANE_W];
       rot1_reg[o] <= cfg_rot[src*2+:2];
       conj1_reg[o] <= cfg_conj[src];
@@ -109,6 +112,7 @@ module dvk_frm_align #(
   reg [CPLX_W-1:0] sym2_reg[0:1][0:SPC-1];
   reg [2*SPC-1:0] suspect2_reg;
   reg blind2_reg[0:1][0:SPC-1];
+  reg [1:0] tag2_reg[0:1][0:SPC-1];
   reg [1:0] rot2_reg[0:1];
   reg conj2_reg[0:1];
   reg [BEAT_W-1:0] beat2_reg;
@@ -128,6 +132,7 @@ module dvk_frm_align #(
         sym2_reg[o][j] <= pair[index*CPLX_W+:CPLX_W];
         suspect2_reg[o*SPC+j] <= pair_flags[{index[LANE_W], 1'b0}];
         blind2_reg[o][j] <= (pair_flags[{index[LANE_W], 1'b1}] == 1'b0);
+        tag2_reg[o][j] <= turns1_reg[o][{index[LANE_W], 1'b0}+:2];
       end
       rot2_reg[o]  <= rot1_reg[o];
       conj2_reg[o] <= conj1_reg[o];
@@ -140,10 +145,7 @@ module dvk_frm_align #(
   always @(posedge clk) begin : correct
     integer o;
     integer j;
-    reg [SYM_W-1:0] sym_i;
-    reg [SYM_W-1:0] sym_q;
-    reg [SYM_W-1:0] turn_i;
-    reg [SYM_W-1:0] turn_q;
+    reg [CPLX_W-1:0] turned;
     reg [1:0] rot;
     reg [POS_W-1:0] pos;
     reg is_known;
@@ -151,31 +153,12 @@ module dvk_frm_align #(
     reg [7:0] pilot_index;
     for (o = 0; o < 2; o = o + 1) begin
       for (j = 0; j < SPC; j = j + 1) begin
-        sym_i = sym2_reg[o][j][SYM_W-1:0];
-        sym_q = sym2_reg[o][j][CPLX_W-1:SYM_W];
-        rot   = blind2_reg[o][j] ? rot2_reg[o] : 2'd0;
-        case (rot)
-          2'd0: begin
-            turn_i = sym_i;
-            turn_q = sym_q;
-          end
-          2'd1: begin
-            turn_i = sym_q;
-            turn_q = negate(sym_i);
-          end
-          2'd2: begin
-            turn_i = negate(sym_i);
-            turn_q = negate(sym_q);
-          end
-          default: begin
-            turn_i = negate(sym_q);
-            turn_q = sym_i;
-          end
-        endcase
+        rot = blind2_reg[o][j] ? rot2_reg[o] : 2'd0;
+        turned = quarter_turn(sym2_reg[o][j], rot);
         if (conj2_reg[o]) begin
-          turn_q = negate(turn_q);
+          turned[CPLX_W-1:SYM_W] = negate(turned[CPLX_W-1:SYM_W]);
         end
-        m_data[(o*SPC+j)*CPLX_W+:CPLX_W] <= {turn_q, turn_i};
+        m_data[(o*SPC+j)*CPLX_W+:CPLX_W] <= turned;
 
         pos = {beat2_reg, j[LANE_W-1:0]};
         pilot_index = pos[POS_W-1:5] - 8'd2;
@@ -188,9 +171,13 @@ module dvk_frm_align #(
         m_known[o*SPC+j] <= is_known;
         m_ref[(o*SPC+j)*2+:2] <= is_known ? ~seq_bits : 2'b00;
         m_erase[o*SPC+j] <= !sync2_reg || suspect2_reg[o*SPC+j];
+        m_blind[o*SPC+j] <= blind2_reg[o][j];
+        m_tag[(o*SPC+j)*2+:2] <= conj2_reg[o] ? (2'd0 - tag2_reg[o][j]) : tag2_reg[o][j];
       end
     end
     m_start <= valid2_reg && sync2_reg && (beat2_reg == {BEAT_W{1'b0}});
+    m_beat  <= beat2_reg;
+    m_sync  <= sync2_reg;
   end
 
   // valid

@@ -161,32 +161,62 @@ module dvk_frm_corr #(
     end
   end
 
-  // first hit and first ramp
-  always @(posedge clk) begin : select
-    integer i;
-    integer j;
-    reg found;
-    reg ramp_found;
-    found = 1'b0;
-    ramp_found = 1'b0;
-    m_hit_lane <= {LANE_W{1'b0}};
-    m_hit_hyp <= 2'd0;
-    m_hit_rot <= 2'd0;
-    m_ramp_minus <= 1'b0;
-    for (i = 0; i < SPC; i = i + 1) begin
-      for (j = 0; j < NHYP; j = j + 1) begin
-        if (!found && hit_reg[i][j]) begin
-          found = 1'b1;
-          m_hit_lane <= i[LANE_W-1:0];
-          m_hit_hyp  <= j[1:0];
-          m_hit_rot  <= rot_reg[i][j];
-        end
-        if (!ramp_found && (plus_reg[i][j] || minus_reg[i][j])) begin
-          ramp_found = 1'b1;
-          m_ramp_minus <= !plus_reg[i][j];
-        end
-      end
+  // first hit and first ramp, by trees in which the lower lane and then the
+  // lower hypothesis win
+  localparam integer LEAVES = SPC * NHYP;
+  localparam integer TREE_LEVELS = $clog2(LEAVES);
+  localparam integer HIT_W = 1 + LANE_W + 2 + 2;
+  localparam integer RAMP_W = 2;
+
+  wire [ LEAVES*HIT_W-1:0] hit_level [0:TREE_LEVELS]  /* verilator split_var */;
+  wire [LEAVES*RAMP_W-1:0] ramp_level[0:TREE_LEVELS]  /* verilator split_var */;
+
+  genvar leaf;
+  genvar level;
+  genvar node;
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf
+      localparam integer LANE_I = leaf / NHYP;
+      localparam integer HYP_I = leaf % NHYP;
+      localparam [LANE_W-1:0] LANE_V = LANE_I[LANE_W-1:0];
+      localparam [1:0] HYP_V = HYP_I[1:0];
+      assign hit_level[0][leaf*HIT_W+:HIT_W] = {
+        rot_reg[leaf/NHYP][leaf%NHYP], HYP_V, LANE_V, hit_reg[leaf/NHYP][leaf%NHYP]
+      };
+      assign ramp_level[0][leaf*RAMP_W+:RAMP_W] = {
+        !plus_reg[leaf/NHYP][leaf%NHYP],
+        plus_reg[leaf/NHYP][leaf%NHYP] || minus_reg[leaf/NHYP][leaf%NHYP]
+      };
     end
+
+    for (level = 1; level <= TREE_LEVELS; level = level + 1) begin : g_tree
+      localparam integer NODES = LEAVES >> level;
+      for (node = 0; node < NODES; node = node + 1) begin : g_node
+        wire [ HIT_W-1:0] hit_left = hit_level[level-1][(2*node)*HIT_W+:HIT_W];
+        wire [ HIT_W-1:0] hit_right = hit_level[level-1][(2*node+1)*HIT_W+:HIT_W];
+        wire [RAMP_W-1:0] ramp_left = ramp_level[level-1][(2*node)*RAMP_W+:RAMP_W];
+        wire [RAMP_W-1:0] ramp_right = ramp_level[level-1][(2*node+1)*RAMP_W+:RAMP_W];
+        assign hit_level[level][node*HIT_W+:HIT_W] = hit_left[0] ? hit_left : hit_right;
+        assign ramp_level[level][node*RAMP_W+:RAMP_W] = ramp_left[0] ? ramp_left : ramp_right;
+      end
+      assign hit_level[level][LEAVES*HIT_W-1:NODES*HIT_W] = {((LEAVES - NODES) * HIT_W) {1'b0}};
+      assign ramp_level[level][LEAVES*RAMP_W-1:NODES*RAMP_W] = {((LEAVES - NODES) * RAMP_W) {1'b0}};
+    end
+  endgenerate
+
+  // only the root of each tree is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LEAVES*HIT_W-1:0] hit_top = hit_level[TREE_LEVELS];
+  wire [LEAVES*RAMP_W-1:0] ramp_top = ramp_level[TREE_LEVELS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire found = hit_top[0];
+  wire ramp_found = ramp_top[0];
+
+  always @(posedge clk) begin : select
+    m_hit_lane <= found ? hit_top[1+:LANE_W] : {LANE_W{1'b0}};
+    m_hit_hyp <= found ? hit_top[1+LANE_W+:2] : 2'd0;
+    m_hit_rot <= found ? hit_top[3+LANE_W+:2] : 2'd0;
+    m_ramp_minus <= ramp_found && ramp_top[1];
     if (clear) begin
       m_hit  <= 1'b0;
       m_ramp <= 1'b0;

@@ -27,8 +27,12 @@ cfg_pa_len       in   reserved for the pilot-aided mode, not used
 s_sym_*          in   derotated symbols from the FOE
 s_sym_phasor     in   FOE phasor of gradient lanes 0 to S-1
 s_tb_*           in   frame timebase from the FRM, registered, not used yet
+s_slip_valid     in   one-clock slip turn request from the FRM
+s_slip_pol       in   polarization that takes the turn
+s_slip_turn      in   turn to add to its quadrant carry, in quarter turns
 m_sym_*          out  phase-corrected symbols, beat number, suspect bit
 m_sym_mode       out  DVK_CPR_BLIND on every beat
+m_sym_turn       out  applied slip turns A_p, 2 bits per polarization
 m_dec_*          out  decisions and total phasors of the gradient lanes
 m_res_valid      out  one residual phase word per output beat
 m_res_phase      out  unwrapped phase of polarization X lane 0, 2π/2^16
@@ -206,16 +210,118 @@ first output. The last K beats before a restart are never output.
 
 The timebase inputs are registered and otherwise unused in this build.
 
+Slip correction
+---------------
+
+When the FRM confirms a cycle slip it sends one request (``s_slip_valid``)
+with the CPR output p (``s_slip_pol``) and a turn s (``s_slip_turn``). The
+CPR registers the request and adds s to the quadrant carry q_carry of
+polarization p at the end of the next clock, so every main beat whose carry
+is added two clocks after the request or later is turned back, and so is
+its residual phase word. Per polarization the CPR also keeps the sum A_p of
+the turns it has applied, modulo 4, and sends it with every main output beat
+(``m_sym_turn``, 2 bits per polarization), taken from the same clock as the
+q_carry that beat used, which is the clock of its last unwrap level, 5
+clocks before the beat leaves as ``m_sym_*``. The FRM uses the tag to tell the beats it still has
+to correct from those the CPR has already fixed. Reset and ``acq_restart``
+clear A_p, and a request in the clock of ``acq_restart`` or in the clock
+before it is dropped.
+
 Pilot-aided mode
 ----------------
 
-The pilot-aided mode will take its phase from the pilots and the training
-word at the positions given by the frame timebase, per polarization and with
-the swap and conjugation applied. Two rules bind its design:
+The pilot-aided mode is not built yet. This section is the contract for it.
 
-* Each pilot must be checked with a phase estimated from other pilots only,
-  never from the pilot under test. In QPSK, after a one-symbol slip a payload
-  symbol sits where the pilot is expected, and a phase taken from that symbol
-  rotates it onto the expected quadrant, so a slipped frame would pass.
-* The FRM's rule for releasing symbols after a bad known symbol, which needs
-  K known symbols in a row to be good, applies to pilot-aided beats as well.
+With ``cfg_pilots`` at 1 the CPR takes the phase of its main output from the
+known symbols. It is meant for QPSK and for low SNR, where the blind search
+slips, but it runs for any modulation. The decision path and the residual
+phase word keep the blind search in both configurations, so the equalizer
+loop and the FOE loop do not change. ``cfg_pilots`` is registered like
+``cfg_mod`` and changes only with ``acq_restart``.
+
+Frame positions
+~~~~~~~~~~~~~~~
+
+For CPR output p the registered timebase gives the superframe position of
+lane j of a beat with beat number n as pos = (n·P + j - off_p) mod 8192.
+Output p carries the X sequences when p equals ``s_tb_swap`` and the Y
+sequences otherwise, and it is conjugated when bit p of ``s_tb_conj`` is 1.
+A known symbol (pos < 64, or pos a multiple of 32) has the expected signs
+(σ_I, σ_Q), with σ = -1 where the FRM's reference bit would be 1, and
+σ_Q is negated for a conjugated output.
+
+Slot phasors
+~~~~~~~~~~~~
+
+Slots are those of the FRM chapter, 32 symbols each. For a known symbol y
+the CPR forms u = y·(σ_I - jσ_Q), that is
+(σ_I·y_I + σ_Q·y_Q, σ_I·y_Q - σ_Q·y_I), 12 bits signed. The phasor u_k
+of a pilot slot is the u of its pilot. For a training slot it is the sum of the
+32 u of the slot shifted right arithmetically by 5.
+
+Phase at the known symbols
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With N = ``cfg_pa_len`` (a value of 0 acts as 1), a = floor(N/2) and
+b = N - a, the estimate at slot k is
+
+.. math::
+
+    V_k = \sum_{i = k-a}^{k+b} u_i \; - \; u_k
+
+so exactly N slots enter it and slot k itself never does. The known symbol
+of a slot is therefore turned by a phase taken from the other known symbols
+only, and a payload symbol that has moved into a pilot position cannot turn
+itself onto the expected point. With N = 1 this is the next slot alone.
+
+θ_k is the angle of V_k from the 12-iteration vectoring CORDIC of the TED
+chapter (Detector section), 16 bits with 2^16 per turn. V_k is 16 bits
+signed per part.
+
+Interpolation and rotation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Symbol i = 0 to 31 of slot k gets the phase
+φ = θ_k + ((i·d_k) >>> 5) modulo 2^16, where d_k is θ_(k+1) - θ_k taken as
+a 16-bit signed number, so the step between two slots is always the shorter
+way round. The table address is ((φ + 32) >> 6) mod 1024, and the output is
+formed as in Outputs above with that table entry and no quadrant step
+(x' = x). The phase holds the quadrant, so a pilot-aided beat has no
+quadrant ambiguity and the FRM does not turn it.
+
+Mode tag and latency
+~~~~~~~~~~~~~~~~~~~~
+
+The estimate of a symbol reaches at most 287 symbols back and 319 symbols
+ahead (N = 15, training slots). With ``cfg_pilots`` at 1 the main output of
+beat m therefore leaves only once beat m + K_PA has arrived, with
+K_PA = ceil(319/P): 5 beats at P = 64 and 40 at P = 8. This holds for blind
+beats too, so the latency does not change when the mode does.
+
+A main output beat is pilot-aided (``m_sym_mode`` = 1) when ``cfg_pilots``
+is 1 and the last G = ceil(640/P) + 2·K_PA valid beats up to beat m + K_PA
+all arrived with both bits of ``s_tb_sync`` set. Otherwise it is blind,
+rotated by the blind search and tagged 0. Blind search therefore runs until
+frame sync and takes over again as soon as sync is lost. The suspect bit of
+a pilot-aided beat is the OR of beats m - K_PA to m + K_PA.
+
+=======================  ======================================  ======
+Stage                    Work                                    Clocks
+=======================  ======================================  ======
+slot phasor              sign flips, training sum of 32          3
+estimate                 running sums, window difference         2
+angle                    CORDIC, one iteration per clock         12
+interpolation            product i·d_k, add                      2
+output                   table, products, sums, round            4
+=======================  ======================================  ======
+
+The main output of beat m leaves 23 clocks after beat m + K_PA is presented,
+against 16 to 19 clocks after beat m + K for the blind configuration. The
+figures above are the plan for the build and will be confirmed with it.
+
+Rules from the frame unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FRM's checks and its release rule apply to pilot-aided beats as well.
+A pilot-aided known symbol that is turned by a quadrant counts as bad there
+and never as a slip.

@@ -79,7 +79,10 @@ Noise variance and scale
 
 A symbol is **counted** when it is valid, known and not erased by the FRM.
 ``force_erase`` does not stop counting, so the variance is ready when the
-sequencer reaches LOCKED. For a counted symbol r with reference point
+sequencer reaches LOCKED. With its known-symbol checks built in, the FRM
+also erases the known symbols around a failed check and every symbol of a
+misaligned frame, so payload symbols that have moved into pilot positions
+never enter the variance. For a counted symbol r with reference point
 c = (±A, ±A) from ``s_frm_ref``, the DMP sums |r - c|^2 and |r|^2 per
 polarization and counts the symbols. The sums are 32 bits and the count 16
 bits, all saturating, which a superframe (at most 318 known symbols) never

@@ -41,7 +41,13 @@ Port                Dir    Meaning
 ``frm_sync``        out    Level, the frame is in sync
 ``frm_loss``        out    One-clock pulse when sync is lost by misses
 ``frm_degen``       out    Level, both CPR outputs carry the same word
-``frm_slip``        out    Tied to 0 (slip handling is not built yet)
+``s_sym_turn``      in     Slip turns applied by the CPR, A_p, 2 bits per
+                           CPR output
+``m_slip_valid``    out    One-clock slip turn request to the CPR
+``m_slip_pol``      out    CPR output that takes the turn
+``m_slip_turn``     out    Turn to add to its quadrant carry
+``frm_slip``        out    A slip was confirmed in this clock (0 unless
+                           CHECKS = 1)
 ==================  =====  ===================================================
 
 ``m_frm_ref`` bit ``2*idx`` is 1 when the expected I of symbol ``idx`` is -A
@@ -226,45 +232,205 @@ The delay line and the correlator windows are not reset. Before sync the
 output data may be undefined, but it is erased, and sync needs two training
 words, so the delay line has filled long before.
 
-Slip and misalignment handling
-------------------------------
+Known-symbol checks
+-------------------
 
-Slip detection, slip correction and the misalignment checks in LOCKED are
-not built yet, and ``frm_slip`` is tied to 0. The rules below are the
-contract for that work.
+The checks, the slip correction and the hold are built in ``dvk_frm_check``
+and ``dvk_frm_hold`` and are switched in by the parameter CHECKS of
+``dvk_frm``. With CHECKS = 0, the default, the unit behaves as the sections
+above describe, ``frm_slip`` is 0 and no slip request is sent. ``frm_slip``
+is one bit for now, the OR of both polarizations, so two slips confirmed in
+one clock are counted once.
 
-Once in sync every known symbol is checked: the 64 training symbols and the
-254 pilots, so known symbols are never more than 32 apart, across the
-superframe boundary too. A known symbol one quadrant off marks a slip as
-suspected, the same quadrant offset at the next known symbol confirms it,
-the quadrant correction then changes from that symbol on, and the slip is
-counted on ``frm_slip``. The training word is also checked absolutely at its
-expected position, and for 16QAM and 64QAM the pilots are checked by full
-decision rather than by quadrant, so that a symbol gained or lost upstream
-is found.
+While ``frm_sync`` is 1, every known symbol of the aligned stream is
+checked against its expected corner point c, which has the sign bits of
+``m_frm_ref``. We work per output polarization and per slot. Slot k holds
+superframe symbols 32k to 32k+31, so a superframe has 256 slots. Slots 0 and
+1 are the two halves of the training word, and every other slot starts with
+its pilot. Slots are counted on across the superframe boundary, so slot 0 of
+the next superframe follows slot 255.
 
-After a timing slip a payload symbol sitting where a pilot is expected
-equals the expected corner point by chance, with probability 1/4 for QPSK,
-1/16 for 16QAM and 1/64 for 64QAM. A single good pilot must therefore never
-release symbols. A symbol is released unerased only after M later known
-symbols in a row have been checked good, and after any bad known symbol
-everything back to the last good known symbol is erased. M is chosen so that
-a misaligned stream is released with probability below 1e-12:
+A known symbol y (the aligned output, after the rotation, the slip
+correction and the conjugation) gets a turn and a clear flag:
 
-==========  ===  ===========================
-Modulation  M    False release probability
-==========  ===  ===========================
-QPSK        20   4^-20 = 9.1e-13
-16QAM       10   16^-10 = 9.1e-13
-64QAM       7    64^-7 = 2.3e-13
-==========  ===  ===========================
+* The turn is e = (q(y) - q(c)) mod 4, with the quadrant numbering of the
+  correlator, so y lies e quarter turns counter-clockwise of c.
+* y is clear when y_I and y_Q are both at least T in magnitude. T is 0 for
+  QPSK and 16QAM and 4D = 112 for 64QAM.
 
-After a misalignment the output is erased until the training word matches
-again at its place.
+The known symbol is **good** when it is clear with e = 0, a **turn e** when
+it is clear with e ≠ 0, and **bad** otherwise. A known symbol of a
+pilot-aided beat that is a turn counts as bad, because that mode has no
+quadrant ambiguity.
 
-The output delay line must hold a symbol until the M-th known symbol after
-it has been checked. That reach-back is at most 32·M symbols, plus one beat
-for the lane position and the decision latency of the checks (budgeted at 4
-clocks, so 4 beats). With M = 20 for the worst case, QPSK, the delay line is
-ceil(640/P) + 5 beats: 15 beats at P=64 and 85 beats at P=8. It sits behind
-the RAM wrapper.
+The check of a pilot slot is the result of its pilot. A training slot is
+good when at least 28 of its 32 symbols are good, a turn e when at least 28
+are turns e, and bad otherwise. A slot with a known symbol in a suspect beat
+has no check, and neither has a slot that began before ``frm_sync`` rose.
+A slot without a check counts as failed for the release, but it is never a
+hard failure (see below), so a dropout or a clipping burst over the training
+word does not make the unit misaligned.
+
+The threshold T sets how often a payload symbol that has moved into a known
+position passes by chance. Without it a 64QAM symbol passes one time in 4;
+with it one time in 16. A full decision (T = 6D) would pass one time in 64,
+but at the SNR of the accuracy target it also fails 7 % of the true pilots,
+while T = 4D fails 5e-8 of them. For 16QAM a full decision fails 5 % of the
+true pilots, so T is 0 and the pass rate is one in 4. For QPSK the quadrant
+is all there is, and 4 % of the true pilots fail at that SNR.
+
+Slip correction
+---------------
+
+A slip shows as turns. Each output polarization keeps a pending suspect s,
+0 when there is none, and takes its checks in slot order (two per beat at
+P = 64, so the second sees the first's result):
+
+==================  =========================  ================================
+Pending             Check of slot k            Action
+==================  =========================  ================================
+none                turn e (blind beat)        suspect s = e at slot k_s = k
+s at slot k - 1     turn e = s                 confirmed slip, no suspect left
+s at slot k - 1     no check                   s is dropped
+s at slot k - 1     anything else              s is a hard failure, then slot
+                                               k is taken as if nothing were
+                                               pending
+==================  =========================  ================================
+
+A confirmed slip of turn s found on output polarization o is corrected in
+three ways:
+
+1. Every symbol of the polarization from slot k_s on is turned by -π/2
+   times s, in the output domain. The turn is applied at the output of the
+   hold delay line, so it reaches back to slot k_s.
+2. Every slot from the last good check before the confirmation up to slot
+   k_s is erased, which covers the symbols from the last good known symbol
+   to the confirming one. Without dropouts these are slots k_s - 1 and
+   k_s.
+3. The CPR output p that feeds polarization o gets the request
+   t = s, or t = -s mod 4 when output p is conjugated. The CPR adds t to its
+   quadrant carry, so that its symbols and its residual phase go back to
+   where they were before the slip.
+
+``frm_slip`` then counts the slip. Both checks of a confirmed slip still
+count as failed in the release window below, so a slip always erases the
+symbols whose window holds it.
+
+To keep the correction and the CPR's own fix from adding up, the FRM keeps,
+per CPR output p, the sum R_p (mod 4) of the turns t it has requested, and
+the CPR tags every beat with the sum A_p of the turns it has applied. A blind
+symbol of CPR output p in slot j is turned by -π/2 times rot_p + R_p(j) -
+A_p, where R_p(j) sums the confirmed slips with k_s <= j and A_p is the tag
+of the symbol's own beat. The check of slot j uses only the slips confirmed
+before slot j.
+
+While a polarization is flagged misaligned (see below), slips are still
+confirmed and corrected, so that a polarization whose phase search has
+slipped meets its next training word turned back and can clear the flag,
+but they are not counted on ``frm_slip``. The turns that a truly misaligned
+stream confirms by chance also reach the CPR, which only moves the phase of
+symbols that are erased. A suspect whose next known symbol
+is in a suspect beat is dropped, and no correction is made for it. If the
+turn persists, the next two checks confirm it, and the erasure of item 2
+then reaches back to the last good check, over the dropout. If it does not,
+the failed checks keep the slots around it erased through the release
+rule.
+
+Release and misalignment
+------------------------
+
+While ``frm_sync`` is 1, symbol erasure comes from the release rule. The
+symbols of slot j (its known symbols and its payload) leave unerased only
+when, among the checks of slots j + 1 to j + W, at most F have failed. A
+check has failed unless it is good. W and F depend on the modulation, and a
+``cfg_mod`` of 3 is checked as QPSK:
+
+==========  ===  ===  ========================  ==========================
+Modulation  W    F    Misaligned released       True pilots erased
+==========  ===  ===  ========================  ==========================
+QPSK        40   8    4.5e-13                   2.1e-5 per slot
+16QAM       20   0    4^-20 = 9.1e-13           1.4e-7 per slot
+64QAM       10   0    16^-10 = 9.1e-13          4.7e-7 per slot
+==========  ===  ===  ========================  ==========================
+
+The third column is the chance that a slot of a misaligned stream is
+released, with payload symbols passing one check in 4, 4 and 16. The fourth
+is the chance that a slot of an aligned stream is erased at the SNR of the
+accuracy target, from the noise figures of the checks above. For QPSK a rule
+of 20 good checks in a row would erase more than half of the slots there, so
+QPSK allows 8 failures in 40.
+
+In every slot the unit also erases a symbol when its beat is suspect, and
+when the polarization is misaligned. It becomes misaligned when a training
+slot is bad (the absolute check of the training word), or when the window of
+slots j + 1 to j + W holds more than F hard failures, which are the bad
+checks and the suspects that a later check left unconfirmed. It stays misaligned until
+both training slots of a superframe are good, and slot j is erased as
+misaligned when the polarization is misaligned after the check of slot
+j + W. The release of slot j, its slip erasure and its correction R_p(j) are
+all taken at that check, so one decision per slot travels to the hold
+output.
+
+Until the flag is set, a misaligned stream can confirm slips by chance,
+because two payload symbols in known positions give the same turn one time
+in 4 for QPSK and 16QAM, and less often for 64QAM. With QPSK up to 8 hard
+failures pass before the flag is set, so a few false slips can be counted
+on ``frm_slip``. Their symbols are erased like every other symbol of the
+misaligned stream.
+
+The window starts empty when ``frm_sync`` rises. A slot with no check yet,
+including one that began before sync, counts as failed for the release but
+not for misalignment, so no slot is released on fewer than W checks and the
+unit does not start misaligned. The checks run in FRAME and EQ_DD as well,
+so the window is full when the sequencer reaches LOCKED, the only state
+whose LLRs are not erased. At the SNR of the accuracy target a QPSK
+training slot is bad by noise in 8e-3 of the superframes, which are then
+erased from there to the next training word.
+
+Hold delay line
+---------------
+
+The release of slot j waits for the check of slot j + W, whose last known
+symbol, for a training slot, lies up to 32W + 31 symbols later. With the
+largest W, 40, the hold is H = ceil(1311/P) valid beats: 21 at P = 64, 164
+at P = 8 and 328 at P = 4. The output of aligned beat m leaves with aligned
+beat m + H, whatever the modulation, so the latency is the same in every
+mode. With the checks built in, an input beat at clock t releases the output
+of the beat H valid beats before it at clock t+21. The read waits 8 clocks
+after the releasing beat has been aligned, which is the time the checks take
+to write the decision of that beat's own slot.
+
+The hold sits behind the one-read one-write RAM wrapper with
+2^ceil(log2(H+9)) entries, so that the 8 beats written during the wait never
+reach the entry being read. Each entry holds one aligned beat: the 2P
+symbols, their erase, known, reference, mode and turn-tag bits, the
+superframe beat number and the start flag. The decisions sit in a table of
+256 slots (two banks at P = 64, where a beat holds two slots), also behind
+the wrapper. The beat number of the read entry is predicted from the
+releasing beat, which holds while the frame stays in sync, and a beat whose
+stored number differs, or whose releasing beat is out of sync, is erased.
+
+Check timing
+------------
+
+A slot is checked with the aligned beat that holds its last symbol, 32k+31,
+so at P < 32 a pilot slot is checked with the last of its 32/P beats. When
+that aligned beat leaves the output stage in clock a (a = t+11 for the
+input beat presented at clock t), the slot's check acts in clock a+6: a
+confirmation shows on ``frm_slip`` in clock a+7 and its request leaves on
+``m_slip_valid`` in clock a+9 at the earliest. The slot decision is written
+to the table in clock a+7, so the hold reads it in clock a+8. At P = 64 the
+two slots of a beat are checked in the same clock in slot order, the second
+seeing the result and any confirmed slip of the first, and ``frm_slip``
+shows one pulse for all confirmations of a clock.
+
+Slip requests
+-------------
+
+A confirmed slip raises a request for its CPR output one clock after the
+confirmation. One request leaves per clock on ``m_slip_valid``, two clocks
+after the confirmation at the earliest. When both CPR outputs have a request
+waiting, they take turns, starting with output 0. A second confirmation for
+an output whose request has not left yet is added to it modulo 4, because
+the CPR and the tags only need the sum of the turns. Reset and
+``acq_restart`` drop waiting requests.
