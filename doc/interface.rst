@@ -82,22 +82,36 @@ synchronized reset once more before using it. Reset clears all control state
 registers) to the reset values given in this chapter. It does not clear
 pipeline data.
 
-Number the rising edges of ``clk`` that sample ``rst_n`` high after a reset as
-R0, R1, R2, and so on. The units apply reset at every edge up to and including
-R2 and run normally from R3. While reset is applied:
+Number the rising edges of ``clk`` after ``rst_n`` falls E1, E2, and so on,
+E1 being the first edge after the fall. Number the rising edges that sample
+``rst_n`` high again R0, R1, R2, and so on. The synchronizer output falls with
+``rst_n`` and rises at R1, and every unit's own copy follows one edge later.
 
-* ``s_apb_pready`` is low. It drops as soon as ``rst_n`` falls, and no APB
-  access takes effect from that moment until R3.
-* ADC beats are ignored. The first beat that can be taken is the one sampled
-  at R3.
-* ``m_axis_tvalid`` is low, from the second rising edge after ``rst_n`` falls.
-  After R3 it stays low until the first beat has passed through the pipeline.
-* ``irq`` is low, because INT_STATUS and INT_ENABLE are cleared.
+==================  ===================================================================
+Port or state       Behaviour
+==================  ===================================================================
+``s_apb_pready``    Low from the moment ``rst_n`` falls, combinationally, up to R3.
+                    No access takes effect in that time.
+``m_axis_tvalid``   Can still be high in the clock after E1, low from E2 on. After
+                    the release it stays low until the first beat taken at R3 has
+                    passed through the pipeline.
+``irq``             Can still be high in the clock after E1, low from E2 on, because
+                    INT_STATUS and INT_ENABLE are cleared at E2.
+ADC beats           A beat sampled at E1 is dropped inside the FE. Beats sampled from
+                    E2 up to R2 are ignored, and the first beat taken is the one
+                    sampled at R3.
+Unit state          Values sampled at E1 and E2 can be from before the reset (at
+                    power-up they are arbitrary). Every unit applies reset at each
+                    edge from E2 up to and including R2, so every value sampled from
+                    E3 up to R3 is a reset value. The units run normally from R3.
+==================  ===================================================================
 
-The first APB access after reset completes normally. An access phase that
-spans R3 takes effect at R3 and completes at R4, which is the earliest
-completion. After reset the sequencer is in IDLE and stays there until
-firmware writes ACQ_START.
+The first APB access after reset completes normally. An access takes effect
+at R3 at the earliest and completes at R4. An access phase that has begun
+before R3 (its setup phase as early as the clock that ends at R0) takes effect
+at R3 and completes at R4, and one whose setup phase ends at R3 or later runs
+as usual. After reset the sequencer is in IDLE and stays there until firmware
+writes ACQ_START.
 
 APB3 port
 ---------
@@ -132,9 +146,12 @@ side effect of a read):
 * a CD_CTRL write whose mode is reserved (3);
 * a SKEW write with a field outside -8 to +8;
 * an ACQ_CTRL write that sets both ACQ_START and ACQ_STOP;
+* a SNAP_CTRL write whose source is reserved (3), or any SNAP_CTRL write
+  while a capture runs;
+* a read of SNAP_DATA while a capture runs;
 * any access to a feature that is built out: CD_CTRL, CD_SPAN, CD_EST and
-  TIMEOUT_CD_SCAN in a build without the dispersion compensator, and every
-  register of the snapshot window in every build.
+  TIMEOUT_CD_SCAN in a build without the dispersion compensator, and
+  SNAP_CTRL, SNAP_ADDR and SNAP_DATA in a build without the snapshot buffer.
 
 Bits that a register does not define are ignored on a write and read as zero.
 
@@ -162,6 +179,7 @@ Address  Name               Access  Content
 0x03C    PA_LEN             RW      Pilot phase filter length (shadowed)
 0x040    RDE_DWELL          RW      Dwell of EQ_RDE (shadowed)
 0x044    DD_DWELL           RW      Lock qualification dwell (shadowed)
+0x048    EQ_CTRL            RW      Equalizer tap management (shadowed)
 0x084    TIMEOUT_SIGNAL     RW      Timeout of SIGNAL (shadowed)
 0x088    TIMEOUT_CD_SCAN    RW      Timeout of CD_SCAN (shadowed)
 0x08C    TIMEOUT_TIMING     RW      Timeout of TIMING (shadowed)
@@ -173,22 +191,21 @@ Address  Name               Access  Content
 0x100    SNR_EST            RO      SNR per polarization (latched set)
 0x104    FO_EST             RO      Frequency offset (latched set)
 0x108    CD_EST             RO      Dispersion estimate (latched set)
+0x10C    DGD_EST            RO      Differential group delay (latched set)
 0x110    SLIP_CNT           RC      Cycle slips
 0x114    RETRY_CNT          RC      Acquisition retries
+0x118    RESEED_CNT         RC      Re-seeds of the equalizer's Y row
 0x120    CLIP_CNT_XI        RC      Clipped samples of XI
 0x124    CLIP_CNT_XQ        RC      Clipped samples of XQ
 0x128    CLIP_CNT_YI        RC      Clipped samples of YI
 0x12C    CLIP_CNT_YQ        RC      Clipped samples of YQ
-0x200    SNAP_CTRL          --      Snapshot window, absent (PSLVERR)
-0x204    SNAP_ADDR          --      Snapshot window, absent (PSLVERR)
-0x208    SNAP_DATA          --      Snapshot window, absent (PSLVERR)
+0x200    SNAP_CTRL          RW      Snapshot source, triggers and status
+0x204    SNAP_ADDR          RW      Snapshot read address
+0x208    SNAP_DATA          RO      Snapshot entry, advances SNAP_ADDR
 =======  =================  ======  =========================================
 
-The timeout of state code ``s`` is at ``0x080 + 4*s``. The snapshot buffer is
-not built yet, so its three registers answer every access with PSLVERR in
-every build, including a read of SNAP_DATA, which in the finished design gets
-PSLVERR while a capture runs. The DGD monitor is not built yet and has no
-register.
+The timeout of state code ``s`` is at ``0x080 + 4*s``. The three snapshot
+registers exist only in a build with the snapshot buffer (``SNAP_EN`` = 1).
 
 BUILD
 ~~~~~
@@ -200,8 +217,8 @@ Bits     Field      Reset  Meaning
 [23:8]   NFFT       N      Overlap-save frame length
 [24]     CDC        build  1 when the dispersion compensator is built
 [25]     QAM64      build  1 when 64QAM is built
-[26]     SNAP       0      1 when the snapshot buffer is built (0 in this release)
-[27]     DGD        0      1 when the DGD monitor is built (0 in this release)
+[26]     SNAP       build  1 when the snapshot buffer is built
+[27]     DGD        1      1 when the DGD monitor is built (every build)
 =======  =========  =====  ====================================================
 
 STATUS
@@ -220,6 +237,8 @@ Bits     Field           Reset  Meaning
 [3]      TIM_LOCK        0      The timing loop reports lock
 [4]      EQ_CONV         0      The equalizer reports convergence
 [5]      FRM_SYNC        0      The framer is in sync
+[6]      TAP_LIMIT       0      The equalizer taps need a shift beyond the
+                                window offset range (level)
 [11:8]   STATE           0      Sequencer state code
 [14:12]  CAUSE           0      Cause of the last fall-back
 [16]     ERR_GB_OVF      0      Sticky: gearbox overflow seen
@@ -229,7 +248,7 @@ Bits     Field           Reset  Meaning
 [20]     ERR_FRM_LOSS    0      Sticky: frame loss seen
 =======  ==============  =====  ===============================================
 
-Bits [5:1] show the unit status inputs one clock late. The sticky errors are
+Bits [6:1] show the unit status inputs one clock late. The sticky errors are
 set by the same conditions as the interrupt events of the same name and are
 cleared only by ACQ_START and by reset. A sticky error set in the same clock
 as an ACQ_START stays set.
@@ -292,6 +311,7 @@ Bit    Event           Set by
 7      SLIP            Every clock with a confirmed cycle slip
 8      TIM_LOSS        Every clock with a timing loss
 9      DEGEN           The framer's degenerate-polarization flag rising
+10     TAP_LIMIT       The MUP's tap-limit flag rising
 =====  ==============  ======================================================
 
 A unit status input that is high at rising edge E sets its bit at edge E+1, so
@@ -302,8 +322,8 @@ bits at the edge at which the state changes.
 Shadowed configuration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every register from MODE to TIMEOUT_EQ_DD has a shadow copy and an active
-copy. A write lands in the shadow, and a read returns the shadow. The units
+Every register from MODE to TIMEOUT_EQ_DD, EQ_CTRL included, has a shadow
+copy and an active copy. A write lands in the shadow, and a read returns the shadow. The units
 see only the active copy. COMMIT copies every shadow except MODE and CD_CTRL
 into the active set at its action edge, and ACQ_START copies all of them, so
 MODE and CD_CTRL take effect only through ACQ_START. The units see the new
@@ -317,6 +337,9 @@ MODE                [1:0]    0               MOD: 0 QPSK, 1 16QAM, 2 64QAM, 3 re
 MODE                [4]      0               PILOTS: pilot-aided phase recovery on
 CD_CTRL             [1:0]    0               CD_MODE: 0 manual, 1 held, 2 scan,
                                              3 reserved
+CD_CTRL             [15:8]   0               SCAN_RANGE: half-width of the scan
+                                             around CD_SPAN, whole symbols, 0 for
+                                             the build's limit (N-2P)/2
 CD_SPAN             [11:0]   0               Manual span, signed, 1/8 symbol
 SKEW                [4:0]    0               XI skew, signed samples, -8 to +8
 SKEW                [12:8]   0               XQ skew
@@ -329,6 +352,8 @@ FOE_LEN             [3:0]    7               Coarse offset accumulation, log2 be
 PA_LEN              [3:0]    8               Pilot phase filter length, in pilots
 RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
 DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
+EQ_CTRL             [0]      0               RECENTRE_EN: the MUP may shift the taps
+EQ_CTRL             [1]      0               RESEED_EN: the MUP may re-seed the Y row
 TIMEOUT_SIGNAL      [19:0]   256 x 64/P      Timeout, clocks
 TIMEOUT_CD_SCAN     [19:0]   6000 x 64/P     Timeout, clocks
 TIMEOUT_TIMING      [19:0]   1024 x 64/P     Timeout, clocks
@@ -353,9 +378,10 @@ chapter.
 Monitors
 ~~~~~~~~
 
-SNR_EST, FO_EST and CD_EST form the latched monitor set. A STATUS read or a
-MON_LATCH write copies all three live values into the set at one action edge,
-and reads of the three registers return the set until the next latch. They
+SNR_EST, FO_EST, CD_EST and DGD_EST form the latched monitor set. A STATUS
+read or a MON_LATCH write copies all four live values into the set at one
+action edge, and reads of the four registers return the set until the next
+latch. They
 read zero until the first latch after reset.
 
 ========  =======  ===================================================================
@@ -367,6 +393,8 @@ FO_EST    [31:0]   Carrier frequency offset, signed, Rs/2^20 per LSB (36.62 kHz 
                    38.4 GBd), sign-extended from 20 bits
 CD_EST    [31:0]   Dispersion span of the active bank, signed, 1/8 symbol per LSB,
                    after the clamp to ±1,023, sign-extended from 12 bits
+DGD_EST   [15:0]   Differential group delay seen in the equalizer taps, unsigned,
+                   1/256 symbol per LSB (0 to 7 symbols)
 ========  =======  ===================================================================
 
 The SNR is Es/N0 of the active modulation, computed once per superframe from
@@ -379,19 +407,78 @@ a CD_SPAN beyond that range reads back from CD_EST as ±1,023.
 The counters are 32 bits wide and are cleared by their own read (RC). A read
 returns the count and restarts it from zero, and an event counted in the
 clock of the read's action edge is kept in the new count, so no event is lost
-or counted twice. SLIP_CNT and RETRY_CNT saturate at 2^32 - 1. The clip
+or counted twice. SLIP_CNT, RETRY_CNT and RESEED_CNT saturate at
+2^32 - 1. The clip
 counters are kept by the FE, and the FE chapter says what they do at their
 limit. Writing a counter gets PSLVERR.
 
 ===========  ==================================================================
 Counter      Counts
 ===========  ==================================================================
-SLIP_CNT     Confirmed cycle slips (every clock with the framer's slip flag)
+SLIP_CNT     Confirmed cycle slips of both output polarizations (a clock in
+             which the framer flags both counts two)
 RETRY_CNT    State timeouts of the sequencer
+RESEED_CNT   Re-seeds of the equalizer's Y row (every clock with the MUP's
+             re-seed flag)
 CLIP_CNT_x   Clipped ADC samples of tributary x, counted by the FE
 ===========  ==================================================================
 
-Slip detection is not built yet, so SLIP_CNT stays zero.
+The control chapter gives how each monitor is computed, with its resolution
+and accuracy.
+
+Snapshot buffer
+~~~~~~~~~~~~~~~
+
+A build with ``SNAP_EN`` = 1 holds a buffer of 4,096 entries per polarization.
+A capture fills it from one tap point at line rate, and firmware then reads it
+one entry per SNAP_DATA read. An entry is one complex word, a sample at the FE
+tap (so 4,096 samples cover 2,048 symbol periods) and a symbol at the MEQ and
+CPR taps. Only valid beats are captured, so the entries of one capture are
+consecutive in the stream, idle beats left out.
+
+=======  ==========  ======  =====  ==============================================
+Bits     Field       Access  Reset  Meaning
+=======  ==========  ======  =====  ==============================================
+[1:0]    SRC         RW      0      Tap point: 0 FE output samples, 1 MEQ output
+                                    symbols, 2 CPR output symbols, 3 reserved
+[4]      TRIG_LOCK   RW      0      Trigger on the sequencer leaving LOCKED
+[5]      TRIG_LOS    RW      0      Trigger on LOS rising
+[8]      START       WO      0      Start a capture now
+[16]     ARMED       RO      0      A trigger is armed and waits for its event
+[17]     BUSY        RO      0      A capture runs
+[18]     DONE        RO      0      The buffer holds a complete capture
+=======  ==========  ======  =====  ==============================================
+
+A SNAP_CTRL write with START set starts a capture at its action edge. A write
+with START clear and TRIG_LOCK or TRIG_LOS set arms the trigger, and the
+first selected event after the action edge starts a capture at the edge at
+which the event sets its INT_STATUS bit (LOCK_LOST or LOS). A capture start
+clears ARMED and DONE and sets BUSY, and a write with all three action bits
+clear disarms the trigger. The triggers fire once per arming.
+
+The first entry is taken from the first valid beat of the tap point that
+the unit samples after the start edge, and the capture ends when 4,096
+entries per polarization are written: 2,048/P beats at the FE tap and
+4,096/P beats at the MEQ and CPR taps. BUSY falls and DONE rises three clocks
+after the edge that takes the last beat. While BUSY is high, SNAP_DATA reads
+and every SNAP_CTRL write get PSLVERR.
+
+SNAP_ADDR holds the entry that the next SNAP_DATA read returns: bits [11:0]
+are the entry, 0 the earliest, and bit [12] is the polarization (0 X, 1 Y).
+Every SNAP_DATA read advances SNAP_ADDR by one, modulo 8,192, so 8,192 reads
+from 0 return all of X and then all of Y. A SNAP_ADDR write may come at any
+time and takes effect at its action edge.
+
+=======  ==============================================================
+Bits     SNAP_DATA
+=======  ==============================================================
+[15:0]   Real part (I), sign-extended from 10 bits
+[31:16]  Imaginary part (Q), sign-extended from 10 bits
+=======  ==============================================================
+
+Reset clears SNAP_CTRL and SNAP_ADDR and ends a capture, but not the buffer
+itself, whose content has no meaning until DONE is set. A reset in the
+middle of a capture leaves DONE clear.
 
 When requests meet
 ------------------
@@ -420,8 +507,15 @@ STATUS read at the edge at which the state changes    STATE and LOCKED show the 
 Monitor latch at the edge at which a new SNR, offset  The set gets the value from before
 or dispersion value arrives                           the edge
 Sticky error set at the action edge of ACQ_START      The error stays set
-SNAP_DATA read during a capture                       PSLVERR (every snapshot access
-                                                      gets PSLVERR in this release)
+SNAP_DATA read during a capture                       PSLVERR, SNAP_ADDR stays
+SNAP_CTRL write during a capture                      PSLVERR, nothing changes
+START and a trigger event at the same edge            One capture, from that edge
+Trigger event at the action edge of the SNAP_CTRL     The event is not taken, and the
+write that arms it                                    trigger is armed from the next
+                                                      clock
+SNAP_DATA read at the edge at which an event starts   The read returns the entry from
+a capture                                             before the capture and advances
+                                                      SNAP_ADDR
 MODE value that the build lacks                       PSLVERR, nothing changes
 Any access to a built-out feature                     PSLVERR, nothing changes
 ====================================================  ==================================

@@ -4,10 +4,7 @@ module dvk_ctl #(
     parameter integer NFFT = 32,
     parameter integer CDC_EN = 1,
     parameter integer QAM64_EN = 1,
-    // The snapshot buffer is not built yet, so SNAP_EN selects nothing.
-    /* verilator lint_off UNUSEDPARAM */
     parameter integer SNAP_EN = 1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -29,9 +26,12 @@ module dvk_ctl #(
     clip_clear,
     cfg_cd_mode,
     cfg_cd_span,
+    cfg_cd_range,
     cfg_tone_thr,
     cfg_foe_len,
     cfg_pa_len,
+    cfg_recentre_en,
+    cfg_reseed_en,
     force_erase,
     los,
     fe_settled,
@@ -43,6 +43,8 @@ module dvk_ctl #(
     tim_loss,
     gb_overflow,
     eq_conv,
+    tap_limit,
+    reseed_event,
     fo_est,
     fo_done,
     frm_sync,
@@ -51,7 +53,14 @@ module dvk_ctl #(
     frm_slip,
     mon_valid,
     sig_pow,
-    noise_var
+    noise_var,
+    s_tap_data,
+    s_fe_valid,
+    s_fe_data,
+    s_meq_valid,
+    s_meq_data,
+    s_cpr_valid,
+    s_cpr_data
 );
 
   `include "dvk_defs.vh"
@@ -76,9 +85,12 @@ module dvk_ctl #(
   output wire [4-1:0] clip_clear;
   output wire [2-1:0] cfg_cd_mode;
   output wire [DVK_CD_W-1:0] cfg_cd_span;
+  output wire [DVK_CD_RANGE_W-1:0] cfg_cd_range;
   output wire [DVK_TONE_W-1:0] cfg_tone_thr;
   output wire [4-1:0] cfg_foe_len;
   output wire [4-1:0] cfg_pa_len;
+  output wire cfg_recentre_en;
+  output wire cfg_reseed_en;
   output wire force_erase;
   input wire los;
   input wire fe_settled;
@@ -90,15 +102,24 @@ module dvk_ctl #(
   input wire tim_loss;
   input wire gb_overflow;
   input wire eq_conv;
+  input wire tap_limit;
+  input wire reseed_event;
   input wire [DVK_FO_W-1:0] fo_est;
   input wire fo_done;
   input wire frm_sync;
   input wire frm_loss;
   input wire frm_degen;
-  input wire frm_slip;
+  input wire [1:0] frm_slip;
   input wire mon_valid;
   input wire [2 * DVK_POW_W-1:0] sig_pow;
   input wire [2 * DVK_POW_W-1:0] noise_var;
+  input wire [4 * DVK_NTAP * 2 * DVK_TAP_W-1:0] s_tap_data;
+  input wire s_fe_valid;
+  input wire [2 * 2 * SPC * 2 * DVK_SMP_W-1:0] s_fe_data;
+  input wire s_meq_valid;
+  input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_meq_data;
+  input wire s_cpr_valid;
+  input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_cpr_data;
 
   localparam integer TIME_W = 20;
 
@@ -120,12 +141,15 @@ module dvk_ctl #(
   reg tim_loss_reg;
   reg gb_overflow_reg;
   reg eq_conv_reg;
+  reg tap_limit_reg;
+  reg tap_limit_prev_reg;
+  reg reseed_reg;
   reg fo_done_reg;
   reg frm_sync_reg;
   reg frm_loss_reg;
   reg frm_degen_reg;
   reg frm_degen_prev_reg;
-  reg frm_slip_reg;
+  reg [1:0] frm_slip_reg;
   reg mon_valid_reg;
 
   always @(posedge clk) begin
@@ -140,12 +164,15 @@ module dvk_ctl #(
       tim_loss_reg <= 1'b0;
       gb_overflow_reg <= 1'b0;
       eq_conv_reg <= 1'b0;
+      tap_limit_reg <= 1'b0;
+      tap_limit_prev_reg <= 1'b0;
+      reseed_reg <= 1'b0;
       fo_done_reg <= 1'b0;
       frm_sync_reg <= 1'b0;
       frm_loss_reg <= 1'b0;
       frm_degen_reg <= 1'b0;
       frm_degen_prev_reg <= 1'b0;
-      frm_slip_reg <= 1'b0;
+      frm_slip_reg <= 2'b00;
       mon_valid_reg <= 1'b0;
     end else begin
       los_reg <= los;
@@ -158,6 +185,9 @@ module dvk_ctl #(
       tim_loss_reg <= tim_loss;
       gb_overflow_reg <= gb_overflow;
       eq_conv_reg <= eq_conv;
+      tap_limit_reg <= tap_limit;
+      tap_limit_prev_reg <= tap_limit_reg;
+      reseed_reg <= reseed_event;
       fo_done_reg <= fo_done;
       frm_sync_reg <= frm_sync;
       frm_loss_reg <= frm_loss;
@@ -211,6 +241,80 @@ module dvk_ctl #(
       .snr      (snr_live[DVK_POW_W+:DVK_POW_W])
   );
 
+  // DGD from the equalizer taps
+  wire [DVK_POW_W-1:0] dgd_live;
+
+  dvk_ctl_dgd #(
+      .NTAP (DVK_NTAP),
+      .TAP_W(DVK_TAP_W),
+      .DGD_W(DVK_POW_W)
+  ) u_dgd (
+      .clk  (clk),
+      .rst_n(rst_reg),
+      .taps (s_tap_data),
+      .dgd  (dgd_live)
+  );
+
+  // snapshot buffer
+  wire snap_ctrl_write;
+  wire snap_addr_write;
+  wire snap_data_read;
+  wire [31:0] snap_wdata;
+  wire snap_busy;
+  wire [31:0] snap_ctrl_word;
+  wire [31:0] snap_addr_word;
+  wire [31:0] snap_data_word;
+  wire lock_leave;
+  wire ev_los = los_reg & ~los_prev_reg;
+
+  generate
+    if (SNAP_EN != 0) begin : gen_snap
+      dvk_ctl_snap #(
+          .SPC   (SPC),
+          .PART_W(DVK_SYM_W)
+      ) u_snap (
+          .clk       (clk),
+          .rst_n     (rst_reg),
+          .ctrl_write(snap_ctrl_write),
+          .addr_write(snap_addr_write),
+          .data_read (snap_data_read),
+          .wdata     (snap_wdata),
+          .lock_leave(lock_leave),
+          .los_rise  (ev_los),
+          .fe_valid  (s_fe_valid),
+          .fe_data   (s_fe_data),
+          .meq_valid (s_meq_valid),
+          .meq_data  (s_meq_data),
+          .cpr_valid (s_cpr_valid),
+          .cpr_data  (s_cpr_data),
+          .busy      (snap_busy),
+          .ctrl_word (snap_ctrl_word),
+          .addr_word (snap_addr_word),
+          .data_word (snap_data_word)
+      );
+    end else begin : gen_no_snap
+      // Without the buffer the tap streams and the snapshot strobes go nowhere.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_snap = ^{
+        snap_ctrl_write,
+        snap_addr_write,
+        snap_data_read,
+        snap_wdata,
+        s_fe_valid,
+        s_fe_data,
+        s_meq_valid,
+        s_meq_data,
+        s_cpr_valid,
+        s_cpr_data
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign snap_busy = 1'b0;
+      assign snap_ctrl_word = 32'd0;
+      assign snap_addr_word = 32'd0;
+      assign snap_data_word = 32'd0;
+    end
+  endgenerate
+
   // registers and sequencer
   wire acq_start;
   wire acq_stop;
@@ -221,64 +325,79 @@ module dvk_ctl #(
   wire [DVK_CAUSE_W-1:0] seq_cause;
   wire timeout_fire;
   wire lock_enter;
-  wire lock_leave;
 
   dvk_ctl_regs #(
       .SPC     (SPC),
       .NFFT    (NFFT),
       .CDC_EN  (CDC_EN),
       .QAM64_EN(QAM64_EN),
+      .SNAP_EN (SNAP_EN),
       .TIME_W  (TIME_W)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_reg),
-      .rst_in_n     (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .irq          (irq),
-      .acq_restart  (acq_restart),
-      .acq_start    (acq_start),
-      .acq_stop     (acq_stop),
-      .act_mod      (act_mod),
-      .act_pilots   (cfg_pilots),
-      .act_cd_mode  (act_cd_mode),
-      .act_cd_span  (cfg_cd_span),
-      .act_skew     (cfg_skew),
-      .act_los_level(cfg_los_level),
-      .act_tone_thr (cfg_tone_thr),
-      .act_foe_len  (cfg_foe_len),
-      .act_pa_len   (cfg_pa_len),
-      .act_timeouts (act_timeouts),
-      .act_rde_dwell(act_rde_dwell),
-      .act_dd_dwell (act_dd_dwell),
-      .clip_clear   (clip_clear),
-      .seq_state    (seq_state),
-      .seq_cause    (seq_cause),
-      .timeout_fire (timeout_fire),
-      .lock_enter   (lock_enter),
-      .lock_leave   (lock_leave),
-      .los          (los_reg),
-      .fe_settled   (fe_settled_reg),
-      .tim_lock     (tim_lock_reg),
-      .eq_conv      (eq_conv_reg),
-      .frm_sync     (frm_sync_reg),
-      .ev_los       (los_reg & ~los_prev_reg),
-      .ev_gb_ovf    (gb_overflow_reg),
-      .ev_cd_fail   (cd_fail_reg & ~cd_fail_prev_reg),
-      .ev_frm_loss  (frm_loss_reg),
-      .ev_slip      (frm_slip_reg),
-      .ev_tim_loss  (tim_loss_reg),
-      .ev_degen     (frm_degen_reg & ~frm_degen_prev_reg),
-      .snr_live     (snr_live),
-      .fo_live      (fo_est_reg),
-      .cd_live      (cd_est_reg),
-      .clip_cnt     (clip_cnt)
+      .clk            (clk),
+      .rst_n          (rst_reg),
+      .rst_in_n       (rst_n),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .irq            (irq),
+      .acq_restart    (acq_restart),
+      .acq_start      (acq_start),
+      .acq_stop       (acq_stop),
+      .act_mod        (act_mod),
+      .act_pilots     (cfg_pilots),
+      .act_cd_mode    (act_cd_mode),
+      .act_cd_range   (cfg_cd_range),
+      .act_recentre_en(cfg_recentre_en),
+      .act_reseed_en  (cfg_reseed_en),
+      .act_cd_span    (cfg_cd_span),
+      .act_skew       (cfg_skew),
+      .act_los_level  (cfg_los_level),
+      .act_tone_thr   (cfg_tone_thr),
+      .act_foe_len    (cfg_foe_len),
+      .act_pa_len     (cfg_pa_len),
+      .act_timeouts   (act_timeouts),
+      .act_rde_dwell  (act_rde_dwell),
+      .act_dd_dwell   (act_dd_dwell),
+      .clip_clear     (clip_clear),
+      .seq_state      (seq_state),
+      .seq_cause      (seq_cause),
+      .timeout_fire   (timeout_fire),
+      .lock_enter     (lock_enter),
+      .lock_leave     (lock_leave),
+      .los            (los_reg),
+      .fe_settled     (fe_settled_reg),
+      .tim_lock       (tim_lock_reg),
+      .eq_conv        (eq_conv_reg),
+      .tap_limit      (tap_limit_reg),
+      .frm_sync       (frm_sync_reg),
+      .ev_los         (ev_los),
+      .ev_gb_ovf      (gb_overflow_reg),
+      .ev_cd_fail     (cd_fail_reg & ~cd_fail_prev_reg),
+      .ev_frm_loss    (frm_loss_reg),
+      .ev_slip        (frm_slip_reg),
+      .ev_tim_loss    (tim_loss_reg),
+      .ev_degen       (frm_degen_reg & ~frm_degen_prev_reg),
+      .ev_tap_limit   (tap_limit_reg & ~tap_limit_prev_reg),
+      .ev_reseed      (reseed_reg),
+      .snr_live       (snr_live),
+      .fo_live        (fo_est_reg),
+      .cd_live        (cd_est_reg),
+      .dgd_live       (dgd_live),
+      .clip_cnt       (clip_cnt),
+      .snap_ctrl_write(snap_ctrl_write),
+      .snap_addr_write(snap_addr_write),
+      .snap_data_read (snap_data_read),
+      .snap_wdata     (snap_wdata),
+      .snap_busy      (snap_busy),
+      .snap_ctrl_word (snap_ctrl_word),
+      .snap_addr_word (snap_addr_word),
+      .snap_data_word (snap_data_word)
   );
 
   dvk_ctl_seq #(

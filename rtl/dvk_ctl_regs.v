@@ -8,6 +8,7 @@ module dvk_ctl_regs #(
     parameter integer NFFT = 32,
     parameter integer CDC_EN = 1,
     parameter integer QAM64_EN = 1,
+    parameter integer SNAP_EN = 1,
     parameter integer TIME_W = 20
 ) (
     input  wire                clk,
@@ -28,6 +29,9 @@ module dvk_ctl_regs #(
     output wire [         1:0] act_mod,
     output wire                act_pilots,
     output wire [         1:0] act_cd_mode,
+    output wire [         7:0] act_cd_range,
+    output wire                act_recentre_en,
+    output wire                act_reseed_en,
     output wire [        11:0] act_cd_span,
     output wire [        19:0] act_skew,
     output wire [        15:0] act_los_level,
@@ -48,17 +52,29 @@ module dvk_ctl_regs #(
     input  wire                tim_lock,
     input  wire                eq_conv,
     input  wire                frm_sync,
+    input  wire                tap_limit,
     input  wire                ev_los,
     input  wire                ev_gb_ovf,
     input  wire                ev_cd_fail,
     input  wire                ev_frm_loss,
-    input  wire                ev_slip,
+    input  wire [         1:0] ev_slip,
     input  wire                ev_tim_loss,
     input  wire                ev_degen,
+    input  wire                ev_tap_limit,
+    input  wire                ev_reseed,
     input  wire [        31:0] snr_live,
     input  wire [        19:0] fo_live,
     input  wire [        11:0] cd_live,
-    input  wire [       127:0] clip_cnt
+    input  wire [        15:0] dgd_live,
+    input  wire [       127:0] clip_cnt,
+    output wire                snap_ctrl_write,
+    output wire                snap_addr_write,
+    output wire                snap_data_read,
+    output wire [        31:0] snap_wdata,
+    input  wire                snap_busy,
+    input  wire [        31:0] snap_ctrl_word,
+    input  wire [        31:0] snap_addr_word,
+    input  wire [        31:0] snap_data_word
 );
 
   `include "dvk_defs.vh"
@@ -66,7 +82,7 @@ module dvk_ctl_regs #(
   localparam integer DATA_W = 32;
   localparam integer WORD_W = 10;
   localparam integer NTIMEOUT = 8;
-  localparam integer NINT = 10;
+  localparam integer NINT = 11;
   localparam integer NERR = 5;
   localparam integer SKEW_W = DVK_SKEW_W;
   localparam integer SCALE = 64 / SPC;
@@ -87,13 +103,19 @@ module dvk_ctl_regs #(
   localparam [WORD_W-1:0] W_PA_LEN = 10'h00F;
   localparam [WORD_W-1:0] W_RDE_DWELL = 10'h010;
   localparam [WORD_W-1:0] W_DD_DWELL = 10'h011;
+  localparam [WORD_W-1:0] W_EQ_CTRL = 10'h012;
   localparam [WORD_W-1:0] W_TIMEOUT = 10'h020;
   localparam [WORD_W-1:0] W_SNR_EST = 10'h040;
   localparam [WORD_W-1:0] W_FO_EST = 10'h041;
   localparam [WORD_W-1:0] W_CD_EST = 10'h042;
+  localparam [WORD_W-1:0] W_DGD_EST = 10'h043;
   localparam [WORD_W-1:0] W_SLIP_CNT = 10'h044;
   localparam [WORD_W-1:0] W_RETRY_CNT = 10'h045;
+  localparam [WORD_W-1:0] W_RESEED_CNT = 10'h046;
   localparam [WORD_W-1:0] W_CLIP_CNT = 10'h048;
+  localparam [WORD_W-1:0] W_SNAP_CTRL = 10'h080;
+  localparam [WORD_W-1:0] W_SNAP_ADDR = 10'h081;
+  localparam [WORD_W-1:0] W_SNAP_DATA = 10'h082;
 
   // ACQ_CTRL bits
   localparam integer B_START = 0;
@@ -136,7 +158,7 @@ module dvk_ctl_regs #(
   };
 
   localparam [DATA_W-1:0] BUILD_VALUE = {
-    4'd0, 1'b0, 1'b0, (QAM64_EN != 0), (CDC_EN != 0), NFFT[15:0], SPC[7:0]
+    4'd0, 1'b1, (SNAP_EN != 0), (QAM64_EN != 0), (CDC_EN != 0), NFFT[15:0], SPC[7:0]
   };
 
   // transfer phases
@@ -167,11 +189,17 @@ module dvk_ctl_regs #(
   wire hit_pa_len = aligned & (word == W_PA_LEN);
   wire hit_rde_dwell = aligned & (word == W_RDE_DWELL);
   wire hit_dd_dwell = aligned & (word == W_DD_DWELL);
+  wire hit_eq_ctrl = aligned & (word == W_EQ_CTRL);
   wire hit_snr = aligned & (word == W_SNR_EST);
   wire hit_fo = aligned & (word == W_FO_EST);
   wire hit_cd_est = aligned & (word == W_CD_EST) & (CDC_EN != 0);
+  wire hit_dgd = aligned & (word == W_DGD_EST);
   wire hit_slip = aligned & (word == W_SLIP_CNT);
+  wire hit_snap_ctrl = aligned & (word == W_SNAP_CTRL) & (SNAP_EN != 0);
+  wire hit_snap_addr = aligned & (word == W_SNAP_ADDR) & (SNAP_EN != 0);
+  wire hit_snap_data = aligned & (word == W_SNAP_DATA) & (SNAP_EN != 0);
   wire hit_retry = aligned & (word == W_RETRY_CNT);
+  wire hit_reseed = aligned & (word == W_RESEED_CNT);
 
   // TIMEOUT_x at W_TIMEOUT + state code, CD_SCAN only with the compensator
   reg [NTIMEOUT-1:0] hit_timeout;
@@ -192,9 +220,9 @@ module dvk_ctl_regs #(
 
   wire hit_writable = hit_acq | hit_int_status | hit_int_enable | hit_mode | hit_cd_ctrl |
       hit_cd_span | hit_skew | hit_los_level | hit_tone_thr | hit_foe_len | hit_pa_len |
-      hit_rde_dwell | hit_dd_dwell | (|hit_timeout);
-  wire hit_readonly = hit_build | hit_status | hit_snr | hit_fo | hit_cd_est | hit_slip |
-      hit_retry | (|hit_clip);
+      hit_rde_dwell | hit_dd_dwell | hit_eq_ctrl | (|hit_timeout) | hit_snap_ctrl | hit_snap_addr;
+  wire hit_readonly = hit_build | hit_status | hit_snr | hit_fo | hit_cd_est | hit_dgd |
+      hit_slip | hit_retry | hit_reseed | (|hit_clip) | hit_snap_data;
 
   // write values that the build cannot take
   wire [1:0] wr_mod = s_apb_pwdata[1:0];
@@ -216,10 +244,12 @@ module dvk_ctl_regs #(
   end
 
   wire acq_both = s_apb_pwdata[B_START] & s_apb_pwdata[B_STOP];
+  wire snap_ctrl_bad = (s_apb_pwdata[1:0] == 2'd3) | snap_busy;
   wire value_bad = (hit_mode & mod_bad) | (hit_cd_ctrl & cd_mode_bad) | (hit_skew & skew_bad) |
-      (hit_acq & acq_both);
+      (hit_acq & acq_both) | (hit_snap_ctrl & snap_ctrl_bad);
 
-  wire error = s_apb_pwrite ? (~hit_writable | value_bad) : ~(hit_writable | hit_readonly);
+  wire error = s_apb_pwrite ? (~hit_writable | value_bad) :
+      (~(hit_writable | hit_readonly) | (hit_snap_data & snap_busy));
   wire write_ok = action & s_apb_pwrite & ~error;
   wire read_ok = action & ~s_apb_pwrite & ~error;
 
@@ -234,6 +264,8 @@ module dvk_ctl_regs #(
   reg [1:0] shd_mod_reg;
   reg shd_pilots_reg;
   reg [1:0] shd_cd_mode_reg;
+  reg [7:0] shd_cd_range_reg;
+  reg [1:0] shd_eq_ctrl_reg;
   reg [11:0] shd_cd_span_reg;
   reg [4*SKEW_W-1:0] shd_skew_reg;
   reg [15:0] shd_los_level_reg;
@@ -247,6 +279,8 @@ module dvk_ctl_regs #(
   reg [1:0] act_mod_reg;
   reg act_pilots_reg;
   reg [1:0] act_cd_mode_reg;
+  reg [7:0] act_cd_range_reg;
+  reg [1:0] act_eq_ctrl_reg;
   reg [11:0] act_cd_span_reg;
   reg [4*SKEW_W-1:0] act_skew_reg;
   reg [15:0] act_los_level_reg;
@@ -269,6 +303,8 @@ module dvk_ctl_regs #(
       shd_mod_reg <= MOD_RESET;
       shd_pilots_reg <= 1'b0;
       shd_cd_mode_reg <= CD_MODE_RESET;
+      shd_cd_range_reg <= 8'd0;
+      shd_eq_ctrl_reg <= 2'd0;
       shd_cd_span_reg <= 12'd0;
       shd_skew_reg <= {(4 * SKEW_W) {1'b0}};
       shd_los_level_reg <= LOS_LEVEL_RESET;
@@ -284,7 +320,11 @@ module dvk_ctl_regs #(
         shd_pilots_reg <= s_apb_pwdata[4];
       end
       if (hit_cd_ctrl) begin
-        shd_cd_mode_reg <= s_apb_pwdata[1:0];
+        shd_cd_mode_reg  <= s_apb_pwdata[1:0];
+        shd_cd_range_reg <= s_apb_pwdata[15:8];
+      end
+      if (hit_eq_ctrl) begin
+        shd_eq_ctrl_reg <= s_apb_pwdata[1:0];
       end
       if (hit_cd_span) begin
         shd_cd_span_reg <= s_apb_pwdata[11:0];
@@ -323,6 +363,8 @@ module dvk_ctl_regs #(
       act_mod_reg <= MOD_RESET;
       act_pilots_reg <= 1'b0;
       act_cd_mode_reg <= CD_MODE_RESET;
+      act_cd_range_reg <= 8'd0;
+      act_eq_ctrl_reg <= 2'd0;
       act_cd_span_reg <= 12'd0;
       act_skew_reg <= {(4 * SKEW_W) {1'b0}};
       act_los_level_reg <= LOS_LEVEL_RESET;
@@ -337,6 +379,7 @@ module dvk_ctl_regs #(
         act_mod_reg <= shd_mod_reg;
         act_pilots_reg <= shd_pilots_reg;
         act_cd_mode_reg <= shd_cd_mode_reg;
+        act_cd_range_reg <= shd_cd_range_reg;
       end
       if (do_commit) begin
         act_cd_span_reg <= shd_cd_span_reg;
@@ -347,6 +390,7 @@ module dvk_ctl_regs #(
         act_pa_len_reg <= shd_pa_len_reg;
         act_rde_dwell_reg <= shd_rde_dwell_reg;
         act_dd_dwell_reg <= shd_dd_dwell_reg;
+        act_eq_ctrl_reg <= shd_eq_ctrl_reg;
         act_timeout_reg <= shd_timeout_reg;
       end
     end
@@ -358,9 +402,10 @@ module dvk_ctl_regs #(
   reg [NERR-1:0] error_reg;
 
   wire [NINT-1:0] int_events = {
+    ev_tap_limit,
     ev_degen,
     ev_tim_loss,
-    ev_slip,
+    |ev_slip,
     ev_frm_loss,
     timeout_fire,
     ev_cd_fail,
@@ -393,14 +438,20 @@ module dvk_ctl_regs #(
   reg [DATA_W-1:0] retry_cnt_reg;
   reg [DATA_W-1:0] slip_cnt_next;
   reg [DATA_W-1:0] retry_cnt_next;
+  reg [DATA_W-1:0] reseed_cnt_reg;
+  reg [DATA_W-1:0] reseed_cnt_next;
+
+  // both polarizations can slip in one clock
+  wire [1:0] slip_count = {1'b0, ev_slip[0]} + {1'b0, ev_slip[1]};
+  wire [DATA_W:0] slip_sum = {1'b0, slip_cnt_reg} + {{(DATA_W - 1) {1'b0}}, slip_count};
 
   always @* begin
     if (read_ok & hit_slip) begin
-      slip_cnt_next = {{(DATA_W - 1) {1'b0}}, ev_slip};
-    end else if (ev_slip && slip_cnt_reg != COUNT_MAX) begin
-      slip_cnt_next = slip_cnt_reg + 1'b1;
+      slip_cnt_next = {{(DATA_W - 2) {1'b0}}, slip_count};
+    end else if (slip_sum[DATA_W]) begin
+      slip_cnt_next = COUNT_MAX;
     end else begin
-      slip_cnt_next = slip_cnt_reg;
+      slip_cnt_next = slip_sum[DATA_W-1:0];
     end
     if (read_ok & hit_retry) begin
       retry_cnt_next = {{(DATA_W - 1) {1'b0}}, timeout_fire};
@@ -409,29 +460,41 @@ module dvk_ctl_regs #(
     end else begin
       retry_cnt_next = retry_cnt_reg;
     end
+    if (read_ok & hit_reseed) begin
+      reseed_cnt_next = {{(DATA_W - 1) {1'b0}}, ev_reseed};
+    end else if (ev_reseed && reseed_cnt_reg != COUNT_MAX) begin
+      reseed_cnt_next = reseed_cnt_reg + 1'b1;
+    end else begin
+      reseed_cnt_next = reseed_cnt_reg;
+    end
   end
 
   // latched monitor set
   reg [DATA_W-1:0] snr_latch_reg;
   reg [19:0] fo_latch_reg;
   reg [11:0] cd_latch_reg;
+  reg [15:0] dgd_latch_reg;
   reg acq_restart_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slip_cnt_reg <= {DATA_W{1'b0}};
       retry_cnt_reg <= {DATA_W{1'b0}};
+      reseed_cnt_reg <= {DATA_W{1'b0}};
       snr_latch_reg <= {DATA_W{1'b0}};
       fo_latch_reg <= 20'd0;
       cd_latch_reg <= 12'd0;
+      dgd_latch_reg <= 16'd0;
       acq_restart_reg <= 1'b0;
     end else begin
-      slip_cnt_reg  <= slip_cnt_next;
-      retry_cnt_reg <= retry_cnt_next;
+      slip_cnt_reg   <= slip_cnt_next;
+      retry_cnt_reg  <= retry_cnt_next;
+      reseed_cnt_reg <= reseed_cnt_next;
       if (do_latch) begin
         snr_latch_reg <= snr_live;
         fo_latch_reg  <= fo_live;
         cd_latch_reg  <= cd_live;
+        dgd_latch_reg <= dgd_live;
       end
       acq_restart_reg <= do_start;
     end
@@ -444,7 +507,8 @@ module dvk_ctl_regs #(
     1'b0,
     seq_cause,
     seq_state,
-    2'd0,
+    1'b0,
+    tap_limit,
     frm_sync,
     eq_conv,
     tim_lock,
@@ -474,7 +538,8 @@ module dvk_ctl_regs #(
     read_word = read_word | ({DATA_W{hit_int_status}} & {{(DATA_W - NINT) {1'b0}}, int_status_reg});
     read_word = read_word | ({DATA_W{hit_int_enable}} & {{(DATA_W - NINT) {1'b0}}, int_enable_reg});
     read_word = read_word | ({DATA_W{hit_mode}} & {27'd0, shd_pilots_reg, 2'd0, shd_mod_reg});
-    read_word = read_word | ({DATA_W{hit_cd_ctrl}} & {30'd0, shd_cd_mode_reg});
+    read_word = read_word | ({DATA_W{hit_cd_ctrl}} & {16'd0, shd_cd_range_reg, 6'd0, shd_cd_mode_reg});
+    read_word = read_word | ({DATA_W{hit_eq_ctrl}} & {30'd0, shd_eq_ctrl_reg});
     read_word = read_word | ({DATA_W{hit_cd_span}} & {20'd0, shd_cd_span_reg});
     read_word = read_word | ({DATA_W{hit_skew}} & skew_word);
     read_word = read_word | ({DATA_W{hit_los_level}} & {16'd0, shd_los_level_reg});
@@ -490,11 +555,16 @@ module dvk_ctl_regs #(
     read_word = read_word | ({DATA_W{hit_snr}} & snr_latch_reg);
     read_word = read_word | ({DATA_W{hit_fo}} & {{(DATA_W - 20) {fo_latch_reg[19]}}, fo_latch_reg});
     read_word = read_word | ({DATA_W{hit_cd_est}} & {{(DATA_W - 12) {cd_latch_reg[11]}}, cd_latch_reg});
+    read_word = read_word | ({DATA_W{hit_dgd}} & {16'd0, dgd_latch_reg});
     read_word = read_word | ({DATA_W{hit_slip}} & slip_cnt_reg);
     read_word = read_word | ({DATA_W{hit_retry}} & retry_cnt_reg);
+    read_word = read_word | ({DATA_W{hit_reseed}} & reseed_cnt_reg);
     for (index = 0; index < 4; index = index + 1) begin
       read_word = read_word | ({DATA_W{hit_clip[index]}} & clip_cnt[index*DATA_W+:DATA_W]);
     end
+    read_word = read_word | ({DATA_W{hit_snap_ctrl}} & snap_ctrl_word);
+    read_word = read_word | ({DATA_W{hit_snap_addr}} & snap_addr_word);
+    read_word = read_word | ({DATA_W{hit_snap_data}} & snap_data_word);
   end
 
   // The clip clear is registered from the setup phase so that it is high in
@@ -523,6 +593,9 @@ module dvk_ctl_regs #(
   assign act_mod = act_mod_reg;
   assign act_pilots = act_pilots_reg;
   assign act_cd_mode = act_cd_mode_reg;
+  assign act_cd_range = act_cd_range_reg;
+  assign act_recentre_en = act_eq_ctrl_reg[0];
+  assign act_reseed_en = act_eq_ctrl_reg[1];
   assign act_cd_span = act_cd_span_reg;
   assign act_skew = act_skew_reg;
   assign act_los_level = act_los_level_reg;
@@ -533,5 +606,9 @@ module dvk_ctl_regs #(
   assign act_rde_dwell = act_rde_dwell_reg;
   assign act_dd_dwell = act_dd_dwell_reg;
   assign clip_clear = clip_clear_reg;
+  assign snap_ctrl_write = write_ok & hit_snap_ctrl;
+  assign snap_addr_write = write_ok & hit_snap_addr;
+  assign snap_data_read = read_ok & hit_snap_data;
+  assign snap_wdata = s_apb_pwdata;
 
 endmodule

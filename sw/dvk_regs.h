@@ -28,6 +28,7 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_PA_LEN 0x03Cu
 #define DVK_RDE_DWELL 0x040u
 #define DVK_DD_DWELL 0x044u
+#define DVK_EQ_CTRL 0x048u
 #define DVK_TIMEOUT(state) (0x080u + 4u * (uint32_t)(state))
 #define DVK_TIMEOUT_SIGNAL 0x084u
 #define DVK_TIMEOUT_CD_SCAN 0x088u
@@ -40,16 +41,17 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_SNR_EST 0x100u
 #define DVK_FO_EST 0x104u
 #define DVK_CD_EST 0x108u
+#define DVK_DGD_EST 0x10Cu
 #define DVK_SLIP_CNT 0x110u
 #define DVK_RETRY_CNT 0x114u
+#define DVK_RESEED_CNT 0x118u
 #define DVK_CLIP_CNT(trib) (0x120u + 4u * (uint32_t)(trib))
 #define DVK_CLIP_CNT_XI 0x120u
 #define DVK_CLIP_CNT_XQ 0x124u
 #define DVK_CLIP_CNT_YI 0x128u
 #define DVK_CLIP_CNT_YQ 0x12Cu
 
-/* Snapshot window. The buffer is not built in this release, so every
-   access to these addresses ends with PSLVERR. */
+/* snapshot buffer, only in a build with BUILD.SNAP set (PSLVERR otherwise) */
 #define DVK_SNAP_CTRL 0x200u
 #define DVK_SNAP_ADDR 0x204u
 #define DVK_SNAP_DATA 0x208u
@@ -69,6 +71,7 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_STATUS_TIM_LOCK (1u << 3)
 #define DVK_STATUS_EQ_CONV (1u << 4)
 #define DVK_STATUS_FRM_SYNC (1u << 5)
+#define DVK_STATUS_TAP_LIMIT (1u << 6)
 #define DVK_STATUS_STATE(v) (((v) >> 8) & 0xFu)
 #define DVK_STATUS_CAUSE(v) (((v) >> 12) & 0x7u)
 #define DVK_STATUS_ERR_GB_OVF (1u << 16)
@@ -116,7 +119,8 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_INT_SLIP (1u << 7)
 #define DVK_INT_TIM_LOSS (1u << 8)
 #define DVK_INT_DEGEN (1u << 9)
-#define DVK_INT_ALL 0x3FFu
+#define DVK_INT_TAP_LIMIT (1u << 10)
+#define DVK_INT_ALL 0x7FFu
 
 /* MODE */
 #define DVK_MOD_QPSK 0x0u
@@ -129,6 +133,13 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_CD_MANUAL 0x0u
 #define DVK_CD_HELD 0x1u
 #define DVK_CD_SCAN 0x2u
+#define DVK_CD_MODE(v) ((v) & 0x3u)
+#define DVK_CD_SCAN_RANGE(sym) (((uint32_t)(sym) & 0xFFu) << 8) /* whole symbols, 0 for the limit */
+#define DVK_CD_RANGE(v) (((v) >> 8) & 0xFFu)
+
+/* EQ_CTRL */
+#define DVK_EQ_RECENTRE_EN (1u << 0)
+#define DVK_EQ_RESEED_EN (1u << 1)
 
 /* CD_SPAN and CD_EST: signed, 1/8 symbol, 12 bits, CD_EST clamped to +-1023 */
 #define DVK_CD_EST_MAX 1023
@@ -150,6 +161,28 @@ uint32_t dvk_rd(uint32_t addr);
 /* FO_EST: signed, symbol rate / 2^20 per LSB */
 #define DVK_FO_EST_FRAC_BITS 20
 
+/* DGD_EST: unsigned symbols with 8 fractional bits */
+#define DVK_DGD_FRAC_BITS 8
+#define DVK_DGD(v) ((v) & 0xFFFFu)
+
+/* SNAP_CTRL */
+#define DVK_SNAP_SRC_FE 0x0u
+#define DVK_SNAP_SRC_MEQ 0x1u
+#define DVK_SNAP_SRC_CPR 0x2u
+#define DVK_SNAP_SRC(v) ((v) & 0x3u)
+#define DVK_SNAP_TRIG_LOCK (1u << 4)
+#define DVK_SNAP_TRIG_LOS (1u << 5)
+#define DVK_SNAP_START (1u << 8)
+#define DVK_SNAP_ARMED (1u << 16)
+#define DVK_SNAP_BUSY (1u << 17)
+#define DVK_SNAP_DONE (1u << 18)
+
+/* SNAP_ADDR and SNAP_DATA: 4,096 entries per polarization, X first */
+#define DVK_SNAP_ENTRIES 4096u
+#define DVK_SNAP_ADDR_Y (1u << 12)
+#define DVK_SNAP_I(v) ((int16_t)((v) & 0xFFFFu))
+#define DVK_SNAP_Q(v) ((int16_t)(((v) >> 16) & 0xFFFFu))
+
 /* the customer's names */
 #ifndef DVK_NO_SHORT_NAMES
 #define MODE DVK_MODE
@@ -159,6 +192,7 @@ uint32_t dvk_rd(uint32_t addr);
 #define SNR_EST DVK_SNR_EST
 #define FO_EST DVK_FO_EST
 #define CD_EST DVK_CD_EST
+#define DGD_EST DVK_DGD_EST
 #define SLIP_CNT DVK_SLIP_CNT
 #define MOD_QPSK DVK_MOD_QPSK
 #define MOD_16QAM DVK_MOD_16QAM
