@@ -1,6 +1,6 @@
 +incdir+rtl
 rtl/dvk_rst_sync.v
-rtl/dvk_ram_sp.v
+rtl/dvk_ram_1r1w.v
 rtl/dvk_sat.v
 rtl/dvk_rnd_sat.v
 rtl/dvk_fe_tree.v
@@ -13,6 +13,7 @@ rtl/dvk_cdc_bank.v
 rtl/dvk_cdc_coef_lane.v
 rtl/dvk_cdc_coef.v
 rtl/dvk_cdc_ofs.v
+rtl/dvk_cdc_scan.v
 rtl/dvk_cdc_delay.v
 rtl/dvk_cdc.v
 rtl/dvk_ted_atan.v
@@ -27,6 +28,8 @@ rtl/dvk_meq_lane.v
 rtl/dvk_meq.v
 rtl/dvk_mup_err.v
 rtl/dvk_mup_tap.v
+rtl/dvk_mup_track.v
+rtl/dvk_mup_centre.v
 rtl/dvk_mup.v
 rtl/dvk_foe_sincos.v
 rtl/dvk_foe_atan.v
@@ -53,6 +56,8 @@ rtl/dvk_cpr.v
 rtl/dvk_frm_popcount.v
 rtl/dvk_frm_corr.v
 rtl/dvk_frm_align.v
+rtl/dvk_frm_check.v
+rtl/dvk_frm_hold.v
 rtl/dvk_frm_seq.v
 rtl/dvk_frm.v
 rtl/dvk_dmp_tree.v
@@ -64,6 +69,8 @@ rtl/dvk_dmp.v
 rtl/dvk_ctl_log2.v
 rtl/dvk_ctl_snr.v
 rtl/dvk_ctl_seq.v
+rtl/dvk_ctl_dgd.v
+rtl/dvk_ctl_snap.v
 rtl/dvk_ctl_regs.v
 rtl/dvk_ctl.v
 rtl/dvk_top.v

@@ -41,6 +41,7 @@ localparam integer DVK_TONE_W = 16;
 
 // dispersion span, signed, 1/8 symbol per LSB
 localparam integer DVK_CD_W = 12;
+localparam integer DVK_CD_RANGE_W = 8;
 
 // frequency word of the FOE, cycles per symbol times 2^20, signed
 localparam integer DVK_FO_W = 20;

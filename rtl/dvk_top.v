@@ -76,6 +76,7 @@ module dvk_top #(
   wire [3:0] clip_clear;
   wire [1:0] cfg_cd_mode;
   wire [DVK_CD_W-1:0] cfg_cd_span;
+  wire [DVK_CD_RANGE_W-1:0] cfg_cd_range;
   wire [DVK_TONE_W-1:0] cfg_tone_thr;
   wire [3:0] cfg_foe_len;
   wire [3:0] cfg_pa_len;
@@ -137,11 +138,17 @@ module dvk_top #(
   wire meq_win_valid;
   wire [WIN_BUS_W-1:0] meq_win_data;
   wire [DVK_BEAT_W-1:0] meq_win_beat;
+  wire [2:0] meq_win_offset;
 
   // mup -> meq taps
   wire mup_tap_valid;
   wire [TAP_BUS_W-1:0] mup_tap_data;
   wire [2:0] mup_tap_offset;
+
+  wire mup_tap_limit;
+  wire mup_reseed_event;
+  wire cfg_recentre_en;
+  wire cfg_reseed_en;
 
   // foe -> cpr symbols
   wire foe_sym_valid;
@@ -156,6 +163,7 @@ module dvk_top #(
   wire [DVK_BEAT_W-1:0] cpr_sym_beat;
   wire cpr_sym_suspect;
   wire cpr_sym_mode;
+  wire [3:0] cpr_sym_turn;
   wire cpr_dec_valid;
   wire [DVK_BEAT_W-1:0] cpr_dec_beat;
   wire [DEC_BUS_W-1:0] cpr_dec_data;
@@ -174,6 +182,9 @@ module dvk_top #(
   wire frm_tb_swap;
   wire [1:0] frm_tb_conj;
   wire [1:0] frm_tb_sync;
+  wire frm_slip_valid;
+  wire frm_slip_pol;
+  wire [1:0] frm_slip_turn;
   wire frm_fcorr_valid;
   wire frm_fcorr_sign;
 
@@ -219,6 +230,7 @@ module dvk_top #(
       .s_smp_suspect(fe_smp_suspect),
       .cfg_cd_mode  (cfg_cd_mode),
       .cfg_cd_span  (cfg_cd_span),
+      .cfg_cd_range (cfg_cd_range),
       .s_tone_valid (ted_tone_valid),
       .s_tone_metric(ted_tone_metric),
       .s_tone_bank  (ted_tone_bank),
@@ -293,31 +305,37 @@ module dvk_top #(
       .m_sym_suspect (meq_sym_suspect),
       .m_win_valid   (meq_win_valid),
       .m_win_data    (meq_win_data),
-      .m_win_beat    (meq_win_beat)
+      .m_win_beat    (meq_win_beat),
+      .m_win_offset  (meq_win_offset)
   );
 
   dvk_mup #(
       .SPC(SPC)
   ) u_mup (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .acq_restart (acq_restart),
-      .seq_state   (seq_state),
-      .cfg_mod     (cfg_mod),
-      .s_sym_valid (meq_sym_valid),
-      .s_sym_data  (meq_sym_data),
-      .s_sym_beat  (meq_sym_beat),
-      .s_win_valid (meq_win_valid),
-      .s_win_data  (meq_win_data),
-      .s_win_beat  (meq_win_beat),
-      .s_dec_valid (cpr_dec_valid),
-      .s_dec_beat  (cpr_dec_beat),
-      .s_dec_data  (cpr_dec_data),
-      .s_dec_phasor(cpr_dec_phasor),
-      .m_tap_valid (mup_tap_valid),
-      .m_tap_data  (mup_tap_data),
-      .m_tap_offset(mup_tap_offset),
-      .eq_conv     (eq_conv)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .acq_restart    (acq_restart),
+      .seq_state      (seq_state),
+      .cfg_mod        (cfg_mod),
+      .s_sym_valid    (meq_sym_valid),
+      .s_sym_data     (meq_sym_data),
+      .s_sym_beat     (meq_sym_beat),
+      .s_win_valid    (meq_win_valid),
+      .s_win_data     (meq_win_data),
+      .s_win_beat     (meq_win_beat),
+      .s_win_offset   (meq_win_offset),
+      .s_dec_valid    (cpr_dec_valid),
+      .s_dec_beat     (cpr_dec_beat),
+      .s_dec_data     (cpr_dec_data),
+      .s_dec_phasor   (cpr_dec_phasor),
+      .m_tap_valid    (mup_tap_valid),
+      .m_tap_data     (mup_tap_data),
+      .m_tap_offset   (mup_tap_offset),
+      .eq_conv        (eq_conv),
+      .cfg_recentre_en(cfg_recentre_en),
+      .cfg_reseed_en  (cfg_reseed_en),
+      .tap_limit      (mup_tap_limit),
+      .reseed_event   (mup_reseed_event)
   );
 
   dvk_foe #(
@@ -365,11 +383,15 @@ module dvk_top #(
       .s_tb_swap    (frm_tb_swap),
       .s_tb_conj    (frm_tb_conj),
       .s_tb_sync    (frm_tb_sync),
+      .s_slip_valid (frm_slip_valid),
+      .s_slip_pol   (frm_slip_pol),
+      .s_slip_turn  (frm_slip_turn),
       .m_sym_valid  (cpr_sym_valid),
       .m_sym_data   (cpr_sym_data),
       .m_sym_beat   (cpr_sym_beat),
       .m_sym_suspect(cpr_sym_suspect),
       .m_sym_mode   (cpr_sym_mode),
+      .m_sym_turn   (cpr_sym_turn),
       .m_dec_valid  (cpr_dec_valid),
       .m_dec_beat   (cpr_dec_beat),
       .m_dec_data   (cpr_dec_data),
@@ -391,6 +413,7 @@ module dvk_top #(
       .s_sym_beat   (cpr_sym_beat),
       .s_sym_suspect(cpr_sym_suspect),
       .s_sym_mode   (cpr_sym_mode),
+      .s_sym_turn   (cpr_sym_turn),
       .m_frm_valid  (frm_frm_valid),
       .m_frm_data   (frm_frm_data),
       .m_frm_erase  (frm_frm_erase),
@@ -403,6 +426,9 @@ module dvk_top #(
       .m_tb_sync    (frm_tb_sync),
       .m_fcorr_valid(frm_fcorr_valid),
       .m_fcorr_sign (frm_fcorr_sign),
+      .m_slip_valid (frm_slip_valid),
+      .m_slip_pol   (frm_slip_pol),
+      .m_slip_turn  (frm_slip_turn),
       .frm_sync     (frm_sync),
       .frm_loss     (frm_loss),
       .frm_degen    (frm_degen),
@@ -439,49 +465,61 @@ module dvk_top #(
       .QAM64_EN(QAM64_EN),
       .SNAP_EN (SNAP_EN)
   ) u_ctl (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .irq          (irq),
-      .acq_restart  (acq_restart),
-      .seq_state    (seq_state),
-      .cfg_mod      (cfg_mod),
-      .cfg_pilots   (cfg_pilots),
-      .cfg_skew     (cfg_skew),
-      .cfg_los_level(cfg_los_level),
-      .clip_clear   (clip_clear),
-      .cfg_cd_mode  (cfg_cd_mode),
-      .cfg_cd_span  (cfg_cd_span),
-      .cfg_tone_thr (cfg_tone_thr),
-      .cfg_foe_len  (cfg_foe_len),
-      .cfg_pa_len   (cfg_pa_len),
-      .force_erase  (force_erase),
-      .los          (los),
-      .fe_settled   (fe_settled),
-      .clip_cnt     (clip_cnt),
-      .cd_est       (cd_est),
-      .cd_done      (cd_done),
-      .cd_fail      (cd_fail),
-      .tim_lock     (tim_lock),
-      .tim_loss     (tim_loss),
-      .gb_overflow  (gb_overflow),
-      .eq_conv      (eq_conv),
-      .fo_est       (fo_est),
-      .fo_done      (fo_done),
-      .frm_sync     (frm_sync),
-      .frm_loss     (frm_loss),
-      .frm_degen    (frm_degen),
-      .frm_slip     (frm_slip),
-      .mon_valid    (mon_valid),
-      .sig_pow      (sig_pow),
-      .noise_var    (noise_var)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .irq            (irq),
+      .acq_restart    (acq_restart),
+      .seq_state      (seq_state),
+      .cfg_mod        (cfg_mod),
+      .cfg_pilots     (cfg_pilots),
+      .cfg_skew       (cfg_skew),
+      .cfg_los_level  (cfg_los_level),
+      .clip_clear     (clip_clear),
+      .cfg_cd_mode    (cfg_cd_mode),
+      .cfg_cd_span    (cfg_cd_span),
+      .cfg_cd_range   (cfg_cd_range),
+      .cfg_tone_thr   (cfg_tone_thr),
+      .cfg_foe_len    (cfg_foe_len),
+      .cfg_pa_len     (cfg_pa_len),
+      .cfg_recentre_en(cfg_recentre_en),
+      .cfg_reseed_en  (cfg_reseed_en),
+      .force_erase    (force_erase),
+      .los            (los),
+      .fe_settled     (fe_settled),
+      .clip_cnt       (clip_cnt),
+      .cd_est         (cd_est),
+      .cd_done        (cd_done),
+      .cd_fail        (cd_fail),
+      .tim_lock       (tim_lock),
+      .tim_loss       (tim_loss),
+      .gb_overflow    (gb_overflow),
+      .eq_conv        (eq_conv),
+      .tap_limit      (mup_tap_limit),
+      .reseed_event   (mup_reseed_event),
+      .fo_est         (fo_est),
+      .fo_done        (fo_done),
+      .frm_sync       (frm_sync),
+      .frm_loss       (frm_loss),
+      .frm_degen      (frm_degen),
+      .frm_slip       ({1'b0, frm_slip}),
+      .mon_valid      (mon_valid),
+      .sig_pow        (sig_pow),
+      .noise_var      (noise_var),
+      .s_tap_data     (mup_tap_data),
+      .s_fe_valid     (fe_smp_valid),
+      .s_fe_data      (fe_smp_data),
+      .s_meq_valid    (meq_sym_valid),
+      .s_meq_data     (meq_sym_data),
+      .s_cpr_valid    (cpr_sym_valid),
+      .s_cpr_data     (cpr_sym_data)
   );
 
 endmodule
