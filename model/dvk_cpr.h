@@ -59,6 +59,10 @@ class Cpr {
     count_ = 0;
     last_winner_[0] = last_winner_[1] = phases_ / 2;
     carry_[0] = carry_[1] = 0;
+    applied_[0] = applied_[1] = 0;
+    request_ = Slip{};
+    unwrap_queue_.clear();
+    pending_beats_.clear();
     main_queue_.clear();
     dec_queue_.clear();
   }
@@ -66,6 +70,18 @@ class Cpr {
   Out step(const SymbolBeat<V>& in, const std::vector<Cplx<V>>& foe_phasor, int mod) {
     const int64_t c = clock_;
     if (in.valid) accept(in, foe_phasor, mod, c);
+
+    // unwrap in its last clock, then the slip turn registered in the clock before
+    while (!unwrap_queue_.empty() && unwrap_queue_.front().clock <= c) {
+      unwrap(unwrap_queue_.front());
+      unwrap_queue_.pop_front();
+    }
+    if (request_.valid) {
+      carry_[request_.pol] = (carry_[request_.pol] + request_.turn) & 3;
+      applied_[request_.pol] = (applied_[request_.pol] + request_.turn) & 3;
+    }
+    request_ = Slip{};
+
     Out out;
     while (!main_queue_.empty() && main_queue_.front().clock <= c) {
       out.beat = main_queue_.front().beat;
@@ -81,7 +97,24 @@ class Cpr {
     return out;
   }
 
+  // FRM slip request presented in the clock of the last step(), added to the carry at the end of the next
+  void request_slip(bool valid, int pol, int turn) {
+    request_ = Slip{};
+    if (valid) request_ = {true, pol & 1, turn & 3};
+  }
+
  private:
+  struct Slip {
+    bool valid = false;
+    int pol = 0, turn = 0;
+  };
+
+  struct Unwrap {
+    int64_t clock;
+    int64_t index;
+    std::vector<int> winners;  // pol * P + lane
+  };
+
   struct Stored {
     SymbolBeat<V> beat;
     std::vector<Cplx<V>> phasor;
@@ -191,17 +224,32 @@ class Cpr {
     dec_queue_.push_back({c + dec_latency_, dec});
   }
 
+  // winners now, unwrap in its last clock so that a slip turn can reach the carry
   void main_output(int64_t m, int64_t c) {
-    const Stored* s = find(m);
-    SymbolBeat<V> beat = s->beat;
+    Unwrap u;
+    u.clock = c + main_latency_ - 5;
+    u.index = m;
+    u.winners.resize(2 * spc_);
+    for (int p = 0; p < 2; ++p)
+      for (int j = 0; j < spc_; ++j) u.winners[p * spc_ + j] = winner(m, p, j);
+    SymbolBeat<V> beat = find(m)->beat;
     for (int64_t k = m - look_; k <= m + look_; ++k) {
       const Stored* o = k >= 0 ? find(k) : nullptr;
       if (o && o->beat.suspect) beat.suspect = true;
     }
+    pending_beats_.push_back(beat);
+    unwrap_queue_.push_back(u);
+  }
+
+  void unwrap(const Unwrap& u) {
+    SymbolBeat<V> beat = pending_beats_.front();
+    pending_beats_.pop_front();
+    const SymbolBeat<V> source = beat;
+    beat.turn = applied_[0] | applied_[1] << 2;
     int res = 0;
     for (int p = 0; p < 2; ++p) {
       for (int j = 0; j < spc_; ++j) {
-        int b = winner(m, p, j);
+        int b = u.winners[p * spc_ + j];
         int delta = b - last_winner_[p];
         int step = delta < -phases_ / 2 ? 1 : (delta > phases_ / 2 ? -1 : 0);
         carry_[p] = (carry_[p] + step + 4) % 4;
@@ -212,8 +260,8 @@ class Cpr {
           int64_t phase = (((t - phases_ / 2) % (4 * phases_)) + 4 * phases_) % (4 * phases_);
           res = int(int16_t(uint16_t(phase * 65536 / (4 * phases_))));
         }
-        int64_t xi = std::llround(A::real(s->beat.sym[p * spc_ + j].re));
-        int64_t xq = std::llround(A::real(s->beat.sym[p * spc_ + j].im));
+        int64_t xi = std::llround(A::real(source.sym[p * spc_ + j].re));
+        int64_t xq = std::llround(A::real(source.sym[p * spc_ + j].im));
         int64_t ri = xi, rq = xq;
         for (int r = 0; r < q; ++r) {
           int64_t keep = ri;
@@ -225,7 +273,7 @@ class Cpr {
                                   A::rnd_sat(V(rq * tp.re - ri * tp.im), 10, 10)};
       }
     }
-    main_queue_.push_back({c + main_latency_, beat, res});
+    main_queue_.push_back({u.clock + 5, beat, res});
   }
 
   Config config_;
@@ -235,6 +283,10 @@ class Cpr {
   std::deque<Stored> history_;
   int64_t count_ = 0;
   int last_winner_[2], carry_[2];
+  int applied_[2] = {0, 0};  // A_p
+  Slip request_;
+  std::deque<Unwrap> unwrap_queue_;
+  std::deque<SymbolBeat<V>> pending_beats_;
   std::deque<MainOut> main_queue_;
   std::deque<DecOut> dec_queue_;
 };

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <vector>
 
 #include "dvk_arith.h"
 #include "dvk_types.h"
@@ -13,14 +14,14 @@ enum State { ST_IDLE, ST_SIGNAL, ST_CD_SCAN, ST_TIMING, ST_EQ_CMA, ST_FO_COARSE,
 enum Cause { CAUSE_NONE, CAUSE_TIMEOUT, CAUSE_LOS, CAUSE_TIMING, CAUSE_OVERFLOW, CAUSE_FRAME, CAUSE_CD_FAIL, CAUSE_STOP };
 
 // interrupt bits
-enum Event { EV_LOS, EV_LOCK_GAINED, EV_LOCK_LOST, EV_GB_OVF, EV_CD_FAIL, EV_TIMEOUT, EV_FRM_LOSS, EV_SLIP, EV_TIM_LOSS, EV_DEGEN };
+enum Event { EV_LOS, EV_LOCK_GAINED, EV_LOCK_LOST, EV_GB_OVF, EV_CD_FAIL, EV_TIMEOUT, EV_FRM_LOSS, EV_SLIP, EV_TIM_LOSS, EV_DEGEN, EV_TAP_LIMIT };
 
 // register addresses
 enum Address {
   REG_BUILD = 0x000, REG_STATUS = 0x004, REG_ACQ_CTRL = 0x008, REG_INT_STATUS = 0x00C, REG_INT_ENABLE = 0x010,
   REG_MODE = 0x020, REG_CD_CTRL = 0x024, REG_CD_SPAN = 0x028, REG_SKEW = 0x02C, REG_LOS_LEVEL = 0x030,
-  REG_TONE_THR = 0x034, REG_FOE_LEN = 0x038, REG_PA_LEN = 0x03C, REG_RDE_DWELL = 0x040, REG_DD_DWELL = 0x044,
-  REG_TIMEOUT = 0x080, REG_SNR_EST = 0x100, REG_FO_EST = 0x104, REG_CD_EST = 0x108, REG_SLIP_CNT = 0x110,
+  REG_TONE_THR = 0x034, REG_FOE_LEN = 0x038, REG_PA_LEN = 0x03C, REG_RDE_DWELL = 0x040, REG_DD_DWELL = 0x044, REG_EQ_CTRL = 0x048,
+  REG_TIMEOUT = 0x080, REG_SNR_EST = 0x100, REG_FO_EST = 0x104, REG_CD_EST = 0x108, REG_DGD_EST = 0x10C, REG_SLIP_CNT = 0x110, REG_RESEED_CNT = 0x118,
   REG_RETRY_CNT = 0x114, REG_CLIP_CNT = 0x120, REG_SNAP_CTRL = 0x200, REG_SNAP_ADDR = 0x204, REG_SNAP_DATA = 0x208
 };
 
@@ -53,6 +54,10 @@ struct CtlIn {
   bool mon_valid = false;
   uint32_t sig_pow = 0, noise_var = 0;  // X in the low half
   uint32_t clip_cnt[4] = {0, 0, 0, 0};
+  bool frm_slip_y = false;  // second bit of frm_slip, output polarization Y
+  bool tap_limit = false, reseed_event = false;
+  const std::vector<Cplx<int64_t>>* taps = nullptr;  // tap bus, filter * 15 + tap, null reads as zero
+  bool tap_beat[3] = {false, false, false};  // a valid beat at the FE, MEQ and CPR snapshot taps
 };
 
 struct CtlOut {
@@ -64,6 +69,8 @@ struct CtlOut {
   bool acq_restart = false;
   bool clip_clear[4] = {false, false, false, false};
   uint32_t mode = 0, cd_ctrl = 0, cd_span = 0, skew = 0, los_level = 64, tone_thr = 512, foe_len = 7, pa_len = 8;
+  uint32_t cd_range = 0;
+  bool recentre_en = false, reseed_en = false;
 };
 
 class Ctl {
@@ -73,22 +80,29 @@ class Ctl {
   CtlOut step(const CtlIn& in) {
     CtlOut out;
 
-    // reset: applied at every edge up to R2, PREADY follows rst_n at once
-    if (!in.rst_n) {
-      hard_reset();
-      high_edges_ = 0;
+    // The unit registers rst_n once and applies reset at every edge at which
+    // that copy is low. PREADY and the APB side follow rst_n itself.
+    const bool reset_edge = !rst_copy_;
+    rst_copy_ = in.rst_n;
+    if (reset_edge) {
       present(out);
       out.pready = false;
+      hard_reset();
+      // an access phase that spans the last reset edge takes effect at the next one
+      phase_ = in.rst_n && in.psel ? 1 : 0;
+      setup_in_reset_ = in.rst_n && in.psel;
       return out;
     }
-    if (high_edges_ < 3) {
-      // this clock ends at R0, R1 or R2; an access phase that spans R3 takes effect at R3
-      ++high_edges_;
-      present(out);
+    if (!in.rst_n) {
+      // last clock before the copy falls: the unit runs, no access takes effect
+      CtlIn quiet = in;
+      quiet.rst_n = true;
+      quiet.psel = quiet.penable = false;
+      rst_copy_ = true;
+      out = step(quiet);
+      rst_copy_ = false;
       out.pready = false;
-      hard_state_reset();
-      phase_ = high_edges_ == 3 && in.psel ? 1 : 0;
-      setup_in_reset_ = setup_in_reset_ || (in.psel && !in.penable);
+      out.clip_clear[0] = out.clip_clear[1] = out.clip_clear[2] = out.clip_clear[3] = false;
       return out;
     }
 
@@ -111,6 +125,7 @@ class Ctl {
     uint32_t clear = 0;
     bool start = false, stop = false, commit = false, latch = false;
     bool read_slip = false, read_retry = false;
+    read_reseed_ = false;
     if (access_first) action(in, clear, start, stop, commit, latch, read_slip, read_retry);
 
     // unit events from sampled copies
@@ -119,9 +134,10 @@ class Ctl {
     if (s.gb_overflow) events |= 1u << EV_GB_OVF;
     if (s.cd_fail && !previous_.cd_fail) events |= 1u << EV_CD_FAIL;
     if (s.frm_loss) events |= 1u << EV_FRM_LOSS;
-    if (s.frm_slip) events |= 1u << EV_SLIP;
+    if (s.frm_slip || s.frm_slip_y) events |= 1u << EV_SLIP;
     if (s.tim_loss) events |= 1u << EV_TIM_LOSS;
     if (s.frm_degen && !previous_.frm_degen) events |= 1u << EV_DEGEN;
+    if (s.tap_limit && !previous_.tap_limit) events |= 1u << EV_TAP_LIMIT;
 
     // sequencer
     int next = state_;
@@ -153,15 +169,18 @@ class Ctl {
     if (events & (1u << EV_FRM_LOSS)) sticky_events |= 1u << 20;
     sticky_ = (start ? 0 : sticky_) | sticky_events;
 
-    uint32_t slip_inc = s.frm_slip ? 1 : 0;
+    uint32_t slip_inc = (s.frm_slip ? 1 : 0) + (s.frm_slip_y ? 1 : 0);
     uint32_t retry_inc = timeout ? 1 : 0;
     slip_cnt_ = read_slip ? slip_inc : sat_add(slip_cnt_, slip_inc);
+    const uint32_t reseed_inc = s.reseed_event ? 1 : 0;
+    reseed_cnt_ = read_reseed_ ? reseed_inc : sat_add(reseed_cnt_, reseed_inc);
     retry_cnt_ = read_retry ? retry_inc : sat_add(retry_cnt_, retry_inc);
 
     if (latch) {
       mon_snr_ = live_snr_;
       mon_fo_ = uint32_t(s.fo_est);
       mon_cd_ = uint32_t(s.cd_est);
+      mon_dgd_ = live_dgd_;
     }
     if (start || commit) {
       for (int r = 0; r < SHADOWS; ++r)
@@ -180,6 +199,33 @@ class Ctl {
     if (last.valid)
       live_snr_ = (uint32_t(ctl_snr(last.sig >> 16, last.noise >> 16, last.mod)) << 16) |
                   (uint32_t(ctl_snr(last.sig & 0xFFFF, last.noise & 0xFFFF, last.mod)) & 0xFFFF);
+
+    // snapshot capture: a write, or an armed event at this edge, starts it
+    if (snap_addr_next_ >= 0) snap_addr_ = snap_addr_next_;
+    snap_addr_next_ = -1;
+    if (snap_busy_ && snap_beats_ == snap_needed_ && ++snap_tail_ == 3) {
+      snap_busy_ = false;
+      snap_done_ = true;
+    }
+    if (snap_busy_ && snap_beats_ < snap_needed_ && in.tap_beat[snap_ctrl_ & 3]) ++snap_beats_;
+    const bool lock_event = ((snap_ctrl_ >> 4) & 1) && ((events >> EV_LOCK_LOST) & 1);
+    const bool los_event = ((snap_ctrl_ >> 5) & 1) && ((events >> EV_LOS) & 1);
+    const bool event_start = snap_armed_ && !snap_write_ && (lock_event || los_event);
+    if (snap_write_) {
+      snap_ctrl_ = snap_write_data_ & 0x33;
+      snap_armed_ = (snap_write_data_ & 0x30) != 0 && !(snap_write_data_ & 0x100);
+    }
+    if (event_start || (snap_write_ && (snap_write_data_ & 0x100))) {
+      snap_armed_ = false;
+      snap_done_ = false;
+      snap_busy_ = true;
+      snap_beats_ = snap_tail_ = 0;
+      snap_needed_ = ((snap_ctrl_ & 3) == 0 ? 2048 : 4096) / config_.spc;
+    }
+    snap_write_ = false;
+
+    // DGD: one tap index per clock for 15 clocks, live 64 clocks after the sweep began
+    dgd_step(in);
 
     // APB phase for the next clock
     if (setup) {
@@ -205,6 +251,9 @@ class Ctl {
     sampled_.frm_loss = in.frm_loss;
     sampled_.frm_degen = in.frm_degen;
     sampled_.frm_slip = in.frm_slip;
+    sampled_.frm_slip_y = in.frm_slip_y;
+    sampled_.tap_limit = in.tap_limit;
+    sampled_.reseed_event = in.reseed_event;
     sampled_.gb_overflow = in.gb_overflow;
     sampled_.fo_est = in.fo_est;
     sampled_.cd_est = in.cd_est;
@@ -216,6 +265,9 @@ class Ctl {
 
   int state() const { return state_; }
 
+  // The build without the snapshot buffer answers its window with PSLVERR.
+  void set_snapshot_built(bool built) { snap_en_ = built; }
+
   // registered outputs of this clock, for the units that step before the register file
   CtlOut outputs() const {
     CtlOut out;
@@ -224,11 +276,13 @@ class Ctl {
   }
 
  private:
-  static constexpr int SHADOWS = 18;  // MODE .. DD_DWELL, then TIMEOUT_SIGNAL .. TIMEOUT_EQ_DD
+  static constexpr int SHADOWS = 19;  // MODE .. DD_DWELL, TIMEOUT_SIGNAL .. TIMEOUT_EQ_DD, EQ_CTRL
+  static constexpr int SHADOW_EQ_CTRL = 18;
 
   struct Sampled {
     bool los = false, fe_settled = false, cd_done = false, cd_fail = false, tim_lock = false, tim_loss = false;
     bool eq_conv = false, fo_done = false, frm_sync = false, frm_loss = false, frm_degen = false, frm_slip = false;
+    bool frm_slip_y = false, tap_limit = false, reseed_event = false;
     bool gb_overflow = false;
     int32_t fo_est = 0, cd_est = 0;
     bool mon_valid = false;
@@ -249,11 +303,13 @@ class Ctl {
   static int shadow_index(uint32_t address) {
     if (address >= REG_MODE && address <= REG_DD_DWELL) return int((address - REG_MODE) / 4);
     if (address >= REG_TIMEOUT + 4 && address <= REG_TIMEOUT + 4 * ST_EQ_DD) return 10 + int((address - REG_TIMEOUT) / 4) - 1;
+    if (address == REG_EQ_CTRL) return SHADOW_EQ_CTRL;
     return -1;
   }
 
   static uint32_t shadow_mask(int index) {
-    static const uint32_t masks[10] = {0x13, 0x3, 0xFFF, 0x1F1F1F1F, 0xFFFF, 0xFFFF, 0xF, 0xF, 0xFFFFF, 0xFFFFF};
+    if (index == SHADOW_EQ_CTRL) return 0x3;
+    static const uint32_t masks[10] = {0x13, 0xFF03, 0xFFF, 0x1F1F1F1F, 0xFFFF, 0xFFFF, 0xF, 0xF, 0xFFFFF, 0xFFFFF};
     return index < 10 ? masks[index] : 0xFFFFF;
   }
 
@@ -268,6 +324,7 @@ class Ctl {
       default: break;
     }
     static const uint32_t timeouts[8] = {256, 6000, 1024, 4096, 512, 1024, 768, 1024};
+    if (index == SHADOW_EQ_CTRL) return 0;
     if (index == 10 + ST_FO_COARSE - 1) return std::max<uint32_t>(timeouts[index - 10] * scale, 2048);
     if (index >= 10) return timeouts[index - 10] * scale;
     return 0;
@@ -288,9 +345,17 @@ class Ctl {
     depth_ = 0;
     int_status_ = int_enable_ = 0;
     sticky_ = 0;
-    slip_cnt_ = retry_cnt_ = 0;
-    mon_snr_ = mon_fo_ = mon_cd_ = 0;
-    live_snr_ = 0;
+    slip_cnt_ = retry_cnt_ = reseed_cnt_ = 0;
+    mon_snr_ = mon_fo_ = mon_cd_ = mon_dgd_ = 0;
+    live_snr_ = live_dgd_ = dgd_result_ = 0;
+    dgd_clock_ = 0;
+    dgd_x_ = dgd_yr_ = dgd_yi_ = dgd_e_ = 0;
+    snap_ctrl_ = 0;
+    snap_armed_ = snap_busy_ = snap_done_ = snap_write_ = false;
+    snap_write_data_ = 0;
+    snap_addr_ = 0;
+    snap_addr_next_ = -1;
+    snap_beats_ = snap_needed_ = snap_tail_ = 0;
     acq_restart_ = false;
     for (auto& stage : snr_pipe_) stage = SnrStage{};
     read_data_ = 0;
@@ -303,7 +368,10 @@ class Ctl {
     out.force_erase = state_ != ST_LOCKED;
     out.acq_restart = acq_restart_;
     out.mode = active_[0];
-    out.cd_ctrl = config_.cdc_en ? active_[1] : 0;
+    out.cd_ctrl = config_.cdc_en ? active_[1] & 3 : 0;
+    out.cd_range = config_.cdc_en ? (active_[1] >> 8) & 0xFF : 0;
+    out.recentre_en = active_[SHADOW_EQ_CTRL] & 1;
+    out.reseed_en = (active_[SHADOW_EQ_CTRL] >> 1) & 1;
     out.cd_span = config_.cdc_en ? active_[2] : 0;
     uint32_t skew = active_[3];
     out.skew = (skew & 0x1F) | (((skew >> 8) & 0x1F) << 5) | (((skew >> 16) & 0x1F) << 10) | (((skew >> 24) & 0x1F) << 15);
@@ -317,6 +385,7 @@ class Ctl {
     const Sampled& s = sampled_;
     return uint32_t(state_ == ST_LOCKED) | uint32_t(s.los) << 1 | uint32_t(s.fe_settled) << 2 |
            uint32_t(s.tim_lock) << 3 | uint32_t(s.eq_conv) << 4 | uint32_t(s.frm_sync) << 5 |
+           uint32_t(s.tap_limit) << 6 |
            uint32_t(state_) << 8 | uint32_t(cause_) << 12 | sticky_;
   }
 
@@ -340,7 +409,7 @@ class Ctl {
     auto fail = [&]() { error_ = true; read_data_ = 0; };
 
     if (a & 3) return fail();
-    if (a >= REG_SNAP_CTRL && a <= REG_SNAP_DATA) return fail();
+    if (a >= REG_SNAP_CTRL && a <= REG_SNAP_DATA && !snap_en_) return fail();
     bool cd_register = a == REG_CD_CTRL || a == REG_CD_SPAN || a == REG_CD_EST || a == REG_TIMEOUT + 4 * ST_CD_SCAN;
     if (cd_register && !config_.cdc_en) return fail();
 
@@ -362,7 +431,8 @@ class Ctl {
       case REG_BUILD:
         if (write) return fail();
         read_data_ = uint32_t(config_.spc & 0xFF) | uint32_t(config_.nfft & 0xFFFF) << 8 |
-                     uint32_t(config_.cdc_en) << 24 | uint32_t(config_.qam64_en) << 25;
+                     uint32_t(config_.cdc_en) << 24 | uint32_t(config_.qam64_en) << 25 | uint32_t(snap_en_) << 26 |
+                     1u << 27;
         return;
       case REG_STATUS:
         if (write) return fail();
@@ -378,16 +448,43 @@ class Ctl {
         latch = latch || ((data >> 3) & 1);
         return;
       case REG_INT_STATUS:
-        if (write) clear = data & 0x3FF;
+        if (write) clear = data & 0x7FF;
         else read_data_ = int_status_;
         return;
       case REG_INT_ENABLE:
-        if (write) int_enable_ = data & 0x3FF;
+        if (write) int_enable_ = data & 0x7FF;
         else read_data_ = int_enable_;
         return;
       case REG_SNR_EST: case REG_FO_EST: case REG_CD_EST:
         if (write) return fail();
         read_data_ = a == REG_SNR_EST ? mon_snr_ : (a == REG_FO_EST ? sign20(mon_fo_) : sign12(mon_cd_));
+        return;
+      case REG_DGD_EST:
+        if (write) return fail();
+        read_data_ = mon_dgd_;
+        return;
+      case REG_SNAP_CTRL:
+        if (!write) {
+          read_data_ = snap_ctrl_ | uint32_t(snap_armed_) << 16 | uint32_t(snap_busy_) << 17 | uint32_t(snap_done_) << 18;
+          return;
+        }
+        if (snap_busy_ || (data & 3) == 3) return fail();
+        snap_write_ = true;
+        snap_write_data_ = data;
+        return;
+      case REG_SNAP_ADDR:
+        if (write) snap_addr_next_ = int(data & 0x1FFF);
+        else read_data_ = uint32_t(snap_addr_);
+        return;
+      case REG_SNAP_DATA:
+        if (write || snap_busy_) return fail();
+        // the buffer content is not modelled, so a read returns zero
+        snap_addr_next_ = (snap_addr_ + 1) % 8192;
+        return;
+      case REG_RESEED_CNT:
+        if (write) return fail();
+        read_data_ = reseed_cnt_;
+        read_reseed_ = true;
         return;
       case REG_SLIP_CNT:
         if (write) return fail();
@@ -412,6 +509,42 @@ class Ctl {
   static uint32_t sign12(uint32_t v) { return (v & 0x800) ? (v | 0xFFFFF000u) : (v & 0xFFF); }
 
   uint32_t timeout_of(int state) const { return active_[10 + state - 1]; }
+
+  void dgd_step(const CtlIn& in) {
+    const int k = int(dgd_clock_ % 64);
+    if (k == 0) dgd_x_ = dgd_yr_ = dgd_yi_ = dgd_e_ = 0;
+    if (k < 15) {
+      Cplx<int64_t> h[4];
+      for (int f = 0; f < 4; ++f)
+        if (in.taps && int(in.taps->size()) >= 60) h[f] = (*in.taps)[f * 15 + k];
+      auto power = [](const Cplx<int64_t>& v) { return v.re * v.re + v.im * v.im; };
+      const int64_t g11 = power(h[0]) + power(h[2]);
+      const int64_t g22 = power(h[1]) + power(h[3]);
+      const int64_t g12_re = h[0].re * h[1].re + h[0].im * h[1].im + h[2].re * h[3].re + h[2].im * h[3].im;
+      const int64_t g12_im = h[0].re * h[1].im - h[0].im * h[1].re + h[2].re * h[3].im - h[2].im * h[3].re;
+      dgd_x_ += (k - 7) * (g11 - g22);
+      dgd_yr_ += (k - 7) * g12_re;
+      dgd_yi_ += (k - 7) * g12_im;
+      dgd_e_ += g11 + g22;
+    }
+    if (k == 14) {
+      uint64_t u = uint64_t(std::llabs(dgd_x_)), v = uint64_t(std::llabs(2 * dgd_yr_)),
+               w = uint64_t(std::llabs(2 * dgd_yi_)), e = uint64_t(dgd_e_);
+      while (u >= (1u << 15) || v >= (1u << 15) || w >= (1u << 15) || e >= (1u << 15)) {
+        u >>= 1;
+        v >>= 1;
+        w >>= 1;
+        e >>= 1;
+      }
+      uint64_t sum = u * u + v * v + w * w;
+      uint64_t root = uint64_t(std::sqrt(double(sum)));
+      while (root * root > sum) --root;
+      while ((root + 1) * (root + 1) <= sum) ++root;
+      dgd_result_ = e == 0 ? 0 : uint32_t(std::min<uint64_t>(65535, 256 * root / e));
+    }
+    if (k == 63) live_dgd_ = dgd_result_;
+    ++dgd_clock_;
+  }
 
   // true when a rule fires, so that d restarts even on re-entry
   bool sequence(int& next, int& cause, bool& timeout) {
@@ -449,7 +582,15 @@ class Ctl {
   }
 
   Config config_;
-  int high_edges_ = 3;
+  bool rst_copy_ = true;
+  uint32_t reseed_cnt_ = 0;
+  bool read_reseed_ = false;
+  bool snap_en_ = true;
+  uint32_t mon_dgd_ = 0, live_dgd_ = 0, dgd_result_ = 0;
+  int64_t dgd_clock_ = 0, dgd_x_ = 0, dgd_yr_ = 0, dgd_yi_ = 0, dgd_e_ = 0;
+  uint32_t snap_ctrl_ = 0, snap_write_data_ = 0;
+  bool snap_armed_ = false, snap_busy_ = false, snap_done_ = false, snap_write_ = false;
+  int snap_addr_ = 0, snap_addr_next_ = -1, snap_beats_ = 0, snap_needed_ = 0, snap_tail_ = 0;
   int phase_ = 0;
   bool setup_in_reset_ = false;
   uint32_t shadow_[SHADOWS], active_[SHADOWS];

@@ -233,7 +233,7 @@ class Dmp {
     return stage;
   }
 
-  static V llr(V t, V scale) { return A::rnd_sat(t * scale, 14, 5); }
+  static V llr(V t, V scale) { return A::lim(A::rnd_sat(t * scale, 14, 32), -LLR_MAX, LLR_MAX); }
 
   Config config_;
   std::deque<Stage> pipe_;

@@ -243,7 +243,7 @@ class Fe {
   void meter(const Meter& entry) {
     bool drop = 4 * entry.power < meter_;
     bool low = entry.power < config_.los_level;
-    bool burst = 4 * entry.clips > config_.spc;
+    bool burst = entry.clips > 2 * config_.spc;
     bool event = drop || low || burst;
     bool flag = event || hold_ != 0;
     meter_ = meter_ - (meter_ >> 3) + (entry.power >> 3);

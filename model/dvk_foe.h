@@ -61,6 +61,7 @@ class Foe {
     pipe_.clear();
     sums_.clear();
     state_ = IDLE;
+    res_seen_ = false;
   }
 
   // One clock: symbols, sequencer state, coarse length, residual word, correction pulse.
@@ -118,9 +119,19 @@ class Foe {
       freq_ += corr_sign ? uint32_t(0) - (uint32_t(1) << 30) : (uint32_t(1) << 30);
     } else if (res_valid && fine) {
       int64_t e = int64_t(int16_t(res_phase));
-      freq_ += uint32_t(floor_shift(e * 4, floor_log2(uint64_t(spc_))));
+      int64_t d = res_seen_ ? int64_t(int16_t(uint16_t(res_phase - res_last_))) : 0;
+      // a step over an eighth of a turn is a quadrant slip of the phase search
+      if (d > 8192 || d < -8192) d = 0;
+      freq_ += uint32_t(floor_shift(e * 4 + d * 1024, floor_log2(uint64_t(spc_))));
       ofs_ = uint32_t(int64_t(ofs_) + floor_shift(e, 2)) & 0xFFFFF;
     }
+
+    // the previous residual word, also when it lost
+    if (res_valid && fine) {
+      res_last_ = res_phase;
+      res_seen_ = true;
+    }
+    if (!fine) res_seen_ = false;
     ++clock_;
   }
 
@@ -166,7 +177,7 @@ class Foe {
         sum_im += Fixed::rnd_sat(wi, 14, 14);
       }
     }
-    sums_.push_back({c + 10 + l2_, sum_re, sum_im});
+    sums_.push_back({c + 9 + l2_, sum_re, sum_im});
   }
 
   void coarse_clock(int64_t c, int seq_state, int foe_len) {
@@ -244,6 +255,8 @@ class Foe {
   int taken_ = 0, added_ = 0, target_ = 1, angle_clock_ = 0;
   int64_t acc_re_ = 0, acc_im_ = 0, cordic_z_ = 0;
   bool load_now_ = false;
+  int res_last_ = 0;
+  bool res_seen_ = false;
 };
 
 }  // namespace dvk

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <vector>
 
 #include "dvk_arith.h"
@@ -17,6 +18,10 @@ constexpr int FRM_STATUS = 9;
 constexpr int FRM_HIT_STEPS = 48;
 constexpr int FRM_HIT_ROT = 33;
 constexpr int FRM_MISSES = 3;
+constexpr int FRM_CHECK_LATENCY = 21;
+constexpr int FRM_CONFIRM = 18;
+constexpr int FRM_SLOT = 32;
+constexpr int FRM_SLOTS = SF_LEN / FRM_SLOT;
 
 // 9-bit LFSR sequence, (I bit, Q bit) per symbol, 1 gives +A
 inline std::vector<std::array<int, 2>> frm_sequence(int seed, int count) {
@@ -47,6 +52,10 @@ struct FrameOut {
   bool frm_sync = false;
   bool frm_loss = false;
   bool frm_degen = false;
+  bool frm_slip = false;
+  bool slip_valid = false;
+  int slip_pol = 0;
+  int slip_turn = 0;
 };
 
 template <class A>
@@ -63,6 +72,9 @@ class Frm {
       for (int n = 0; n < TRAIN_LEN; ++n) word_q_[w][n] = frm_quadrant(train_[w][n][0] ? 1 : -1, train_[w][n][1] ? 1 : -1);
     warmup_ = (63 + spc_ - 1) / spc_;
     depth_ = (8 + spc_ - 1) / spc_ + 2;
+    checks_ = config.frm_checks;
+    hold_ = (1311 + spc_ - 1) / spc_;
+    set_modulation(config.mod);
     reset();
   }
 
@@ -74,6 +86,9 @@ class Frm {
     statuses_.clear();
     line_.clear();
     status_ = Status{};
+    held_.clear();
+    slips_ = 0;
+    counts_ = CheckCounts{};
   }
 
   void restart() {
@@ -81,7 +96,35 @@ class Frm {
     for (auto& w : window_) w.clear();
     seen_ = 0;
     holdoff_ = 0;
+    for (auto& t : track_) t = Track{};
+    for (int p = 0; p < 2; ++p) {
+      base_[p] = 0;
+      confirmed_[p].clear();
+      waiting_[p] = -1;
+    }
+    confirmations_.clear();
+    decisions_[0].clear();
+    decisions_[1].clear();
+    last_served_ = 1;
   }
+
+  // release window, allowed failures and clear threshold of the checks; 3 is checked as QPSK
+  void set_modulation(int mod) {
+    if (mod == 3) mod = MOD_QPSK;
+    window_slots_ = mod == MOD_QPSK ? 40 : (mod == MOD_16QAM ? 20 : 10);
+    allowed_ = mod == MOD_QPSK ? 8 : 0;
+    clear_level_ = mod == MOD_64QAM ? 4 * grid_step(MOD_64QAM) : 0;
+  }
+
+  // slips confirmed since reset, both polarizations
+  int64_t slips() const { return slips_; }
+
+  // slot checks by result and slot decisions by cause, both polarizations, since reset
+  struct CheckCounts {
+    int64_t result[4] = {0, 0, 0, 0};  // none, good, turn, bad
+    int64_t hard = 0, decided = 0, released = 0, failed = 0, misaligned = 0, slip = 0;
+  };
+  const CheckCounts& check_counts() const { return counts_; }
 
   FrameOut<V> step(const SymbolBeat<V>& in, int mode, int seq_state) {
     const int64_t c = clock_;
@@ -113,6 +156,7 @@ class Frm {
     out.frm_loss = status_.loss_clock == c;
     out.fcorr_valid = status_.fcorr_clock == c;
     out.fcorr_sign = status_.fcorr_sign;
+    if (checks_) requests(c, out);
     while (!outputs_.empty() && outputs_.front().first <= c) {
       out.beat = outputs_.front().second;
       outputs_.pop_front();
@@ -231,7 +275,7 @@ class Frm {
             } else if (hit.hit) {
               f = Fsm{VERIFY, offset, hit.hyp, hit.rot, 0};
             } else if (expected) {
-              f = Fsm{};
+              f.state = SEARCH;  // offset, hypothesis and rotation are kept
             }
             break;
           default:
@@ -241,7 +285,7 @@ class Frm {
             } else if (expected) {
               if (++f.misses >= FRM_MISSES) {
                 lost = true;
-                f = Fsm{};
+                f.state = SEARCH;
               }
             }
             break;
@@ -273,7 +317,18 @@ class Frm {
     // the output stage reads registers that hold the state left by the earlier beats
     line_.push_back(input);
     while (int(line_.size()) > depth_) line_.pop_front();
-    outputs_.push_back({input.clock + FRM_LATENCY, align(before, fsm_before)});
+    if (!checks_) {
+      outputs_.push_back({input.clock + FRM_LATENCY, align(before, fsm_before)});
+      return;
+    }
+    Entry entry;
+    entry.beat = align(before, fsm_before, &entry);
+    check(entry, input.clock + FRM_CONFIRM);
+    held_.push_back(entry);
+    if (int(held_.size()) > hold_) {
+      outputs_.push_back({input.clock + FRM_CHECK_LATENCY, release(held_.front(), entry)});
+      held_.pop_front();
+    }
   }
 
   Status derive() const {
@@ -303,7 +358,22 @@ class Frm {
     return nullptr;
   }
 
-  FrameBeat<V> align(const Status& status, const Fsm* fsm) {
+  // raw CPR symbol of every aligned position, for the checks and the hold output
+  struct Entry {
+    FrameBeat<V> beat;
+    bool sync = false;
+    int m = 0;
+    int64_t period = 0;
+    int source[2] = {0, 1};
+    int rot[2] = {0, 0};
+    bool conj[2] = {false, false};
+    std::vector<Cplx<V>> raw;
+    std::vector<int> mode, tag;
+    std::vector<uint8_t> suspect;
+    std::vector<int64_t> slot;
+  };
+
+  FrameBeat<V> align(const Status& status, const Fsm* fsm, Entry* entry = nullptr) {
     const int beats = SF_LEN / spc_;
     const Input& newest = line_.back();
     FrameBeat<V> out;
@@ -333,10 +403,24 @@ class Frm {
     if (diff != 0 && diff < beats / 2) late = whole[1];
     const int m = ((newest.beat.beat - 1 - late) % beats + beats) % beats;
     out.start = m == 0;
+    if (entry) {
+      entry->sync = true;
+      entry->m = m;
+      entry->raw.assign(2 * spc_, Cplx<V>{});
+      entry->mode.assign(2 * spc_, 0);
+      entry->tag.assign(2 * spc_, 0);
+      entry->suspect.assign(2 * spc_, 1);
+      entry->slot.assign(2 * spc_, -1);
+    }
 
     for (int o = 0; o < 2; ++o) {
       const int p = o == 0 ? int(status.swap) : 1 - int(status.swap);
       const Fsm& f = fsm[p];
+      if (entry) {
+        entry->source[o] = p;
+        entry->rot[o] = f.rot;
+        entry->conj[o] = f.hyp & 1;
+      }
       const Input* first = find((m + whole[p]) % beats);
       const Input* second = find((m + whole[p] + 1) % beats);
       for (int j = 0; j < spc_; ++j) {
@@ -351,6 +435,12 @@ class Frm {
         }
         if (!source) continue;
         Cplx<V> s = source->beat.sym[p * spc_ + source_lane];
+        if (entry) {
+          entry->raw[idx] = s;
+          entry->mode[idx] = source->mode;
+          entry->tag[idx] = (source->beat.turn >> (2 * p)) & 3;
+          entry->suspect[idx] = source->beat.suspect ? 1 : 0;
+        }
         if (source->mode == 0)
           for (int r = 0; r < f.rot; ++r) s = {s.im, A::sat(-s.re, 10)};
         if (f.hyp & 1) s.im = A::sat(-s.im, 10);
@@ -361,8 +451,272 @@ class Frm {
     return out;
   }
 
+
+  enum { CHECK_NONE, CHECK_GOOD, CHECK_TURN, CHECK_BAD };
+
+  struct Slot {
+    int64_t index = 0;
+    int check = CHECK_NONE;
+    bool hard = false;
+    bool slip_erase = false;
+  };
+
+  struct Decision {
+    bool erase = true;
+    int turn = 0;  // R_p(j)
+  };
+
+  struct Track {
+    bool active = false;
+    int64_t period = 0, epoch = 0, first = 0;
+    int last_m = 0;
+    int64_t slot = -1;
+    bool none = false;
+    int good = 0, turns[4] = {0, 0, 0, 0};
+    int pending = 0;  // suspect turn, 0 for none
+    int64_t pending_slot = 0, last_good = -1, hard_from = 0;
+    bool misaligned = false, training_good = false;
+    std::deque<Slot> slots;
+  };
+
+  static Cplx<V> quarter(Cplx<V> s, int turns) {
+    for (int r = 0; r < (turns & 3); ++r) s = {s.im, A::sat(-s.re, 10)};
+    return s;
+  }
+
+  int turn_of(int p, int64_t slot, bool all) const {
+    int sum = base_[p];
+    for (const auto& c : confirmed_[p])
+      if (all || c.first <= slot) sum += c.second;
+    return sum & 3;
+  }
+
+  // known-symbol checks of one aligned beat, in slot order per output polarization
+  void check(Entry& entry, int64_t confirm_clock) {
+    for (int o = 0; o < 2; ++o) {
+      Track& t = track_[o];
+      if (!entry.sync) {
+        t.active = false;
+        continue;
+      }
+      if (!t.active) {
+        const int64_t period = t.period + 1;
+        for (int p = 0; p < 2; ++p) {
+          base_[p] = turn_of(p, 0, true);
+          confirmed_[p].clear();
+        }
+        t = Track{};
+        t.active = true;
+        t.period = period;
+        t.first = entry.m * spc_ / FRM_SLOT;
+        t.last_m = entry.m;
+        t.last_good = t.first - 1;
+      }
+      if (entry.m < t.last_m) ++t.epoch;
+      t.last_m = entry.m;
+      entry.period = t.period;
+      const int p = entry.source[o];
+      for (int j = 0; j < spc_; ++j) {
+        const int idx = o * spc_ + j;
+        const int pos = entry.m * spc_ + j;
+        const int64_t slot = t.epoch * FRM_SLOTS + pos / FRM_SLOT;
+        entry.slot[idx] = slot;
+        if (slot != t.slot) {
+          t.slot = slot;
+          t.none = pos % FRM_SLOT != 0;
+          t.good = 0;
+          for (auto& n : t.turns) n = 0;
+        }
+        if (!entry.beat.known[idx]) continue;
+        if (entry.suspect[idx]) t.none = true;
+
+        // turn and clear flag of the known symbol
+        Cplx<V> y = entry.raw[idx];
+        if (entry.mode[idx] == 0) y = quarter(y, entry.rot[o] + turn_of(p, slot, true) - entry.tag[idx]);
+        if (entry.conj[o]) y.im = A::sat(-y.im, 10);
+        const int64_t yi = std::llround(A::real(y.re)), yq = std::llround(A::real(y.im));
+        const int ref = entry.beat.ref[idx];
+        const int expected = frm_quadrant(ref & 1 ? -1 : 1, ref & 2 ? -1 : 1);
+        const int e = (frm_quadrant(yi, yq) - expected + 4) & 3;
+        const bool clear = std::llabs(yi) >= clear_level_ && std::llabs(yq) >= clear_level_;
+        int result = !clear ? CHECK_BAD : (e == 0 ? CHECK_GOOD : CHECK_TURN);
+        if (result == CHECK_TURN && entry.mode[idx] != 0) result = CHECK_BAD;
+
+        if (pos >= TRAIN_LEN) {
+          slot_check(o, p, slot, t.none ? CHECK_NONE : result, e, entry.conj[o], confirm_clock);
+          continue;
+        }
+        if (result == CHECK_GOOD) ++t.good;
+        if (result == CHECK_TURN) ++t.turns[e];
+        if (pos % FRM_SLOT != FRM_SLOT - 1) continue;
+        int training = CHECK_BAD, turn = 0;
+        if (t.good >= 28) training = CHECK_GOOD;
+        for (int k = 1; k < 4; ++k)
+          if (t.turns[k] >= 28) training = CHECK_TURN, turn = k;
+        slot_check(o, p, slot, t.none ? CHECK_NONE : training, turn, entry.conj[o], confirm_clock);
+      }
+    }
+  }
+
+  void slot_check(int o, int p, int64_t slot, int result, int e, bool conj, int64_t confirm_clock) {
+    Track& t = track_[o];
+    if (t.misaligned && result == CHECK_TURN) result = CHECK_BAD;
+    t.slots.push_back(Slot{slot, result, false, false});
+    ++counts_.result[result];
+
+    // pending suspect from the slot before
+    bool taken = false;
+    if (t.pending) {
+      const int s = t.pending;
+      t.pending = 0;
+      if (result == CHECK_TURN && e == s) {
+        const int turn = conj ? (4 - s) & 3 : s;
+        confirmed_[p].push_back({t.pending_slot, turn});
+        for (auto& r : t.slots)
+          if (r.index >= t.last_good && r.index <= t.pending_slot) r.slip_erase = true;
+        confirmations_.push_back({confirm_clock, p, turn});
+        ++slips_;
+        taken = true;
+      } else if (result == CHECK_NONE) {
+        taken = true;
+      } else {
+        for (auto& r : t.slots)
+          if (r.index == t.pending_slot) r.hard = true;
+      }
+    }
+    if (!taken) {
+      if (result == CHECK_TURN) {
+        t.pending = e;
+        t.pending_slot = slot;
+      }
+      if (result == CHECK_BAD) t.slots.back().hard = true;
+    }
+    if (result == CHECK_GOOD) t.last_good = slot;
+
+    // misalignment: bad training slot or too many hard failures, cleared by a good training word
+    const int position = int(slot % FRM_SLOTS);
+    if (position < 2 && result == CHECK_BAD) t.misaligned = true;
+    int hard = 0, failed = 0;
+    const int64_t decided = slot - window_slots_;
+    for (const auto& r : t.slots)
+      if (r.index > decided) {
+        hard += r.hard && r.index >= t.hard_from;
+        failed += r.check != CHECK_GOOD;
+      }
+    if (hard > allowed_) t.misaligned = true;
+
+    // A good training word also forgets the hard failures before it, because they
+    // were counted while misaligned and would set the flag again at the next check.
+    if (position == 0) t.training_good = result == CHECK_GOOD;
+    if (position == 1 && t.training_good && result == CHECK_GOOD) {
+      t.misaligned = false;
+      t.hard_from = slot - 1;
+    }
+
+    // decision of slot j = k - W, taken at this check
+    while (!t.slots.empty() && t.slots.front().index < decided) t.slots.pop_front();
+    if (!t.slots.empty() && t.slots.front().index == decided) {
+      const int before_failed = failed;
+      Decision d;
+      d.erase = before_failed > allowed_ || t.misaligned || t.slots.front().slip_erase;
+      ++counts_.decided;
+      counts_.released += !d.erase;
+      counts_.failed += before_failed > allowed_;
+      counts_.misaligned += t.misaligned;
+      counts_.slip += t.slots.front().slip_erase;
+      for (const auto& r : t.slots) counts_.hard += r.index == decided + 1 && r.hard;
+      d.turn = turn_of(p, decided, false);
+      decisions_[o][key(t.period, decided)] = d;
+      t.slots.pop_front();
+    } else if (decided >= t.first) {
+      Decision d;
+      d.turn = turn_of(p, decided, false);
+      decisions_[o][key(t.period, decided)] = d;
+    }
+    while (!confirmed_[p].empty() && confirmed_[p].front().first <= decided - 1) {
+      base_[p] = (base_[p] + confirmed_[p].front().second) & 3;
+      confirmed_[p].pop_front();
+    }
+  }
+
+  static int64_t key(int64_t period, int64_t slot) { return period << 32 | (slot & 0xFFFFFFFF); }
+
+  // hold output of an aligned beat, released by the newest one
+  FrameBeat<V> release(const Entry& held, const Entry& newest) {
+    FrameBeat<V> out = held.beat;
+    const int beats = SF_LEN / spc_;
+    const bool in_step = held.sync && newest.sync && held.m == ((newest.m - hold_) % beats + beats) % beats;
+    for (int o = 0; o < 2; ++o) {
+      auto& table = decisions_[o];
+      for (int j = 0; j < spc_; ++j) {
+        const int idx = o * spc_ + j;
+        if (!in_step) {
+          out.erase[idx] = 1;
+          continue;
+        }
+        auto it = table.find(key(held.period, held.slot[idx]));
+        if (it == table.end()) {
+          out.erase[idx] = 1;
+          continue;
+        }
+        Cplx<V> y = held.raw[idx];
+        if (held.mode[idx] == 0) y = quarter(y, held.rot[o] + it->second.turn - held.tag[idx]);
+        if (held.conj[o]) y.im = A::sat(-y.im, 10);
+        out.sym[idx] = y;
+        if (it->second.erase) out.erase[idx] = 1;
+      }
+      if (held.sync) {
+        const int64_t oldest = key(held.period, held.slot[o * spc_]);
+        while (!table.empty() && table.begin()->first < oldest) table.erase(table.begin());
+      }
+    }
+    return out;
+  }
+
+  // slip requests: raised one clock after the confirmation, one leaves per clock, outputs take turns
+  void requests(int64_t c, FrameOut<V>& out) {
+    int pick = -1;
+    if (waiting_[0] >= 0 && waiting_[1] >= 0) pick = last_served_ == 0 ? 1 : 0;
+    else if (waiting_[0] >= 0) pick = 0;
+    else if (waiting_[1] >= 0) pick = 1;
+    if (pick >= 0) {
+      out.slip_valid = true;
+      out.slip_pol = pick;
+      out.slip_turn = waiting_[pick];
+      waiting_[pick] = -1;
+      last_served_ = pick;
+    }
+    while (!confirmations_.empty() && confirmations_.front().clock <= c) {
+      const Confirmation& n = confirmations_.front();
+      if (n.clock == c) {
+        out.frm_slip = true;
+        break;
+      }
+      waiting_[n.pol] = waiting_[n.pol] < 0 ? n.turn : (waiting_[n.pol] + n.turn) & 3;
+      confirmations_.pop_front();
+    }
+  }
+
+  struct Confirmation {
+    int64_t clock;
+    int pol, turn;
+  };
+
   Config config_;
   int spc_, warmup_, depth_;
+  bool checks_ = false;
+  int hold_ = 0, window_slots_ = 20, allowed_ = 0;
+  int64_t clear_level_ = 0;
+  Track track_[2];
+  int base_[2] = {0, 0};
+  std::deque<std::pair<int64_t, int>> confirmed_[2];
+  std::map<int64_t, Decision> decisions_[2];
+  std::deque<Entry> held_;
+  std::deque<Confirmation> confirmations_;
+  int waiting_[2] = {-1, -1};
+  int last_served_ = 1;
+  int64_t slips_ = 0;
+  CheckCounts counts_;
   std::vector<std::array<int, 2>> train_[2], pilot_[2];
   int word_q_[2][TRAIN_LEN];
   int64_t clock_ = 0;

@@ -24,6 +24,7 @@ struct SymbolBeat {
   bool valid = false;
   bool suspect = false;
   int beat = 0;
+  int turn = 0;                 // CPR slip tag A_p, 2 bits per polarization, X low
   std::vector<Cplx<V>> sym;     // pol * P + lane
   std::vector<Cplx<V>> window;  // pol * (2S + 14) + element
 };

@@ -17,7 +17,8 @@ using namespace dvk;
 static int usage() {
   std::fprintf(stderr,
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
-               "                 [--los-level L] [--cd-span EIGHTHS] [--no-cdc] [--no-firmware] [--tone-thr T] [--float]\n");
+               "                 [--los-level L] [--cd-span EIGHTHS] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
+               "                 [--frm-checks] [--float]\n");
   return 2;
 }
 
@@ -63,7 +64,7 @@ static void dump(std::ostream& file, int64_t clock, bool valid, bool suspect, co
 // The customer's bring-up: configuration, ACQ_START, then STATUS polled every 256 clocks.
 class Firmware {
  public:
-  Firmware(const Config& config) {
+  Firmware(const Config& config, int foe_len) {
     uint32_t skew = 0;
     for (int t = 0; t < 4; ++t) skew |= uint32_t(config.skew[t] & 0x1F) << (8 * t);
     queue_.push_back({true, REG_MODE, uint32_t(config.mod)});
@@ -74,6 +75,7 @@ class Firmware {
     queue_.push_back({true, REG_SKEW, skew});
     queue_.push_back({true, REG_LOS_LEVEL, uint32_t(config.los_level)});
     if (config.tone_thr >= 0) queue_.push_back({true, REG_TONE_THR, uint32_t(config.tone_thr)});
+    if (foe_len >= 0) queue_.push_back({true, REG_FOE_LEN, uint32_t(foe_len)});
     queue_.push_back({true, REG_ACQ_CTRL, 1});
   }
 
@@ -104,7 +106,7 @@ class Firmware {
 };
 
 template <class A>
-static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware) {
+static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware, int foe_len) {
   std::ifstream adc(vec + "/adc.txt");
   if (!adc) {
     std::fprintf(stderr, "dvk_model: cannot read %s/adc.txt\n", vec.c_str());
@@ -122,7 +124,7 @@ static int run(const Config& config, const std::string& vec, const std::string& 
   status << "# clock seq_state los fe_settled tim_lock eq_conv fo_done frm_sync fo_est cd_est prdata_of_status\n";
 
   Top<A> top(config);
-  Firmware firmware(config);
+  Firmware firmware(config, foe_len);
   const int lanes = 2 * config.spc;
   std::string line;
   int64_t clock = 0, line_number = 0;
@@ -157,9 +159,17 @@ static int run(const Config& config, const std::string& vec, const std::string& 
     }
     ++clock;
   }
-  std::printf("dvk_model: %lld clocks, final state %d, timing words discarded %lld, empty pops %lld -> %s\n",
+  std::printf("dvk_model: %lld clocks, final state %d, timing words discarded %lld, empty pops %lld, frm slips %lld -> %s\n",
               (long long)clock, last_state, (long long)top.timing_words_discarded(), (long long)top.timing_fifo_empty(),
-              out_dir.c_str());
+              (long long)top.frm_slips(), out_dir.c_str());
+  if (config.frm_checks) {
+    const auto& n = top.frm_checks();
+    std::printf("dvk_model: frm checks none %lld good %lld turn %lld bad %lld, hard failures %lld; slots decided %lld, "
+                "released %lld, erased by release %lld, misaligned %lld, slip %lld\n",
+                (long long)n.result[0], (long long)n.result[1], (long long)n.result[2], (long long)n.result[3],
+                (long long)n.hard, (long long)n.decided, (long long)n.released, (long long)n.failed,
+                (long long)n.misaligned, (long long)n.slip);
+  }
   return 0;
 }
 
@@ -167,6 +177,7 @@ int main(int argc, char** argv) {
   std::string vec, out_dir;
   Config config;
   bool use_float = false, use_firmware = true;
+  int foe_len = -1;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg == "--vec" && i + 1 < argc) vec = argv[++i];
@@ -176,10 +187,12 @@ int main(int argc, char** argv) {
     else if (arg == "--los-level" && i + 1 < argc) config.los_level = std::atoi(argv[++i]);
     else if (arg == "--cd-span" && i + 1 < argc) config.cd_span = std::atoi(argv[++i]);
     else if (arg == "--no-cdc") config.cdc_en = false;
+    else if (arg == "--frm-checks") config.frm_checks = true;
     else if (arg == "--skew" && i + 4 < argc) for (int t = 0; t < 4; ++t) config.skew[t] = std::atoi(argv[++i]);
     else if (arg == "--float") use_float = true;
     else if (arg == "--no-firmware") use_firmware = false;
     else if (arg == "--tone-thr" && i + 1 < argc) config.tone_thr = std::atoi(argv[++i]);
+    else if (arg == "--foe-len" && i + 1 < argc) foe_len = std::atoi(argv[++i]);
     else return usage();
   }
   if (vec.empty() || out_dir.empty()) return usage();
@@ -191,5 +204,5 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "dvk_model: no spc in %s/header.json\n", vec.c_str());
     return 1;
   }
-  return use_float ? run<Float>(config, vec, out_dir, use_firmware) : run<Fixed>(config, vec, out_dir, use_firmware);
+  return use_float ? run<Float>(config, vec, out_dir, use_firmware, foe_len) : run<Fixed>(config, vec, out_dir, use_firmware, foe_len);
 }

@@ -12,6 +12,7 @@ std::unique_ptr<dvk::Top<dvk::Fixed>> model;
 dvk::Config config;
 dvk::TopOut<int64_t> last;
 dvk::ApbIn apb;
+int follow_state = -1;
 
 std::vector<int> unpack_codes(const uint32_t* bus, int lanes) {
   std::vector<int> codes(lanes);
@@ -21,6 +22,26 @@ std::vector<int> unpack_codes(const uint32_t* bus, int lanes) {
     codes[l] = value >= 128 ? value - 256 : value;
   }
   return codes;
+}
+
+void put_field(std::vector<uint32_t>& bus, int bit, uint64_t value, int width) {
+  for (int b = 0; b < width; ++b, ++bit)
+    if ((value >> b) & 1) bus[bit / 32] |= 1u << (bit % 32);
+}
+
+std::vector<uint32_t> pack_flags(const std::vector<uint8_t>& flags, int count, int width) {
+  std::vector<uint32_t> bus((count * width + 31) / 32, 0);
+  for (int i = 0; i < count && i < int(flags.size()); ++i) put_field(bus, i * width, flags[i], width);
+  return bus;
+}
+
+// complex words of a beat, zeros when the beat is not valid
+template <class Words>
+std::vector<uint32_t> pack_words(bool valid, const Words& words, size_t count, int width) {
+  Words padded(count);
+  if (valid)
+    for (size_t k = 0; k < count && k < words.size(); ++k) padded[k] = words[k];
+  return dvk::pack_complex(padded, width);
 }
 
 }  // namespace
@@ -35,6 +56,7 @@ extern "C" int dvk_model_open(int spc, int nfft, int cdc_en, int qam64_en, int m
   config.cd_span = cd_span;
   model = std::make_unique<dvk::Top<dvk::Fixed>>(config);
   last = dvk::TopOut<int64_t>{};
+  follow_state = -1;
   return 0;
 }
 
@@ -53,6 +75,8 @@ extern "C" void dvk_model_reset(void) {
   last = dvk::TopOut<int64_t>{};
 }
 
+extern "C" void dvk_model_follow(int state) { follow_state = state; }
+
 extern "C" void dvk_model_push_adc(int valid, const uint32_t* xi, const uint32_t* xq, const uint32_t* yi,
                                    const uint32_t* yq) {
   if (!model) return;
@@ -60,7 +84,7 @@ extern "C" void dvk_model_push_adc(int valid, const uint32_t* xi, const uint32_t
   beat.valid = valid != 0;
   const uint32_t* buses[4] = {xi, xq, yi, yq};
   for (int t = 0; t < 4; ++t) beat.code[t] = unpack_codes(buses[t], 2 * config.spc);
-  last = model->step(beat, apb);
+  last = model->step(beat, apb, follow_state);
 }
 
 extern "C" void dvk_model_apb(int psel, int penable, int pwrite, int paddr, int pwdata) {
@@ -75,76 +99,128 @@ extern "C" void dvk_model_apb(int psel, int penable, int pwrite, int paddr, int 
 // stream the model does not produce or a buffer that is too small.
 extern "C" int dvk_model_pull(const char* stream, uint32_t* data, int words) {
   if (!model) return -1;
-  auto copy = [&](const std::vector<uint32_t>& bus) {
-    if (int(bus.size()) > words) return false;
-    std::memset(data, 0, sizeof(uint32_t) * words);
-    std::memcpy(data, bus.data(), sizeof(uint32_t) * bus.size());
-    return true;
-  };
-  const dvk::SampleBeat<int64_t>* samples = nullptr;
-  if (std::strcmp(stream, "fe") == 0) samples = &last.fe;
-  if (std::strcmp(stream, "cdc") == 0) samples = &last.cdc;
-  if (std::strcmp(stream, "rsm") == 0) samples = &last.rsm;
-  if (samples) {
-    if (!copy(dvk::pack_complex(samples->valid ? samples->smp : std::vector<dvk::Cplx<int64_t>>(4 * config.spc), 10)))
-      return -1;
-    return samples->valid ? 1 : 0;
-  }
-  const dvk::SymbolBeat<int64_t>* symbols = nullptr;
-  if (std::strcmp(stream, "meq") == 0) symbols = &last.meq;
-  if (std::strcmp(stream, "foe") == 0) symbols = &last.foe;
-  if (std::strcmp(stream, "cpr") == 0) symbols = &last.cpr;
-  if (symbols) {
-    if (!copy(dvk::pack_complex(symbols->valid ? symbols->sym : std::vector<dvk::Cplx<int64_t>>(2 * config.spc), 10)))
-      return -1;
-    return symbols->valid ? 1 : 0;
-  }
-  if (std::strcmp(stream, "frm") == 0) {
-    if (!copy(dvk::pack_complex(last.frm.valid ? last.frm.sym : std::vector<dvk::Cplx<int64_t>>(2 * config.spc), 10)))
-      return -1;
-    return last.frm.valid ? 1 : 0;
-  }
-  if (std::strcmp(stream, "llr") == 0 || std::strcmp(stream, "tuser") == 0) {
-    std::vector<uint32_t> bus;
-    const int lanes = 2 * config.spc;
-    if (stream[0] == 'l') {
-      bus.assign((lanes * 30 + 31) / 32, 0);
-      for (int i = 0; last.llr.valid && i < lanes * 6; ++i) {
-        uint32_t field = uint32_t(last.llr.llr[i]) & 0x1F;
-        for (int b = 0; b < 5; ++b)
-          if ((field >> b) & 1) bus[(5 * i + b) / 32] |= 1u << ((5 * i + b) % 32);
-      }
-    } else {
-      bus.assign((lanes + 1 + 31) / 32, 0);
-      if (last.llr.valid) {
-        bus[0] |= last.llr.start ? 1u : 0u;
-        for (int i = 0; i < lanes; ++i)
-          if (last.llr.erase[i]) bus[(i + 1) / 32] |= 1u << ((i + 1) % 32);
-      }
+  const int spc = config.spc;
+  const int grad = spc < 16 ? spc : 16;
+  const std::string name = stream;
+  std::vector<uint32_t> bus;
+  bool valid = false;
+
+  // forward streams
+  if (name == "fe" || name == "cdc" || name == "rsm") {
+    const auto& s = name == "fe" ? last.fe : (name == "cdc" ? last.cdc : last.rsm);
+    valid = s.valid;
+    bus = pack_words(valid, s.smp, 4 * spc, 10);
+  } else if (name == "meq" || name == "foe" || name == "cpr") {
+    const auto& s = name == "meq" ? last.meq : (name == "foe" ? last.foe : last.cpr);
+    valid = s.valid;
+    bus = pack_words(valid, s.sym, 2 * spc, 10);
+  } else if (name == "frm") {
+    valid = last.frm.valid;
+    bus = pack_words(valid, last.frm.sym, 2 * spc, 10);
+  } else if (name == "frm_erase" || name == "frm_known") {
+    valid = last.frm.valid;
+    bus = pack_flags(valid ? (name == "frm_erase" ? last.frm.erase : last.frm.known) : std::vector<uint8_t>(), 2 * spc, 1);
+  } else if (name == "frm_ref") {
+    valid = last.frm.valid;
+    bus = pack_flags(valid ? last.frm.ref : std::vector<uint8_t>(), 2 * spc, 2);
+
+    // side streams of the front end
+  } else if (name == "bin") {
+    valid = last.bin_valid;
+    bus = pack_words(valid, last.bins, 2 * config.nfft, 12);
+  } else if (name == "tim") {
+    valid = last.tim.valid;
+    bus.assign(1, 0);
+    if (valid) {
+      put_field(bus, 0, uint64_t(last.tim.mu), 16);
+      put_field(bus, 16, uint64_t(last.tim.step), 16);
     }
-    if (!copy(bus)) return -1;
-    return last.llr.valid ? 1 : 0;
+  } else if (name == "tone") {
+    valid = last.tone_valid;
+    bus.assign(1, 0);
+    if (valid) put_field(bus, 0, uint64_t(last.tone), 16);
+
+    // equalizer loop
+  } else if (name == "win") {
+    valid = last.meq.valid;
+    bus = pack_words(valid, last.meq.window, 2 * (2 * grad + 14), 10);
+  } else if (name == "taps") {
+    valid = last.taps.valid;
+    bus = pack_words(valid, last.taps.tap, 4 * 15, 12);
+  } else if (name == "dec") {
+    valid = last.dec.valid;
+    bus = pack_words(valid, last.dec.decision, 2 * grad, 10);
+  } else if (name == "dec_phasor") {
+    valid = last.dec.valid;
+    bus = pack_words(valid, last.dec.phasor, 2 * grad, 12);
+
+    // LLR port
+  } else if (name == "llr") {
+    valid = last.llr.valid;
+    bus.assign((2 * spc * 30 + 31) / 32, 0);
+    for (int i = 0; valid && i < 2 * spc * 6 && i < int(last.llr.llr.size()); ++i)
+      put_field(bus, 5 * i, uint64_t(last.llr.llr[i]) & 0x1F, 5);
+  } else if (name == "tuser") {
+    valid = last.llr.valid;
+    bus.assign((2 * spc + 1 + 31) / 32, 0);
+    if (valid) {
+      put_field(bus, 0, last.llr.start ? 1 : 0, 1);
+      for (int i = 0; i < 2 * spc && i < int(last.llr.erase.size()); ++i) put_field(bus, i + 1, last.llr.erase[i], 1);
+    }
+
+    // monitors
+  } else if (name == "clip_cnt") {
+    valid = true;
+    bus.assign(4, 0);
+    for (int i = 0; i < 4; ++i) bus[i] = last.clip_cnt[i];
+  } else {
+    return -1;
   }
-  return -1;
+  if (int(bus.size()) > words) return -1;
+  std::memset(data, 0, sizeof(uint32_t) * words);
+  std::memcpy(data, bus.data(), sizeof(uint32_t) * bus.size());
+  return valid ? 1 : 0;
 }
 
 // Status of the current clock by name; -1 for a name the model does not produce.
 extern "C" int dvk_model_status(const char* name) {
   if (!model) return -1;
-  if (std::strcmp(name, "fe_suspect") == 0) return last.fe.valid && last.fe.suspect;
-  if (std::strcmp(name, "cdc_suspect") == 0) return last.cdc.valid && last.cdc.suspect;
-  if (std::strcmp(name, "cd_est") == 0) return last.cd_est;
-  if (std::strcmp(name, "tim_lock") == 0) return last.tim_lock;
-  if (std::strcmp(name, "eq_conv") == 0) return last.eq_conv;
-  if (std::strcmp(name, "fo_done") == 0) return last.fo_done;
-  if (std::strcmp(name, "fo_est") == 0) return last.fo_est;
-  if (std::strcmp(name, "frm_sync") == 0) return last.frm_sync;
-  if (std::strcmp(name, "seq_state") == 0) return last.ctl.seq_state;
-  if (std::strcmp(name, "prdata") == 0) return int(last.ctl.prdata);
-  if (std::strcmp(name, "pready") == 0) return last.ctl.pready;
-  if (std::strcmp(name, "pslverr") == 0) return last.ctl.pslverr;
-  if (std::strcmp(name, "irq") == 0) return last.ctl.irq;
-  if (std::strcmp(name, "los") == 0) return last.los;
-  if (std::strcmp(name, "fe_settled") == 0) return last.fe_settled;
+  const std::string n = name;
+  auto word16 = [](int64_t low, int64_t high) { return int((uint32_t(low) & 0xFFFF) | (uint32_t(high) & 0xFFFF) << 16); };
+  if (n == "fe_suspect") return last.fe.valid && last.fe.suspect;
+  if (n == "cdc_suspect") return last.cdc.valid && last.cdc.suspect;
+  if (n == "rsm_suspect") return last.rsm.valid && last.rsm.suspect;
+  if (n == "meq_suspect") return last.meq.valid && last.meq.suspect;
+  if (n == "foe_suspect") return last.foe.valid && last.foe.suspect;
+  if (n == "cpr_suspect") return last.cpr.valid && last.cpr.suspect;
+  if (n == "meq_beat") return last.meq.valid ? last.meq.beat : 0;
+  if (n == "foe_beat") return last.foe.valid ? last.foe.beat : 0;
+  if (n == "cpr_beat") return last.cpr.valid ? last.cpr.beat : 0;
+  if (n == "dec_beat") return last.dec.valid ? last.dec.beat : 0;
+  if (n == "frm_start") return last.frm.valid && last.frm.start;
+  if (n == "bin_bank") return last.bin_valid ? last.bin_bank : 0;
+  if (n == "bin_offset") return last.bin_valid ? last.bin_offset : 0;
+  if (n == "tone_bank") return last.tone_valid ? last.tone_bank : 0;
+  if (n == "tap_offset") return last.taps.valid ? last.taps.offset : 0;
+  if (n == "cd_est") return last.cd_est;
+  if (n == "tim_lock") return last.tim_lock;
+  if (n == "tim_loss") return last.tim_loss;
+  if (n == "gb_overflow") return last.gb_overflow;
+  if (n == "eq_conv") return last.eq_conv;
+  if (n == "fo_done") return last.fo_done;
+  if (n == "fo_est") return last.fo_est;
+  if (n == "frm_sync") return last.frm_sync;
+  if (n == "mon_valid") return last.mon_valid;
+  if (n == "sig_pow") return word16(last.sig_pow[0], last.sig_pow[1]);
+  if (n == "noise_var") return word16(last.noise_var[0], last.noise_var[1]);
+  if (n == "seq_state") return last.ctl.seq_state;
+  if (n == "force_erase") return last.ctl.force_erase;
+  if (n == "acq_restart") return last.ctl.acq_restart;
+  if (n == "prdata") return int(last.ctl.prdata);
+  if (n == "pready") return last.ctl.pready;
+  if (n == "pslverr") return last.ctl.pslverr;
+  if (n == "irq") return last.ctl.irq;
+  if (n == "los") return last.los;
+  if (n == "fe_settled") return last.fe_settled;
   return -1;
 }

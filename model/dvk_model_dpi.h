@@ -11,6 +11,8 @@ int dvk_model_open(int spc, int nfft, int cdc_en, int qam64_en, int mod, int cd_
 void dvk_model_config_skew(int xi, int xq, int yi, int yq);
 void dvk_model_close(void);
 void dvk_model_reset(void);
+// A state of 0 or more replaces the sequencer state that the units see from the next step on; -1 ends it.
+void dvk_model_follow(int state);
 // APB inputs of the next clock; dvk_model_push_adc then steps that clock.
 void dvk_model_apb(int psel, int penable, int pwrite, int paddr, int pwdata);
 void dvk_model_push_adc(int valid, const uint32_t* xi, const uint32_t* xq, const uint32_t* yi, const uint32_t* yq);

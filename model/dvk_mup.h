@@ -234,6 +234,12 @@ class Mup {
         }
         int64_t r = sat_signed(floor_shift(target + 32 - s, 6), 14);
         dispersion[p * grad_ + n] = std::min<int64_t>(2047, r < 0 ? -r - 1 : r);
+
+        // the ring error alone has a false gain at 0.4 of the scale, so a quarter of the CMA error anchors it
+        if (algorithm == EQ_RDE && !ring.empty()) {
+          const int64_t cma = radius(mod == 3 ? MOD_QPSK : mod);
+          r = sat_signed(floor_shift(target + floor_shift(cma, 2) - s - floor_shift(s, 2) + 32, 6), 14);
+        }
         error[p * grad_ + n] = {Fixed::rnd_sat(yi * r, 8, 12), Fixed::rnd_sat(yq * r, 8, 12)};
       }
     }

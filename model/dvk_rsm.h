@@ -101,6 +101,31 @@ class Rsm {
     return presented;
   }
 
+  // The gearbox alone, one call per clock, for its unit test: the samples that reach it in this
+  // clock (count = x.size()) with the parity of their input beat. flush is acq_restart. Returns
+  // the outputs presented in this clock, as step() does.
+  Out gearbox_step(bool flush, bool valid, int parity, const std::vector<Cplx<V>>& x, const std::vector<Cplx<V>>& y,
+                   const std::vector<uint8_t>& suspect) {
+    Out presented = out_;
+    out_ = Out{};
+    if (flush) {
+      restart();
+    } else if (valid) {
+      const int count = int(x.size());
+      Beat beat{clock_, {}, {}, suspect, parity, false};
+      beat.out.resize(2 * count);
+      for (int j = 0; j < count; ++j) {
+        beat.out[j] = x[j];
+        beat.out[count + j] = y[j];
+      }
+      gearbox(&beat);
+    } else {
+      gearbox(nullptr);
+    }
+    ++clock_;
+    return presented;
+  }
+
  private:
   struct Beat {
     int64_t clock;

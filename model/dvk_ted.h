@@ -124,7 +124,14 @@ class Ted {
     const int64_t now = clock_ - 1;
     integ_ = step_ = 0;
     mu_ = 0;
+    last_error_ = 0;
+
+    // the word of the bins of the acq_restart clock already carries the cleared NCO
+    for (auto& word : words_)
+      if (word.first == now + 2) word.second.mu = word.second.step = 0;
     while (!loop_updates_.empty() && loop_updates_.front().source < now) loop_updates_.pop_front();
+    for (auto& update : loop_updates_)
+      if (update.source == now) update.error = wrap16(-update.angle);
     while (!metrics_.empty() && metrics_.front().source < now) metrics_.pop_front();
     lock_ = false;
     lock_count_ = 0;
@@ -150,6 +157,7 @@ class Ted {
     }
     if (!running) {
       integ_ = step_ = 0;
+      last_error_ = 0;
       mu_ = 0;
       lock_ = false;
       lock_count_ = 0;
@@ -160,9 +168,8 @@ class Ted {
       words_.push_back({c + 2, word});
       advance_nco();
       auto det = ted_detect(bins, n_);
-      int64_t e = (-det.angle - 2 * (word.mu & 0x7FFF)) & 0xFFFF;
-      if (e >= 32768) e -= 65536;
-      loop_updates_.push_back({c + levels_ + 26, e, c, false});
+      const int64_t e = wrap16(-det.angle - 2 * (word.mu & 0x7FFF));
+      loop_updates_.push_back({c + levels_ + 26, e, c, false, det.angle});
       metrics_.push_back({c + levels_ + 40, int(det.metric), bins.bank, c});
     }
 
@@ -195,7 +202,13 @@ class Ted {
     int64_t error;
     int64_t source;
     bool taken;
+    int64_t angle;
   };
+
+  static int64_t wrap16(int64_t value) {
+    value &= 0xFFFF;
+    return value >= 32768 ? value - 65536 : value;
+  }
 
   struct Metric {
     int64_t clock;
@@ -205,7 +218,11 @@ class Ted {
   };
 
   void filter(int64_t e) {
-    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 11), -step_max_ * 256, step_max_ * 256);
+    int64_t d = (e - last_error_) & 0xFFFF;
+    if (d >= 32768) d -= 65536;
+    last_error_ = e;
+    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13) + floor_shift(d * 8192, l_ + 12), -step_max_ * 256,
+                   step_max_ * 256);
     step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5), -step_max_, step_max_);
   }
 
@@ -243,7 +260,7 @@ class Ted {
   int n_, lanes_, l_, levels_;
   int64_t step_max_;
   int64_t clock_ = 0;
-  int64_t integ_ = 0, step_ = 0, mu_ = 0;
+  int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;
   std::deque<std::pair<int64_t, TimingWord>> words_;
   std::deque<LoopUpdate> loop_updates_;
   std::deque<Metric> metrics_;

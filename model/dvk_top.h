@@ -78,6 +78,7 @@ struct TopOut {
   bool fo_done = false;
   int fo_est = 0;
   bool frm_sync = false;
+  bool frm_slip = false;
   bool mon_valid = false;
   V sig_pow[2] = {0, 0};
   V noise_var[2] = {0, 0};
@@ -100,7 +101,9 @@ class Top {
 
   explicit Top(const Config& config)
       : config_(config), ctl_(config), fe_(config), cdc_(config), ted_(config), rsm_(config), meq_(config),
-        mup_(config), foe_(config), cpr_(config), frm_(config), dmp_(config) {}
+        mup_(config), foe_(config), cpr_(config), frm_(config), dmp_(config) {
+    ctl_.set_snapshot_built(config.snap_en);
+  }
 
   void reset() {
     CtlIn low;
@@ -116,6 +119,7 @@ class Top {
     cpr_.reset();
     frm_.reset();
     dmp_.reset();
+    held_taps_.clear();
   }
 
   // A non-negative state_override replaces the sequencer state that the units see, so the
@@ -133,6 +137,7 @@ class Top {
     for (int t = 0; t < 4; ++t) skew[t] = int((cfg.skew >> (5 * t)) & 0x1F);
     fe_.configure(skew, int(cfg.los_level));
     dmp_.set_modulation(mod);
+    frm_.set_modulation(int(cfg.mode & 3));
 
     // clip counter clear in the first access clock of a CLIP_CNT read
     bool clear[4] = {false, false, false, false};
@@ -175,6 +180,11 @@ class Top {
 
     auto taps = mup_.present();
     out.taps = taps.taps;
+    if (taps.taps.valid) {
+      held_taps_.resize(taps.taps.tap.size());
+      for (size_t k = 0; k < held_taps_.size(); ++k)
+        held_taps_[k] = {std::llround(A::real(taps.taps.tap[k].re)), std::llround(A::real(taps.taps.tap[k].im))};
+    }
     out.eq_conv = taps.eq_conv;
     auto meq = meq_.step(rsm.beat, taps.taps);
     out.meq = meq;
@@ -189,7 +199,9 @@ class Top {
     mup_.advance(state, mod, meq, cpr.dec, restart);
 
     auto frm = frm_.step(cpr.beat, 0, state);
+    cpr_.request_slip(frm.slip_valid, frm.slip_pol, frm.slip_turn);
     out.frm = frm.beat;
+    out.frm_slip = frm.frm_slip;
     out.frm_sync = frm.frm_sync;
     foe_.advance(meq, state, int(cfg.foe_len), cpr.res_valid, cpr.res_phase, frm.fcorr_valid, frm.fcorr_sign);
 
@@ -218,6 +230,7 @@ class Top {
     status.frm_sync = frm.frm_sync;
     status.frm_loss = frm.frm_loss;
     status.frm_degen = frm.frm_degen;
+    status.frm_slip = frm.frm_slip;
     status.gb_overflow = rsm.overflow;
     status.fo_est = foe.fo_est;
     status.cd_est = cdc.cd_est;
@@ -226,6 +239,10 @@ class Top {
     status.noise_var =
         uint32_t(std::llround(A::real(dmp.noise_var[0]))) | uint32_t(std::llround(A::real(dmp.noise_var[1]))) << 16;
     for (int i = 0; i < 4; ++i) status.clip_cnt[i] = fe.clip_cnt[i];
+    status.taps = &held_taps_;
+    status.tap_beat[0] = fe.beat.valid;
+    status.tap_beat[1] = meq.valid;
+    status.tap_beat[2] = cpr.beat.valid;
     out.ctl = ctl_.step(status);
     apb_phase_ = (apb.psel && !apb.penable) ? 1 : (apb.psel && apb.penable && apb_phase_ == 1 ? 2 : 0);
 
@@ -246,6 +263,8 @@ class Top {
   const Config& config() const { return config_; }
   int64_t timing_words_discarded() const { return rsm_.discarded(); }
   int64_t timing_fifo_empty() const { return rsm_.empty_pops(); }
+  int64_t frm_slips() const { return frm_.slips(); }
+  const typename Frm<A>::CheckCounts& frm_checks() const { return frm_.check_counts(); }
 
  private:
   Config config_;
@@ -261,6 +280,7 @@ class Top {
   Frm<A> frm_;
   Dmp<A> dmp_;
   int apb_phase_ = 0;
+  std::vector<Cplx<int64_t>> held_taps_;  // tap bus between strobes, zero before the first
 };
 
 }  // namespace dvk

@@ -19,6 +19,8 @@ struct Config {
   int nfft = 32;
   bool cdc_en = true;
   bool qam64_en = true;
+  bool snap_en = true;
+  bool frm_checks = false;  // FRM known-symbol checks, slip correction and hold (CHECKS)
   int mod = MOD_16QAM;
   int skew[4] = {0, 0, 0, 0};
   int los_level = 64;

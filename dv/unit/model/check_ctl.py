@@ -15,7 +15,7 @@ REG = {"BUILD": 0x000, "STATUS": 0x004, "ACQ_CTRL": 0x008, "INT_STATUS": 0x00C, 
        "FOE_LEN": 0x038, "PA_LEN": 0x03C, "RDE_DWELL": 0x040, "DD_DWELL": 0x044, "TIMEOUT_SIGNAL": 0x084,
        "TIMEOUT_CD_SCAN": 0x088, "TIMEOUT_TIMING": 0x08C, "TIMEOUT_EQ_CMA": 0x090, "TIMEOUT_FO_COARSE": 0x094,
        "TIMEOUT_EQ_RDE": 0x098, "TIMEOUT_FRAME": 0x09C, "TIMEOUT_EQ_DD": 0x0A0, "SNR_EST": 0x100, "FO_EST": 0x104,
-       "CD_EST": 0x108, "SLIP_CNT": 0x110, "RETRY_CNT": 0x114, "CLIP_CNT_XI": 0x120, "SNAP_DATA": 0x208}
+       "CD_EST": 0x108, "SLIP_CNT": 0x110, "RETRY_CNT": 0x114, "CLIP_CNT_XI": 0x120, "SNAP_CTRL": 0x200, "SNAP_ADDR": 0x204, "SNAP_DATA": 0x208}
 START, STOP, COMMIT, LATCH = 1, 2, 4, 8
 
 
@@ -72,7 +72,7 @@ def main():
     # reset values
     reads = {name: bench.read(name) for name in REG if name not in ("ACQ_CTRL", "SNAP_DATA")}
     tone_thr = NFFT if int(math.log2(NFFT)) % 2 else NFFT // 2
-    expect = {"BUILD": SPC | NFFT << 8 | 1 << 24 | 1 << 25, "LOS_LEVEL": 64, "TONE_THR": tone_thr, "FOE_LEN": 7,
+    expect = {"BUILD": SPC | NFFT << 8 | 1 << 24 | 1 << 25 | 1 << 26 | 1 << 27, "LOS_LEVEL": 64, "TONE_THR": tone_thr, "FOE_LEN": 7,
               "PA_LEN": 8, "RDE_DWELL": 256 * scale, "DD_DWELL": 256 * scale, "TIMEOUT_SIGNAL": 256 * scale,
               "TIMEOUT_CD_SCAN": 6000 * scale, "TIMEOUT_TIMING": 1024 * scale, "TIMEOUT_EQ_CMA": 4096 * scale,
               "TIMEOUT_FO_COARSE": max(512 * scale, 2048), "TIMEOUT_EQ_RDE": 1024 * scale, "TIMEOUT_FRAME": 768 * scale,
@@ -87,7 +87,7 @@ def main():
     bad["CD_CTRL 3"] = bench.write("CD_CTRL", 3)[1]
     bad["SKEW 9"] = bench.write("SKEW", 9 << 8)[1]
     bad["start and stop"] = bench.write("ACQ_CTRL", START | STOP)[1]
-    bad["SNAP_DATA"] = bench.read("SNAP_DATA")
+    bad["SNAP_CTRL source 3"] = bench.write("SNAP_CTRL", 3)[1]
     bad["write SLIP_CNT"] = bench.write("SLIP_CNT", 1)[1]
     mode_after = bench.read("MODE")
     state_after = bench.read("STATUS")

@@ -203,7 +203,7 @@ def check_mod(checker, mod):
                 if not gone:
                     metric = brute_metric(re, bits, d) + brute_metric(im, bits, d)
                     for s, t in enumerate(metric):
-                        want[s] = max(-16, min(15, (int(round(t)) * scale + 8192) >> 14))
+                        want[s] = max(-15, min(15, (int(round(t)) * scale + 8192) >> 14))
                 got = llrs[idx * 6:idx * 6 + 6]
                 if [int(v) for v in got] != want:
                     mismatches += 1

@@ -70,3 +70,33 @@ UNIT_TESTS += model_acq
 test-model_acq:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_acq.py
+
+UNIT_TESTS += model_lock model_llr
+
+test-model_lock:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_lock.py --mods 16qam,qpsk --superframes 20
+
+test-model_llr:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_lock.py --mods 16qam,qpsk --superframes 20 --llr --name model_llr
+
+UNIT_TESTS += model_llr_checks
+
+test-model_llr_checks:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_lock.py --mods 16qam,qpsk --superframes 20 --llr --frm-checks --name model_llr_checks
+
+TOP_TESTS += model_lock_long
+LONG_TESTS += model_lock_long
+
+test-model_lock_long:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_lock.py --mods qpsk,16qam,64qam --superframes 72 --llr --name model_lock_long
+
+TOP_TESTS += model_lock_long_checks
+LONG_TESTS += model_lock_long_checks
+
+test-model_lock_long_checks:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_lock.py --mods qpsk,16qam,64qam --superframes 72 --llr --frm-checks --name model_lock_long_checks

@@ -21,8 +21,34 @@
 
 using namespace dvk;
 
+// Options from the command line. "restart" puts the acq_restart bit first on every stimulus line,
+// acting at the end of its clock as in the chain, and "modfield" puts the DMP's modulation after
+// it. "full" ends every FOE output line with the beat number and suspect bit. With "-" as the
+// files the driver runs as a coprocess and flushes every output line.
+static bool g_restart = false;
+static bool g_mod_field = false;
+static bool g_full = false;
+static bool g_snapshot = true;
+static bool g_flush = false;
+
+static void end_line(std::ostream& out) {
+  out << '\n';
+  if (g_flush) out.flush();
+}
+
+static bool read_restart(std::istringstream& fields) {
+  int restart = 0;
+  if (g_restart) fields >> restart;
+  return restart != 0;
+}
+
+static int read_mod(std::istringstream& fields, int mod) {
+  if (g_mod_field) fields >> mod;
+  return mod;
+}
+
 static int usage() {
-  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc]\n");
+  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|gearbox|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc] [noqam64] [nosnap] [restart] [modfield] [full]\n");
   return 2;
 }
 
@@ -36,6 +62,8 @@ static int run_dmp(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     FrameBeat<typename A::V> beat;
     int valid, start, force;
+    const bool restart = read_restart(fields);
+    dmp.set_modulation(read_mod(fields, config.mod));
     fields >> valid >> start >> force;
     beat.valid = valid;
     beat.start = start;
@@ -57,6 +85,7 @@ static int run_dmp(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     auto result = dmp.step(beat, force);
+    if (restart) dmp.restart();
     out << int(result.beat.valid) << ' ' << int(result.beat.valid && result.beat.start) << ' '
         << int(result.mon_valid);
     for (int p = 0; p < 2; ++p) out << ' ' << A::real(result.sig_pow[p]) << ' ' << A::real(result.noise_var[p]);
@@ -64,7 +93,7 @@ static int run_dmp(const Config& config, std::istream& in, std::ostream& out) {
       for (int i = 0; i < lanes; ++i) out << ' ' << int(result.beat.erase[i]);
       for (auto v : result.beat.llr) out << ' ' << A::real(v);
     }
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -88,6 +117,7 @@ static int run_fe(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     AdcBeat beat;
     int valid, clear_bits;
+    const bool restart = read_restart(fields);
     fields >> valid >> clear_bits;
     beat.valid = valid;
     for (int t = 0; t < 4; ++t) {
@@ -101,12 +131,13 @@ static int run_fe(const Config& config, std::istream& in, std::ostream& out) {
     bool clear[4];
     for (int t = 0; t < 4; ++t) clear[t] = (clear_bits >> t) & 1;
     auto result = fe.step(beat, clear);
+    if (restart) fe.restart();
     out << int(result.beat.valid) << ' ' << int(result.beat.suspect) << ' ' << int(result.los) << ' '
         << int(result.settled);
     for (int t = 0; t < 4; ++t) out << ' ' << result.clip_cnt[t];
     if (result.beat.valid)
       for (auto& s : result.beat.smp) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -123,6 +154,7 @@ static int run_rsm(const Config& config, std::istream& in, std::ostream& out) {
     TimingWord word;
     int valid, suspect, word_valid;
     long long mu, step;
+    const bool restart = read_restart(fields);
     fields >> valid >> suspect >> word_valid >> mu >> step;
     beat.valid = valid;
     beat.suspect = suspect;
@@ -140,11 +172,45 @@ static int run_rsm(const Config& config, std::istream& in, std::ostream& out) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
-    auto result = rsm.step(beat, word);
+    auto result = rsm.step(beat, word, restart);
     out << int(result.beat.valid) << ' ' << int(result.beat.suspect) << ' ' << int(result.overflow);
     if (result.beat.valid)
       for (auto& s : result.beat.smp) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
-    out << '\n';
+    end_line(out);
+  }
+  return 0;
+}
+
+// The gearbox alone. Every sample is carried as the three numbers of the testbench's tag (x.re,
+// x.im and y.re), with y.re also the sample's suspect bit, so the output gives the tags back.
+static int run_gearbox(const Config& config, std::istream& in, std::ostream& out) {
+  Rsm<Fixed> rsm(config);
+  std::string line;
+  const int lanes = 2 * config.spc;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    int flush, valid, parity, count;
+    fields >> flush >> valid >> parity >> count;
+    std::vector<Cplx<Fixed::V>> x(std::max(count, 0)), y(std::max(count, 0));
+    std::vector<uint8_t> suspect(std::max(count, 0));
+    for (int j = 0; j < count; ++j) {
+      long long a, b, c;
+      fields >> a >> b >> c;
+      x[j] = {Fixed::V(a), Fixed::V(b)};
+      y[j] = {Fixed::V(c), Fixed::V(0)};
+      suspect[j] = c != 0;
+    }
+    if (!fields || count < 0) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto r = rsm.gearbox_step(flush, valid, parity, x, y, suspect);
+    out << int(r.beat.valid) << ' ' << int(r.overflow);
+    if (r.beat.valid)
+      for (int l = 0; l < lanes; ++l)
+        out << ' ' << r.beat.smp[l].re << ' ' << r.beat.smp[l].im << ' ' << r.beat.smp[lanes + l].re;
+    end_line(out);
   }
   return 0;
 }
@@ -169,7 +235,7 @@ static int run_fft(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     for (auto& v : cdc_fft<A>(x, inverse)) out << A::real(v.re) << ' ' << A::real(v.im) << ' ';
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -184,6 +250,7 @@ static int run_cdc(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     SampleBeat<typename A::V> beat;
     int valid, suspect, mode, span;
+    const bool restart = read_restart(fields);
     fields >> valid >> suspect >> mode >> span;
     beat.valid = valid;
     beat.suspect = suspect;
@@ -199,11 +266,12 @@ static int run_cdc(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     auto result = cdc.step(beat, mode, span);
+    if (restart) cdc.restart();
     out << int(result.beat.valid) << ' ' << int(result.beat.suspect) << ' ' << int(result.bin_valid) << ' '
         << result.bin_bank << ' ' << result.cd_est << ' ' << int(result.cd_done);
     if (result.beat.valid)
       for (auto& s : result.beat.smp) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -219,6 +287,7 @@ static int run_meq(const Config& config, std::istream& in, std::ostream& out) {
     SampleBeat<typename A::V> beat;
     TapSet<typename A::V> taps;
     int valid, suspect, tap_valid;
+    const bool restart = read_restart(fields);
     fields >> valid >> suspect >> tap_valid >> taps.offset;
     beat.valid = valid;
     beat.suspect = suspect;
@@ -241,19 +310,21 @@ static int run_meq(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     auto result = meq.step(beat, taps);
+    if (restart) meq.restart();
     out << int(result.valid) << ' ' << int(result.suspect) << ' ' << result.beat;
     if (result.valid) {
       for (auto& s : result.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
       out << " w";
       for (auto& s : result.window) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
     }
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
 
 static int run_ctl(const Config& config, std::istream& in, std::ostream& out) {
   Ctl ctl(config);
+  ctl.set_snapshot_built(g_snapshot);
   std::string line;
   while (std::getline(in, line)) {
     if (line.empty() || line[0] == '#') continue;
@@ -306,6 +377,7 @@ static int run_frm(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     SymbolBeat<typename A::V> beat;
     int valid, suspect, mode, state;
+    const bool restart = read_restart(fields);
     fields >> valid >> beat.beat >> suspect >> mode >> state;
     beat.valid = valid;
     beat.suspect = suspect;
@@ -321,6 +393,7 @@ static int run_frm(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     auto r = frm.step(beat, mode, state);
+    if (restart) frm.restart();
     out << int(r.beat.valid) << ' ' << int(r.beat.valid && r.beat.start) << ' ' << int(r.frm_sync) << ' '
         << int(r.frm_degen) << ' ' << int(r.frm_loss) << ' ' << int(r.fcorr_valid) << ' ' << int(r.fcorr_sign) << ' '
         << int(r.swap) << ' ' << r.conj << ' ' << r.sync_bits << ' ' << r.offset[0] << ' ' << r.offset[1];
@@ -328,7 +401,7 @@ static int run_frm(const Config& config, std::istream& in, std::ostream& out) {
       for (int i = 0; i < lanes; ++i)
         out << ' ' << A::real(r.beat.sym[i].re) << ' ' << A::real(r.beat.sym[i].im) << ' ' << int(r.beat.erase[i])
             << ' ' << int(r.beat.known[i]) << ' ' << int(r.beat.ref[i]);
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -343,6 +416,7 @@ static int run_foe(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     SymbolBeat<typename A::V> beat;
     int valid, suspect, state, length, res_valid, res, corr_valid, corr_sign;
+    const bool restart = read_restart(fields);
     fields >> valid >> beat.beat >> suspect >> state >> length >> res_valid >> res >> corr_valid >> corr_sign;
     beat.valid = valid;
     beat.suspect = suspect;
@@ -358,13 +432,15 @@ static int run_foe(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     auto r = foe.step(beat, state, length, res_valid, res, corr_valid, corr_sign);
+    if (restart) foe.restart();
     out << int(r.beat.valid) << ' ' << r.fo_est << ' ' << int(r.fo_done);
     if (r.beat.valid) {
       for (auto& s : r.beat.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
       out << " p";
       for (auto& s : r.phasor) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+      if (g_full) out << " b " << r.beat.beat << ' ' << int(r.beat.suspect);
     }
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -380,6 +456,7 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     SymbolBeat<typename A::V> beat;
     int valid, suspect;
+    const bool restart = read_restart(fields);
     fields >> valid >> beat.beat >> suspect;
     beat.valid = valid;
     beat.suspect = suspect;
@@ -402,6 +479,7 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     auto r = cpr.step(beat, phasor, config.mod);
+    if (restart) cpr.restart();
     out << int(r.beat.valid) << ' ' << r.beat.beat << ' ' << int(r.beat.suspect) << ' ' << r.res_phase << ' '
         << int(r.dec.valid) << ' ' << r.dec.beat;
     if (r.beat.valid)
@@ -412,7 +490,7 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
         out << ' ' << A::real(r.dec.decision[i].re) << ' ' << A::real(r.dec.decision[i].im) << ' '
             << A::real(r.dec.phasor[i].re) << ' ' << A::real(r.dec.phasor[i].im);
     }
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -465,7 +543,7 @@ static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
       out << " t";
       for (auto& t : result.taps.tap) out << ' ' << A::real(t.re) << ' ' << A::real(t.im);
     }
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -478,6 +556,7 @@ static int run_ted(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     BinBeat bins;
     int valid, state, threshold;
+    const bool restart = read_restart(fields);
     fields >> valid >> bins.bank >> bins.offset >> state >> threshold;
     bins.valid = valid;
     bins.bins.resize(2 * config.nfft);
@@ -487,11 +566,12 @@ static int run_ted(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
     auto r = ted.step(bins, state, threshold);
+    if (restart) ted.restart();
     out << int(r.word.valid) << ' ' << r.word.mu << ' ' << r.word.step << ' ' << int(r.tone_valid) << ' ' << r.tone
         << ' ' << r.tone_bank << ' ' << int(r.tim_lock) << ' ' << int(r.tim_loss);
     // detector angle of this clock's bins, for the timing-phase check
     if (bins.valid) out << ' ' << ted_detect(bins, config.nfft).angle;
-    out << '\n';
+    end_line(out);
   }
   return 0;
 }
@@ -507,10 +587,20 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[i], "float") == 0) use_float = true;
     if (std::strncmp(argv[i], "nfft=", 5) == 0) config.nfft = std::atoi(argv[i] + 5);
     if (std::strcmp(argv[i], "nocdc") == 0) config.cdc_en = false;
+    if (std::strcmp(argv[i], "noqam64") == 0) config.qam64_en = false;
+    if (std::strcmp(argv[i], "restart") == 0) g_restart = true;
+    if (std::strcmp(argv[i], "modfield") == 0) g_mod_field = true;
+    if (std::strcmp(argv[i], "full") == 0) g_full = true;
+    if (std::strcmp(argv[i], "nosnap") == 0) g_snapshot = false;
   }
-  std::ifstream in(argv[4]);
-  std::ofstream out(argv[5]);
-  if (!in || !out) {
+  std::ifstream in_file;
+  std::ofstream out_file;
+  if (std::strcmp(argv[4], "-") != 0) in_file.open(argv[4]);
+  if (std::strcmp(argv[5], "-") != 0) out_file.open(argv[5]);
+  std::istream& in = in_file.is_open() ? static_cast<std::istream&>(in_file) : std::cin;
+  std::ostream& out = out_file.is_open() ? static_cast<std::ostream&>(out_file) : std::cout;
+  g_flush = !out_file.is_open();
+  if ((std::strcmp(argv[4], "-") != 0 && !in_file) || (std::strcmp(argv[5], "-") != 0 && !out_file)) {
     std::fprintf(stderr, "dvk_unit: cannot open files\n");
     return 1;
   }
@@ -525,6 +615,7 @@ int main(int argc, char** argv) {
   if (unit == "mup") return use_float ? run_mup<Float>(config, in, out) : run_mup<Fixed>(config, in, out);
   if (unit == "ted") return run_ted(config, in, out);
   if (unit == "meq") return use_float ? run_meq<Float>(config, in, out) : run_meq<Fixed>(config, in, out);
+  if (unit == "gearbox") return run_gearbox(config, in, out);
   if (unit == "rsm") return use_float ? run_rsm<Float>(config, in, out) : run_rsm<Fixed>(config, in, out);
   if (unit == "fe") return use_float ? run_fe<Float>(config, in, out) : run_fe<Fixed>(config, in, out);
   return usage();
