@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""CPR unit test against the model: random channels and directed unwrap steps."""
+"""CPR unit test against the reference model: random channels and directed unwrap steps."""
 import math
 import os
 import subprocess
@@ -9,11 +9,15 @@ import numpy as np
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import cpr_model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import cpr_stim  # noqa: E402
+import refmodel  # noqa: E402
 
 SPC = int(os.environ.get("SPC", "8"))
 SEED = int(os.environ.get("SEED", "1"))
 BUILD = os.path.join(os.environ.get("BUILD", "build"), "cpr")
+# phase-search widths built and run; the mutant runner takes 32 only
+PHASES = [int(v) for v in os.environ.get("CPR_PHASES", "32 16").split()]
 TESTS = 32
 GRAD = min(SPC, 16)
 BEATS = 1500
@@ -55,7 +59,7 @@ def build_command(tests):
 
 def build():
     # both phase-search widths side by side
-    jobs = {tests: build_command(tests) for tests in (32, 16)}
+    jobs = {tests: build_command(tests) for tests in PHASES}
     procs = {tests: subprocess.Popen(cmd, stdout=subprocess.DEVNULL)
              for tests, (cmd, _) in jobs.items()}
     for tests, proc in procs.items():
@@ -72,8 +76,8 @@ def hexword(values, width):
 
 
 def symbols(rng, mod, count):
-    m = cpr_model.LEVEL_BITS[mod]
-    d = cpr_model.GRID[mod]
+    m = cpr_stim.LEVEL_BITS[mod]
+    d = cpr_stim.GRID[mod]
     li = rng.integers(0, 1 << m, size=count)
     lq = rng.integers(0, 1 << m, size=count)
     return ((2 * li - ((1 << m) - 1)) * d + 1j * (2 * lq - ((1 << m) - 1)) * d), li, lq
@@ -98,7 +102,7 @@ def scenario(rng, mod):
         y_q = np.clip(np.round(np.imag(y)), -512, 511)
         rx[:, pol, :] = (y_i + 1j * y_q).reshape(BEATS, SPC)
     addr = rng.integers(0, 1024, size=(BEATS, GRAD))
-    phasors = cpr_model.COS[addr] - 1j * cpr_model.SIN[addr]
+    phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
     suspects = (rng.random(BEATS) < 0.02).astype(int)
     return tx, li, lq, rx, phasors, suspects, sigma
 
@@ -154,6 +158,33 @@ def complex_words(word, count, width):
     return np.array([parts[2 * k] + 1j * parts[2 * k + 1] for k in range(count)])
 
 
+def model_outputs(stim, mod, tests, name):
+    """Main and decision outputs of the C++ model keyed by clock, from the testbench's own stimulus file."""
+    lines = []
+    with open(stim) as handle:
+        for text in handle:
+            rst, restart, _, valid, suspect, beat, data, phasor = text.split()
+            sym = unpack(int(data, 16), 4 * SPC, 10)
+            ph = unpack(int(phasor, 16), 2 * GRAD, 12)
+            lines.append(f"{int(restart, 16)} {int(valid, 16)} {int(beat, 16)} {int(suspect, 16)} "
+                         + " ".join(str(v) for v in sym + ph))
+    options = ["restart"] + ([] if tests == 32 else ["noqam64"])
+    main, dec = {}, {}
+    for cycle, f in enumerate(refmodel.run("cpr", SPC, mod, lines, options, os.path.join(BUILD, name))):
+        values = f
+        if values[0] == "1":
+            d_at = values.index("d") if "d" in values else len(values)
+            sym = [int(v) for v in values[6:d_at]]
+            out = np.array([sym[2 * k] + 1j * sym[2 * k + 1] for k in range(2 * SPC)]).reshape(2, SPC)
+            main[cycle] = (int(values[1]), int(values[2]), int(values[3]) & 0xFFFF, out)
+        if values[4] == "1":
+            d = [int(v) for v in values[values.index("d") + 1:]]
+            dd = np.array([d[4 * k] + 1j * d[4 * k + 1] for k in range(2 * GRAD)]).reshape(2, GRAD)
+            ph = np.array([d[4 * k + 2] + 1j * d[4 * k + 3] for k in range(2 * GRAD)]).reshape(2, GRAD)
+            dec[cycle] = (int(values[5]), dd, ph)
+    return main, dec
+
+
 def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests):
     beats = rx.shape[0]
     stim = os.path.join(BUILD, f"stim_{name}.txt")
@@ -162,23 +193,23 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests):
     subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=100000"], check=True,
                    stdout=subprocess.DEVNULL)
     lat_dec, lat_main = latencies(tests)
+    exp_main, exp_dec = model_outputs(stim, mod, tests, name)
+    # beat index of every output: outputs after the restart start again from the restart beat
     main, dec = {}, {}
-    expect_main, expect_dec = {}, {}
-    segments = ((0, restart), (restart, beats)) if restart is not None else ((0, beats),)
-    for first, last in segments:
-        beat_nums = [m % (8192 // SPC) for m in range(last - first)]
-        seg_main, seg_dec, ahead, ahead_dec = cpr_model.run(
-            rx[first:last], phasors[first:last], suspects[first:last], beat_nums, mod, SPC, tests)
-        for m, value in seg_main.items():
-            cycle = arrival[first + m + ahead] + lat_main
-            if first > 0 or restart_clock is None or cycle <= restart_clock:
-                main[first + m] = value
-                expect_main[first + m] = cycle
-        for m, value in seg_dec.items():
-            cycle = arrival[first + m + ahead_dec] + lat_dec
-            if first > 0 or restart_clock is None or cycle <= restart_clock:
-                dec[first + m] = value
-                expect_dec[first + m] = cycle
+    for rows, table in ((exp_main, main), (exp_dec, dec)):
+        count = {0: 0, 1: 0}
+        for cycle in sorted(rows):
+            after = int(restart_clock is not None and cycle > restart_clock)
+            first = restart if after else 0
+            table[first + count[after]] = (cycle, rows[cycle])
+            count[after] += 1
+    # the model's latency against the chapter's, before any restart
+    ahead = -(-16 // SPC)
+    ahead_dec = (GRAD + 15) // SPC
+    late = [m for m, (cycle, _) in main.items()
+            if (restart is None or m < restart) and cycle != arrival[m + ahead] + lat_main]
+    late += [m for m, (cycle, _) in dec.items()
+             if (restart is None or m < restart) and cycle != arrival[m + ahead_dec] + lat_dec]
     got_main, got_dec = {}, {}
     with open(resp) as handle:
         for line in handle:
@@ -190,12 +221,14 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests):
             if f[6] == "1":
                 got_dec[cycle] = (int(f[7], 16), int(f[8], 16), int(f[9], 16))
     fails = 0
+    if late:
+        print(f"{name}: {len(late)} model outputs away from the chapter's latency, first beat {late[0]}")
+        fails += 1
     if len(got_main) != len(main) or len(got_dec) != len(dec):
         print(f"{name}: count main {len(got_main)}/{len(main)} dec {len(got_dec)}/{len(dec)}")
         fails += 1
     outputs = {}
-    for m, (out, bnum, susp, res) in main.items():
-        cycle = expect_main[m]
+    for m, (cycle, (bnum, susp, res, out)) in main.items():
         g = got_main.get(cycle)
         if g is None:
             if fails < 5:
@@ -211,8 +244,7 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests):
                 print(f"{name}: main beat {m} differs: beat {g[0]}/{bnum} suspect {g[1]}/{susp}"
                       f" res {g[4]:x}/{res:x} data equal {np.array_equal(data, out)}")
             fails += 1
-    for m, (dd, ph, bnum) in dec.items():
-        cycle = expect_dec[m]
+    for m, (cycle, (bnum, dd, ph)) in dec.items():
         g = got_dec.get(cycle)
         if g is None:
             if fails < 5:
@@ -246,13 +278,13 @@ def check_mod(binary, mod, rng):
             yr = y * (1j ** quadrant)
             yi = np.round(np.real(yr)).astype(np.int64)
             yq = np.round(np.imag(yr)).astype(np.int64)
-            di, _ = cpr_model.slice_dim(yi, mod)
-            dq, _ = cpr_model.slice_dim(yq, mod)
+            di, _ = cpr_stim.slice_dim(yi, mod)
+            dq, _ = cpr_stim.slice_dim(yq, mod)
             err = int(np.sum((di != li[pol][sel]) | (dq != lq[pol][sel])))
             best_err = min(best_err, err)
         worst = max(worst, best_err / n)
-    m_bits = cpr_model.LEVEL_BITS[mod]
-    p_dim = 2 * (1 - 2.0 ** -m_bits) * q_func(cpr_model.GRID[mod] / sigma)
+    m_bits = cpr_stim.LEVEL_BITS[mod]
+    p_dim = 2 * (1 - 2.0 ** -m_bits) * q_func(cpr_stim.GRID[mod] / sigma)
     theory = 1 - (1 - p_dim) ** 2
     bound = 2 * theory + 2e-3
     if worst > bound:
@@ -262,7 +294,7 @@ def check_mod(binary, mod, rng):
     # unwrapping across beats must have happened
     quads = []
     for m in kept:
-        quads.append(main[m][3])
+        quads.append(main[m][1][2])
     turns = np.array(quads, dtype=np.int64)
     steps = np.abs(((np.diff(turns) + 32768) % 65536) - 32768)
     wraps = int(np.sum(np.diff(turns >> 14) % 4 != 0))
@@ -279,7 +311,7 @@ def probe_symbols(tests):
     # QPSK symbols whose own first minimum is at test phase b
     grid = np.arange(-510, 511, 3)
     x_i, x_q = (v.ravel() for v in np.meshgrid(grid, grid))
-    d, _, _ = cpr_model.metric(x_i, x_q, 0, tests)
+    d, _, _ = cpr_stim.metric(x_i, x_q, 0, tests)
     first = np.argmin(d, axis=1)
     probes = []
     for b in range(tests):
@@ -316,7 +348,7 @@ def directed_beats(tests, rng):
     count = lead + 33 * len(plan) + 16 * SPC
     beats = -(-count // SPC)
     small = rng.integers(-40, 41, size=(2, beats * SPC, 2))
-    d, _, _ = cpr_model.metric(small[..., 0].ravel(), small[..., 1].ravel(), 0, tests)
+    d, _, _ = cpr_stim.metric(small[..., 0].ravel(), small[..., 1].ravel(), 0, tests)
     if np.any(d != 63):
         raise RuntimeError("small symbol with a distance below 63")
     x = small[..., 0] + 1j * small[..., 1]
@@ -332,22 +364,32 @@ def check_directed(binary, tests, rng):
     rx = directed_beats(tests, rng)
     beats = rx.shape[0]
     addr = rng.integers(0, 1024, size=(beats, GRAD))
-    phasors = cpr_model.COS[addr] - 1j * cpr_model.SIN[addr]
+    phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
     suspects = np.zeros(beats, dtype=int)
-    fails, _, main, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, None, tests)
+    fails, _, main, dec = simulate(binary, name, 0, rx, phasors, suspects, rng, None, tests)
+    if GRAD != SPC:
+        print(f"{name}: the winners are read from the decision lanes, which cover every lane only up to P=16")
+        return fails + 1
 
-    # the model's own winners must show every step at every lane
+    # the model's winners, read back from its decision phasors, must show every step at every lane
     wanted = (-half - 1, -half, -half + 1, half - 1, half, half + 1)
     seen = {}
+    tc, ts = cpr_stim.test_phases(tests)
+    rot_re = cpr_stim.rnd_sat(np.real(phasors)[..., None] * tc + np.imag(phasors)[..., None] * ts, 10, 12)
+    rot_im = cpr_stim.rnd_sat(np.imag(phasors)[..., None] * tc - np.real(phasors)[..., None] * ts, 10, 12)
     wraps = 0
     for pol in range(2):
-        x = rx[:, pol, :].reshape(-1)
-        d, _, _ = cpr_model.metric(np.real(x).astype(np.int64), np.imag(x).astype(np.int64), 0,
-                                   tests)
-        best = cpr_model.window_best(d)[: len(main) * SPC]
-        quad = cpr_model.unwrap(best, SPC, tests)
-        wraps += int(np.sum(np.diff(quad) != 0))
+        best = []
+        for m in range(min(len(main), len(dec))):
+            ph = dec[m][1][2][pol]
+            for j in range(SPC):
+                match = np.nonzero((rot_re[m, j] == ph[j].real) & (rot_im[m, j] == ph[j].imag))[0]
+                best.append(int(match[0]) if len(match) == 1 else -1)
+        if min(best) < 0:
+            print(f"{name}: a decision phasor of the model matches no single test phase")
+            fails += 1
         steps = np.diff(np.concatenate([[half], best]))
+        wraps += int(np.sum(np.abs(steps) > half))
         for j, step in enumerate(steps):
             if step in wanted:
                 seen.setdefault((int(step), j % SPC), 0)
@@ -371,7 +413,7 @@ def check_restart(binary, tests, rng, restart):
     rx = directed_beats(tests, rng)
     beats = rx.shape[0]
     addr = rng.integers(0, 1024, size=(beats, GRAD))
-    phasors = cpr_model.COS[addr] - 1j * cpr_model.SIN[addr]
+    phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
     suspects = np.zeros(beats, dtype=int)
     fails, _, main, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, restart, tests)
     after = sum(1 for m in main if m >= restart)
@@ -389,12 +431,18 @@ def main():
         binaries = {32: os.environ["CPR_BIN"], 16: os.environ.get("CPR_BIN16")}
     else:
         binaries = build()
+    if 32 not in binaries:
+        print("FAIL cpr: the B=32 build is needed for every check")
+        return 1
     rng = np.random.default_rng(SEED)
     fails = 0
     for mod in (0, 1, 2):
         fails += check_mod(binaries[32], mod, rng)
     for tests in (32, 16):
-        if binaries[tests] is None:
+        if tests not in PHASES:
+            print(f"directed_B{tests}: not run, CPR_PHASES={' '.join(map(str, PHASES))}")
+            continue
+        if binaries.get(tests) is None:
             print(f"directed_B{tests}: no testbench binary given")
             fails += 1
             continue
@@ -403,7 +451,7 @@ def main():
     # restarts swept over the first quadrant crossings of the step plan
     for restart in range(28, 40):
         fails += check_restart(binaries[32], 32, rng, restart)
-    for tests in (32, 16):
+    for tests in PHASES:
         lat_dec, lat_main = latencies(tests)
         print(f"latency at P={SPC}, B={tests}: decisions {lat_dec}, main {lat_main} clocks")
     if fails:

@@ -35,6 +35,8 @@ module tb_cpr;
   wire [DPH_BUS-1:0] d_phasor;
   wire r_valid;
   wire [15:0] r_phase;
+  // not compared until the model has slip correction
+  wire [3:0] m_turn;
 
   dvk_cpr #(
       .SPC(SPC),
@@ -56,11 +58,15 @@ module tb_cpr;
       .s_tb_swap    (1'b0),
       .s_tb_conj    (2'd0),
       .s_tb_sync    (2'd0),
+      .s_slip_valid (1'b0),
+      .s_slip_pol   (1'b0),
+      .s_slip_turn  (2'd0),
       .m_sym_valid  (m_valid),
       .m_sym_data   (m_data),
       .m_sym_beat   (m_beat),
       .m_sym_suspect(m_suspect),
       .m_sym_mode   (m_mode),
+      .m_sym_turn   (m_turn),
       .m_dec_valid  (d_valid),
       .m_dec_beat   (d_beat),
       .m_dec_data   (d_data),

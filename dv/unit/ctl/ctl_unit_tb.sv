@@ -656,6 +656,33 @@ module ctl_unit_tb;
     check(cfg_foe_len == act_foe && cfg_pa_len == act_pa, "cfg_foe/pa");
   end
 
+  // replay trace for the reference model
+  // Inputs and outputs are written as they stand in each clock, in the order the model's unit
+  // driver reads its inputs, so the replay compares the C++ model with the RTL clock by clock.
+  int trace_fd = 0;
+  string trace_name;
+
+  initial begin
+    if ($value$plusargs("trace=%s", trace_name)) trace_fd = $fopen(trace_name, "w");
+  end
+
+  always @(negedge clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", rst_n,
+              psel, penable, pwrite, paddr, pwdata, {
+              gb_overflow, frm_slip, frm_degen, frm_loss, frm_sync, fo_done, eq_conv, tim_loss,
+              tim_lock, cd_fail, cd_done, fe_settled, los}, $signed(fo_est), $signed(cd_est),
+              mon_valid, sig_pow, noise_var, fe_clip[0], fe_clip[1], fe_clip[2], fe_clip[3]);
+      $fwrite(trace_fd, " | %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", prdata, pready,
+              pslverr, irq, seq_state, force_erase, acq_restart, clip_clear, cfg_mod, cfg_cd_mode,
+              cfg_cd_span, cfg_skew, cfg_los_level);
+    end
+  end
+
+  final begin
+    if (trace_fd != 0) $fclose(trace_fd);
+  end
+
   // APB driver
 
   int last_action = 0;

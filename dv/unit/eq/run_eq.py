@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Drive the MEQ/MUP testbench and check its results against eq_model."""
+"""Drive the MEQ/MUP testbench and check its results against the reference model."""
 import argparse
 import os
 import subprocess
@@ -12,7 +12,10 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import eq_model as em  # noqa: E402
+import eq_stim as em  # noqa: E402
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import refmodel  # noqa: E402
 
 STATE_CMA = "cma"
 STATE_RDE = "rde"
@@ -74,17 +77,59 @@ def read_trace(path):
         return [[int(x) for x in line.split()] for line in handle]
 
 
-def check_flag(trace, out, mod, spc, tag):
-    """Compare eq_conv clock by clock with the model of the flag."""
+def slicer(v, mod):
+    """The testbench's ideal slicer, which makes the decisions it feeds back."""
+    grid = em.GRID[mod]
+    levels = em.ORDER[mod]
+    idx = max(0, min(levels - 1, int(np.floor(v / (2.0 * grid) + levels / 2.0))))
+    return (2 * idx - (levels - 1)) * grid
+
+
+def check_loop(inp, out, trace, mod, spc, tag, work):
+    """MEQ and MUP of the C++ model in closed loop over the traced clocks, fed with the testbench's
+    pairs, states, restarts and decisions. Every output beat and eq_conv must match clock by clock."""
+    grad = min(spc, 16)
+    with open(inp) as handle:
+        pair_lines = [line.split() for line in handle]
     clocks, beats, _, data = read_output(out, spc)
-    # output lines carry the clock relative to the first input line, 11 before the trace's
-    outputs = {int(c) + 11: (int(b), d) for c, b, d in zip(clocks, beats, data)}
-    expect = em.conv_flag(trace, outputs, mod, spc)
-    got = [row[7] == 1 for row in trace]
-    bad = [row[0] for row, e, g in zip(trace, expect, got) if e != g]
-    print("flag %s: %d clocks, %d clocks with eq_conv set, %d mismatches with the model%s" % (
-        tag, len(trace), sum(got), len(bad), (", first at clock %d" % bad[0]) if bad else ""))
-    return not bad
+    # an output line's clock is 11 before the trace's
+    rtl_out = {int(c) + 11: (int(b), d) for c, b, d in zip(clocks, beats, data)}
+    first = next(index for index, row in enumerate(trace) if row[1])
+    idle = " ".join(["0 0"] * (4 * spc))
+    stored = {}
+    lines = []
+    for row in trace[first:]:
+        cycle, _, restart, state, _, dec_valid, dec_beat = row[:7]
+        k = cycle - 11
+        valid, pairs = (int(pair_lines[k][0]), " ".join(pair_lines[k][2:])) if 0 <= k < len(pair_lines) else (0, idle)
+        decision = []
+        y = stored.get(dec_beat) if dec_valid else None
+        for p in range(2):
+            for n in range(grad):
+                d = (slicer(y[p, n].real, mod), slicer(y[p, n].imag, mod)) if y is not None else (0, 0)
+                decision.append("%d %d 1024 0" % d)
+        if cycle in rtl_out:
+            stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
+        lines.append("%d %d %d %d %d %s %s" % (valid, state, restart, dec_valid, dec_beat, pairs, " ".join(decision)))
+    rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(work, tag))
+    flag_bad, beat_bad = [], []
+    for row, f in zip(trace[first:], rows):
+        cycle, conv = row[0], row[7]
+        if int(f[3]) != conv:
+            flag_bad.append(cycle)
+        model_valid = f[0] == "1"
+        if model_valid or cycle in rtl_out:
+            same = model_valid and cycle in rtl_out and int(f[1]) == rtl_out[cycle][0]
+            if same:
+                values = [int(v) for v in f[5:f.index("t")] if v != "t"] if "t" in f else [int(v) for v in f[5:]]
+                sym = (np.array(values[0::2]) + 1j * np.array(values[1::2])).reshape(2, spc)
+                same = np.array_equal(sym, rtl_out[cycle][1])
+            if not same:
+                beat_bad.append(cycle)
+    print("loop %s: %d clocks against the model, eq_conv differs in %d%s, output beats differ in %d%s" % (
+        tag, len(rows), len(flag_bad), (" (first at clock %d)" % flag_bad[0]) if flag_bad else "",
+        len(beat_bad), (" (first at clock %d)" % beat_bad[0]) if beat_bad else ""))
+    return not flag_bad and not beat_bad
 
 
 def window_snr(y, sym, first_out, count, spc):
@@ -125,7 +170,7 @@ def run_tb(binary, work, tag, plus):
 
 def check_exact(args):
     """Fixed random taps and offsets, idle beats and suspect bits: every
-    output beat must match the fixed-point model bit for bit."""
+    output beat must match the C++ model bit for bit and clock for clock."""
     spc = args.spc
     hbeats = -(-23 // (2 * spc))
     ok = True
@@ -153,41 +198,37 @@ def check_exact(args):
                          "+restart=%d" % restart])
         clocks, beats, sus, data = read_output(out, spc)
 
-        # model over the valid beats only; a restart drops its own beat and
-        # every beat in flight, then refills the history
-        vidx = np.nonzero(valid)[0]
-        if restart >= 0:
-            pre = vidx[vidx < restart]
-            pre_out = [b for b in pre[hbeats:] if b + 7 <= restart]
-            npre = int(np.sum(clocks <= restart))
-            rxp = np.concatenate([rx[:, b * 2 * spc:(b + 1) * 2 * spc] for b in pre], axis=1)
-            refp = em.meq_beats(rxp, taps, offset, spc)
-            pre_ok = npre == len(pre_out) and all(
-                np.array_equal(data[i], refp[:, i * spc:(i + 1) * spc]) for i in range(npre))
-            print("exact restart: %d beats before the restart, expected %d: %s" % (
-                npre, len(pre_out), "ok" if pre_ok else "FAIL"))
-            ok = ok and pre_ok
-            clocks, beats, sus, data = clocks[npre:], beats[npre:], sus[npre:], data[npre:]
-            vidx = vidx[vidx > restart]
-        rxv = np.concatenate([rx[:, b * 2 * spc:(b + 1) * 2 * spc] for b in vidx], axis=1)
-        ref = em.meq_beats(rxv, taps, offset, spc)
-        nout = len(vidx) - hbeats
-        sus_ref = [int(any(suspect[vidx[i - h]] for h in range(hbeats + 1))) for i in range(hbeats, len(vidx))]
-        lat = [clocks[i] - vidx[hbeats + i] for i in range(min(nout, len(clocks)))]
+        # the C++ model clock by clock over the same lines, taps loaded before the first beat
+        tap_text = " ".join("%d %d" % (int(taps[f, k].real), int(taps[f, k].imag)) for f in range(4) for k in range(15))
+        lines = []
+        for b in range(nbeat + 20):
+            parts = []
+            for p in range(2):
+                seg = rx[p, b * 2 * spc:(b + 1) * 2 * spc] if b < nbeat else np.zeros(2 * spc)
+                parts += ["%d %d" % (int(z.real), int(z.imag)) for z in seg]
+            v = int(valid[b]) if b < nbeat else 0
+            u = int(suspect[b]) if b < nbeat else 0
+            lines.append("%d %d %d 1 %d %s %s" % (int(b == restart), v, u, offset, tap_text, " ".join(parts)))
+        rows = refmodel.run("meq", spc, 0, lines, ["restart"], args.work)
+        expect = []
+        for clock, f in enumerate(rows):
+            if f[0] == "1":
+                values = [int(x) for x in f[3:f.index("w")]]
+                sym = np.array(values[0::2]) + 1j * np.array(values[1::2])
+                expect.append((clock, int(f[2]), int(f[1]), sym.reshape(2, spc)))
         mism = 0
-        if len(data) != nout:
-            print("exact %d: %d output beats, expected %d" % (case, len(data), nout))
+        if len(data) != len(expect):
+            print("exact %d: %d output beats, the model gives %d" % (case, len(data), len(expect)))
             ok = False
             continue
-        for i in range(nout):
-            if not np.array_equal(data[i], ref[:, i * spc:(i + 1) * spc]):
+        for i, (clock, bnum, susp, sym) in enumerate(expect):
+            if not np.array_equal(data[i], sym) or beats[i] != bnum or sus[i] != susp or clocks[i] != clock:
                 mism += 1
-            if beats[i] != i % (8192 // spc) or sus[i] != sus_ref[i]:
-                mism += 1
-        lat_ok = all(x == 7 for x in lat)
-        print("exact offset %+d%s: %d beats, %d mismatches, latency %s" % (
-            offset, " after restart" if restart >= 0 else "", nout, mism, sorted(set(lat))))
-        ok = ok and mism == 0 and lat_ok
+        vidx = np.nonzero(valid)[0]
+        lat = sorted(set(int(c) - int(v) for c, v in zip(clocks, vidx[hbeats:]))) if restart < 0 else "not taken"
+        print("exact offset %+d%s: %d beats, %d mismatches with the model, latency %s" % (
+            offset, " after restart" if restart >= 0 else "", len(expect), mism, lat))
+        ok = ok and mism == 0 and (restart >= 0 or lat == [MEQ_MULT_TO_OUT + 1])
     return ok
 
 
@@ -220,7 +261,7 @@ def check_conv(args):
 
         # flag against its model, then against the equalizer's real state
         trace = read_trace(trace_path)
-        flag_ok = check_flag(trace, out, mod, spc, name)
+        flag_ok = check_loop(inp, out, trace, mod, spc, name, args.work)
         conv_at = {row[0]: row[7] for row in trace}
         flag = np.array([conv_at.get(int(c) + 11, 0) for c in clocks])
         phases = [("cma", 0, ncma)]
@@ -304,7 +345,7 @@ def check_fallback(args):
                     ["+in=" + inp, "+mod=0", "+cma=1000000", "+fallback=700",
                      "+maxcycles=%d" % (nbeat + 1000), "+trace=" + trace_path])
     trace = read_trace(trace_path)
-    ok = check_flag(trace, out, mod, spc, "fallback")
+    ok = check_loop(inp, out, trace, mod, spc, "fallback", args.work)
     changes = [i for i in range(1, len(trace)) if trace[i][3] != trace[i - 1][3] and trace[i][1]]
     late = [trace[i][0] for i in changes if i + 3 < len(trace) and trace[i + 3][7]]
     was_set = [trace[i][0] for i in changes if trace[i - 1][7]]
@@ -346,7 +387,7 @@ def check_pairing(args):
 
 def measure_latency(args, mode):
     """Probe beats hold a constellation point on every on-time sample, so
-    their error is zero. An impulse covers exactly the centre samples of the
+    their error is close to zero. An impulse covers exactly the centre samples of the
     gradient lanes of beat `start`, so that beat is the first with a large
     gradient. The first later probe whose output moves shows the loop latency
     in clocks, because one beat is presented per clock."""
@@ -355,7 +396,9 @@ def measure_latency(args, mode):
     nbeat = 70
     start = 30
     rx = np.zeros((2, 2 * spc * nbeat), complex)
-    rx[:, 0::2] = 64 + 64j
+    # The RDE error adds a quarter of the CMA term, so its probe sits at 66+66j (output 132+132j),
+    # where that error is about -3 as the CMA one is at 64+64j.
+    rx[:, 0::2] = 66 + 66j if mode == STATE_RDE else 64 + 64j
     first = 2 * spc * start - 12
     rx[:, first:first + 2 * grad] = 200 + 150j
     inp = os.path.join(args.work, "lat_%s.in" % mode)

@@ -49,6 +49,9 @@ module tb_eq #(
   wire win_valid;
   wire [WIN_W-1:0] win_data;
   wire [DVK_BEAT_W-1:0] win_beat;
+  wire [2:0] win_offset;
+  wire tap_limit;
+  wire reseed_event;
 
   reg dec_valid = 1'b0;
   reg [DVK_BEAT_W-1:0] dec_beat = '0;
@@ -74,31 +77,38 @@ module tb_eq #(
       .m_sym_suspect (sym_suspect),
       .m_win_valid   (win_valid),
       .m_win_data    (win_data),
-      .m_win_beat    (win_beat)
+      .m_win_beat    (win_beat),
+      .m_win_offset  (win_offset)
   );
 
   dvk_mup #(
       .SPC(SPC)
   ) u_mup (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .acq_restart (acq_restart),
-      .seq_state   (seq_state),
-      .cfg_mod     (cfg_mod),
-      .s_sym_valid (sym_valid),
-      .s_sym_data  (sym_data),
-      .s_sym_beat  (sym_beat),
-      .s_win_valid (win_valid),
-      .s_win_data  (win_data),
-      .s_win_beat  (win_beat),
-      .s_dec_valid (dec_valid),
-      .s_dec_beat  (dec_beat),
-      .s_dec_data  (dec_data),
-      .s_dec_phasor(dec_phasor),
-      .m_tap_valid (mup_tap_valid),
-      .m_tap_data  (mup_tap_data),
-      .m_tap_offset(mup_tap_offset),
-      .eq_conv     (eq_conv)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .acq_restart    (acq_restart),
+      .seq_state      (seq_state),
+      .cfg_mod        (cfg_mod),
+      .s_sym_valid    (sym_valid),
+      .s_sym_data     (sym_data),
+      .s_sym_beat     (sym_beat),
+      .s_win_valid    (win_valid),
+      .s_win_data     (win_data),
+      .s_win_beat     (win_beat),
+      .s_win_offset   (win_offset),
+      .s_dec_valid    (dec_valid),
+      .s_dec_beat     (dec_beat),
+      .s_dec_data     (dec_data),
+      .s_dec_phasor   (dec_phasor),
+      .m_tap_valid    (mup_tap_valid),
+      .m_tap_data     (mup_tap_data),
+      .m_tap_offset   (mup_tap_offset),
+      .eq_conv        (eq_conv),
+      // recentering and re-seed stay off until the model has them
+      .cfg_recentre_en(1'b0),
+      .cfg_reseed_en  (1'b0),
+      .tap_limit      (tap_limit),
+      .reseed_event   (reseed_event)
   );
 
   function automatic integer sext(input [DVK_SYM_W-1:0] v);

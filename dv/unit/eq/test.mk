@@ -1,9 +1,9 @@
-# MEQ/MUP unit tests: convergence and bit-exact filter (eq), loop latency (eq_latency)
+# MEQ/MUP unit tests: convergence and the filter bit-exact against the reference model (eq), loop latency (eq_latency)
 
 UNIT_TESTS += eq eq_latency
 
 EQ_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_meq_tree.v rtl/dvk_meq_lane.v rtl/dvk_meq.v \
-	rtl/dvk_mup_err.v rtl/dvk_mup_tap.v rtl/dvk_mup.v
+	rtl/dvk_mup_err.v rtl/dvk_mup_tap.v rtl/dvk_ram_1r1w.v rtl/dvk_mup_track.v rtl/dvk_mup_centre.v rtl/dvk_mup.v
 EQ_SVA := dv/sva/dvk_meq_sva.sv dv/sva/dvk_mup_sva.sv
 # Flat build: hierarchical blocks were verilated but the top still carried
 # the full lane code, so they only added time.
@@ -14,13 +14,20 @@ $(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(E
 	$(VERILATOR) $(EQ_VFLAGS) -GSPC=$(EQ_SPC) --top-module tb_eq --Mdir $(@D) -o Vtb_eq \
 	  $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
+unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit)
+
 .PHONY: test-eq test-eq_latency
 # both tests share the SPC=8 build, so it is made under a lock
+# At SPC=4 the history takes three beats, so its count is exercised. That build runs while the
+# SPC=8 cases do.
 test-eq:
-	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
-	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) exact pairing conv fallback
-	# at SPC=4 the history takes three beats, so its count is exercised
-	$(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq
+	$(unit_model)
+	mkdir -p $(BUILD)/eq $(BUILD)/eq_spc4; rm -f $(BUILD)/eq_spc4/make.rc
+	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
+	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
+	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) \
+	    exact pairing conv fallback; rc=$$?; wait; \
+	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; [ $$rc = 0 ]
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) exact
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """FOE unit test: coarse estimates across +-Rs/8, fine loop updates, +-Rs/4
-corrections and a restart, compared clock by clock with the model."""
+corrections and a restart, compared clock by clock with the reference model."""
 import math
 import os
 import subprocess
@@ -9,8 +9,8 @@ import sys
 import numpy as np
 
 sys.dont_write_bytecode = True
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import foe_model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import refmodel  # noqa: E402
 
 SPC = int(os.environ.get("SPC", "8"))
 SEED = int(os.environ.get("SEED", "1"))
@@ -35,6 +35,32 @@ def build():
     cmd += rtl + ["dv/sva/dvk_foe_sva.sv", "dv/unit/foe/tb_foe.sv"]
     subprocess.run(cmd, check=True, stdout=subprocess.DEVNULL)
     return os.path.join(obj, "tb_foe")
+
+
+def signed(v, width):
+    v &= (1 << width) - 1
+    return v - (1 << width) if v >> (width - 1) else v
+
+
+def model_rows(rows):
+    """Outputs of every clock from the C++ model: (beat, suspect, symbols, phasors) or None, fo_est, fo_done."""
+    lines = []
+    for r in rows:
+        symbols = r["symbols"] or [(0, 0)] * (2 * SPC)
+        lines.append(f"{r['restart']} {r['valid']} {r['beat']} {r['suspect']} {r['seq']} {r['len']} {r['res_valid']} "
+                     f"{signed(r['res'], 16)} {r['fcorr']} {r['sign']} " + " ".join(f"{i} {q}" for i, q in symbols))
+    result = []
+    for f in refmodel.run("foe", SPC, 0, lines, ["restart", "full"], BUILD):
+        valid, fo_est, fo_done = int(f[0]), int(f[1]), int(f[2])
+        out = None
+        if valid:
+            p, b = f.index("p"), f.index("b")
+            sym = [int(v) for v in f[3:p]]
+            ph = [int(v) for v in f[p + 1:b]]
+            out = (int(f[b + 1]), int(f[b + 2]), [(sym[2 * k], sym[2 * k + 1]) for k in range(2 * SPC)],
+                   [(ph[2 * k], ph[2 * k + 1]) for k in range(GRAD)])
+        result.append((out, fo_est, fo_done))
+    return result
 
 
 def hexword(values, width):
@@ -111,6 +137,13 @@ def scenario(rng):
     for n in range(300):
         res = int(rng.integers(-3000, 3000)) if n % 3 == 0 else None
         st.row(seq=6, res=res)
+    # the trend's cut-off at |d| = 2^13 and the 16-bit wrap of d
+    for res in (0, 8192, 0, 8193, 0, -8192, 0, -8193, 32000, -32000):
+        st.row(seq=6, res=res)
+        st.row(seq=6)
+    # a state change between two words, so the next word has no trend
+    st.row(seq=5)
+    st.row(seq=6, res=2000)
     # corrections, one colliding with a residual word
     marks.append(("before_corr", 0, len(st.rows) - 1))
     st.row(seq=7, fcorr=0)
@@ -144,18 +177,15 @@ def main():
     st.write(stim)
     subprocess.run([binary, f"+in={stim}", f"+out={resp}", f"+max_cycles={len(st.rows) + 10}"],
                    check=True, stdout=subprocess.DEVNULL)
-    model = foe_model.Foe(SPC)
+    expected = model_rows(st.rows)
     with open(resp) as handle:
         got = [line.split() for line in handle]
     fails = 0
     est = {}
     for c, r in enumerate(st.rows):
-        out, fo_est, fo_done = model.clock(c, r["rst"], r["restart"], r["seq"], r["len"],
-                                           r["valid"], r["suspect"], r["beat"], r["symbols"],
-                                           r["res_valid"], foe_model.signed(r["res"], 16),
-                                           r["fcorr"], r["sign"])
+        out, fo_est, fo_done = expected[c]
         g = got[c]
-        g_est = foe_model.signed(int(g[6], 16), 20)
+        g_est = signed(int(g[6], 16), 20)
         est[c] = (g_est, fo_est, int(g[7]))
         ok = int(g[1]) == (out is not None) and g_est == fo_est and int(g[7]) == fo_done
         if ok and out is not None:
@@ -163,12 +193,10 @@ def main():
             data = []
             for k in range(2 * SPC):
                 v = (word >> (20 * k)) & 0xFFFFF
-                data.append((foe_model.signed(v, 10), foe_model.signed(v >> 10, 10)))
+                data.append((signed(v, 10), signed(v >> 10, 10)))
             pw = int(g[5], 16)
-            ph = [(foe_model.signed(pw >> (24 * k), 12), foe_model.signed(pw >> (24 * k + 12), 12))
-                  for k in range(GRAD)]
-            ok = (int(g[2], 16) == out[1] and int(g[3]) == out[2] and data == out[3]
-                  and ph == out[4])
+            ph = [(signed(pw >> (24 * k), 12), signed(pw >> (24 * k + 12), 12)) for k in range(GRAD)]
+            ok = (int(g[2], 16) == out[0] and int(g[3]) == out[1] and data == out[2] and ph == out[3])
         if not ok:
             if fails < 5:
                 print(f"clock {c}: mismatch, rtl {g[1:4]} est {g_est}/{fo_est} done {g[7]}/{fo_done}")

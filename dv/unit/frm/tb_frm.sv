@@ -34,6 +34,7 @@ module tb_frm;
   wire frm_loss;
   wire frm_degen;
   wire frm_slip;
+  wire m_slip_valid;
 
   dvk_frm #(
       .SPC(SPC)
@@ -48,6 +49,7 @@ module tb_frm;
       .s_sym_beat   (s_beat),
       .s_sym_suspect(s_suspect),
       .s_sym_mode   (s_mode),
+      .s_sym_turn   (4'd0),
       .m_frm_valid  (m_frm_valid),
       .m_frm_data   (m_frm_data),
       .m_frm_erase  (m_frm_erase),
@@ -63,7 +65,10 @@ module tb_frm;
       .frm_sync     (frm_sync),
       .frm_loss     (frm_loss),
       .frm_degen    (frm_degen),
-      .frm_slip     (frm_slip)
+      .frm_slip     (frm_slip),
+      .m_slip_valid (m_slip_valid),
+      .m_slip_pol   (),
+      .m_slip_turn  ()
   );
 
   always #5 clk = ~clk;
@@ -89,9 +94,9 @@ module tb_frm;
       $display("FAIL frm: watchdog at cycle %0d", cycle);
       $finish;
     end
-    if (frm_slip !== 1'b0) begin
+    if (frm_slip !== 1'b0 || m_slip_valid !== 1'b0) begin
       errors <= errors + 1;
-      $display("ERROR cycle %0d: frm_slip set", cycle);
+      $display("ERROR cycle %0d: frm_slip or m_slip_valid set", cycle);
     end
     if (m_frm_valid) begin
       integer code;

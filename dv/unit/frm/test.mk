@@ -1,4 +1,4 @@
-# FRM unit test: sync, alignment, erasure and status against the model
+# FRM unit test: sync, alignment, erasure and status against the reference model
 UNIT_TESTS += frm
 
 FRM_SRC := rtl/dvk_frm.v rtl/dvk_frm_corr.v rtl/dvk_frm_align.v rtl/dvk_frm_popcount.v rtl/dvk_frm_seq.v
@@ -7,10 +7,13 @@ FRM_TB := dv/unit/frm/tb_frm.sv dv/sva/dvk_frm_sva.sv
 FRM_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 8 -Irtl --top-module tb_frm \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
+unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit)
+
 .PHONY: test-frm
 test-frm:
+	$(unit_model)
 	rm -rf $(BUILD)/frm && mkdir -p $(BUILD)/frm
-	python3 dv/unit/frm/frm_model.py --spc $(SPC) --seed $(SEED) --out $(BUILD)/frm >$(BUILD)/frm/model.log 2>&1 & \
+	python3 dv/unit/frm/frm_stim.py --spc $(SPC) --seed $(SEED) --out $(BUILD)/frm >$(BUILD)/frm/model.log 2>&1 & \
 	  model=$$!; \
 	  verilator $(FRM_VFLAGS) -GSPC=$(SPC) -Mdir $(BUILD)/frm/obj -o tb $(FRM_TB) $(FRM_SRC) >$(BUILD)/frm/build.log 2>&1; \
 	  built=$$?; wait $$model; modelled=$$?; cat $(BUILD)/frm/model.log; \

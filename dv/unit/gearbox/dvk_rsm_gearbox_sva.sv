@@ -23,6 +23,14 @@ module dvk_rsm_gearbox_sva #(
   longint dropped;
   longint held;
 
+  // From power-up the gearbox state is random until it has seen reset, at the
+  // first edge with rst_n low, so the checks start after that edge.
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // counters since the last reset or flush
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -42,19 +50,19 @@ module dvk_rsm_gearbox_sva #(
 
   // nothing lost or duplicated
   conserved :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) held == longint'(occ_reg));
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || flush) held == longint'(occ_reg));
 
   occupancy_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) occ_reg <= CAP);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) occ_reg <= CAP);
 
   drop_needs_output :
-  assert property (@(posedge clk) disable iff (!rst_n) overflow |-> m_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) overflow |-> m_valid);
 
   idle_means_short :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_valid |-> occ_reg < OUT_N);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) !m_valid |-> occ_reg < OUT_N);
 
   count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> s_count <= OUT_N + 1);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) s_valid |-> s_count <= OUT_N + 1);
 
 endmodule
 bind dvk_rsm_gearbox dvk_rsm_gearbox_sva #(

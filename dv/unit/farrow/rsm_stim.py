@@ -1,15 +1,17 @@
 #!/usr/bin/env python3
-"""Clock-stepped model of the resampler chapter, with stimulus for the farrow test."""
+"""Stimulus of the farrow test, with its expected outputs from the reference model."""
 import argparse
 import os
+import sys
 
 import numpy as np
 
-SMP_W = 10
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import refmodel  # noqa: E402
+
 FRAC_W = 15
-SIXTH = 10923
-LATENCY_TO_GEARBOX = 18
-POP_DELAY = 3
+# idle clocks after the last beat, so the resampler and gearbox empty
+TAIL = 24
 
 
 def step_max(spc):
@@ -18,22 +20,6 @@ def step_max(spc):
 
 def floor_shift(value, shift):
     return value >> shift
-
-
-def rnd_sat(value, shift, width):
-    rounded = (value + (1 << (shift - 1))) >> shift
-    top = (1 << (width - 1)) - 1
-    return max(-top - 1, min(top, rounded))
-
-
-def farrow(xm1, x0, x1, x2, frac):
-    d3 = -xm1 + 3 * x0 - 3 * x1 + x2
-    d2 = 3 * xm1 - 6 * x0 + 3 * x1
-    d1 = -2 * xm1 - 3 * x0 + 6 * x1 - x2
-    t2 = d2 + floor_shift(d3 * frac, FRAC_W)
-    t1 = d1 + floor_shift(t2 * frac, FRAC_W)
-    t0 = floor_shift(t1 * frac, FRAC_W)
-    return rnd_sat(t0 * SIXTH + x0 * (1 << 16), 16, SMP_W)
 
 
 def positions(spc, mu, step):
@@ -46,90 +32,29 @@ def positions(spc, mu, step):
     return q, valid, count
 
 
-def interpolate_beat(spc, window, mu, step):
-    """window: list of 2P+6 samples, each a tuple of four components."""
-    q, valid, count = positions(spc, mu, step)
-    out = []
-    for j in range(count):
-        base = j + 2 + (q[j] >> FRAC_W)
-        frac = q[j] & ((1 << FRAC_W) - 1)
-        taps = window[base - 1:base + 3]
-        out.append(tuple(farrow(taps[0][c], taps[1][c], taps[2][c], taps[3][c], frac) for c in range(4)))
-    return out, count
-
-
-def simulate(spc, clocks):
-    """clocks: list of dicts with restart, valid, suspect, samples, word (or None).
-    Returns per clock the registered outputs (valid, samples, suspect, overflow)."""
+def simulate(spc, clocks, work):
+    """Registered outputs of every clock (valid, samples, suspect, overflow) from the C++ model."""
     lanes = 2 * spc
-    cap = 4 * spc
-    total = len(clocks)
-    fifo = []
-    history = None
-    history_valid = False
-    previous_suspect = False
-    parity = 0
-    # gearbox input events by clock
-    arrivals = {}
-    outputs = [(0, None, 0, 0)] * (total + LATENCY_TO_GEARBOX + 2)
-
-    # pairing and per-beat interpolation, in clock order
-    pending_pops = {}
-    for clock, item in enumerate(clocks):
-        if item["valid"]:
-            pending_pops[clock + POP_DELAY] = item
-    for clock in range(total + POP_DELAY + 1):
-        restart = clocks[clock]["restart"] if clock < total else 0
-        beat = pending_pops.get(clock)
-        if beat is not None:
-            word = fifo.pop(0) if fifo else (0, 0)
-            has_history = history_valid and not restart
-            q, valid, count = positions(spc, *word)
-            if has_history:
-                window = history + beat["samples"]
-                samples, count = interpolate_beat(spc, window, *word)
-                suspect = int(beat["suspect"] or previous_suspect)
-                arrivals[clock - POP_DELAY + LATENCY_TO_GEARBOX] = (samples, parity, suspect)
-            parity ^= count & 1
-            history = beat["samples"][-6:]
-            history_valid = True
-            previous_suspect = beat["suspect"]
-        elif restart:
-            history_valid = False
-        if clock < total and clocks[clock]["word"] is not None:
-            fifo.append(clocks[clock]["word"])
-            assert len(fifo) <= 64
-
-    held = []
-    aligned = False
-    for clock in range(total + LATENCY_TO_GEARBOX + 1):
-        restart = clocks[clock]["restart"] if clock < total else 0
-        if restart:
-            held = []
-            aligned = False
-            outputs[clock + 1] = (0, None, 0, 0)
-            continue
-        if clock in arrivals:
-            samples, beat_parity, suspect = arrivals[clock]
-            items = [(s, suspect) for s in samples]
-            if not aligned and beat_parity and items:
-                items = items[1:]
-            if samples:
-                aligned = True
-            held += items
-        emit = len(held) >= lanes
-        data = None
-        if emit:
-            data = held[:lanes]
-            held = held[lanes:]
-        drop = len(held) > cap
-        if drop:
-            held = held[:-2]
-        if emit:
-            outputs[clock + 1] = (1, [d[0] for d in data], int(any(d[1] for d in data)), int(drop))
-        else:
-            outputs[clock + 1] = (0, None, 0, int(drop))
-    return outputs[:total + LATENCY_TO_GEARBOX + 2]
+    lines = []
+    for item in clocks:
+        mu, step = item["word"] if item["word"] else (0, 0)
+        samples = item["samples"] or [(0, 0, 0, 0)] * lanes
+        parts = [f"{s[0]} {s[1]}" for s in samples] + [f"{s[2]} {s[3]}" for s in samples]
+        lines.append(f"{item['restart']} {item['valid']} {item['suspect']} {int(item['word'] is not None)} {mu} {step} "
+                     + " ".join(parts))
+    outputs = []
+    for row in refmodel.run("rsm", spc, 0, lines, ["restart"], work):
+        values = [int(v) for v in row]
+        valid, suspect, drop = values[:3]
+        samples = None
+        if valid:
+            smp = values[3:]
+            if len(smp) != 8 * spc:
+                raise SystemExit(f"FAIL farrow: model beat of {len(smp)} values")
+            samples = [(smp[2 * lane], smp[2 * lane + 1], smp[2 * (lanes + lane)], smp[2 * (lanes + lane) + 1])
+                       for lane in range(lanes)]
+        outputs.append((valid, samples, suspect, drop))
+    return outputs
 
 
 def build_stimulus(spc, rng, lead, beats):
@@ -195,12 +120,13 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     clocks = build_stimulus(args.spc, rng, args.lead, args.beats)
-    outputs = simulate(args.spc, clocks)
+    clocks += [dict(restart=0, valid=0, suspect=0, samples=None, word=None) for _ in range(TAIL)]
+    os.makedirs(args.out, exist_ok=True)
+    outputs = simulate(args.spc, clocks, args.out)
     lanes = 2 * args.spc
     data_w = 2 * lanes * 20
-    os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "stim.hex"), "w") as handle:
-        for item in clocks + [dict(restart=0, valid=0, suspect=0, samples=None, word=None)] * (len(outputs) - len(clocks)):
+        for item in clocks:
             data = pack_samples(args.spc, item["samples"]) if item["samples"] else 0
             mu, step = item["word"] if item["word"] else (0, 0)
             ctl = item["restart"] | (item["valid"] << 1) | (item["suspect"] << 2) | ((item["word"] is not None) << 3)
@@ -214,7 +140,7 @@ def main():
     with open(os.path.join(args.out, "stim.cfg"), "w") as handle:
         handle.write(f"{len(outputs)}\n")
     beats_out = sum(o[0] for o in outputs)
-    print(f"model: {len(outputs)} clocks, {args.beats} input beats, {beats_out} output beats, "
+    print(f"reference model: {len(outputs)} clocks, {args.beats} input beats, {beats_out} output beats, "
           f"{sum(o[3] for o in outputs)} dropped pairs, lead {args.lead}")
 
 

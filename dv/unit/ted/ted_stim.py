@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
-"""Clock-stepped model of the timing detector chapter, and the synthetic bins it is fed."""
+"""Synthetic bins of the ted test, with the expected outputs of the reference model in closed loop."""
 import argparse
 import math
 import os
+import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import refmodel  # noqa: E402
+
 BIN_W = 12
-STEPS = 12
 ST_SIGNAL = 1
 ST_CD_SCAN = 2
 ST_TIMING = 3
@@ -17,196 +20,57 @@ ST_FRAME = 7
 ST_EQ_DD = 8
 ST_LOCKED = 9
 LOCK_COUNT = 64
+# clocks after the last beat, so the last tone metric comes out
+TAIL = 60
 
 
-def step_max(spc):
-    return min(32767, (1 << 21) // (2 * spc + 2))
-
-
-def wrap16(value):
-    value &= 0xFFFF
-    return value - 65536 if value >= 32768 else value
-
-
-def isqrt_floor(value):
-    return math.isqrt(value)
-
-
-ATAN = [round(math.atan(2.0 ** -i) * 65536 / (2 * math.pi)) for i in range(16)]
-
-
-def cordic(re, im):
-    if re < 0:
-        x, y, z = -re, -im, 32768
+def model_line(spc, nfft, item):
+    bins = item["bins"]
+    if bins is None:
+        values = "0 0 " * (2 * nfft)
     else:
-        x, y, z = re, im, 0
-    for i in range(STEPS):
-        if y >= 0:
-            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
-        else:
-            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
-    return x, z & 0xFFFF
+        values = " ".join(f"{int(bins[pol, k, 0])} {int(bins[pol, k, 1])}" for pol in range(2) for k in range(nfft))
+    return f"{item['restart']} {item['valid']} {item['bank']} {item['offset']} {item['state']} {item['thr']} {values}"
 
 
-def detector(bins, offset, nfft):
-    """bins: int array [2, N, 2] (pol, bin, re/im). Returns (angle, magnitude, exponent, matrix)."""
-    log2n = int(math.log2(nfft))
-    half_w = max(2, nfft // 32)
-    shift = (offset + (1 << (15 - log2n))) >> (16 - log2n)
-    shift = max(-nfft // 8, min(nfft // 8, shift))
-    entries = []
-    for pol_a in range(2):
-        for pol_b in range(2):
-            acc_re = 0
-            acc_im = 0
-            for d in range(-half_w, half_w + 1):
-                ka = (nfft // 4 + shift + d) % nfft
-                kb = (ka + nfft // 2) % nfft
-                ar, ai = int(bins[pol_a, ka, 0]), int(bins[pol_a, ka, 1])
-                br, bi = int(bins[pol_b, kb, 0]), int(bins[pol_b, kb, 1])
-                acc_re += ar * br + ai * bi
-                acc_im += ai * br - ar * bi
-            entries.append((acc_re, acc_im))
-    merged = 0
-    for re, im in entries:
-        for v in (re, im):
-            merged |= (~v if v < 0 else v)
-    top = merged.bit_length() - 1
-    exponent = top - 12 if top >= 13 else 0
-    norm = [(re >> exponent, im >> exponent) for re, im in entries]
-    (ar, ai), (br, bi), (cr, ci), (dr, di) = norm
-    det_re = (ar * dr - ai * di) - (br * cr - bi * ci)
-    det_im = (ar * di + ai * dr) - (br * ci + bi * cr)
-    magnitude, angle = cordic(det_re, det_im)
-    return angle, magnitude, exponent, entries
+def model_out(fields):
+    values = [int(v) for v in fields]
+    return dict(tim=(values[1], values[2] & 0xFFFF) if values[0] else None,
+                tone=(values[4], values[5]) if values[3] else None, lock=values[6], loss=values[7])
 
 
-def tone_metric(magnitude, exponent):
-    return min(65535, (isqrt_floor(magnitude) << exponent) >> 8)
-
-
-def nco_next(spc, mu, step):
-    lanes = 2 * spc
-    short = mu + ((step * (lanes - 1)) >> 6) - (1 << 15)
-    full = mu + ((step * lanes) >> 6)
-    long_ = mu + ((step * (lanes + 1)) >> 6) + (1 << 15)
-    if short >= 0:
-        return short
-    if full >= 0:
-        return full
-    return long_
-
-
-def run_loop(spc, nfft, clocks, sequencer=None):
-    """clocks: list of dicts (valid, bins, offset, bank, state, restart, thr).
-    sequencer(clock, out), when given, sets the state of each clock from the outputs so far.
-    Returns per clock the outputs visible in that clock."""
-    lanes = 2 * spc
-    log2l = int(math.log2(lanes))
-    levels = math.ceil(math.log2(2 * max(2, nfft // 32) + 1))
-    at_err = levels + 22
-    at_tone = levels + 39
-    smax = step_max(spc)
-    total = len(clocks) + at_tone + 4
-    out = [dict(tim=None, tone=None, lock=0, loss=0) for _ in range(total + 1)]
-    err_at = {}
-    tone_at = {}
-    mu = 0
-    integ = 0
-    step = 0
-    step_use = 0
-    adv_step = 0
-    err_prev = 0
-    err_prev_valid = False
-    lf_valid = False
-    lf_sum = 0
-    lf_prop = 0
-    lf_prop_d = 0
-    lf_int_valid = False
-    lock = 0
-    loss = 0
-    count = 0
-    last_state = 0
-    restarts = set(c for c, item in enumerate(clocks) if item["restart"])
-    for clock in range(total):
-        if sequencer is not None and clock < len(clocks):
+def run_loop(spc, nfft, clocks, sequencer):
+    """Outputs of every clock from the C++ model, the state of each clock set from the outputs so far."""
+    model = refmodel.Coprocess("ted", spc, 0, [f"nfft={nfft}", "restart"])
+    out = []
+    tail = dict(valid=0, bins=None, offset=0, bank=0, restart=0, thr=clocks[-1]["thr"])
+    for clock in range(len(clocks) + TAIL):
+        if clock < len(clocks):
             clocks[clock]["state"] = sequencer(clock, out)
-        item = clocks[clock] if clock < len(clocks) else dict(valid=0, state=clocks[-1]["state"], restart=0,
-                                                              thr=clocks[-1]["thr"])
-        run = item["state"] >= ST_TIMING and not item["restart"]
-        entry = item["state"] == ST_TIMING and last_state != ST_TIMING
-        # bins presented at clock-1 are in the input register now
-        prev = clocks[clock - 1] if 0 < clock <= len(clocks) else None
-        in_valid = prev is not None and prev["valid"]
-        next_mu = mu
-        if in_valid:
-            out[clock + 1]["tim"] = (mu, step_use & 0xFFFF)
-            # a restart drops beats in the detector pipeline
-            restarted = any(r in restarts for r in range(clock, clock + at_tone))
-            angle, magnitude, exponent, _ = detector(prev["bins"], prev["offset"], nfft)
-            if not any(r in restarts for r in range(clock, clock + at_err)):
-                err = wrap16(-angle - 2 * (mu & 0x7FFF))
-                err_at[clock + at_err] = err
-            if not restarted:
-                tone_at[clock + at_tone] = (tone_metric(magnitude, exponent), prev["bank"])
-            if run:
-                next_mu = nco_next(spc, mu, adv_step)
-        if not run:
-            next_mu = 0
-
-        err_valid = clock in err_at
-        err = err_at.get(clock, 0)
-
-        # loop filter registers
-        if not run:
-            n_err_prev_valid, n_lf_valid, n_lf_int_valid = False, False, False
-            n_integ, n_step, n_step_use, n_adv = 0, 0, 0, 0
+            item = clocks[clock]
         else:
-            n_err_prev_valid = err_prev_valid or err_valid
-            n_lf_valid = err_valid
-            n_lf_int_valid = lf_valid
-            n_integ = integ
-            if lf_valid:
-                limit = smax * 256
-                n_integ = max(-limit, min(limit, integ + lf_sum))
-            n_step = step
-            if lf_int_valid:
-                n_step = max(-smax, min(smax, (integ >> 8) + lf_prop_d))
-            n_step_use = step
-            n_adv = step
-        n_lf_sum = (err << 13) >> (log2l + 11)
-        n_lf_prop = (err << 5) >> (log2l + 5)
-        n_lf_prop_d = lf_prop
-        n_err_prev = err if err_valid else err_prev
+            item = dict(tail, state=clocks[-1]["state"])
+        out.append(model_out(model.step(model_line(spc, nfft, item))))
+    model.close()
+    return out
 
-        # tone and lock
-        tone = tone_at.get(clock)
-        if tone is not None:
-            out[clock]["tone"] = tone
-        n_lock, n_loss, n_count = lock, 0, count
-        if not run or entry:
-            n_lock, n_count = 0, 0
-        elif tone is not None:
-            above = tone[0] > item["thr"]
-            if above != bool(lock):
-                if count == LOCK_COUNT - 1:
-                    n_count = 0
-                    n_lock = int(above)
-                    n_loss = int(not above)
-                else:
-                    n_count = count + 1
-            else:
-                n_count = 0
-        out[clock + 1]["lock"] = n_lock
-        out[clock + 1]["loss"] = n_loss
 
-        mu = next_mu
-        err_prev_valid, lf_valid, lf_int_valid = n_err_prev_valid, n_lf_valid, n_lf_int_valid
-        integ, step, step_use, adv_step = n_integ, n_step, n_step_use, n_adv
-        lf_sum, lf_prop, lf_prop_d, err_prev = n_lf_sum, n_lf_prop, n_lf_prop_d, n_err_prev
-        lock, loss, count = n_lock, n_loss, n_count
-        last_state = item["state"]
-    return out[:total]
+def tone_metrics(spc, nfft, bins, work):
+    """Tone metric of every beat from the C++ model, with the loop held."""
+    lines = [model_line(spc, nfft, dict(valid=1, bins=part, offset=0, bank=0, restart=0, state=ST_CD_SCAN, thr=0))
+             for part in bins]
+    lines += [model_line(spc, nfft, dict(valid=0, bins=None, offset=0, bank=0, restart=0, state=ST_CD_SCAN, thr=0))] * TAIL
+    rows = refmodel.run("ted", spc, 0, lines, [f"nfft={nfft}", "restart"], work)
+    return [int(row[4]) for row in rows if row[3] == "1"][:len(bins)]
+
+
+def godard_matrix(part, nfft):
+    """Float 2x2 Godard products at the band edges, offset 0."""
+    spec = part[..., 0] + 1j * part[..., 1]
+    width = max(2, nfft // 32)
+    low = (nfft // 4 + np.arange(-width, width + 1)) % nfft
+    high = (low + nfft // 2) % nfft
+    return np.array([[np.sum(spec[a, low] * np.conj(spec[b, high])) for b in range(2)] for a in range(2)])
 
 
 def rrc(t, beta=0.2):
@@ -284,12 +148,12 @@ def main():
     plain = 0j
     det = 0j
     for part in still:
-        _, _, _, entries = detector(part, 0, args.nfft)
-        xx, xy, yx, yy = (complex(*entry) for entry in entries)
+        (xx, xy), (yx, yy) = godard_matrix(part, args.nfft)
         plain += xx + yy
         det += xx * yy - xy * yx
     ratio = abs(plain) / math.sqrt(abs(det) * len(still))
-    tones = [tone_metric(*detector(part, 0, args.nfft)[1:3]) for part in bins[:200]]
+    os.makedirs(args.out, exist_ok=True)
+    tones = tone_metrics(args.spc, args.nfft, bins[:200], args.out)
     thr = int(np.median(tones) * 0.4)
 
     # stimulus: TIMING after 100 beats, one restart later
@@ -378,7 +242,7 @@ def main():
               f"lock again at clock {relock} after {metrics} metrics")
         if not out[c + 1]["lock"] and relock is not None and metrics >= LOCK_COUNT:
             requalified += 1
-    print(f"model N={args.nfft} dgd={args.dgd}: tone threshold {thr}, plain/determinant ratio {ratio:.3f}, "
+    print(f"reference model N={args.nfft} dgd={args.dgd}: tone threshold {thr}, plain/determinant ratio {ratio:.3f}, "
           f"mean step {mean_step:.1f} for {expected_step:.1f}, phase jitter {jitter:.4f} samples, "
           f"lock {locked}, loss pulses {lost}, fall-backs {fallbacks} ({held} locked, {requalified} locked again)")
     ok = locked == 1 and held >= 2 and requalified == fallbacks
@@ -394,6 +258,8 @@ def main():
         for clock in range(nclk):
             item = clocks[clock] if clock < len(clocks) else dict(valid=0, bins=None, offset=0, bank=0,
                                                                   state=clocks[-1]["state"], restart=0)
+            if item["bins"] is None:
+                item = dict(item, offset=0)
             data = 0
             if item["bins"] is not None:
                 for pol in range(2):

@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
-"""Gearbox stimulus and expected outputs, from the resampler chapter."""
+"""Gearbox stimulus, with its expected outputs from the reference model."""
 import argparse
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import refmodel  # noqa: E402
 
 
 def build_stimulus(spc, rng):
@@ -62,35 +66,23 @@ def build_stimulus(spc, rng):
     return clocks, (ppm_start, ppm_end)
 
 
-def run_model(spc, clocks):
-    """Return per clock (m_valid, m_data tags, overflow) as seen after the edge."""
-    out_n = 2 * spc
-    cap = 4 * spc
-    held = []
-    aligned = False
-    result = []
+def run_model(spc, clocks, work):
+    """Per clock (m_valid, m_data tags, overflow) as seen after the edge, from the C++ model."""
+    lines = []
     for flush, valid, count, parity, tags in clocks:
-        if flush:
-            held = []
-            aligned = False
-            result.append((0, None, 0))
-            continue
-        if valid:
-            items = tags[:count]
-            if not aligned and parity and count > 0:
-                items = items[1:]
-            if count > 0:
-                aligned = True
-            held += items
-        emit = len(held) >= out_n
+        items = [f"{tag & 0xFFFFF} {(tag >> 20) & 0xFFFFF} {tag >> 40}" for tag in tags[:count]]
+        # a reset clears the gearbox as acq_restart does
+        lines.append(f"{int(flush != 0)} {valid} {parity} {count} " + " ".join(items))
+    # the model presents a clock's result in the next clock
+    rows = refmodel.run("gearbox", spc, 0, lines + ["0 0 0 0"], [], work)[1:]
+    result = []
+    for row in rows:
+        values = [int(v) for v in row]
         data = None
-        if emit:
-            data = held[:out_n]
-            held = held[out_n:]
-        drop = len(held) > cap
-        if drop:
-            held = held[:-2]
-        result.append((int(emit), data, int(drop)))
+        if values[0]:
+            data = [values[2 + 3 * lane] | (values[3 + 3 * lane] << 20) | (values[4 + 3 * lane] << 40)
+                    for lane in range(2 * spc)]
+        result.append((values[0], data, values[1]))
     return result
 
 
@@ -102,9 +94,9 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     clocks, (ppm_start, ppm_end) = build_stimulus(args.spc, rng)
-    result = run_model(args.spc, clocks)
-    out_n = 2 * args.spc
     os.makedirs(args.out, exist_ok=True)
+    result = run_model(args.spc, clocks, args.out)
+    out_n = 2 * args.spc
     with open(os.path.join(args.out, "stim.hex"), "w") as handle:
         for flush, valid, count, parity, tags in clocks:
             word = 0
@@ -127,7 +119,7 @@ def main():
     # skip the first 4P clocks while the gearbox fills after the restart
     settled = range(ppm_start + 4 * args.spc, ppm_end)
     idle = sum(1 for index in settled if not result[index][0])
-    print(f"model: clocks {len(clocks)} output beats {emits} dropped pairs {drops}, "
+    print(f"reference model: clocks {len(clocks)} output beats {emits} dropped pairs {drops}, "
           f"+1,000 ppm phase: {idle} idle clocks in {len(settled)}")
 
 

@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+"""Stimulus of the dmp test, with its expected beats from the reference model."""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import refmodel  # noqa: E402
+
+GRID = {0: 128, 1: 57, 2: 28}
+CORNER = {0: 128, 1: 171, 2: 196}
+BITS = {0: 1, 1: 2, 2: 3}
+MIN_COUNT = 64
+# the pipeline empties within this many idle clocks
+DRAIN = 16
+
+
+def model_beats(spc, lines, qam64, work):
+    """Output beats of the C++ model in order: tdata, tuser, mon, noise_var, sig_pow as the ports pack them."""
+    lanes = 2 * spc
+    idle = "0 0 0 0 0 " + " ".join(["0 0 0 0 0"] * lanes)
+    options = ["restart", "modfield"] + ([] if qam64 else ["noqam64"])
+    rows = refmodel.run("dmp", spc, 0, lines + [idle] * DRAIN, options, work)
+    beats = []
+    for row in rows:
+        values = [int(v) for v in row]
+        if not values[0]:
+            continue
+        start, mon = values[1], values[2]
+        sig = (values[3], values[5])
+        var = (values[4], values[6])
+        erase = values[7:7 + lanes]
+        llr = values[7 + lanes:]
+        if len(llr) != 6 * lanes:
+            raise SystemExit(f"FAIL dmp: model beat of {len(llr)} LLRs")
+        tdata = 0
+        tuser = start
+        for idx in range(lanes):
+            tuser |= erase[idx] << (1 + idx)
+            for slot in range(6):
+                tdata |= (llr[6 * idx + slot] & 0x1F) << (idx * 30 + 5 * slot)
+        beats.append((tdata, tuser, mon, var[0] | (var[1] << 16), sig[0] | (sig[1] << 16)))
+    return beats
+
+
+def pack_data(data):
+    word = 0
+    for idx, (i, q) in enumerate(data):
+        word |= ((i & 0x3FF) | ((q & 0x3FF) << 10)) << (20 * idx)
+    return word
+
+
+def bits(flags):
+    word = 0
+    for n, flag in enumerate(flags):
+        word |= int(bool(flag)) << n
+    return word
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--spc", type=int, default=8)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--qam64", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    spc = args.spc
+    rng = np.random.default_rng(args.seed)
+    stim = []
+    lines = []
+    beats = [0]
+    counted = [[0, 0]]
+
+    def emit_idle(count, mod, restart_first=False):
+        for n in range(count):
+            acq = 1 if (restart_first and n == 0) else 0
+            stim.append(f"0 {acq} 0 0 0 {mod} 0 0 0 0")
+            lines.append(f"{acq} {mod} 0 0 0 " + " ".join(["0 0 0 0 0"] * (2 * spc)))
+
+    def emit_beat(mod, force, start, data, erase, known, ref):
+        stim.append("0 0 1 %d %d %d %x %x %x %x" % (
+            force, start, mod, pack_data(data), bits(erase), bits(known), bits(ref)))
+        lanes = [f"{i} {q} {int(e)} {int(k)} {ref[2 * idx] | (ref[2 * idx + 1] << 1)}"
+                 for idx, ((i, q), e, k) in enumerate(zip(data, erase, known))]
+        lines.append(f"0 {mod} 1 {start} {force} " + " ".join(lanes))
+        beats[0] += 1
+        if start:
+            counted[0] = [0, 0]
+        for idx in range(2 * spc):
+            if known[idx] and not erase[idx]:
+                counted[0][idx // spc] += 1
+
+    def frame(mod, beats, noise, erase_rate=0.1, known_lanes=(0, 3), force_rate=0.05,
+              known_erase=None, idle_rate=0.2, dropout=None, wild=False, extra_known=0.02):
+        """One short frame: start beat, then beats with known symbols in fixed lanes."""
+        shape = 1 if (mod == 2 and not args.qam64) else mod
+        A = CORNER[shape]
+        d = GRID[shape]
+        m = BITS[shape]
+        for b in range(beats):
+            if rng.random() < idle_rate:
+                emit_idle(int(rng.integers(1, 3)), mod)
+            data, erase, known, ref = [], [], [], []
+            for idx in range(2 * spc):
+                lane = idx % spc
+                is_known = lane in known_lanes
+                if is_known:
+                    ri, rq = rng.integers(0, 2, 2)
+                    ci, cq = (-A if ri else A), (-A if rq else A)
+                    ref += [int(ri), int(rq)]
+                else:
+                    ci = (2 * int(rng.integers(0, 2 ** m)) - (2 ** m - 1)) * d
+                    cq = (2 * int(rng.integers(0, 2 ** m)) - (2 ** m - 1)) * d
+                    ref += [int(rng.integers(0, 2)), int(rng.integers(0, 2))]
+                if wild:
+                    i, q = rng.integers(-512, 512, 2)
+                else:
+                    i = int(np.clip(np.rint(ci + noise * rng.standard_normal()), -512, 511))
+                    q = int(np.clip(np.rint(cq + noise * rng.standard_normal()), -512, 511))
+                er = rng.random() < erase_rate
+                if dropout is not None and dropout[0] <= b < dropout[1]:
+                    i, q = 0, 0
+                    er = True
+                if known_erase is not None and is_known and rng.random() < known_erase:
+                    er = True
+                data.append((int(i), int(q)))
+                erase.append(er)
+                known.append(is_known or (rng.random() < extra_known))
+            force = int(rng.random() < force_rate)
+            emit_beat(mod, force, int(b == 0), data, erase, known, ref)
+
+    sparse_checks = []
+    mods = [0, 1, 2]
+    for mod in mods:
+        # beats in flight would see the restart, so drain first
+        emit_idle(12, mods[mod - 1] if mod else 0)
+        emit_idle(4, mod, restart_first=True)
+        emit_idle(40, mod)
+        # LLRs before the first variance, random coordinates
+        frame(mod, 40, 0, wild=True)
+        # settle on a realistic variance, then random scales
+        for noise in [25.0, 40.0, 12.0, 70.0, 4.0, 0.3, 150.0]:
+            frame(mod, 80, noise)
+        # wild coordinates, full range
+        frame(mod, 80, 30.0, wild=True)
+        frame(mod, 80, 30.0)
+        # too few counted known symbols, previous values kept
+        frame(mod, 80, 30.0, known_lanes=(1,), known_erase=0.5)
+        sparse = list(counted[0])
+        frame(mod, 80, 30.0)
+        if max(sparse) >= MIN_COUNT:
+            raise SystemExit(f"stimulus: sparse frame counted {sparse} known symbols")
+        sparse_checks.append(beats[0])
+    # dropout: a 64QAM frame with 10 zeroed and erased beats, then a clean one
+    emit_idle(12, 2)
+    emit_idle(4, 2, restart_first=True)
+    emit_idle(40, 2)
+    frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0)
+    frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0)
+    before_beat = beats[0]
+    frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0, dropout=(30, 40))
+    frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0)
+    after_beat = beats[0]
+    emit_idle(20, 2)
+
+    os.makedirs(args.out, exist_ok=True)
+    expect = model_beats(spc, lines, args.qam64 != 0, args.out)
+    if len(expect) != beats[0]:
+        raise SystemExit(f"FAIL dmp: the reference model gave {len(expect)} beats for {beats[0]}")
+
+    # every sparse frame keeps the monitors of the frame before
+    for end in sparse_checks:
+        mons = [e for e in expect[:end] if e[2]]
+        if mons[-1][3:] != mons[-2][3:]:
+            raise SystemExit(f"FAIL dmp: sparse frame ending at beat {end} changed the monitors in the model")
+
+    # dropout, against the float definition of the variance
+    before = expect[before_beat - 1][3] & 0xFFFF
+    after = expect[after_beat - 1][3] & 0xFFFF
+    ratio = after / before
+    print(f"dropout: noise_var before {before}, after {after}, ratio {ratio:.3f}")
+    if not 0.8 < ratio < 1.25:
+        raise SystemExit("FAIL dmp: dropout changed the variance")
+    expected_var = 15.0 ** 2
+    if not 0.85 * expected_var < after < 1.15 * expected_var:
+        raise SystemExit(f"FAIL dmp: variance {after} far from {expected_var}")
+    with open(os.path.join(args.out, "dmp_stim.txt"), "w") as handle:
+        handle.write("\n".join(stim) + "\n")
+    with open(os.path.join(args.out, "dmp_expect.txt"), "w") as handle:
+        for tdata, tuser, mon, var, pw in expect:
+            handle.write("%x %x %d %x %x\n" % (tdata, tuser, int(mon), var, pw))
+    print(f"dmp vectors from the reference model: {len(stim)} clocks, {len(expect)} beats, "
+          f"{sum(1 for e in expect if e[2])} monitor updates")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Stimulus of the fe test, with its expected outputs from the reference model."""
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import refmodel  # noqa: E402
+
+# idle clocks after the last beat, so the join stage empties
+TAIL = 60
+
+
+def simulate(spc, clocks, work):
+    """Outputs of every clock from the C++ model, with the restart acting at the end of its clock."""
+    lanes = 2 * spc
+    skews = clocks[0]["skew"]
+    lines = [f"cfg {' '.join(str(s) for s in skews)} {clocks[0]['level']}"]
+    for item in clocks:
+        if item["skew"] != skews or item["level"] != clocks[0]["level"]:
+            raise SystemExit("FAIL fe: the model driver takes one skew and LOS level per run")
+        clear = sum(bit << i for i, bit in enumerate(item["clear"]))
+        codes = item["codes"] or [[0] * lanes] * 4
+        lines.append(f"{item['restart']} {item['valid']} {clear} " + " ".join(str(v) for trib in codes for v in trib))
+    rows = refmodel.run("fe", spc, 0, lines, ["restart"], work, header=1)
+    out = []
+    for row in rows:
+        values = [int(v) for v in row]
+        o = dict(valid=values[0], suspect=values[1], los=values[2], settled=values[3], clip=values[4:8], data=None)
+        if o["valid"]:
+            smp = values[8:]
+            if len(smp) != 4 * lanes:
+                raise SystemExit(f"FAIL fe: model beat of {len(smp)} values")
+            o["data"] = [(smp[2 * lanes * pol:2 * lanes * (pol + 1):2], smp[2 * lanes * pol + 1:2 * lanes * (pol + 1):2])
+                         for pol in range(2)]
+        out.append(o)
+    return out
+
+
+def pack(spc, data):
+    lanes = 2 * spc
+    word = 0
+    for pol in range(2):
+        zi, q = data[pol]
+        for lane in range(lanes):
+            cpx = (zi[lane] & 0x3FF) | ((q[lane] & 0x3FF) << 10)
+            word |= cpx << (20 * (pol * lanes + lane))
+    return word
+
+
+def build_stimulus(spc, rng, drop_lane, drop_beats):
+    """A correlated I/Q signal with DC, gain and skew, clipping, a clear collision and a power drop."""
+    lanes = 2 * spc
+    beats = 1400
+    n = beats * lanes
+    base = rng.normal(size=(2, n + 64)) + 1j * rng.normal(size=(2, n + 64))
+    taps = np.hanning(7)
+    smooth = np.array([np.convolve(row, taps, mode="same") for row in base])
+    amp = np.array([22.0, 30.0, 26.0, 18.0])
+    dc = np.array([6.0, -9.0, 3.0, -4.0])
+    skews = [3, -5, 0, 8]
+    rho = 0.3
+    tribs = []
+    for trib in range(4):
+        pol = trib // 2
+        sig = smooth[pol].real if trib % 2 == 0 else rho * smooth[pol].real + math.sqrt(1 - rho ** 2) * smooth[pol].imag
+        delayed = np.roll(sig, skews[trib])
+        tribs.append(delayed[:n] * amp[trib] / np.std(sig) + dc[trib])
+    tribs = np.array(tribs)
+    # a clipping burst, then a power drop that starts at a chosen lane
+    tribs[:, 700 * lanes:702 * lanes] *= 8
+    start = 1000 * lanes + drop_lane
+    tribs[:, start:start + drop_beats * lanes] *= 0.02
+    codes = np.clip(np.round(tribs), -128, 127).astype(int)
+    clocks = []
+    for beat in range(beats):
+        if beat % 11 == 5:
+            clocks.append(dict(valid=0, codes=None, skew=skews, level=300, clear=[0] * 4, restart=0))
+        clocks.append(dict(valid=1, codes=[[int(v) for v in codes[trib, beat * lanes:(beat + 1) * lanes]] for trib in range(4)],
+                           skew=skews, level=300, clear=[0] * 4, restart=0))
+    # clears: one alone, one colliding with an increment inside the burst
+    clocks[40]["clear"] = [1, 0, 0, 0]
+    seen = 0
+    for index, item in enumerate(clocks):
+        seen += item["valid"]
+        if seen == 701:
+            collide = index + 2 + int(math.log2(lanes))
+            break
+    clocks[collide]["clear"] = [0, 1, 1, 0]
+    clocks[300]["restart"] = 1
+    return clocks, skews
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--spc", type=int, default=8)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--drop-lane", type=int, default=0)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    drop_beats = 60
+    clocks, skews = build_stimulus(args.spc, rng, args.drop_lane, drop_beats)
+    clocks += [dict(clocks[-1], valid=0, codes=None, restart=0, clear=[0] * 4)] * TAIL
+    os.makedirs(args.out, exist_ok=True)
+    out = simulate(args.spc, clocks, args.out)
+    lanes = 2 * args.spc
+    # Every beat after the restart leaves the unit except the last, which the join holds until a
+    # next beat, so the beat indices are counted back from the one before the last.
+    inputs = [index for index, item in enumerate(clocks) if item["valid"]]
+    valid = [o for o in out if o["valid"]]
+    for number, o in enumerate(valid):
+        o["index"] = len(inputs) - 1 - len(valid) + number
+    adc_w = 4 * lanes * 8
+    with open(os.path.join(args.out, "stim.hex"), "w") as handle:
+        for index in range(len(out)):
+            item = clocks[index]
+            word = 0
+            if item["codes"] is not None:
+                for trib in range(4):
+                    for lane, v in enumerate(item["codes"][trib]):
+                        word |= (v & 0xFF) << (8 * (trib * lanes + lane))
+            skew = 0
+            for trib in range(4):
+                skew |= (item["skew"][trib] & 0x1F) << (5 * trib)
+            clear = sum(bit << i for i, bit in enumerate(item["clear"]))
+            ctl = skew | (item["level"] << 20) | (clear << 36) | (item["valid"] << 40) | (item["restart"] << 41)
+            handle.write(f"{word | (ctl << adc_w):x}\n")
+    data_w = 2 * lanes * 20
+    with open(os.path.join(args.out, "exp.hex"), "w") as handle:
+        for o in out:
+            word = pack(args.spc, o["data"]) if o["valid"] else 0
+            ctl = o["valid"] | (o["suspect"] << 1) | (o["los"] << 2) | (o["settled"] << 3)
+            for i in range(4):
+                word |= o["clip"][i] << (data_w + 4 + 32 * i)
+            handle.write(f"{word | (ctl << data_w):x}\n")
+    with open(os.path.join(args.out, "stim.cfg"), "w") as handle:
+        handle.write(f"{len(out)}\n")
+
+    # what the run shows, from the model
+    powers = []
+    for o in valid[880:960]:
+        for pol in range(2):
+            zi, q = o["data"][pol]
+            powers.append((np.mean(np.square(zi)), np.mean(np.square(q)), np.mean(np.multiply(zi, q))))
+    powers = np.array(powers)
+    suspect = [o["suspect"] for o in valid]
+    print(f"model SPC={args.spc} drop lane {args.drop_lane}: {len(valid)} output beats, "
+          f"settled power I {powers[:, 0].mean():.0f} Q {powers[:, 1].mean():.0f} (target 4096), "
+          f"I.Q {powers[:, 2].mean():.0f}, suspect beats {sum(suspect)}, final clips {out[-1]['clip']}, "
+          f"los changes {sum(1 for a, b in zip(out, out[1:]) if a['los'] != b['los'])}")
+
+    # every beat holding a dropped sample must be suspect
+    start = 1000 * lanes + args.drop_lane
+    end = start + drop_beats * lanes
+    touched = []
+    for o in valid:
+        first = o["index"] * lanes - 8 + min(skews)
+        last = o["index"] * lanes + lanes - 1 - 8 + max(skews)
+        if first < end and last >= start:
+            touched.append(o["index"])
+    missed = [o["index"] for o in valid if o["index"] in touched and not o["suspect"]]
+    before = [o["suspect"] for o in valid if o["index"] == min(touched) - 1]
+    with open(os.path.join(args.out, "model.txt"), "w") as handle:
+        handle.write("MODEL_OK\n" if touched and not missed else f"MODEL_BAD missed {missed}\n")
+    print(f"drop touches beats {min(touched)} to {max(touched)}, unflagged {missed}, beat before flagged {before}")
+
+
+if __name__ == "__main__":
+    main()
