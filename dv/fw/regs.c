@@ -9,15 +9,20 @@
 #define RC 4
 #define ABSENT 5
 
+// features a register needs in the build
+#define ANY 0
+#define CDC 1
+#define SNAP 2
+
 struct reg {
   const char *name;
   uint32_t addr;
   int access;
   uint32_t mask;
-  int needs_cdc;
+  int feature;
 };
 
-static int spc, nfft, has_cdc, has_qam64;
+static int spc, nfft, has_cdc, has_qam64, has_snap;
 
 // The helpers leave one idle clock before each transfer, so PSEL drops
 // between transfers. Back-to-back transfers are checked on their own.
@@ -25,12 +30,12 @@ static int spc, nfft, has_cdc, has_qam64;
 
 static const struct reg regs[] = {
     {"BUILD", DVK_BUILD, RO, 0x0FFFFFFFu, 0},
-    {"STATUS", DVK_STATUS, RO, 0x001F7F3Fu, 0},
+    {"STATUS", DVK_STATUS, RO, 0x001F7F7Fu, 0},
     {"ACQ_CTRL", DVK_ACQ_CTRL, WO, 0, 0},
-    {"INT_STATUS", DVK_INT_STATUS, W1C, 0x3FFu, 0},
-    {"INT_ENABLE", DVK_INT_ENABLE, RW, 0x3FFu, 0},
+    {"INT_STATUS", DVK_INT_STATUS, W1C, DVK_INT_ALL, 0},
+    {"INT_ENABLE", DVK_INT_ENABLE, RW, DVK_INT_ALL, 0},
     {"MODE", DVK_MODE, RW, 0x13u, 0},
-    {"CD_CTRL", DVK_CD_CTRL, RW, 0x3u, 1},
+    {"CD_CTRL", DVK_CD_CTRL, RW, 0xFF03u, 1},
     {"CD_SPAN", DVK_CD_SPAN, RW, 0xFFFu, 1},
     {"SKEW", DVK_SKEW, RW, 0x1F1F1F1Fu, 0},
     {"LOS_LEVEL", DVK_LOS_LEVEL, RW, 0xFFFFu, 0},
@@ -39,6 +44,7 @@ static const struct reg regs[] = {
     {"PA_LEN", DVK_PA_LEN, RW, 0xFu, 0},
     {"RDE_DWELL", DVK_RDE_DWELL, RW, 0xFFFFFu, 0},
     {"DD_DWELL", DVK_DD_DWELL, RW, 0xFFFFFu, 0},
+    {"EQ_CTRL", DVK_EQ_CTRL, RW, 0x3u, 0},
     {"TIMEOUT_SIGNAL", DVK_TIMEOUT_SIGNAL, RW, 0xFFFFFu, 0},
     {"TIMEOUT_CD_SCAN", DVK_TIMEOUT_CD_SCAN, RW, 0xFFFFFu, 1},
     {"TIMEOUT_TIMING", DVK_TIMEOUT_TIMING, RW, 0xFFFFFu, 0},
@@ -50,15 +56,17 @@ static const struct reg regs[] = {
     {"SNR_EST", DVK_SNR_EST, RO, 0xFFFFFFFFu, 0},
     {"FO_EST", DVK_FO_EST, RO, 0xFFFFFFFFu, 0},
     {"CD_EST", DVK_CD_EST, RO, 0xFFFFFFFFu, 1},
+    {"DGD_EST", DVK_DGD_EST, RO, 0xFFFFu, 0},
     {"SLIP_CNT", DVK_SLIP_CNT, RC, 0xFFFFFFFFu, 0},
     {"RETRY_CNT", DVK_RETRY_CNT, RC, 0xFFFFFFFFu, 0},
+    {"RESEED_CNT", DVK_RESEED_CNT, RC, 0xFFFFFFFFu, 0},
     {"CLIP_CNT_XI", DVK_CLIP_CNT_XI, RC, 0xFFFFFFFFu, 0},
     {"CLIP_CNT_XQ", DVK_CLIP_CNT_XQ, RC, 0xFFFFFFFFu, 0},
     {"CLIP_CNT_YI", DVK_CLIP_CNT_YI, RC, 0xFFFFFFFFu, 0},
     {"CLIP_CNT_YQ", DVK_CLIP_CNT_YQ, RC, 0xFFFFFFFFu, 0},
-    {"SNAP_CTRL", DVK_SNAP_CTRL, ABSENT, 0, 0},
-    {"SNAP_ADDR", DVK_SNAP_ADDR, ABSENT, 0, 0},
-    {"SNAP_DATA", DVK_SNAP_DATA, ABSENT, 0, 0},
+    {"SNAP_CTRL", DVK_SNAP_CTRL, RW, 0x00070033u, SNAP},
+    {"SNAP_ADDR", DVK_SNAP_ADDR, RW, 0x1FFFu, SNAP},
+    {"SNAP_DATA", DVK_SNAP_DATA, RO, 0xFFFFFFFFu, SNAP},
 };
 
 #define NREGS (sizeof(regs) / sizeof(regs[0]))
@@ -80,7 +88,7 @@ static uint32_t reset_value(const struct reg *r) {
   switch (r->addr) {
     case DVK_BUILD:
       return (uint32_t)spc | ((uint32_t)nfft << 8) | (has_cdc ? DVK_BUILD_CDC : 0) |
-             (has_qam64 ? DVK_BUILD_QAM64 : 0);
+             (has_qam64 ? DVK_BUILD_QAM64 : 0) | (has_snap ? DVK_BUILD_SNAP : 0) | DVK_BUILD_DGD;
     case DVK_LOS_LEVEL: return 64;
     case DVK_TONE_THR: return tone_thr_reset();
     case DVK_FOE_LEN: return 7;
@@ -99,7 +107,11 @@ static uint32_t reset_value(const struct reg *r) {
   }
 }
 
-static int present(const struct reg *r) { return r->access != ABSENT && (!r->needs_cdc || has_cdc); }
+static int present(const struct reg *r) {
+  if (r->feature == CDC) return has_cdc;
+  if (r->feature == SNAP) return has_snap;
+  return r->access != ABSENT;
+}
 
 // access helpers that check the APB timing of every transfer
 static uint32_t rd(uint32_t addr) {
@@ -158,11 +170,12 @@ static void check_reset_values(void) {
   expect_rd(DVK_SNR_EST, 0, "SNR_EST before any latch");
   expect_rd(DVK_FO_EST, 0, "FO_EST before any latch");
   if (has_cdc) expect_rd(DVK_CD_EST, 0, "CD_EST before any latch");
+  expect_rd(DVK_DGD_EST, 0, "DGD_EST before any latch");
 
   for (i = 0; i < NREGS; i++) {
     const struct reg *r = &regs[i];
     if (!present(r)) continue;
-    if (r->addr == DVK_STATUS || r->addr == DVK_INT_STATUS) continue;
+    if (r->addr == DVK_STATUS || r->addr == DVK_INT_STATUS || r->addr == DVK_SNAP_DATA) continue;
     expect_rd(r->addr, reset_value(r), r->name);
   }
 
@@ -186,7 +199,7 @@ static void check_read_write(void) {
   unsigned i, k;
   for (i = 0; i < NREGS; i++) {
     const struct reg *r = &regs[i];
-    if (!present(r) || r->access != RW) continue;
+    if (!present(r) || r->access != RW || r->addr == DVK_SNAP_CTRL) continue;
     for (k = 0; k < sizeof(patterns) / sizeof(patterns[0]); k++) {
       uint32_t data = patterns[k];
       // legal values only, the illegal ones are checked below
@@ -197,6 +210,22 @@ static void check_read_write(void) {
       expect_rd(r->addr, data & r->mask, r->name);
     }
     wr(r->addr, reset_value(r));
+  }
+
+  // SNAP_CTRL: source, and triggers that arm; a write with no action bit disarms
+  if (has_snap) {
+    for (k = 0; k < 3; k++) {
+      wr(DVK_SNAP_CTRL, k);
+      expect_rd(DVK_SNAP_CTRL, k, "SNAP_CTRL source");
+    }
+    wr(DVK_SNAP_CTRL, DVK_SNAP_TRIG_LOCK | 1u);
+    expect_rd(DVK_SNAP_CTRL, DVK_SNAP_TRIG_LOCK | DVK_SNAP_ARMED | 1u, "SNAP_CTRL armed on LOCK_LOST");
+    wr(DVK_SNAP_CTRL, DVK_SNAP_TRIG_LOS);
+    expect_rd(DVK_SNAP_CTRL, DVK_SNAP_TRIG_LOS | DVK_SNAP_ARMED, "SNAP_CTRL armed on LOS");
+    wr(DVK_SNAP_CTRL, 0);
+    expect_rd(DVK_SNAP_CTRL, 0, "SNAP_CTRL disarmed");
+    expect_slverr_wr(DVK_SNAP_CTRL, 3u, "reserved snapshot source");
+    expect_rd(DVK_SNAP_CTRL, 0, "SNAP_CTRL after refused write");
   }
 
   // every legal skew value of every tributary
@@ -230,8 +259,8 @@ static void check_read_write(void) {
 
 // PSLVERR cases, each followed by a check that nothing changed
 static void check_errors(void) {
-  static const uint32_t holes[] = {0x014, 0x018, 0x01C, 0x048, 0x07C, 0x080, 0x0A4, 0x0FC,
-                                   0x10C, 0x118, 0x11C, 0x130, 0x1FC, 0x20C, 0x400, 0xFFC};
+  static const uint32_t holes[] = {0x014, 0x018, 0x01C, 0x04C, 0x07C, 0x080, 0x0A4, 0x0FC,
+                                   0x11C, 0x130, 0x1FC, 0x20C, 0x400, 0xFFC};
   static const uint32_t unaligned[] = {0x001, 0x002, 0x003, 0x021, 0x032, 0x087, 0x101};
   unsigned i;
 
@@ -257,7 +286,7 @@ static void check_errors(void) {
   }
   expect_rd(DVK_BUILD, reset_value(&regs[0]), "BUILD after write");
 
-  // built-out features, and the snapshot window in every build
+  // built-out features
   for (i = 0; i < NREGS; i++) {
     const struct reg *r = &regs[i];
     if (present(r)) continue;
@@ -578,6 +607,7 @@ void fw_main(void) {
   nfft = (int)tb_plusarg("nfft", 32);
   has_cdc = (int)tb_plusarg("cdc", 1);
   has_qam64 = (int)tb_plusarg("qam64", 1);
+  has_snap = (int)tb_plusarg("snap", 1);
   tb_note("regs: P=%d N=%d CDC=%d QAM64=%d", spc, nfft, has_cdc, has_qam64);
 
   check_first_access();

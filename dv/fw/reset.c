@@ -27,8 +27,18 @@ static void first_access(int round) {
 }
 
 void fw_main(void) {
-  uint32_t beats_before, beats_after, status;
+  uint32_t beats_before, beats_after, status, release, value;
   int round;
+
+  // The testbench releases the power-on reset in this clock, from a random
+  // initial state, so this read is set up in the clock ending at R0.
+  release = tb_query(TB_Q_CLOCK);
+  value = dvk_rd(DVK_STATUS);
+  TB_EXPECT(tb_apb_status() == TB_APB_OK && value == 0, "first STATUS read after power-on = %08x status %d", value,
+            tb_apb_status());
+  TB_EXPECT(tb_query(TB_Q_APB_DONE) - release == 5,
+            "first access after power-on completed %u edges after release, expected 5",
+            tb_query(TB_Q_APB_DONE) - release);
 
   fw_seed(tb_plusarg("seed", 1) * 2654435761u);
   tb_set(TB_S_EXPECT_ERASED, 1);

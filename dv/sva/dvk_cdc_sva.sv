@@ -17,6 +17,15 @@ module dvk_cdc_sva #(
     input wire [NFFT*COEF_W-1:0] m_coef
 );
 
+  // From power-up the unit's state is random until it has applied reset, at
+  // the first edge with its registered reset copy low, so the checks start
+  // after that edge.
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   localparam integer GROUPS = NFFT / LANES;
 
   // writes since the current build started
@@ -38,12 +47,12 @@ module dvk_cdc_sva #(
 
   // a swap ends a build of exactly NFFT/LANES writes
   a_swap_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n)
       last_write |-> ((wr_first && GROUPS == 1) || (!wr_first && written == GROUPS - 1)));
 
   // the active bank changes only in the clock after a completing write
   a_swap_only_on_last :
-  assert property (@(posedge clk) disable iff (!rst_n) (rst_n && !$stable(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) (rst_n && !$stable(
       active
   ) && $past(
       rst_n
@@ -53,7 +62,7 @@ module dvk_cdc_sva #(
 
   // the multipliers see one whole bank, the one active a clock earlier
   a_copy_one_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) $past(
       rst_n
   ) |-> ((m_bank == $past(
       active
@@ -67,7 +76,7 @@ module dvk_cdc_sva #(
 
   // once valid, a bank stays valid until reset
   a_valid_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_valid |=> bank_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) bank_valid |=> bank_valid);
 
 endmodule
 

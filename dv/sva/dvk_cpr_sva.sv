@@ -15,6 +15,16 @@ module dvk_cpr_sva #(
     input wire m_res_valid
 );
 
+  // From power-up the unit's state is random until it has applied reset, at
+  // the edge after the first edge with rst_n low, so the checks start after it.
+  reg reset_seen = 1'b0;
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (reset_seen) reset_applied <= 1'b1;
+  end
+
   localparam integer BEATS = 8192 / SPC;
 
   reg rst_q;
@@ -54,13 +64,13 @@ module dvk_cpr_sva #(
 
   // residual phase travels with the output beat
   a_res_with_sym :
-  assert property (@(posedge clk) m_sym_valid |-> m_res_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied) m_sym_valid |-> m_res_valid);
   a_no_res_alone :
-  assert property (@(posedge clk) !m_sym_valid |-> !m_res_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied) !m_sym_valid |-> !m_res_valid);
 
   // blind mode only in this build
   a_mode_blind :
-  assert property (@(posedge clk) m_sym_valid |-> (m_sym_mode == 1'b0));
+  assert property (@(posedge clk) disable iff (!reset_applied) m_sym_valid |-> (m_sym_mode == 1'b0));
 
   // nothing valid right after reset
   a_reset_quiet :
@@ -68,23 +78,23 @@ module dvk_cpr_sva #(
 
   // beat numbers count up by one per valid beat and start at zero
   a_sym_first :
-  assert property (@(posedge clk) disable iff (clear) (m_sym_valid && !sym_seen) |-> (m_sym_beat == 13'd0));
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) (m_sym_valid && !sym_seen) |-> (m_sym_beat == 13'd0));
   a_sym_next :
-  assert property (@(posedge clk) disable iff (clear)
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
       (m_sym_valid && sym_seen) |-> (m_sym_beat == next_beat(
       sym_last
   )));
   a_dec_first :
-  assert property (@(posedge clk) disable iff (clear) (m_dec_valid && !dec_seen) |-> (m_dec_beat == 13'd0));
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) (m_dec_valid && !dec_seen) |-> (m_dec_beat == 13'd0));
   a_dec_next :
-  assert property (@(posedge clk) disable iff (clear)
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
       (m_dec_valid && dec_seen) |-> (m_dec_beat == next_beat(
       dec_last
   )));
 
   // input contract
   a_in_next :
-  assert property (@(posedge clk) disable iff (clear)
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
       (s_sym_valid && in_seen) |-> (s_sym_beat == next_beat(
       in_last
   )));

@@ -32,6 +32,15 @@ module dvk_ctl_sva (
     input logic [ 63:0] latched
 );
 
+  // From power-up the unit's state is random until it has applied reset, at
+  // the first edge with its registered reset copy low, so the checks start
+  // after that edge.
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_reg) reset_applied <= 1'b1;
+  end
+
   localparam logic [3:0] IDLE = 4'd0;
   localparam logic [3:0] SIGNAL = 4'd1;
   localparam logic [3:0] CD_SCAN = 4'd2;
@@ -46,16 +55,16 @@ module dvk_ctl_sva (
 
   // APB3 protocol
   a_ready_in_access :
-  assert property (@(posedge clk) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!reset_applied) pready |-> psel && penable);
 
   a_error_with_ready :
-  assert property (@(posedge clk) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!reset_applied) pslverr |-> pready);
 
   a_setup_one_clock :
-  assert property (@(posedge clk) disable iff (!live) psel && !penable |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!reset_applied || !live) psel && !penable |=> psel && penable);
 
   a_stable_in_access :
-  assert property (@(posedge clk) disable iff (!live) psel && penable && !pready |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_applied || !live) psel && penable && !pready |=> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -64,14 +73,14 @@ module dvk_ctl_sva (
   )));
 
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (!live) psel && penable && !pready |=> pready);
+  assert property (@(posedge clk) disable iff (!reset_applied || !live) psel && penable && !pready |=> pready);
 
   a_ready_one_clock :
-  assert property (@(posedge clk) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (!reset_applied) pready |=> !pready);
 
   // an error transfer changes nothing
   a_error_keeps_shadow :
-  assert property (@(posedge clk) disable iff (!rst_reg) pready && pslverr |-> shadow == $past(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) pready && pslverr |-> shadow == $past(
       shadow
   ) && active == $past(
       active
@@ -84,74 +93,76 @@ module dvk_ctl_sva (
   ));
 
   a_error_keeps_interrupts :
-  assert property (@(posedge clk) disable iff (!rst_reg) pready && pslverr |-> ($past(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) pready && pslverr |-> ($past(
       int_status
   ) & ~int_status) == 10'd0 && latched == $past(
       latched
   ));
 
   a_error_no_restart :
-  assert property (@(posedge clk) disable iff (!rst_reg) pready && pslverr |-> !acq_restart);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) pready && pslverr |-> !acq_restart);
 
   // sequencer
   a_legal_state :
-  assert property (@(posedge clk) disable iff (!rst_reg) state <= LOCKED);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) state <= LOCKED);
 
   a_erase_unless_locked :
-  assert property (@(posedge clk) disable iff (!rst_reg) (state == LOCKED) == !force_erase);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) (state == LOCKED) == !force_erase);
 
   a_start :
-  assert property (@(posedge clk) disable iff (!rst_reg) acq_start |=>
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) acq_start |=>
       state == SIGNAL && acq_restart && cause == 3'd0);
 
   a_stop :
-  assert property (@(posedge clk) disable iff (!rst_reg) acq_stop |=> state == IDLE && cause == 3'd7);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) acq_stop |=> state == IDLE && cause == 3'd7);
 
   a_restart_only_on_start :
-  assert property (@(posedge clk) disable iff (!rst_reg) !acq_start |=> !acq_restart);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !acq_start |=> !acq_restart);
 
   a_los_to_signal :
-  assert property (@(posedge clk) disable iff (!rst_reg)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       !override && los && state >= CD_SCAN && state <= LOCKED |=> state == SIGNAL && cause == 3'd2);
 
   a_overflow_to_timing :
-  assert property (@(posedge clk) disable iff (!rst_reg)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       !override && !los && gb_overflow && state >= EQ_CMA && state <= LOCKED |=>
       state == TIMING && cause == 3'd4);
 
   a_timing_loss_to_timing :
-  assert property (@(posedge clk) disable iff (!rst_reg)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       !override && !los && tim_loss && state >= EQ_CMA && state <= LOCKED |=> state == TIMING);
 
   a_frame_loss_to_frame :
-  assert property (@(posedge clk) disable iff (!rst_reg)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       !override && !los && !gb_overflow && !tim_loss && frm_loss && state >= EQ_DD |=>
       state == FRAME && cause == 3'd5);
 
   a_timeout_acts :
-  assert property (@(posedge clk) disable iff (!rst_reg)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       timeout_pending && state >= SIGNAL && state <= EQ_DD |=> dwell == 20'd0);
 
   // TIMING lasts at least five clocks, so no lock flag left over from before
   // it (a fall-back from EQ_CMA or later) can advance it
   a_timing_hold :
-  assert property (@(posedge clk) disable iff (!rst_reg)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       state == TIMING ##1 state == EQ_CMA |-> $past(
       dwell
   ) >= 20'd4);
 
   a_idle_holds :
-  assert property (@(posedge clk) disable iff (!rst_reg) state == IDLE && !acq_start |=> state == IDLE);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) state == IDLE && !acq_start |=> state == IDLE);
 
   a_locked_from_eq_dd :
-  assert property (@(posedge clk) disable iff (!rst_reg)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       state != LOCKED ##1 state == LOCKED |-> $past(
       state
   ) == EQ_DD);
 
   // MODE and CD_CTRL reach the units only through ACQ_START
   a_mode_only_on_start :
-  assert property (@(posedge clk) disable iff (!rst_reg) !acq_start |=> $stable(commit_mode));
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !acq_start |=> $stable(
+      commit_mode
+  ));
 
 endmodule
 

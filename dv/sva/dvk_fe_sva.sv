@@ -15,25 +15,34 @@ module dvk_fe_sva #(
     input wire [6:0] hold_reg
 );
 
+  // From power-up the unit's state is random until it has applied reset, at
+  // the first edge with its registered reset copy low, so the checks start
+  // after that edge.
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_reg) reset_applied <= 1'b1;
+  end
+
   no_output_before_history :
-  assert property (@(posedge clk) disable iff (!rst_reg) s1_valid_reg && !history_full |=> !s2_valid_reg);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) s1_valid_reg && !history_full |=> !s2_valid_reg);
 
   restart_gates_output :
-  assert property (@(posedge clk) disable iff (!rst_reg) acq_restart |=> !s2_valid_reg);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) acq_restart |=> !s2_valid_reg);
 
   settled_needs_signal :
-  assert property (@(posedge clk) disable iff (!rst_reg) los |=> !fe_settled);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) los |=> !fe_settled);
 
   hold_bounded :
-  assert property (@(posedge clk) disable iff (!rst_reg) hold_reg <= 7'd96);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) hold_reg <= 7'd96);
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_reg) !$isunknown(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !$isunknown(
       {m_smp_valid, los, fe_settled}
   ));
 
   suspect_known :
-  assert property (@(posedge clk) disable iff (!rst_reg) m_smp_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) m_smp_valid |-> !$isunknown(
       m_smp_suspect
   ));
 

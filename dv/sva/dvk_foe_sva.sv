@@ -13,6 +13,16 @@ module dvk_foe_sva #(
     input wire fo_done
 );
 
+  // From power-up the unit's state is random until it has applied reset, at
+  // the edge after the first edge with rst_n low, so the checks start after it.
+  reg reset_seen = 1'b0;
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (reset_seen) reset_applied <= 1'b1;
+  end
+
   localparam integer BEATS = 8192 / SPC;
   localparam [3:0] ST_FO_COARSE = 4'd5;
 
@@ -37,11 +47,11 @@ module dvk_foe_sva #(
 
   // fixed latency of three clocks, in both directions
   a_latency :
-  assert property (@(posedge clk) disable iff (clear) s_sym_valid |-> ##3 m_sym_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) s_sym_valid |-> ##3 m_sym_valid);
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (clear) !s_sym_valid |-> ##3 !m_sym_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) !s_sym_valid |-> ##3 !m_sym_valid);
   a_beat_kept :
-  assert property (@(posedge clk) disable iff (clear)
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
       s_sym_valid ##3 m_sym_valid |-> (m_sym_beat == $past(
       s_sym_beat, 3
   )));
@@ -52,14 +62,14 @@ module dvk_foe_sva #(
 
   // output beat numbers are continuous
   a_sym_next :
-  assert property (@(posedge clk) disable iff (clear)
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
       (m_sym_valid && sym_seen) |-> (m_sym_beat == next_beat(
       sym_last
   )));
 
   // fo_done only while the sequencer waits in FO_COARSE
   a_done_state :
-  assert property (@(posedge clk) disable iff (clear) fo_done |-> ($past(
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) fo_done |-> ($past(
       seq_state
   ) == ST_FO_COARSE));
 

@@ -18,6 +18,16 @@ module dvk_frm_sva #(
     input wire [2*SPC-1:0] align_erase
 );
 
+  // From power-up the unit's state is random until it has applied reset, at
+  // the edge after the first edge with rst_n low, so the checks start after it.
+  reg reset_seen = 1'b0;
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (reset_seen) reset_applied <= 1'b1;
+  end
+
   localparam integer LATENCY = 11;
   localparam integer SYNC_TO_OUTPUT = 3;
 
@@ -32,29 +42,29 @@ module dvk_frm_sva #(
   assert property (@(posedge clk) !rst_n |-> ##2 !m_frm_valid);
 
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
       s_sym_valid |-> ##LATENCY m_frm_valid);
 
   a_idle_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
       !s_sym_valid |-> ##LATENCY !m_frm_valid);
 
   a_start_on_beat :
-  assert property (@(posedge clk) m_frm_start |-> m_frm_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied) m_frm_start |-> m_frm_valid);
 
   a_fcorr_pulse :
-  assert property (@(posedge clk) m_fcorr_valid |=> !m_fcorr_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied) m_fcorr_valid |=> !m_fcorr_valid);
 
   a_loss_pulse :
-  assert property (@(posedge clk) frm_loss |=> !frm_loss);
+  assert property (@(posedge clk) disable iff (!reset_applied) frm_loss |=> !frm_loss);
 
   a_no_slip :
-  assert property (@(posedge clk) !frm_slip);
+  assert property (@(posedge clk) disable iff (!reset_applied) !frm_slip);
 
   // erasure rules: the output stage reads the sync state three clocks before
   // the beat leaves the unit
   a_unsynced_erased :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
       !frm_sync ##SYNC_TO_OUTPUT m_frm_valid |-> (&m_frm_erase) && (m_frm_known == '0) && !m_frm_start);
 
   // suspect symbols after the lane rotation leave erased
@@ -62,7 +72,7 @@ module dvk_frm_sva #(
   generate
     for (k = 0; k < 2 * SPC; k = k + 1) begin : g_sym
       a_suspect_erased :
-      assert property (@(posedge clk) align_valid && align_suspect[k] |=> align_erase[k]);
+      assert property (@(posedge clk) disable iff (!reset_applied) align_valid && align_suspect[k] |=> align_erase[k]);
     end
   endgenerate
 

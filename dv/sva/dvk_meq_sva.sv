@@ -11,8 +11,19 @@ module dvk_meq_sva #(
     input wire [12:0] m_sym_beat,
     input wire m_sym_suspect,
     input wire m_win_valid,
+    input wire [2:0] m_win_offset,
     input wire [12:0] m_win_beat
 );
+
+  // From power-up the unit's state is random until it has applied reset, at
+  // the edge after the first edge with rst_n low, so the checks start after it.
+  reg reset_seen = 1'b0;
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (reset_seen) reset_applied <= 1'b1;
+  end
 
   localparam integer HIST_BEATS = (23 + 2 * SPC - 1) / (2 * SPC);
   localparam integer BEAT_MOD = 8192 / SPC;
@@ -56,27 +67,34 @@ module dvk_meq_sva #(
   end
 
   p_win_valid :
-  assert property (@(posedge clk) disable iff (!rst_n_q) m_win_valid == m_sym_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) m_win_valid == m_sym_valid);
 
   p_win_beat :
-  assert property (@(posedge clk) disable iff (!rst_n_q) m_sym_valid |-> m_win_beat == m_sym_beat);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) m_sym_valid |-> m_win_beat == m_sym_beat);
 
   p_valid_rule :
-  assert property (@(posedge clk) disable iff (!rst_n_q) m_sym_valid == valid_line[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) m_sym_valid == valid_line[LATENCY-1]);
 
   p_suspect_window :
-  assert property (@(posedge clk) disable iff (!rst_n_q)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     m_sym_valid |-> m_sym_suspect == sus_line[LATENCY-1]);
 
   p_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n_q) m_sym_valid && !seen |-> m_sym_beat == 0);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) m_sym_valid && !seen |-> m_sym_beat == 0);
 
   p_next_beat :
-  assert property (@(posedge clk) disable iff (!rst_n_q)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     m_sym_valid && seen |-> m_sym_beat == (last_beat + 1) % BEAT_MOD);
 
   p_restart_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n_q) acq_restart |=> !m_sym_valid [* 8]);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) acq_restart |=> !m_sym_valid [* 8]);
+
+  p_win_offset_range :
+  assert property (@(posedge clk) disable iff (!reset_applied) m_win_valid |-> $signed(
+      m_win_offset
+  ) >= -3'sd2 && $signed(
+      m_win_offset
+  ) <= 3'sd2);
 
 endmodule
 
@@ -92,5 +110,6 @@ bind dvk_meq dvk_meq_sva #(
     .m_sym_beat    (m_sym_beat),
     .m_sym_suspect (m_sym_suspect),
     .m_win_valid   (m_win_valid),
+    .m_win_offset  (m_win_offset),
     .m_win_beat    (m_win_beat)
 );

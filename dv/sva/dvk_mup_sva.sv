@@ -19,8 +19,22 @@ module dvk_mup_sva #(
     input wire read_valid,
     input wire read_dd,
     input wire [15:0] drop_count,
-    input wire eq_conv
+    input wire eq_conv,
+    input wire cfg_recentre_en,
+    input wire cfg_reseed_en,
+    input wire tap_limit,
+    input wire reseed_event
 );
+
+  // From power-up the unit's state is random until it has applied reset, at
+  // the edge after the first edge with rst_n low, so the checks start after it.
+  reg reset_seen = 1'b0;
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (reset_seen) reset_applied <= 1'b1;
+  end
 
   localparam integer DEPTH = 32;
   localparam [3:0] ST_EQ_DD = 4'd8;
@@ -47,70 +61,109 @@ module dvk_mup_sva #(
   wire stored = shadow_valid[s_dec_beat%DEPTH] && (shadow_beat[s_dec_beat%DEPTH] == s_dec_beat);
 
   p_window_with_symbols :
-  assert property (@(posedge clk) disable iff (!rst_n_q)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     s_sym_valid |-> s_win_valid && s_win_beat == s_sym_beat);
 
   p_dd_used :
-  assert property (@(posedge clk) disable iff (!rst_n_q)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     dd_accept && stored |=> read_valid && read_dd);
 
   p_dd_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n_q) dd_accept && !stored |=> !read_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) dd_accept && !stored |=> !read_valid);
 
   p_dd_only_matching :
-  assert property (@(posedge clk) disable iff (!rst_n_q) ##1 (read_valid && read_dd) |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) ##1 (read_valid && read_dd) |-> $past(
       dd_accept && stored
   ));
 
   p_drop_counted :
-  assert property (@(posedge clk) disable iff (!rst_n_q)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     dd_accept && !stored && drop_count != 16'hffff |=> drop_count == $past(
       drop_count
   ) + 16'd1);
 
   p_taps_move_with_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n_q) ##1 !m_tap_valid |-> $stable(m_tap_data));
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) ##1 !m_tap_valid |-> $stable(
+      m_tap_data
+  ));
 
   p_init_strobe :
-  assert property (@(posedge clk) clear |=> m_tap_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied) clear |=> m_tap_valid);
 
   p_restart_no_stale_update :
-  assert property (@(posedge clk) disable iff (!rst_n_q)
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     acq_restart |=> m_tap_valid ##1 (!m_tap_valid) [* 8]);
 
   // the flag drops in the clock after a new state is seen
   p_conv_clear_on_state :
-  assert property (@(posedge clk) disable iff (!rst_n_q) ##1 (seq_state != $past(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) ##1 (seq_state != $past(
       seq_state
   )) |=> !eq_conv);
 
   p_conv_low_after_clear :
-  assert property (@(posedge clk) clear |=> !eq_conv);
+  assert property (@(posedge clk) disable iff (!reset_applied) clear |=> !eq_conv);
 
-  p_offset_zero :
-  assert property (@(posedge clk) m_tap_offset == 3'd0);
+  // recentering and re-seed
+  reg recentre_seen = 1'b0;
+  always @(posedge clk) begin
+    if (clear) recentre_seen <= 1'b0;
+    else if (cfg_recentre_en) recentre_seen <= 1'b1;
+  end
+
+  p_offset_range :
+  assert property (@(posedge clk) disable iff (!reset_applied) $signed(
+      m_tap_offset
+  ) >= -3'sd2 && $signed(
+      m_tap_offset
+  ) <= 3'sd2);
+
+  p_offset_with_strobe :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) ##1 !m_tap_valid |->
+      $stable(
+      m_tap_offset
+  ));
+
+  p_offset_zero_without_recentre :
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
+      !recentre_seen && !cfg_recentre_en |-> m_tap_offset == 3'd0);
+
+  p_limit_needs_recentre :
+  assert property (@(posedge clk) disable iff (!reset_applied) !cfg_recentre_en |-> !tap_limit);
+
+  p_reseed_needs_enable :
+  assert property (@(posedge clk) disable iff (!reset_applied) !cfg_reseed_en |-> !reseed_event);
+
+  p_reseed_pulse :
+  assert property (@(posedge clk) disable iff (!reset_applied) reseed_event |=> !reseed_event);
+
+  p_reseed_strobe :
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) reseed_event |=> m_tap_valid);
 
 endmodule
 
 bind dvk_mup dvk_mup_sva #(
     .TAP_BUS_W(4 * 15 * 2 * 12)
 ) u_mup_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .acq_restart (acq_restart),
-    .seq_state   (seq_state),
-    .cfg_mod     (cfg_mod),
-    .s_sym_valid (s_sym_valid),
-    .s_sym_beat  (s_sym_beat),
-    .s_win_valid (s_win_valid),
-    .s_win_beat  (s_win_beat),
-    .s_dec_valid (s_dec_valid),
-    .s_dec_beat  (s_dec_beat),
-    .m_tap_valid (m_tap_valid),
-    .m_tap_data  (m_tap_data),
-    .m_tap_offset(m_tap_offset),
-    .read_valid  (read_valid_reg),
-    .read_dd     (read_dd_reg),
-    .drop_count  (dec_drop_reg),
-    .eq_conv     (eq_conv)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .acq_restart    (acq_restart),
+    .seq_state      (seq_state),
+    .cfg_mod        (cfg_mod),
+    .s_sym_valid    (s_sym_valid),
+    .s_sym_beat     (s_sym_beat),
+    .s_win_valid    (s_win_valid),
+    .s_win_beat     (s_win_beat),
+    .s_dec_valid    (s_dec_valid),
+    .s_dec_beat     (s_dec_beat),
+    .m_tap_valid    (m_tap_valid),
+    .m_tap_data     (m_tap_data),
+    .m_tap_offset   (m_tap_offset),
+    .read_valid     (read_valid_reg),
+    .read_dd        (read_dd_reg),
+    .drop_count     (dec_drop_reg),
+    .eq_conv        (eq_conv),
+    .cfg_recentre_en(cfg_recentre_en),
+    .cfg_reseed_en  (cfg_reseed_en),
+    .tap_limit      (tap_limit),
+    .reseed_event   (reseed_event)
 );

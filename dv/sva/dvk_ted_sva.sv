@@ -17,40 +17,49 @@ module dvk_ted_sva #(
     input wire        tim_loss
 );
 
+  // From power-up the unit's state is random until it has applied reset, at
+  // the first edge with its registered reset copy low, so the checks start
+  // after that edge.
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_reg) reset_applied <= 1'b1;
+  end
+
   `include "dvk_defs.vh"
 
   localparam integer STEP_LIMIT = ((1 << 21) / (2 * SPC + 2) < 32767) ? (1 << 21) / (2 * SPC + 2) : 32767;
 
   word_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_reg) in_valid_reg |=> m_tim_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) in_valid_reg |=> m_tim_valid);
 
   no_word_without_beat :
-  assert property (@(posedge clk) disable iff (!rst_reg) !in_valid_reg |=> !m_tim_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !in_valid_reg |=> !m_tim_valid);
 
   step_clamped :
-  assert property (@(posedge clk) disable iff (!rst_reg) m_tim_valid |-> $signed(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) m_tim_valid |-> $signed(
       m_tim_step
   ) <= STEP_LIMIT && $signed(
       m_tim_step
   ) >= -STEP_LIMIT);
 
   mu_in_range :
-  assert property (@(posedge clk) disable iff (!rst_reg) m_tim_valid |->
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) m_tim_valid |->
       m_tim_mu <= (1 << 15) + (STEP_LIMIT >> 6));
 
   nominal_while_held :
-  assert property (@(posedge clk) disable iff (!rst_reg) !loop_run |=> mu_reg == 16'd0);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !loop_run |=> mu_reg == 16'd0);
 
   loss_clears_lock :
-  assert property (@(posedge clk) disable iff (!rst_reg) tim_loss |-> !tim_lock);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) tim_loss |-> !tim_lock);
 
   timing_entry_drops_lock :
-  assert property (@(posedge clk) disable iff (!rst_reg) seq_state == DVK_ST_TIMING && $past(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) seq_state == DVK_ST_TIMING && $past(
       seq_state
   ) != DVK_ST_TIMING |=> !tim_lock && lock_count_reg == 7'd0);
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_reg) !$isunknown(
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !$isunknown(
       {m_tim_valid, m_tone_valid, tim_lock, tim_loss}
   ));
 

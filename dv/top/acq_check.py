@@ -48,26 +48,9 @@ def read_dump(path, spc):
     return user[:, 0], user[:, 1:].reshape(count, 2, spc), llr
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--vec", required=True, help="chan.py output directory")
-    parser.add_argument("--llr", required=True, help="LLR dump of the run")
-    parser.add_argument("--spc", type=int, required=True)
-    args = parser.parse_args()
-    spc = args.spc
-
-    with open(os.path.join(args.vec, "header.json")) as handle:
-        header = json.load(handle)
-    if header["spc"] != spc:
-        print(f"FAIL vector made for P={header['spc']}, run at P={spc}")
-        return 1
-    slot_bits = 2 * header["bits_per_dim"]
-    position, kind, labels = read_truth(os.path.join(args.vec, "truth.txt"), slot_bits)
-    start, erased, llr = read_dump(args.llr, spc)
+def score(start, erased, llr, spc, position, kind, labels, slot_bits):
+    """Align each run of beats between frame starts with a transmitted superframe and count errors."""
     count = len(start)
-    print(f"acq_check: {count} LLR beats, {int(start.sum())} frame starts, "
-          f"{int((~erased).sum())} unerased symbols of {erased.size}")
-
     # transmitted symbol index by superframe and position (inserted symbols have none)
     wraps = np.zeros(len(position), dtype=np.int64)
     known_pos = np.flatnonzero(position >= 0)
@@ -137,22 +120,75 @@ def main():
         wrong = ((values > 0) & (truth == 1)) | ((values < 0) & (truth == 0))
         zero = values == 0
         bit_errors += float((wrong & payload[..., None]).sum()) + 0.5 * float((zero & payload[..., None]).sum())
-        wrong_full += int((wrong & (np.abs(values) == LLR_MAX) & payload[..., None]).sum())
+        wrong_full += int((wrong & (np.abs(values) >= LLR_MAX) & use[..., None]).sum())
         payload_bits += int(payload.sum()) * slot_bits
 
     ber = bit_errors / payload_bits if payload_bits else float("nan")
-    print(f"acq_check: {checked} unerased symbols checked, {payload_bits} payload bits, BER {ber:.3e}, "
-          f"wrong LLRs at full magnitude {wrong_full}, unerased symbols without alignment {unaligned}")
+    return {"checked": checked, "payload_bits": payload_bits, "ber": ber, "wrong_full": wrong_full,
+            "unaligned": unaligned}
+
+
+def read_model_dump(path, spc):
+    """LLR dump of the standalone model: clock, start, erasure string, then 12P LLRs."""
+    starts, erasures, values = [], [], []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.split()
+            if len(fields) != 3 + 2 * spc * SLOTS or len(fields[2]) != 2 * spc:
+                raise SystemExit(f"FAIL {path}:{number} unparsed line")
+            starts.append(fields[1] == "1")
+            erasures.append([c == "1" for c in fields[2]])
+            values.append([float(v) for v in fields[3:]])
+    count = len(starts)
+    llr = np.array(values, dtype=float).reshape(count, 2, spc, SLOTS)
+    return np.array(starts, dtype=bool), np.array(erasures, dtype=bool).reshape(count, 2, spc), llr
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--vec", required=True, help="chan.py output directory")
+    parser.add_argument("--llr", required=True, help="LLR dump of the run")
+    parser.add_argument("--spc", type=int, required=True)
+    parser.add_argument("--float-llr", required=True, help="LLR dump of the floating-point model on the vector")
+    parser.add_argument("--lock-optional", action="store_true",
+                        help="only compare the wrong LLRs, for runs that need not reach LOCKED")
+    args = parser.parse_args()
+    spc = args.spc
+
+    with open(os.path.join(args.vec, "header.json")) as handle:
+        header = json.load(handle)
+    if header["spc"] != spc:
+        print(f"FAIL vector made for P={header['spc']}, run at P={spc}")
+        return 1
+    slot_bits = 2 * header["bits_per_dim"]
+    position, kind, labels = read_truth(os.path.join(args.vec, "truth.txt"), slot_bits)
+    start, erased, llr = read_dump(args.llr, spc)
+    count = len(start)
+    print(f"acq_check: {count} LLR beats, {int(start.sum())} frame starts, "
+          f"{int((~erased).sum())} unerased symbols of {erased.size}")
+
+    rtl = score(start, erased, llr, spc, position, kind, labels, slot_bits)
+    print(f"acq_check: {rtl['checked']} unerased symbols checked, {rtl['payload_bits']} payload bits, "
+          f"BER {rtl['ber']:.3e}, wrong LLRs at full magnitude {rtl['wrong_full']}, "
+          f"unerased symbols without alignment {rtl['unaligned']}")
+    f_start, f_erased, f_llr = read_model_dump(args.float_llr, spc)
+    reference = score(f_start, f_erased, f_llr, spc, position, kind, labels, slot_bits)
+    print(f"acq_check: floating-point model on the same vector: {reference['checked']} unerased symbols checked, "
+          f"BER {reference['ber']:.3e}, wrong LLRs at full magnitude {reference['wrong_full']}")
 
     failures = []
-    if payload_bits == 0:
+    if rtl["wrong_full"] > reference["wrong_full"]:
+        failures.append(f"{rtl['wrong_full']} wrong LLRs at full magnitude, the floating-point model gives "
+                        f"{reference['wrong_full']}")
+    if rtl["unaligned"]:
+        failures.append(f"{rtl['unaligned']} unerased symbols outside a known frame alignment")
+    if not args.lock_optional and rtl["payload_bits"] == 0:
         failures.append("no unerased payload LLRs to check")
-    if wrong_full:
-        failures.append(f"{wrong_full} wrong LLRs at full magnitude")
-    if unaligned:
-        failures.append(f"{unaligned} unerased symbols outside a known frame alignment")
-    if payload_bits and ber > 2e-2:
-        failures.append(f"BER {ber:.3e} above 2e-2 on a vector with {header['params'].get('margin', 0)} dB margin")
+    if rtl["payload_bits"] and rtl["ber"] > 2e-2:
+        failures.append(f"BER {rtl['ber']:.3e} above 2e-2 on a vector with {header['params'].get('margin', 0)} dB "
+                        "margin")
     if failures:
         print("FAIL " + "; ".join(failures))
         return 1

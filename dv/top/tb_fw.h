@@ -36,6 +36,7 @@ extern "C" {
 #define TB_Q_APB_DONE 13
 #define TB_Q_APB_RDATA 14
 #define TB_Q_CLIPS 15
+#define TB_Q_MISMATCHES 19
 
 // settings written with tb_set
 #define TB_S_MOD 0

@@ -36,6 +36,7 @@ module tb_top;
     output int arg1,
     output int arg2
   );
+  import "DPI-C" context function int tb_model_failures();
 
   // clock, 600 MHz
   logic clk = 0;
@@ -206,6 +207,7 @@ module tb_top;
       13: return int'(apb_done_clock);
       14: return int'(apb_rdata);
       15, 16, 17, 18: return int'(u_adc.clips[what-15]);
+      19: return tb_model_failures();
       default: return 0;
     endcase
   endfunction
@@ -286,9 +288,11 @@ module tb_top;
 
     // let the monitors see the last beats
     repeat (4) @(posedge clk);
-    $display("firmware errors %0d, stream violations %0d, clocks %0d, LLR beats %0d", fw_errors,
-             u_axi_mon.violations, clocks, u_axi_mon.beats);
-    if (fw_errors == 0 && u_axi_mon.violations == 0) $display("PASS %s", fw_path);
+    $display(
+        "firmware errors %0d, stream violations %0d, scoreboard mismatches %0d, clocks %0d, LLR beats %0d",
+        fw_errors, u_axi_mon.violations, tb_model_failures(), clocks, u_axi_mon.beats);
+    if (fw_errors == 0 && u_axi_mon.violations == 0 && tb_model_failures() == 0)
+      $display("PASS %s", fw_path);
     else begin
       $display("FAIL %s", fw_path);
       $fatal(1);

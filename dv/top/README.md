@@ -9,7 +9,9 @@ The testbench `tb_top` instantiates `dvk_top` with `SPC`, `NFFT`, `CDC_EN`,
 * an APB3 master that runs a firmware sequence written in C against
   `sw/dvk_regs.h`,
 * a monitor on the LLR stream (`tb_axi_mon.sv`) that checks the packing rules
-  and can dump every valid beat (`+llr_dump=<file>`).
+  and can dump every valid beat (`+llr_dump=<file>`),
+* a scoreboard (`tb_score.sv`) that runs the reference model beside the design
+  when `+model=<file>` names the model's shared object.
 
 The port checks in `dv/sva/dvk_top_sva.sv` are bound to `dvk_top`, together
 with checks that our own APB3 master is legal. Every unit's checker in
@@ -41,6 +43,59 @@ written, back to back. A run passes when the firmware reports no error, the moni
 no violation and no assertion fired, and it then prints a line starting with
 PASS.
 
+## Scoreboard
+
+The scoreboard is bound into `dvk_top` and reads its inter-unit buses by
+name. At every falling edge it hands the ADC beat and the APB signals of that
+clock to the bit-exact model (`model/dvk_model_dpi.cc`, loaded with `dlopen`
+so that a model change rebuilds no Verilator model) and compares the model's
+outputs for the clock with the design's. The units apply reset up to R2, so
+the clock ending at R3 is the model's first step, and every reset starts a
+fresh model there. A transfer whose setup phase lies before R3 is therefore
+not seen by the model, and the scoreboard is not run in the `reset` test.
+
+| Stream | Compared in a valid beat, besides the valid bit |
+|---|---|
+| `fe`, `cdc`, `rsm` | 4P samples, suspect bit |
+| `bin` | 2N bins, bank id, offset |
+| `tim`, `tone` | NCO phase and step; tone metric and its bank id |
+| `meq`, `foe`, `cpr` | 2P symbols, beat number, suspect bit |
+| `win` | the gradient lanes' window, beat number |
+| `taps` | 60 taps, window offset |
+| `dec`, `dec_phasor` | decisions and total phasors of the gradient lanes, beat number |
+| `frm`, `frm_erase`, `frm_known`, `frm_ref` | 2P symbols, frame start, erasure, known-symbol and quadrant flags |
+| `llr`, `tuser` | `m_axis_tdata` and `m_axis_tuser` |
+| status, every clock | `los`, `fe_settled`, `cd_est`, `tim_lock`, `tim_loss`, `gb_overflow`, `eq_conv`, `fo_est`, `fo_done`, `frm_sync`, `mon_valid`, the four clip counters, `seq_state`, `force_erase`, `acq_restart`, PREADY and `irq` |
+| `sig_pow`, `noise_var` | in every clock with `mon_valid` |
+| `apb` | PRDATA and PSLVERR in every clock with PREADY, so every register read by firmware, monitors included |
+
+The model gives no FOE phasors, CPR residual phase, frame timebase, frequency
+correction, `cd_done`, `cd_fail`, `frm_loss` or `frm_degen`, so these are not
+compared. The streams are checked in pipeline order, and the run stops at the
+first mismatch with a line such as
+
+```
+MISMATCH stream taps clock 607 beat 251 lane 0 of 60 expected (3, -2) got (3, -3)
+```
+
+where the beat counts the stream's valid beats and a complex lane prints as
+(I, Q). `+sb_all` reports the first mismatch of every stream instead, and
+after a mismatch of the valid bit also the clock of the next valid beat on
+each side. `+sb_follow` makes the model's units see the design's sequencer
+state, and `+sb_front` limits the comparison to the FE to RSM streams and the
+control unit. `make test TEST=top_chain SB_ARGS=+sb_all` passes these on.
+
+## LLR check
+
+`dv/top/acq_check.py` runs after every top-level test with a vector. Each run
+of beats between two frame starts is matched to the transmitted superframe
+that agrees best with its signs. The floating-point model is run on the same
+vector with the same settings, and the check fails where the design has more
+unerased LLRs at full magnitude whose sign disagrees with `truth.txt` than the
+floating-point model has. It also fails on any unerased symbol outside a known
+frame alignment and on a payload BER above 2e-2, and, except in `top_chain`,
+where no unerased payload LLR came out.
+
 ## Stream checks
 
 | Check | Where |
@@ -48,7 +103,8 @@ PASS.
 | PREADY low while `rst_n` is low and up to R3 | SVA |
 | PREADY low in the setup clock and the first access clock | SVA |
 | PENABLE only with PSEL, a setup clock before every access phase, the access phase held until PREADY | SVA |
-| TVALID and `irq` low from the third edge with `rst_n` low, TVALID low up to R3 | SVA, monitor |
+| TVALID and `irq` low from E2 (sampled low from E3), TVALID low up to R4 and `irq` up to R3 | SVA, monitor |
+| Unit checkers off at E1 and E2 after the power-on fall of `rst_n`, on from E3 | SVA (`reset_applied`) |
 | Every LLR within -15 to +15 | monitor |
 | An erased symbol has all six slots zero | monitor |
 | Slots 2m to 5 are zero for QPSK and 16QAM | monitor |
@@ -61,26 +117,22 @@ the example channel's dispersion and run at NFFT=128.
 
 | Test | What it checks |
 |---|---|
+| `top_chain` | The scoreboard on a 16QAM vector of 65,536 symbols without dispersion (1 GHz offset, +100 ppm, 1% clipping, 5% idle ADC clocks) at N=32, with STATUS polled and every monitor read, then the LLR check. |
+| `dr4` | Eight dropouts of 40 symbols (shorter than the LOS debounce of 16 beats) starting at each of the P symbol positions of a beat, 20,001 symbols apart after the lock, and a 12 dB clipping burst over the training word of superframe 40, on the customer's 64QAM channel without dispersion (48 superframes). The LLR check then requires no more wrong full-magnitude LLRs than the floating-point model gives. |
+| `top_front` | The scoreboard on the FE to RSM streams and the control unit, with XQ two samples late and a second ACQ_START with beats in flight, at N=32. `top_front_n128` runs the same on a vector with the example channel's dispersion at N=128 and is a long test. |
 | `regs` | On both CI builds: the reset value and access type of every register (the size-dependent ones computed from SPC and NFFT), read-back of every RW field with undefined bits ignored, W1C, RC and WO behaviour, five back-to-back transfers that each complete three clocks after the one before, SNR_EST zero when latched before any superframe, every PSLVERR case with nothing changed, PRDATA zero on writes and errors, exactly one wait state per transfer, a write during reset that never completes, the first access after reset completing at R4, a one-clock reset, and the meeting cases that can be driven from the ports: counter read at an increment, W1C at an event, STATUS read at a state change, ACQ_STOP and ACQ_START at a timeout edge, and a shadow write after ACQ_START. SIGNAL timeouts with the ADC idle give the exact event edges. The clip counters are compared with the clipped codes that the ADC model sent. |
-| `reset` | Six resets of one to four clocks at random points of running traffic, starting from a random initial state (`+verilator+rand+reset+2`, seeded by SEED). PREADY and TVALID low during reset, the first access after reset (read or write) completing at R4, the sequencer back in IDLE with registers at reset values, and LLR beats flowing again. |
+| `reset` | From a random initial state (`+verilator+rand+reset+2`, seeded by SEED), a STATUS read set up in the clock in which the power-on reset ends, then six resets of one to four clocks at random points of running traffic. PREADY and TVALID low during reset, the first access after each reset (read or write) completing at R4, the sequencer back in IDLE with registers at reset values, and LLR beats flowing again. Every bound checker runs from the second rising edge after `rst_n` first falls, which is when the units have applied their reset, and never earlier. |
 | `fw_customer` | The customer's bring-up sequence compiled as written, on a 64QAM vector with 3 dB margin, 2 GHz offset, 200 kHz linewidth, 500 ppm and 1% clipping, no dispersion. It must reach LOCKED before the vector ends, then SNR_EST must be positive for both polarizations, CD_EST 0 (no scan and a zero span), SLIP_CNT 0 and FO_EST within 2,000 LSB (73 MHz) of the channel's offset. |
 | `seq` | ACQ_START to SIGNAL with cause NONE, zero input holding SIGNAL with LOS set, SIGNAL advancing on a settled signal, timeouts of 200 clocks falling back to SIGNAL with retries counted, ERR_TIMEOUT and the TIMEOUT interrupt, LOS in TIMING falling back to SIGNAL with cause LOS and the LOS interrupt on `irq`, and ACQ_STOP to IDLE with cause STOP. Every LLR must be erased throughout, and at least 100 LLR beats must have come out. |
 | `acq` | `make test TEST=acq VEC=<dir>` runs a `chan.py` vector through the top level with the customer's sequence (modulation from the vector), requires LOCKED within 2^19 symbols, and compares every unerased LLR with the transmitted bits, aligned by frame start. Without VEC the test makes the customer's example channel at 72 superframes. |
 | `los_relock` | `make test TEST=los_relock SEED=<n>` makes the example channel with a 4,000-symbol loss of signal in superframe 66 and the polarizations swapped on return, requires lock, the fall-back to SIGNAL, and relock within 2^19 symbols of LOS clearing, and checks the LLRs as `acq` does. |
 
-`dv/top/acq_check.py` does the LLR comparison. Each run of beats between two
-frame starts is matched to the transmitted superframe that agrees best with
-its signs. It fails on any wrong LLR at full magnitude (at the demapper's
-scale of one unit per nat, a correct LLR of 15 is wrong with probability
-below 3e-7), on any unerased symbol outside a known frame alignment, and on a
-payload BER above 2e-2, which a vector with 3 dB of margin must beat by far.
-
 ## Long tests
 
-`acq` and `los_relock` are in `LONG_TESTS` and are left out of the default
-test list. They are the only tests that need the NFFT=128 build, and that
-build, the vector and the simulation together take longer than a CI run
-allows for one test. They run by name as shown below.
+`acq`, `los_relock` and `top_front_n128` are in `LONG_TESTS` and are left
+out of the default test list. They are the only tests that need the NFFT=128
+build, and that build, the vector and the simulation together take longer
+than a CI run allows for one test. They run by name as shown below.
 
 ## Running
 
@@ -91,7 +143,37 @@ make test TEST=los_relock SEED=4
 ```
 
 Builds go to `build/top_p<SPC>_n<NFFT>_<full|min>/`, firmware to
-`build/fw/`, and the vectors that the tests make to `build/vec_*`. Each of
-these directories is made under its own `flock` lock, so tests that run side
-by side build a shared output once and never wait for a build they do not
-use.
+`build/fw/`, the model's shared object to `build/model_so/`, and the vectors
+that the tests make to `build/vec_*`. Each of these directories is made under
+its own `flock` lock, so tests that run side by side build a shared output
+once and never wait for a build they do not use. Every CI top-level test,
+`top_front` included, runs on the one default build at SPC=8 and NFFT=32, and
+`regs` also on the reduced build, so CI makes two Verilator models of the
+whole design.
+
+## Build and run time
+
+The C++ of a top-level model is about 127 MB in 94 files, and its compile
+takes nearly all of the build (587 s of 673 s in one build). The evaluation
+code is compiled at -O1 and the start-up code at -O0, and `TOP_OPT_FAST`
+sets the first. The figures below were measured on the shared 8-core machine
+while other builds ran, so the build times vary with the load.
+
+| Build or run (P=8, N=32, default build) | -O1 (default) | -O0 |
+|---|---|---|
+| Verilator build, load 20 to 30 | 11 min 38 s (10 min 16 s CPU) | 8 min 7 s (4 min 35 s CPU) |
+| Verilator build, light load | 6 min 50 s (8 min 45 s CPU) | not measured |
+| `reset`, SEED=1, 100,000 clocks at most | 6.5 s | 68.7 s |
+| `regs`, default build only | 1.0 s | 11.6 s |
+| `seq` | 2.6 s | 27.5 s |
+| `top_chain` with `+sb_all`, 9,315 clocks with the model | 5.1 s | 36.5 s |
+| `fw_customer` up to LOCKED, 15,530 clocks | 4.5 s | 51.1 s |
+| `dr4`, 49,176 clocks | 18.3 s | not measured |
+
+The run figures are the Verilator models run with the arguments of the
+`make test` target named in the row, on the RTL as it stood when they were
+taken. Beside the simulation, `fw_customer` and `dr4` spend about 40 s and
+34 s in the floating-point model and 50 s in `chan.py`. At -O0 a test is
+about ten times slower, so `fw_customer` would take over three minutes once
+the firmware runs to the end of its vector, and we keep -O1.
+
