@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw the mutant lines once with shuf and write the mutant table."""
+"""Draw the mutant lines once with shuf and write the mutant table, or add rows to it."""
 import argparse
 import glob
 import os
@@ -68,12 +68,38 @@ def mutate(text):
     return None, None
 
 
+def add_row(args, tests, pools):
+    """Later draws only add rows. The first line of the unit's shuffled pool that no row holds
+    yet, of the kind asked for, gets the next id."""
+    unit, kind = args.add.split(":")
+    with open(args.out) as handle:
+        text = handle.read()
+    rows = [line.split("\t") for line in text.splitlines() if line.startswith("M")]
+    with open(os.path.join(os.path.dirname(args.out), "retired.tsv")) as handle:
+        retired = [line.split("\t") for line in handle.read().splitlines() if line.startswith("M")]
+    taken = {(row[2], row[6]) for row in rows + retired}
+    for path, number, line, control in pools[unit][kind == "control"]:
+        if (path, line.strip()) in taken:
+            continue
+        operator, new_text = mutate(line)
+        index = max(int(row[0][1:]) for row in rows + retired) + 1
+        fields = [f"M{index:02d}", unit, path, str(number), kind, operator, line.strip(), new_text.strip(),
+                  tests.get(unit, "none")]
+        with open(args.out, "a") as handle:
+            handle.write("\t".join(fields) + "\n")
+        print("added " + " ".join(fields))
+        return 0
+    print(f"no {kind} line of {unit} left to draw")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--tests", default="dv/mutants/unit_tests.txt")
     parser.add_argument("--out", default="dv/mutants/table.tsv")
+    parser.add_argument("--add", default="", help="unit:kind (control or data), one row added to the table")
     args = parser.parse_args()
 
     tests = {}
@@ -90,6 +116,9 @@ def main():
     for unit in UNITS:
         for kind in (True, False):
             pools[unit][kind] = shuffled(pools[unit][kind], args.seed + UNITS.index(unit))
+
+    if args.add:
+        return add_row(args, tests, pools)
 
     rows = []
     wanted = {True: args.count // 2, False: args.count - args.count // 2}
@@ -118,4 +147,4 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    raise SystemExit(main())

@@ -10,6 +10,17 @@ import sys
 # a simulation that ran and failed prints one of these; a compile error does not
 SIM_FAIL_MARKS = ("FAIL", "Assertion failed", "WATCHDOG", "MISMATCH")
 
+# Each row's test runs at its smallest size. A size left out here still runs in `make test`.
+SMALL = {
+    "ted": {"TED_SIZES": "32"},
+    "cpr": {"CPR_PHASES": "32"},
+    "dmp": {"DMP_QAM64": "1"},
+    "ctl_unit": {"CTL_UNIT_BUILDS": "full"},
+    "cdc_os": {"CDC_OS_SIZES": "32"},
+    "cdc_fft": {"CDC_FFT_SIZES": "32"},
+    "fe": {"FE_LANES": "0 9"},
+}
+
 
 def load(path):
     rows = []
@@ -39,10 +50,13 @@ def mutate_lines(lines, row):
     return index
 
 
-def run_one(row, files, build, timeout):
+def run_one(row, files, build, timeout, driver):
     copy = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     for name in files:
+        # a file that another change removed since the list was taken is left out
+        if not os.path.isfile(name):
+            continue
         target = os.path.join(copy, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
@@ -53,10 +67,12 @@ def run_one(row, files, build, timeout):
         return row, "line gone", ""
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    env = dict(os.environ, BUILD="build")
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Irtl", "-f", "rtl/dvk.f",
-                           "--top-module", "dvk_top", "-GSPC=8", "-GNFFT=32"],
-                          cwd=copy, capture_output=True, text=True)
+    # the reference model is the same for every row, so the copy uses the one built up front
+    env = dict(os.environ, BUILD="build", DVK_UNIT=driver, **SMALL.get(row["test"], {}))
+    # lint the mutated module with what it instantiates, not the whole chip
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Irtl", "-y", "rtl", row["file"],
+                           "--top-module", module], cwd=copy, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build (not a kill)", lint.stderr
     try:
@@ -115,11 +131,18 @@ def main():
     # a mutant proved equivalent to the design cannot be killed by any test
     waived.update(reasons(args.equivalent))
     build = os.environ.get("BUILD", "build")
-    listed = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
-    files = [name for name in listed if os.path.exists(name)]
+    made = subprocess.run(["make", "-s", "-f", "model/model.mk", f"BUILD={build}", f"{build}/model/dvk_unit"])
+    if made.returncode != 0:
+        print("FAIL mutants: the reference model driver does not build")
+        return 1
+    driver = os.path.abspath(os.path.join(build, "model", "dvk_unit"))
+    # tracked files and new ones not yet committed, outside the build folders
+    listed = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                            capture_output=True, text=True, check=True).stdout.split()
+    files = [name for name in listed if os.path.isfile(name) and not name.startswith("build")]
     survivors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, _ in pool.map(lambda r: run_one(r, files, build, args.timeout), rows):
+        for row, outcome, _ in pool.map(lambda r: run_one(r, files, build, args.timeout, driver), rows):
             print(f"{row['id']} {row['unit']:4s} {row['file']}:{row['line']} {row['test']:12s} {outcome}")
             sys.stdout.flush()
             if outcome != "killed":

@@ -4,13 +4,18 @@ Mutants
 Each row of ``table.tsv`` changes one RTL line. ``run.py`` applies the row to
 a copy of the tree under ``$BUILD/mutants/<id>`` and runs the row's test in
 that copy. A row counts as killed only when the simulation of its test fails,
-so a build error or a wall-clock time-out is never a kill.
+so a build error or a wall-clock time-out is never a kill. The copy holds the
+tracked files and the new ones not yet committed. Only the mutated module is
+linted, the reference model's unit driver is built once for all copies, and
+each test runs at its smallest size (``SMALL`` in ``run.py``), for example the
+``ted`` test at N=32 only and the ``dmp`` test on the 64QAM build only.
 
 .. code-block:: sh
 
    python3 dv/mutants/run.py                          # rows of the units in ci_units.txt
    python3 dv/mutants/run.py --ids M08 --units /dev/null
    python3 dv/mutants/run.py --ids M04 --test farrow --units /dev/null
+   python3 dv/mutants/draw.py --add cpr:data          # one more row, drawn from the unit's pool
 
 Equivalent mutants
 ------------------
