@@ -110,8 +110,7 @@ SYN_UNIT ?= dvk_fe
 SYN_SPC ?= 4
 SYN_NFFT ?= 16
 SYN_SLICE ?=
-SYN_BLACKBOXES ?=
-include syn/slices.mk
+-include syn/slices.mk
 
 # a slice is one sub-module with the parameters its unit gives it
 SYN_SLICE_DEF = $(slice_$(SYN_SLICE))
@@ -126,10 +125,10 @@ SYN_NAME = $(SYN_UNIT)
 endif
 
 SYN_TAG = p$(SYN_SPC)_n$(SYN_NFFT)
-SYN_WORK = $(CURDIR)/$(BUILD)/syn/$(SYN_NAME)$(if $(SYN_BLACKBOXES),_shell)_$(SYN_TAG)
+SYN_WORK = $(CURDIR)/$(BUILD)/syn/$(SYN_NAME)_$(SYN_TAG)
 SYN_SIZES = SPC $(SYN_SPC) NFFT $(SYN_NFFT)
 SYN_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
-  DESIGN_NAME=$(SYN_UNIT) SYN_TAG=$(SYN_TAG) SYN_BLACKBOXES="$(SYN_BLACKBOXES)" SYN_DIR=$(CURDIR)/syn SYN_RTL_DIR=$(CURDIR)/rtl \
+  DESIGN_NAME=$(SYN_UNIT) SYN_TAG=$(SYN_TAG) SYN_DIR=$(CURDIR)/syn SYN_RTL_DIR=$(CURDIR)/rtl \
   SYN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(RTL_SRC))"
 SYN_PARAMS_CMD = $(if $(SYN_SLICE),python3 syn/slice_params.py --filelist $(RTL_F) --incdir rtl \
   --top $(word 2,$(SYN_SLICE_DEF)) --scope '$(word 3,$(SYN_SLICE_DEF))' --module $(SYN_UNIT) $(SYN_SIZES),echo $(SYN_SIZES))

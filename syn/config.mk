@@ -1,4 +1,4 @@
-# OpenROAD flow configuration for one unit, on ASAP7
+# OpenROAD flow configuration for one unit or sub-module, on ASAP7
 export PLATFORM = asap7
 export DESIGN_NAME ?= dvk_fe
 export DESIGN_NICKNAME = $(DESIGN_NAME)_$(SYN_TAG)
@@ -11,6 +11,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
+
+# The RAM wrappers tile arrays over 4,096 bits from these macros only when
+# DVK_ASAP7_MACROS is defined, and the flow refuses larger flop arrays.
+export VERILOG_DEFINES = -D DVK_ASAP7_MACROS
+export SYN_MACROS ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER = WC
 export CORNERS = WC BC

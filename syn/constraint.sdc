@@ -1,4 +1,4 @@
-# One clock at 600 MHz, tightened to 1.665 ns for an ADC at +1,000 ppm
+# One clock at 600 MHz, constrained at 1.665 ns for an ADC at +1,000 ppm
 current_design $::env(DESIGN_NAME)
 
 set clk_name core_clock
@@ -8,10 +8,31 @@ set io_min 20
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
-# every port is registered on both sides, so a third of the period is left
-# for the logic outside the block
+# unit ports are registered on both sides, so 30% of the period is left for
+# the wiring outside the block
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock $clk_name $data_inputs
 set_input_delay -min $io_min -clock $clk_name $data_inputs
 set_output_delay -max $io_max -clock $clk_name [all_outputs]
 set_output_delay -min $io_min -clock $clk_name [all_outputs]
+
+# Before placement the reset is one unbuffered net to every control flop, so
+# the synthesis report (SYN_PRE_PLACE set) times data pins only. The reset
+# input and the flop that registers it are false paths there. Layout leaves
+# this out and times the reset once it is buffered.
+if {[info exists ::env(SYN_PRE_PLACE)] && $::env(SYN_PRE_PLACE)} {
+  set reset_port [get_ports -quiet rst_n]
+  if {[llength $reset_port] > 0} {
+    set_false_path -from $reset_port
+    set registers [dict create]
+    foreach flop [all_registers -cells] {
+      dict set registers [get_full_name $flop] 1
+    }
+    set reset_pins [get_pins -quiet -of_objects [get_nets -quiet rst_n] -filter "direction == input"]
+    foreach load [get_cells -quiet -of_objects $reset_pins] {
+      if {[dict exists $registers [get_full_name $load]]} {
+        set_false_path -from $load
+      }
+    }
+  }
+}

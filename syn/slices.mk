@@ -1,0 +1,19 @@
+# Sub-modules synthesized alone: module, unit, instance in the unit
+slice_gearbox = dvk_rsm_gearbox dvk_rsm dvk_rsm.u_gearbox
+slice_meq_lane = dvk_meq_lane dvk_meq dvk_meq.g_out[0].g_lane[0].u_lane
+slice_mup_tap = dvk_mup_tap dvk_mup dvk_mup.g_filter[0].g_tap[0].u_tap
+slice_cpr_metric = dvk_cpr_metric dvk_cpr dvk_cpr.g_mpol[0].g_mlane[0].u_metric
+slice_cpr_prefix = dvk_cpr_prefix dvk_cpr dvk_cpr.g_wpol[0].g_wtest[0].u_prefix
+slice_cpr_window = dvk_cpr_window dvk_cpr dvk_cpr.g_wpol[0].g_wtest[0].u_window
+slice_cpr_min = dvk_cpr_min dvk_cpr dvk_cpr.g_npol[0].g_nlane[0].g_plain.u_min
+slice_cpr_min_fast = dvk_cpr_min dvk_cpr dvk_cpr.g_npol[0].g_nlane[0].g_fast.u_min_fast
+slice_cpr_unwrap = dvk_cpr_unwrap dvk_cpr dvk_cpr.g_upol[0].u_unwrap
+slice_frm_corr = dvk_frm_corr dvk_frm dvk_frm.g_corr[0].u_corr
+slice_dmp_scale = dvk_dmp_scale dvk_dmp dvk_dmp.g_pol[0].u_scale
+slice_dmp_dim = dvk_dmp_dim dvk_dmp dvk_dmp.g_sym[0].u_dim_i
+slice_fft_bfly = dvk_cdc_bfly dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly
+slice_cdc_cmul = dvk_cdc_cmul dvk_cdc dvk_cdc.g_comp.g_pol_comp[0].g_bin[0].u_cmul
+slice_mup_track = dvk_mup_track dvk_mup dvk_mup.u_centre.u_track
+slice_foe_ramp = dvk_foe_ramp_lane dvk_foe dvk_foe.g_lane[63].u_ramp
+slice_foe_lane = dvk_foe_lane dvk_foe dvk_foe.g_lane[0].g_pol[0].u_lane
+slice_cdc_coef_lane = dvk_cdc_coef_lane dvk_cdc dvk_cdc.g_comp.u_coef.g_lane[0].u_lane
