@@ -38,3 +38,12 @@ M30 is proved with Yosys's own equivalence passes (``eqy/M30.ys``, about five
 minutes), because eqy's partitioning of the correlator's popcount trees did
 not converge. The mutation adds one pass of a loop that only writes elements
 past the declared arrays, which Verilog ignores.
+M16 and M33 are proved the same way (M33 adds one pass of a pipeline loop
+that writes past the end of its array).
+
+Retired rows
+------------
+
+A row leaves the table only when its line is gone or it does not build. It
+then moves to ``retired.tsv`` with its reason, and ``draw.py --add`` draws a
+row of the same unit and kind in its place, never from a retired line.
