@@ -59,8 +59,11 @@ last column says so.
      - An in-band suspect bit from the FE, set on the beat before as well and
        held for the loops' settling time, ORed over each unit's window. The
        FRM erases suspect beats.
-     - ``fe`` drops the power at every position in a beat. The top-level
-       dropout and clipping-burst tests do not exist yet.
+     - ``fe`` drops the power at every position in a beat. ``dr4`` runs
+       eight dropouts covering every symbol position of a beat and a clip
+       burst over a training word at the top level and finds no unerased LLR
+       wrong at full magnitude. It fails on the payload bit error rate,
+       because the LLRs after LOCKED are nearly all 0.
    * - DR-5
      - The gap between the last pilot of a superframe and the first of the
        next is 96 symbols, so a slip at 8170 is confirmed after a one-beat
@@ -69,8 +72,9 @@ last column says so.
      - Training symbols are checked as known symbols too, so known symbols
        are never more than 32 apart. The delay line covers the reach-back
        plus the decision latency in whole beats.
-     - Slip handling is not built. The rule is in the FRM chapter and the
-       test is in the test plan.
+     - Slip handling is built in the FRM behind ``CHECKS`` (0 by default)
+       and modelled, but the two are not yet compared and the slip tests of
+       the test plan are not written.
    * - DR-6
      - After a one-symbol shift in LOCKED, pilot positions hold payload
        symbols that pass a quadrant test one time in four, and frame loss
@@ -80,8 +84,9 @@ last column says so.
        pilots by full decision for 16QAM and 64QAM. After a bad known symbol,
        erasure reaches back to the last good one and lasts until K known
        symbols in a row are good.
-     - Misalignment detection is not built. The rule is in the FRM chapter and
-       the test is in the test plan.
+     - Misalignment detection is built in the FRM behind ``CHECKS`` (0 by
+       default) and modelled, but the two are not yet compared and the shift
+       test is not written.
    * - DR-7
      - With a 45-degree polarization state and PDL, the re-seeded second row
        sits a symbol away from the first, so the X and Y words are found a
@@ -90,7 +95,8 @@ last column says so.
      - One frame offset per polarization, supporting ±8 symbols. The re-seed
        reverses about the first row's centroid.
      - ``frm`` checks offsets per polarization up to 8 symbols apart. The
-       re-seed is not built.
+       re-seed is built, off by default and not yet modelled, and the PDL
+       corner test is not written.
    * - DR-8
      - By stage count the equalizer loop was 37 clocks, over the 32 required.
      - Serious
@@ -102,29 +108,30 @@ last column says so.
        only run at P = 64.
      - Serious
      - NFFT is its own parameter. P = 8 with N = 128 carries 56 symbols.
-     - ``cdc_os`` and ``top_front`` run at P = 8 with N = 128. ``acq`` runs
-       the example channel at N = 128 but does not lock yet.
+     - ``cdc_os`` runs at P = 8 with N = 128, and the reference model locks
+       on the example channel there (``model_lock``). ``acq`` at N = 128
+       needs the blind scan in the model and is not run.
    * - DR-10
      - The customer's firmware reads the monitors without latching them and
        would read stale values.
      - Minor
      - Every STATUS read also latches the monitor set.
      - ``regs`` checks the latch on a STATUS read. ``fw_customer`` runs the
-       sequence as written but does not reach LOCKED yet.
+       sequence as written and reaches LOCKED, but fails on the SNR and
+       offset values it then reads.
    * - DR-11
      - Unreset history feeds loop integrators on the first beat after reset,
        so runs from a random initial state and the netlist run from X fail.
      - Minor
      - History-valid bits, with the output held invalid or the history taken
        as zero until filled, as each unit chapter states.
-     - ``reset`` at the top level, which fails today because some unit
-       checkers fire before the first reset reaches the units. The netlist
-       run from X is not done.
+     - ``reset`` at the top level from a random initial state, seeds 1 to 7.
+       The netlist run from X is not done.
    * - DR-12
      - An ADC at +1,000 ppm makes the clock 600.6 MHz.
      - Minor
      - The clock is constrained at 1.665 ns.
-     - Synthesis and layout are not run yet.
+     - ``make synth`` of slices at 1.665 ns. Layout is not run yet.
    * - DR-13
      - Frame sync takes 257 clocks at P = 64 but 2,056 at P = 8, so timeouts
        set in clocks for P = 64 fail at P = 8.
@@ -136,7 +143,8 @@ last column says so.
      - Minor
      - Lane-slice modules. Synthesis takes each distinct module once at full
        size and sums the instances.
-     - Synthesis is not run yet.
+     - ``make synth`` with ``SYN_SLICE`` at P = 64, N = 256. Some units have
+       not been timed yet (see the synthesis notes).
    * - R-1
      - The timing detector adds the X and Y Godard products. With
        differential group delay D the two principal states give a tone of
@@ -146,7 +154,7 @@ last column says so.
      - The TED accumulates all four polarization products, takes timing from
        half the phase of the 2x2 determinant and uses the root of its
        magnitude as the tone metric.
-     - ``ted`` at D = T/2.
+     - ``ted`` at D = T/2 at N = 32 and N = 128, seed 1 in CI.
    * - R-2
      - After a timing slip in LOCKED, a payload symbol at a pilot position
        matches the expected corner point by chance (1/16 for 16QAM), so
@@ -156,8 +164,8 @@ last column says so.
      - Symbols are released only after M later known symbols in a row are
        good, with M sized for chance matches, and after misalignment erasure
        lasts until the training word matches again.
-     - Misalignment detection is not built. The rule is in the FRM chapter
-       and the test is in the test plan.
+     - Built in the FRM behind ``CHECKS`` (0 by default) and modelled, not
+       yet compared, and the chance-match test is not written.
    * - R-3
      - In pilot-aided QPSK the CPR rotates by the phase of the pilot under
        test, so a payload symbol at a pilot position after a slip passes the

@@ -3,8 +3,10 @@ Verification
 
 The block is checked at three levels. The hardest units (the CDC's FFT and
 overlap-save, the gearbox, the equalizer and its update, the phase search and
-the frame unit) have testbenches of their own, which compare the RTL with an
-independent model written from the unit's chapter. The top level has a
+the frame unit) have testbenches of their own. They drive the reference
+model's unit entries with the stimulus the RTL got and compare the two clock
+by clock, and some add a floating-point check written independently (the FFT
+against NumPy, the LLRs against brute-force max-log). The top level has a
 Verilator testbench driven by files from the channel model and by firmware
 written in C against the register header. The transaction-level reference
 model in ``model/`` is written from this specification alone, by engineers
@@ -48,7 +50,7 @@ written says so.
      - see README
    * - ``cdc_fft``
      - unit
-     - FFT and IFFT against a fixed-point model and against NumPy's FFT.
+     - FFT and IFFT against the reference model and against NumPy's FFT.
      - see README
    * - ``cdc_os``
      - unit
@@ -65,7 +67,7 @@ written says so.
      - see README
    * - ``farrow``
      - unit
-     - Farrow interpolation against a bit-exact model.
+     - Farrow interpolation against the reference model.
      - see README
    * - ``gearbox``
      - unit

@@ -23,7 +23,8 @@ CHANNEL = ["--snr-at-ber", "2e-2", "--margin", "3", "--cd", str(SPAN), "--dgd", 
 
 
 def run_one(checker, mod, superframes, check_llr, frm_checks):
-    vec = os.path.join(BUILD, "model_test", f"lock_{mod}_{superframes}")
+    # each test has its own folder, because the tests that share a vector run side by side
+    vec = os.path.join(BUILD, "model_test", checker.name, f"lock_{mod}_{superframes}")
     subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py"), "--mod", mod] + CHANNEL +
                    ["--superframes", str(superframes), "--spc", str(SPC), "--out", vec],
                    check=True, stdout=subprocess.DEVNULL)

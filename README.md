@@ -12,8 +12,8 @@ specification is in `doc/`.
                         │bins   ▲       ▲│      ▲ │     │▲      │
                         ▼       │       │└─►mup─┼─┼─────┘│      │
                        ted ─────┘ NCO   └──taps─┘ │      │      │
-                        └─tone metric─► cdc       └fine──┘ frame timebase, ±Rs/4, swap/conj
- APB3 ◄──► ctl: shadowed registers, sequencer, monitors, interrupts ──► irq
+                        └─tone metric─► cdc       └fine──┘ frame timebase, ±Rs/4, swap/conj, slips
+ APB3 ◄──► ctl: shadowed registers, sequencer, monitors, snapshot, interrupts ──► irq
 ```
 
 ## Features
@@ -21,21 +21,20 @@ specification is in `doc/`.
 | Unit | Built |
 |---|---|
 | `dvk_fe` | Clip counters, skew removal of ±8 samples, DC removal, AGC, Gram-Schmidt I/Q orthogonalization, LOS with debounce, in-band suspect bit |
-| `dvk_cdc` | Overlap-save over NFFT points with a parallel pipelined FFT and IFFT, centred bank with offset shift, double-buffered banks, spectral offset tracker, manual and held settings |
-| `dvk_ted` | Godard detector over all four polarization products (determinant), PI loop, NCO, tone metric, lock and loss |
+| `dvk_cdc` | Overlap-save over NFFT points with a parallel pipelined FFT and IFFT, centred bank with offset shift, double-buffered banks, spectral offset tracker, manual and held settings, blind scan (coarse then fine, scored by the tone metric per bank id, CD_FAIL when no peak stands out) |
+| `dvk_ted` | Godard detector over all four polarization products (determinant), PI loop with a frequency term, NCO, tone metric, lock and loss |
 | `dvk_rsm` | Cubic Farrow interpolator and gearbox for an ADC 0 to +1,000 ppm fast, overflow by whole symbols |
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
-| `dvk_mup` | CMA, RDE and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search |
-| `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop, parallel derotation, ±Rs/4 correction |
-| `dvk_cpr` | Blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path |
-| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure |
+| `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, beat store behind a one-read one-write RAM wrapper; tap-centroid recentering and the singular-row re-seed are built but off by default (EQ_CTRL) |
+| `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop with a trend term, parallel derotation, ±Rs/4 correction |
+| `dvk_cpr` | Blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM |
+| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction, release rule and hold delay line are built behind the parameter `CHECKS`, which is 0 by default |
 | `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots, reciprocal by table, AXI4-Stream output |
-| `dvk_ctl` | APB3 with shadowed registers, sequencer with timeouts and fall-backs, interrupts, SNR, offset, dispersion, slip, retry and clip monitors |
+| `dvk_ctl` | APB3 with shadowed registers, sequencer with timeouts and fall-backs, interrupts, SNR, offset, dispersion, DGD, slip, retry, re-seed and clip monitors, 4,096-symbol snapshot buffer from the FE, MEQ or CPR tap |
 
-Not built yet: the blind dispersion scan (scan mode acts as manual), the
-pilot-aided phase recovery, slip detection and correction and the
-misalignment checks in LOCKED, tap-centroid recentering and the singularity
-re-seed, the DGD monitor and the snapshot buffer.
+Not built yet: the pilot-aided phase recovery (specified in the CPR
+chapter). The FRM checks, recentering and the re-seed are built but switched
+off until they are compared with the reference model (see known issues).
 
 ## Layout
 
@@ -46,24 +45,30 @@ re-seed, the DGD monitor and the snapshot buffer.
 | `sw/` | Register header `dvk_regs.h` |
 | `model/` | Channel model `chan.py` and the C++ reference model |
 | `dv/` | Unit and top-level testbenches, bound checkers, formal harnesses, mutants |
-| `syn/` | OpenROAD flow configuration for ASAP7, table generators |
+| `syn/` | OpenROAD flow configuration for ASAP7, slice definitions, table generators |
 
 ## Build and test
 
 The test command is `make check`. It runs `make lint`, `make elab`,
-`make test`, `make formal` and `make mutants` at SPC=8 and NFFT=32. `.ci/run`
-installs the Python packages of `dv/requirements.txt` (NumPy and SciPy) in a
-virtual environment and calls it. The EDA tools (Verilator 5.052, Yosys with
-slang, SymbiYosys, Verible, Icarus) and g++ must be on `PATH`.
+`make test` and `make formal` side by side, then `make mutants`, at SPC=8 and
+NFFT=32. `.ci/run` installs the Python packages of `dv/requirements.txt`
+(NumPy and SciPy) in a virtual environment and calls it. The EDA tools
+(Verilator 5.052, Yosys with slang, SymbiYosys, Verible, Icarus) and g++ must
+be on `PATH`.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` at SPC=8, NFFT=32 and slang at that size and at SPC=64, NFFT=256, each on the default build and on the build with CDC, 64QAM and snapshot left out, and a Verible format check |
-| `make elab` | Yosys with slang on both builds: no latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys with slang on both builds at SPC=8, NFFT=32: no latch, loop, undriven or multiply driven net |
 | `make test [TEST=name] [SEED=n] [VEC=dir] [SPC=p] [NFFT=n]` | Unit and top-level tests, listed in `doc/verification.rst` |
-| `make formal` | SymbiYosys proofs of the gearbox, the bank swap and the sequencer |
+| `make formal` | SymbiYosys proofs of the gearbox, the bank swap, the sequencer and saturation |
 | `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass |
-| `make synth SYN_UNIT=module` | OpenROAD flow synthesis of one module on ASAP7 (outside CI) |
+| `make synth SYN_UNIT=module` or `SYN_SLICE=name` | OpenROAD flow synthesis of one module or slice on ASAP7 (outside CI, see `syn/README.rst`) |
+
+Unit tests take their expected values from the C++ reference model, driven
+with the stimulus the RTL got. The top-level tests run the same model beside
+the design and compare every unit boundary, the LLRs and every register read
+clock by clock.
 
 The customer's runs are `python3 model/chan.py ... --out build/vec`,
 `make test TEST=acq VEC=build/vec` and `make test TEST=los_relock SEED=4`.
@@ -71,29 +76,47 @@ The customer's runs are `python3 model/chan.py ... --out build/vec`,
 ## Measured results
 
 All figures are at SPC=8 on seed 1 unless the row says otherwise, and come
-from the make target named in the row. The accuracy, acquisition and
-robustness targets of the requirements have not been measured, because the
-chain does not reach LOCKED yet (see known issues).
+from the make target named in the row. The accuracy and robustness targets
+of the requirements have not been met (see known issues).
 
 | Target | Figure |
 |---|---|
-| `make test TEST=cdc_fft` | FFT and IFFT bit-exact against the fixed-point model at N=32 and N=128; FFT 68.0 and 65.1 dB, IFFT 61.8 and 60.0 dB against NumPy |
-| `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); -18.3 to -19.2 dB at N=128 and 56 symbols, against the -20 dB limit (fails); -34.0 dB at 48 symbols and +Rs/8 |
-| `make test TEST=ted` | Lock at +500 ppm: mean step 1045.2 and 1049.4 (expected 1048.6) at N=32 and N=128; at DGD = T/2 the plain X+Y tone falls to 0.36 and 0.044 of the determinant tone, and the loop still locks |
-| `make test TEST=gearbox` | No sample lost or duplicated over 11,102 clocks at SPC=8 and SPC=4; at +1,000 ppm 6 idle clocks in 5,968 |
-| `make test TEST=eq` | Output SNR after CMA, RDE and DD under a rotating Jones matrix with 0.7 symbol DGD: 13.9, 18.6 and 23.0 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 9,305 clocks through LOCKED (16QAM, N=32) |
+| `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48): LOCKED 41,160, 57,552 and 57,552 symbols after LOS clears for QPSK, 16QAM and 64QAM, against the 2^19 budget; LLR bit error rate 0.25, 0.48 and 0.50 (fails) |
+| `make test TEST=model_lock_long_checks` | The same with the FRM checks on: LLR bit error rate 7.1e-3 for QPSK and 1.95e-2 for 16QAM on the 12% and 14% of payload bits left unerased, 53 and 98 slips corrected, 36 wrong 16QAM LLRs at full magnitude, every 64QAM bit erased (fails) |
+| `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 8,342 (16QAM) and 6,293 (QPSK) |
+| `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
+| `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); -18.3 to -19.2 dB at N=128 and 56 symbols, against the -20 dB limit (fails) |
+| `make test TEST=ted` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm |
+| `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
+| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
-| `make test TEST=cpr` | Symbol error rate 3.1e-4, 5.2e-4 and 8.4e-4 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth, bit-exact against the model |
-| `make test TEST=foe` | Coarse estimate within 19.6 MHz across ±4.8 GHz (±Rs/8 taken modulo Rs/4 at the edge) |
-| `make test TEST=frm` | 12 scenarios, 32,972 beats bit-exact against the model, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart |
-| `make test TEST=dmp` | 295,680 LLR fields per build bit-exact against brute-force max-log; noise variance 237 to 230 with 20 erased pilots per polarization |
-| `make test TEST=top_front` | FE, CDC, TED and RSM streams, the bank ids and the tone metric bit-exact against the reference model at the top level over about 8,180 beats at N=32 and N=128; the sequencer state differs in 2 of 9,055 clocks at N=32 (fails, see known issues) |
-| `make test TEST=regs` | Every register's reset value and access, every PSLVERR case on both builds, back-to-back transfers with one wait state, an access in the first clock after reset |
-| `make test TEST=seq` | Sequencer fall-backs from directed stimuli: 14 retries over 8,317 clocks, every LLR erased outside LOCKED |
-| `make test` | 30 passed, 0 failed, and the 4 listed known issues failed (`cdc_os`, `top_front`, `reset`, `fw_customer`), on a clean clone with `.ci/run` |
-| `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction at depth 12 |
-| `make mutants` | 27 rows of the ten units whose own tests pass: 23 killed by their tests, 3 proved equivalent (M11 by eqy, M16 and M30 by Yosys's equivalence passes) and 1 waived with its reason (M26). The 3 CDC rows wait for `cdc_os` to pass |
-| `make lint-product` | Verilator `-Wall` at SPC=64, NFFT=256, default build: clean, 9 minutes and 7.9 GB (the reduced build was not run at this size) |
+| `make test TEST=cpr` | Equal to the reference model; symbol error rate 3.1e-4, 5.2e-4 and 8.4e-4 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth |
+| `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
+| `make test TEST=frm` | 32,972 beats and status points equal to the reference model in 12 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart (`CHECKS` = 0) |
+| `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
+| `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
+| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word: no unerased LLR wrong at full magnitude (the test fails on the payload bit error rate) |
+| `make test` | 33 passed, 0 failed, and the 6 listed known issues failed (`cdc_os`, `ctl_unit`, `model_llr`, `fw_customer`, `top_chain`, `dr4`), on the working tree before the last commit |
+| `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
+
+### Synthesis
+
+`make synth` at SPC=64, NFFT=256 on ASAP7 at 1.665 ns (slow corner, before
+placement, data pins only), one slice at a time. The full table, with the
+runs that were refused or not finished, is in `syn/README.rst`.
+
+| Slice | Cells | Worst slack (ps) | Register to register (ps) |
+|---|---|---|---|
+| gearbox | 378,504 | +268.1 | +662.6 |
+| MEQ lane | 218,828 | +345.9 | +1,064.0 |
+| MUP tap | 60,273 | -11.8 (from an input) | +419.8 |
+| CDC bank multiply | 6,958 | -57.8 (from an input) | +441.0 |
+| FFT butterfly | 7,888 | -79.6 (from the twiddle input) | +322.5 |
+| CDC coefficient lane | 7,068 | +110.7 | +502.2 |
+| DMP dimension, scale | 4,758, 5,514 | +69.7, +276.9 | +463.0, +574.8 |
+| FOE lane, FOE ramp lane | 3,602, 1,767 | +194.7, +554.9 | +630.2, +709.0 |
+| CPR minimum, prefix, window, unwrap | 3,246 to 15,243 | +406.3 to +887.2 | +753.5 to +1,274.0 |
 
 ## Known issues
 
@@ -102,13 +125,16 @@ Each failing test below stays in the suite and is listed in
 
 | Issue | Reason |
 |---|---|
-| The chain does not reach LOCKED (`acq`, `los_relock`, `fw_customer` fail) | On the example channel the sequencer falls back with a gearbox overflow and state timeouts. The accuracy, acquisition and robustness targets are therefore not measured, and the customer's firmware sequence polls STATUS until the watchdog ends it. |
+| LLRs wrong after LOCKED (`top_chain`, `dr4`, `fw_customer`, `model_llr`, `model_lock_long`) | Design and model agree, and both lock on the example channel, but after LOCKED the phase search slips a quadrant every few thousand symbols. With the FRM checks off nothing corrects it, the pilot noise variance is far too high and nearly every LLR is 0. The accuracy target is therefore not met. `fw_customer` also reads SNR_EST and FO_EST outside its limits. |
+| FRM checks off by default (`model_lock_long_checks`) | With the checks on, slips are corrected, but a polarization flagged as misaligned confirms no slip and stays erased while the phase search keeps slipping, so most payload is erased and every 64QAM bit. The checks in RTL (`CHECKS` = 1) are not yet compared with the model, and the FRM's request path to the CPR has not been simulated with a real request. Until they are on, the block does not keep its promise of no confident wrong LLRs in LOCKED after a slip or a gained or lost symbol. |
+| FRM check weaknesses found by reasoning | SLIP_CNT takes one slip bit from the FRM, so two slips confirmed in one clock count once. A misaligned QPSK stream can confirm a few false slips before misalignment is declared, and a misaligned polarization sends chance turn requests to the CPR (its symbols are erased, but the residual phase to the FOE takes the turns). A training word passing between a slip's confirmation and the CPR's fix can count one extra slip. The erasure rates in the FRM chapter come from AWGN theory, not from a run. |
+| Acquisition over budget (`acq`, `los_relock`) | `make test TEST=acq` (the customer's example channel, CD_CTRL = CD_SCAN, N=128) reaches LOCKED after 558,400 symbols, against the 2^19 (524,288) budget, so the acquisition target is missed and the LLR check after it is not reached. The reference model does not have the blind scan yet, so this run is not compared with the model. The scan picked wrong spans near the 56-symbol limit at N=128 in a bench outside the suite. `los_relock` was not run. |
+| Recentering, re-seed and the blind scan untested | They are specified and built, but the reference model does not have them and no test in the suite covers them. Recentering and the re-seed are off by default. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against a -20 dB limit. A floating-point overlap-save with exact coefficients reaches only -19.5 dB there, and the offset estimate costs up to 1.4 dB more. |
-| `top_front` fails at NFFT=32 | The design leaves FO_COARSE one clock before the model, whose FOE part predates the FOE chapter. Every front-end stream matches bit for bit. |
-| `reset` fails | From a random initial state some unit checkers fire at the first clock edge, before the reset has reached the units. |
-| TED at N=32 with DGD = T/2 | For seeds 3 to 5 the loop does not settle (the `ted` test fails at SEED=4). CI runs seed 1. |
-| Scoreboard | The top-level scoreboard compares the front-end streams only. MEQ to DMP streams, LLRs, erasures and monitors are not yet compared with the model at the top level. |
-| Not built | Blind dispersion scan, pilot-aided phase recovery, slip detection and correction, misalignment checks in LOCKED, tap-centroid recentering and re-seed, DGD monitor, snapshot buffer. |
-| Not run | Synthesis and layout (`make synth`, `make pnr`), the gate-level run from X, coverage. Yosys elaboration at SPC=64, NFFT=256 ran out of memory after 6.5 minutes, so `make elab` runs at SPC=8, NFFT=32. |
-| Test plan cases not written | Dropouts at every position in a beat and a clipping burst over a training word at the top level, acquisition at ±4.8 GHz with dispersion, slip and shift cases, pilot-aided cases and the 45-degree PDL corner. |
-| CI time | `make check` took 26 minutes up to the end of `make formal` on a clean clone on 8 cores, against the ten minutes aimed at, mostly Verilator builds of the testbenches (`top_front` alone 10 minutes). `make mutants` took 12 minutes more. |
+| `ctl_unit` fails | Its testbench keeps its own register model, which predates BUILD bits 26 and 27, DGD_EST, EQ_CTRL, RESEED_CNT and the snapshot registers, and the clock-by-clock replay through the reference model differs in one FO_EST read after a reset. That register model is a second model of the control unit and is to be replaced by the replay. The control unit's mutant rows are not run in CI until the test passes. |
+| Monitors | DGD_EST and the snapshot contents are not compared with the model in any test, and the DGD accuracy on a channel has not been measured. |
+| TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. At +1,000 ppm the loop needs about 4,000 clocks to pull in, and the `ted` stimulus does not show it. Lock at P=64 has not been shown. CI runs seed 1. |
+| Synthesis | Three slices miss by up to 80 ps on their input budget only; in their units those inputs come from registers or constants, which a run in context has not yet shown. The MUP beat-store read, the FRM correlator, the TED, the control unit with its snapshot macros and the CPR metric (after the table split) have not been timed. No layout (`make pnr`), gate-level run from X or coverage has been run. |
+| Pilot-aided phase recovery | Specified in the CPR chapter, not built; PILOTS_ON has no effect. |
+| Test plan cases not written | Acquisition at ±4.8 GHz with dispersion, slip and shift cases, pilot-aided cases, the 45-degree PDL corner, a blind scan with no clock tone. |
+| CI time | Lint, elaboration, tests and proofs now run side by side: 14 minutes 38 seconds on 8 cores with other jobs running, then the mutants, against the ten minutes aimed at for the whole of `make check`. Each top-level Verilator build takes about 7 minutes of it. |
