@@ -87,7 +87,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 8,342 (16QAM) and 6,293 (QPSK) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); -18.3 to -19.2 dB at N=128 and 56 symbols, against the -20 dB limit (fails) |
-| `make test TEST=ted` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm |
+| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, for seeds 1 to 5 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
@@ -97,7 +97,9 @@ of the requirements have not been met (see known issues).
 | `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word: no unerased LLR wrong at full magnitude (the test fails on the payload bit error rate) |
-| `make test` | 33 passed, 0 failed, and the 6 listed known issues failed (`cdc_os`, `ctl_unit`, `model_llr`, `fw_customer`, `top_chain`, `dr4`), on the working tree before the last commit |
+| `make test` | 33 passed, 0 failed, and the 6 listed known issues failed (`cdc_os`, `ctl_unit`, `model_llr`, `fw_customer`, `top_chain`, `dr4`), on a clean clone with `.ci/run` |
+| `make mutants` | 26 rows of the nine units whose own tests pass: 22 killed by their tests, 3 listed as proved equivalent (M16, M30 and M33, by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI) and 1 waived with its reason (M26). The control unit's row is not run while `ctl_unit` fails, and the CDC's rows wait for `cdc_os`. Rows that left the table are in `dv/mutants/retired.tsv` |
+| `.ci/run` | 16 minutes 40 seconds on a clean clone on 8 cores: lint, elab, test and formal side by side in about 11 minutes, then the mutants in about 5 |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -137,4 +139,4 @@ Each failing test below stays in the suite and is listed in
 | Synthesis | Three slices miss by up to 80 ps on their input budget only; in their units those inputs come from registers or constants, which a run in context has not yet shown. The MUP beat-store read, the FRM correlator, the TED, the control unit with its snapshot macros and the CPR metric (after the table split) have not been timed. No layout (`make pnr`), gate-level run from X or coverage has been run. |
 | Pilot-aided phase recovery | Specified in the CPR chapter, not built; PILOTS_ON has no effect. |
 | Test plan cases not written | Acquisition at ±4.8 GHz with dispersion, slip and shift cases, pilot-aided cases, the 45-degree PDL corner, a blind scan with no clock tone. |
-| CI time | Lint, elaboration, tests and proofs now run side by side: 14 minutes 38 seconds on 8 cores with other jobs running, then the mutants, against the ten minutes aimed at for the whole of `make check`. Each top-level Verilator build takes about 7 minutes of it. |
+| CI time | `.ci/run` took 16 minutes 40 seconds on a clean clone on 8 cores, against the ten minutes aimed at. Each top-level Verilator build takes about 7 minutes of it. |
