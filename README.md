@@ -133,7 +133,7 @@ Each failing test below stays in the suite and is listed in
 | Acquisition over budget (`acq`, `los_relock`) | `make test TEST=acq` (the customer's example channel, CD_CTRL = CD_SCAN, N=128) reaches LOCKED after 558,400 symbols, against the 2^19 (524,288) budget, so the acquisition target is missed and the LLR check after it is not reached. The reference model does not have the blind scan yet, so this run is not compared with the model. The scan picked wrong spans near the 56-symbol limit at N=128 in a bench outside the suite. `los_relock` was not run. |
 | Recentering, re-seed and the blind scan untested | They are specified and built, but the reference model does not have them and no test in the suite covers them. Recentering and the re-seed are off by default. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against a -20 dB limit. A floating-point overlap-save with exact coefficients reaches only -19.5 dB there, and the offset estimate costs up to 1.4 dB more. |
-| `ctl_unit` fails | Its testbench keeps its own register model, which predates BUILD bits 26 and 27, DGD_EST, EQ_CTRL, RESEED_CNT and the snapshot registers, and the clock-by-clock replay through the reference model differs in one FO_EST read after a reset. That register model is a second model of the control unit and is to be replaced by the replay. The control unit's mutant rows are not run in CI until the test passes. |
+| `ctl_unit` fails (it passed before the new control registers) | Its testbench keeps its own register model, which predates BUILD bits 26 and 27, DGD_EST, EQ_CTRL, RESEED_CNT and the snapshot registers, and the clock-by-clock replay through the reference model differs in one FO_EST read after a reset. That register model is a second model of the control unit and is to be replaced by the replay. The control unit's mutant rows are not run in CI until the test passes. |
 | Monitors | DGD_EST and the snapshot contents are not compared with the model in any test, and the DGD accuracy on a channel has not been measured. |
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. At +1,000 ppm the loop needs about 4,000 clocks to pull in, and the `ted` stimulus does not show it. Lock at P=64 has not been shown. CI runs seed 1. |
 | Synthesis | Three slices miss by up to 80 ps on their input budget only; in their units those inputs come from registers or constants, which a run in context has not yet shown. The MUP beat-store read, the FRM correlator, the TED, the control unit with its snapshot macros and the CPR metric (after the table split) have not been timed. No layout (`make pnr`), gate-level run from X or coverage has been run. |
