@@ -4,7 +4,7 @@ import os
 import subprocess
 import sys
 
-from common import BUILD, SPC, Checker, main_guard
+from common import BUILD, SPC, Checker, main_guard, read_status
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 NFFT = 128
@@ -22,17 +22,7 @@ def main():
     run = vec + "_model"
     subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(NFFT),
                     "--mod", "1", "--cd-span", str(8 * SPAN)], check=True)
-    rows = []
-    with open(os.path.join(run, "status.txt")) as handle:
-        for line in handle:
-            if not line.startswith("#"):
-                rows.append([int(v) for v in line.split()])
-    clear = next((r[0] for r in rows if r[2] == 0), None)
-    locked = next((r[0] for r in rows if r[1] == 9), None)
-    states = []
-    for r in rows:
-        if not states or states[-1] != r[1]:
-            states.append(r[1])
+    clear, locked, states = read_status(run)
     limit = None if clear is None else clear + BUDGET // SPC
     checker.check("acq locked", locked is not None and locked <= limit,
                   f"LOS clear at clock {clear}, LOCKED at {locked}, limit {limit}, states visited {states}")

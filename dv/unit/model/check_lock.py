@@ -6,7 +6,7 @@ import os
 import subprocess
 import sys
 
-from common import BUILD, SPC, Checker, main_guard
+from common import BUILD, SPC, Checker, main_guard, read_status
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
@@ -42,17 +42,7 @@ def run_one(checker, mod, superframes, check_llr, frm_checks):
     if counts:
         print(f"{mod} frm checks {counts}")
 
-    rows = []
-    with open(os.path.join(run, "status.txt")) as handle:
-        for line in handle:
-            if not line.startswith("#"):
-                rows.append([int(v) for v in line.split()])
-    clear = next((r[0] for r in rows if r[2] == 0), None)
-    locked = next((r[0] for r in rows if r[1] == 9), None)
-    states = []
-    for r in rows:
-        if not states or states[-1] != r[1]:
-            states.append(r[1])
+    clear, locked, states = read_status(run)
     limit = None if clear is None else clear + BUDGET // SPC
     symbols = None if locked is None or clear is None else (locked - clear) * SPC
     checker.check(f"{mod} locked", locked is not None and locked <= limit,

@@ -27,6 +27,21 @@ class Checker:
         return 0
 
 
+def read_status(run):
+    """The standalone model's status dump: LOS clear clock, LOCKED clock and the states in order of visit."""
+    rows = []
+    with open(os.path.join(run, "status.txt")) as handle:
+        for line in handle:
+            if not line.startswith("#"):
+                rows.append([int(v) for v in line.split()])
+    clear = next((r[0] for r in rows if r[2] == 0), None)
+    locked = next((r[0] for r in rows if r[1] == 9), None)
+    states = []
+    for r in rows:
+        if not states or states[-1] != r[1]:
+            states.append(r[1])
+    return clear, locked, states
+
 def run_unit(unit, mod, lines, tag, use_float=False, extra=()):
     os.makedirs(OUT, exist_ok=True)
     stim = os.path.join(OUT, f"{tag}.stim")
