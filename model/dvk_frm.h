@@ -1,5 +1,6 @@
 // Frame sync: quadrant correlator, per-output sync state machines, aligned output stage
 #pragma once
+#include <algorithm>
 #include <array>
 #include <cstdlib>
 #include <deque>
@@ -122,9 +123,24 @@ class Frm {
   // slot checks by result and slot decisions by cause, both polarizations, since reset
   struct CheckCounts {
     int64_t result[4] = {0, 0, 0, 0};  // none, good, turn, bad
-    int64_t hard = 0, decided = 0, released = 0, failed = 0, misaligned = 0, slip = 0;
+    int64_t hard = 0, decided = 0, released = 0, failed = 0, misaligned = 0, slip = 0, confirmed = 0;
   };
   const CheckCounts& check_counts() const { return counts_; }
+
+  // one record per slot check and output polarization, in the clock the check's
+  // registers show it, kept only when a testbench asks for them
+  struct CheckEvent {
+    bool active = false;  // false when the checks restart because sync was lost
+    int slot = 0, result = 0;
+    bool misaligned = false, confirm = false, counted = false;
+    int confirm_turn = 0;
+    bool decided = false, erase = true;
+    int turn = 0;  // correction of slot k - W in the output domain
+    int64_t clock = 0;
+    int o = 0;
+  };
+  bool log_checks = false;
+  std::deque<CheckEvent> check_events;
 
   FrameOut<V> step(const SymbolBeat<V>& in, int mode, int seq_state) {
     const int64_t c = clock_;
@@ -280,7 +296,8 @@ class Frm {
             break;
           default:
             if (expected && match) {
-              f.rot = hit.rot;
+              // with the checks the slip correction owns the quadrant once in sync
+              if (!checks_) f.rot = hit.rot;
               f.misses = 0;
             } else if (expected) {
               if (++f.misses >= FRM_MISSES) {
@@ -473,8 +490,9 @@ class Frm {
     int64_t slot = -1;
     bool none = false;
     int good = 0, turns[4] = {0, 0, 0, 0};
+    int pilot = 0, pilot_turn = 0;
     int pending = 0;  // suspect turn, 0 for none
-    int64_t pending_slot = 0, last_good = -1, hard_from = 0;
+    int64_t pending_slot = 0, last_good = -1;
     bool misaligned = false, training_good = false;
     std::deque<Slot> slots;
   };
@@ -496,6 +514,7 @@ class Frm {
     for (int o = 0; o < 2; ++o) {
       Track& t = track_[o];
       if (!entry.sync) {
+        if (t.active) log(confirm_clock, o, CheckEvent{});
         t.active = false;
         continue;
       }
@@ -526,8 +545,16 @@ class Frm {
           t.none = pos % FRM_SLOT != 0;
           t.good = 0;
           for (auto& n : t.turns) n = 0;
+          t.pilot = CHECK_NONE;
+          t.pilot_turn = 0;
         }
-        if (!entry.beat.known[idx]) continue;
+        const bool last = pos % FRM_SLOT == FRM_SLOT - 1;
+        if (!entry.beat.known[idx]) {
+          // a pilot slot is checked with the beat that holds its last symbol
+          if (last && pos >= TRAIN_LEN)
+            slot_check(o, p, slot, t.none ? CHECK_NONE : t.pilot, t.pilot_turn, entry.conj[o], confirm_clock);
+          continue;
+        }
         if (entry.suspect[idx]) t.none = true;
 
         // turn and clear flag of the known symbol
@@ -543,12 +570,13 @@ class Frm {
         if (result == CHECK_TURN && entry.mode[idx] != 0) result = CHECK_BAD;
 
         if (pos >= TRAIN_LEN) {
-          slot_check(o, p, slot, t.none ? CHECK_NONE : result, e, entry.conj[o], confirm_clock);
+          t.pilot = result;
+          t.pilot_turn = e;
           continue;
         }
         if (result == CHECK_GOOD) ++t.good;
         if (result == CHECK_TURN) ++t.turns[e];
-        if (pos % FRM_SLOT != FRM_SLOT - 1) continue;
+        if (!last) continue;
         int training = CHECK_BAD, turn = 0;
         if (t.good >= 28) training = CHECK_GOOD;
         for (int k = 1; k < 4; ++k)
@@ -558,9 +586,19 @@ class Frm {
     }
   }
 
+  void log(int64_t clock, int o, CheckEvent event) {
+    if (!log_checks) return;
+    event.clock = clock;
+    event.o = o;
+    check_events.push_back(event);
+  }
+
   void slot_check(int o, int p, int64_t slot, int result, int e, bool conj, int64_t confirm_clock) {
     Track& t = track_[o];
-    if (t.misaligned && result == CHECK_TURN) result = CHECK_BAD;
+    CheckEvent event;
+    event.active = true;
+    event.slot = int(slot % FRM_SLOTS);
+    event.result = result;
     t.slots.push_back(Slot{slot, result, false, false});
     ++counts_.result[result];
 
@@ -574,8 +612,13 @@ class Frm {
         confirmed_[p].push_back({t.pending_slot, turn});
         for (auto& r : t.slots)
           if (r.index >= t.last_good && r.index <= t.pending_slot) r.slip_erase = true;
-        confirmations_.push_back({confirm_clock, p, turn});
-        ++slips_;
+        // a misaligned polarization still corrects its slips but does not count them
+        confirmations_.push_back({confirm_clock, p, turn, !t.misaligned});
+        slips_ += !t.misaligned;
+        ++counts_.confirmed;
+        event.confirm = true;
+        event.counted = !t.misaligned;
+        event.confirm_turn = s;
         taken = true;
       } else if (result == CHECK_NONE) {
         taken = true;
@@ -593,25 +636,23 @@ class Frm {
     }
     if (result == CHECK_GOOD) t.last_good = slot;
 
-    // misalignment: bad training slot or too many hard failures, cleared by a good training word
+    // misalignment: bad training slot or too many hard failures, cleared by a good
+    // training word only when neither holds
     const int position = int(slot % FRM_SLOTS);
-    if (position < 2 && result == CHECK_BAD) t.misaligned = true;
     int hard = 0, failed = 0;
     const int64_t decided = slot - window_slots_;
     for (const auto& r : t.slots)
       if (r.index > decided) {
-        hard += r.hard && r.index >= t.hard_from;
+        hard += r.hard;
         failed += r.check != CHECK_GOOD;
       }
-    if (hard > allowed_) t.misaligned = true;
-
-    // A good training word also forgets the hard failures before it, because they
-    // were counted while misaligned and would set the flag again at the next check.
+    // slots before sync are in the window without a check
+    failed += int(std::max<int64_t>(0, std::min(t.first, slot + 1) - (decided + 1)));
     if (position == 0) t.training_good = result == CHECK_GOOD;
-    if (position == 1 && t.training_good && result == CHECK_GOOD) {
+    if ((position < 2 && result == CHECK_BAD) || hard > allowed_)
+      t.misaligned = true;
+    else if (position == 1 && t.training_good && result == CHECK_GOOD)
       t.misaligned = false;
-      t.hard_from = slot - 1;
-    }
 
     // decision of slot j = k - W, taken at this check
     while (!t.slots.empty() && t.slots.front().index < decided) t.slots.pop_front();
@@ -628,11 +669,21 @@ class Frm {
       d.turn = turn_of(p, decided, false);
       decisions_[o][key(t.period, decided)] = d;
       t.slots.pop_front();
-    } else if (decided >= t.first) {
+      event.decided = true;
+      event.erase = d.erase;
+      event.turn = conj ? (4 - d.turn) & 3 : d.turn;
+    } else {
+      // a slot that began before sync is decided by the same rule; its beats are erased anyway
       Decision d;
+      d.erase = failed > allowed_ || t.misaligned;
       d.turn = turn_of(p, decided, false);
       decisions_[o][key(t.period, decided)] = d;
+      event.decided = true;
+      event.erase = d.erase;
+      event.turn = conj ? (4 - d.turn) & 3 : d.turn;
     }
+    event.misaligned = t.misaligned;
+    log(confirm_clock, o, event);
     while (!confirmed_[p].empty() && confirmed_[p].front().first <= decided - 1) {
       base_[p] = (base_[p] + confirmed_[p].front().second) & 3;
       confirmed_[p].pop_front();
@@ -686,12 +737,10 @@ class Frm {
       waiting_[pick] = -1;
       last_served_ = pick;
     }
-    while (!confirmations_.empty() && confirmations_.front().clock <= c) {
+    for (const auto& n : confirmations_)
+      if (n.clock == c) out.frm_slip = out.frm_slip || n.counted;
+    while (!confirmations_.empty() && confirmations_.front().clock < c) {
       const Confirmation& n = confirmations_.front();
-      if (n.clock == c) {
-        out.frm_slip = true;
-        break;
-      }
       waiting_[n.pol] = waiting_[n.pol] < 0 ? n.turn : (waiting_[n.pol] + n.turn) & 3;
       confirmations_.pop_front();
     }
@@ -700,6 +749,7 @@ class Frm {
   struct Confirmation {
     int64_t clock;
     int pol, turn;
+    bool counted;
   };
 
   Config config_;

@@ -268,7 +268,10 @@ module dvk_frm #(
           default: begin
             if (at_expect[o]) begin
               if (match[o]) begin
-                rot_reg[o]  <= hit_rot[o];
+                // with the checks the slip correction owns the quadrant once in sync
+                if (CHECKS == 0) begin
+                  rot_reg[o] <= hit_rot[o];
+                end
                 miss_reg[o] <= 2'd0;
               end else if (miss_reg[o] == MISS_LIMIT) begin
                 state_reg[o] <= ST_SEARCH;

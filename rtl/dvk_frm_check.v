@@ -481,16 +481,21 @@ module dvk_frm_check #(
           corr_out[2*n+:2] = slot_corr[2*window_len+:2];
         end
 
+        // The correction outlives a loss of sync, like the turns the CPR has applied.
+        if (clear) begin
+          corr_reg <= 2'd0;
+        end else if (step) begin
+          corr_reg <= corr;
+        end
         if (restart) begin
           pend_reg <= 1'b0;
           pend_turn_reg <= 2'd0;
-          corr_reg <= 2'd0;
           fail_reg <= {WIN_MAX{1'b1}};
           hard_reg <= {WIN_MAX{1'b0}};
           fail_cnt_reg <= window_len;
           hard_cnt_reg <= {CNT_W{1'b0}};
           slip_erase_reg <= {(WIN_MAX + 1) {1'b0}};
-          slot_corr_reg <= {(2 * (WIN_MAX + 1)) {1'b0}};
+          slot_corr_reg <= {(WIN_MAX + 1) {corr_reg}};
           misaligned_reg <= 1'b0;
           train0_good_reg <= 1'b0;
           since_good_reg <= WIN_MAX[CNT_W-1:0];
@@ -499,7 +504,6 @@ module dvk_frm_check #(
         end else if (step) begin
           pend_reg <= pend;
           pend_turn_reg <= pend_turn;
-          corr_reg <= corr;
           fail_reg <= fail;
           hard_reg <= hard;
           fail_cnt_reg <= fail_cnt;

@@ -179,7 +179,7 @@ module dvk_frm_hold #(
       for (j = 0; j < SPC; j = j + 1) begin
         idx = o * SPC + j;
         decision = dec_rdata[(j/SLOT)*6+:6];
-        turn = entry[OFS_BLIND+idx] ? (decision[o*3+1+:2] - entry[OFS_TAG+2*idx+:2]) : 2'd0;
+        turn = (entry[OFS_BLIND+idx] && beat_ok) ? (decision[o*3+1+:2] - entry[OFS_TAG+2*idx+:2]) : 2'd0;
         m_data[idx*CPLX_W+:CPLX_W] <= quarter_turn(entry[OFS_DATA+idx*CPLX_W+:CPLX_W], turn);
         m_erase[idx] <= entry[OFS_ERASE+idx] || !beat_ok || decision[o*3];
       end

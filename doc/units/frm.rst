@@ -136,6 +136,12 @@ SYNC       expected beat without a match         misses + 1, at 3 go to SEARCH
 =========  ====================================  =============================
 
 Hits elsewhere are ignored in SYNC, so the offset never moves while in sync.
+With the known-symbol checks built in (CHECKS = 1), a match in SYNC does not
+store its rotation. The rotation then stays the one found on entering SYNC,
+because from there on the slip correction below owns the quadrant. A
+rotation refreshed by a training word that arrives turned would otherwise
+take the turn before the checks have confirmed it, and the training slot
+checked half before and half after the refresh would be bad.
 Reset, ``acq_restart`` and every sequencer state other than FRAME, EQ_DD and
 LOCKED put both machines in SEARCH with offset 0, hypothesis 0, rotation 0
 and no misses.
@@ -322,7 +328,9 @@ the CPR tags every beat with the sum A_p of the turns it has applied. A blind
 symbol of CPR output p in slot j is turned by -π/2 times rot_p + R_p(j) -
 A_p, where R_p(j) sums the confirmed slips with k_s <= j and A_p is the tag
 of the symbol's own beat. The check of slot j uses only the slips confirmed
-before slot j.
+before slot j. Like A_p, R_p is cleared only by reset and ``acq_restart``.
+It is kept when ``frm_sync`` falls, because the rotation found at the next
+sync is measured on symbols that the CPR has already turned by A_p.
 
 While a polarization is flagged misaligned (see below), slips are still
 confirmed and corrected, so that a polarization whose phase search has
@@ -335,6 +343,11 @@ turn persists, the next two checks confirm it, and the erasure of item 2
 then reaches back to the last good check, over the dropout. If it does not,
 the failed checks keep the slots around it erased through the release
 rule.
+
+Note that a slip which the phase search undoes before the next known symbol
+is never seen, because the checks only look at known symbols. Its symbols
+leave unerased and a quadrant off, so the CPR must not slip and slip back
+within 32 symbols.
 
 Release and misalignment
 ------------------------
@@ -365,7 +378,10 @@ when the polarization is misaligned. It becomes misaligned when a training
 slot is bad (the absolute check of the training word), or when the window of
 slots j + 1 to j + W holds more than F hard failures, which are the bad
 checks and the suspects that a later check left unconfirmed. It stays misaligned until
-both training slots of a superframe are good, and slot j is erased as
+both training slots of a superframe are good while the window holds at most
+F hard failures. The setting conditions are taken first, so a good training
+word does not clear the flag when the window still holds too many hard
+failures. Slot j is erased as
 misaligned when the polarization is misaligned after the check of slot
 j + W. The release of slot j, its slip erasure and its correction R_p(j) are
 all taken at that check, so one decision per slot travels to the hold
@@ -381,7 +397,10 @@ misaligned stream.
 The window starts empty when ``frm_sync`` rises. A slot with no check yet,
 including one that began before sync, counts as failed for the release but
 not for misalignment, so no slot is released on fewer than W checks and the
-unit does not start misaligned. The checks run in FRAME and EQ_DD as well,
+unit does not start misaligned. Slots before sync are decided by the same
+rule, although their beats are erased by the output stage anyway. The
+window, the pending suspect and the misaligned flag restart when
+``frm_sync`` falls. The checks run in FRAME and EQ_DD as well,
 so the window is full when the sequencer reaches LOCKED, the only state
 whose LLRs are not erased. At the SNR of the accuracy target a QPSK
 training slot is bad by noise in 8e-3 of the superframes, which are then
@@ -408,7 +427,8 @@ superframe beat number and the start flag. The decisions sit in a table of
 256 slots (two banks at P = 64, where a beat holds two slots), also behind
 the wrapper. The beat number of the read entry is predicted from the
 releasing beat, which holds while the frame stays in sync, and a beat whose
-stored number differs, or whose releasing beat is out of sync, is erased.
+stored number differs, or whose releasing beat is out of sync, is erased
+and leaves without the slip correction, as the output stage stored it.
 
 Check timing
 ------------

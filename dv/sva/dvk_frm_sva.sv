@@ -1,6 +1,7 @@
 // Stream and erasure rules of the frame unit
 module dvk_frm_sva #(
-    parameter integer SPC = 8
+    parameter integer SPC    = 8,
+    parameter integer CHECKS = 0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -28,8 +29,10 @@ module dvk_frm_sva #(
     if (reset_seen) reset_applied <= 1'b1;
   end
 
-  localparam integer LATENCY = 11;
-  localparam integer SYNC_TO_OUTPUT = 3;
+  // the hold of the checks adds 10 clocks, and its first beats leave only
+  // once it has filled
+  localparam integer LATENCY = (CHECKS != 0) ? 21 : 11;
+  localparam integer SYNC_TO_OUTPUT = (CHECKS != 0) ? 13 : 3;
 
   reg rst_n_seen = 1'b0;
 
@@ -41,9 +44,25 @@ module dvk_frm_sva #(
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |-> ##2 !m_frm_valid);
 
-  a_valid_follows :
-  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
-      s_sym_valid |-> ##LATENCY m_frm_valid);
+  generate
+    if (CHECKS == 0) begin : g_direct
+      a_valid_follows :
+      assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
+          s_sym_valid |-> ##LATENCY m_frm_valid);
+
+      a_no_slip :
+      assert property (@(posedge clk) disable iff (!reset_applied) !frm_slip);
+
+      a_unsynced_erased :
+      assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
+          !frm_sync ##SYNC_TO_OUTPUT m_frm_valid |-> (&m_frm_erase) && (m_frm_known == '0) && !m_frm_start);
+    end else begin : g_held
+      // a held beat keeps its known flags, but its release needs sync
+      a_unsynced_erased :
+      assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
+          !frm_sync ##SYNC_TO_OUTPUT m_frm_valid |-> (&m_frm_erase));
+    end
+  endgenerate
 
   a_idle_follows :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
@@ -58,15 +77,6 @@ module dvk_frm_sva #(
   a_loss_pulse :
   assert property (@(posedge clk) disable iff (!reset_applied) frm_loss |=> !frm_loss);
 
-  a_no_slip :
-  assert property (@(posedge clk) disable iff (!reset_applied) !frm_slip);
-
-  // erasure rules: the output stage reads the sync state three clocks before
-  // the beat leaves the unit
-  a_unsynced_erased :
-  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
-      !frm_sync ##SYNC_TO_OUTPUT m_frm_valid |-> (&m_frm_erase) && (m_frm_known == '0) && !m_frm_start);
-
   // suspect symbols after the lane rotation leave erased
   genvar k;
   generate
@@ -79,7 +89,8 @@ module dvk_frm_sva #(
 endmodule
 
 bind dvk_frm dvk_frm_sva #(
-    .SPC(SPC)
+    .SPC   (SPC),
+    .CHECKS(CHECKS)
 ) u_dvk_frm_sva (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -2,6 +2,7 @@
 """Stimulus of the frm test, with its expected beats and status from the reference model."""
 import argparse
 import os
+import subprocess
 import sys
 
 import numpy as np
@@ -234,5 +235,273 @@ def main():
         raise SystemExit("FAIL frm: scenario outcome in the reference model not as intended")
 
 
+GRID = {0: 128, 1: 57, 2: 28}
+LEVELS = {0: [1], 1: [1, 3], 2: [1, 3, 5, 7]}
+CPR_TURN_DELAY = 7
+ST_LOCKED = 9
+WINDOW = {0: 40, 1: 20, 2: 10}
+
+
+def superframe_mod(pol, rng, mod):
+    """Transmitted superframe of one polarization at the scale of the modulation."""
+    grid = GRID[mod]
+    levels = np.array([-v for v in LEVELS[mod][::-1]] + LEVELS[mod]) * grid
+    corner = LEVELS[mod][-1] * grid
+    sym_i = levels[rng.integers(0, len(levels), SF)]
+    sym_q = levels[rng.integers(0, len(levels), SF)]
+    train, pilot = TRAIN[pol], PILOT[pol]
+    sym_i[:64] = np.where(train[0::2] == 1, corner, -corner)
+    sym_q[:64] = np.where(train[1::2] == 1, corner, -corner)
+    sym_i[64::32] = np.where(pilot[0::2] == 1, corner, -corner)
+    sym_q[64::32] = np.where(pilot[1::2] == 1, corner, -corner)
+    return sym_i + 1j * sym_q
+
+
+def run_checks_model(driver, spc, lines, work):
+    """One reset-to-end run of the FRM model with its checks and the CPR's turns in the loop."""
+    os.makedirs(work, exist_ok=True)
+    stim, out = os.path.join(work, "in.txt"), os.path.join(work, "out.txt")
+    with open(stim, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    result = subprocess.run([driver, str(spc), stim, out], capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"FAIL frm_checks: reference model stopped: {result.stderr.strip()}")
+    with open(out) as handle:
+        rows = [[int(v) for v in line.split()] for line in handle]
+    if len(rows) != len(lines):
+        raise SystemExit(f"FAIL frm_checks: reference model gave {len(rows)} lines for {len(lines)} clocks")
+    return rows
+
+
+def pack(values, width):
+    word = 0
+    for n, v in enumerate(values):
+        word |= (int(v) & ((1 << width) - 1)) << (width * n)
+    return word
+
+
+def checks_main(args):
+    """Slip, shift and erasure scenarios for the build with the checks (CHECKS = 1)."""
+    spc = args.spc
+    bpf = SF // spc
+    rng = np.random.default_rng(args.seed)
+    driver = args.driver
+    noise = 3.0
+    limit = 24
+    hold = (1311 + spc - 1) // spc
+
+    stim, expect, truth = [], [], []
+    outcome = []
+    examples = []
+    totals = dict(unerased=0, wrong=0, slips=0, requests=0, outputs=0)
+    idle_lanes = " ".join(["0 0"] * (2 * spc))
+
+    def scenario(name, mod, swap, conj, rot, offsets, superframes=3.4, seq=ST_FRAME, slips=(), shifts=(),
+                 suspect_spans=(), chance=None, no_training=()):
+        """slips: (p, n, pos, turn) turn CPR output p from superframe n, position pos on;
+        shifts: (p, n, pos, +1 gained or -1 lost); suspect_spans: (p, n, first, last) positions
+        whose beats are suspect; chance: (p, n, first_slot, count) payload before those pilots
+        made to match them."""
+        tx = [superframe_mod(0, rng, mod), superframe_mod(1, rng, mod)]
+        total = int(superframes * bpf) * spc
+        model_lines, stim_lines = [], []
+        # reset first, so that the model's fresh start lines up with it; the
+        # design's outputs settle within three clocks of its release
+        for _ in range(4):
+            stim_lines.append((1, 0, seq, mod, 0, 0, 0))
+            model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+        for _ in range(8):
+            stim_lines.append((0, 0, seq, mod, 0, 0, 0))
+            model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+        settle = 7
+
+        # stream of every CPR output, with the transmitted index of each symbol (-1: inserted)
+        source, streams, suspect_at = [], [], np.zeros(total // spc, dtype=bool)
+        for p in range(2):
+            o = p ^ swap
+            txo = tx[o]
+            if chance is not None and chance[0] == p:
+                # payload next to the pilots made to carry the pilot's quadrant, so that the
+                # shifted stream passes these pilot checks by chance
+                step = next(d for q, n, pos, d in shifts if q == p)
+                for k in range(chance[2], chance[2] + chance[3]):
+                    near = 32 * k - step
+                    pilot = txo[32 * k]
+                    txo[near] = complex(np.sign(pilot.real) * abs(txo[near].real), np.sign(pilot.imag) * abs(txo[near].imag))
+            g = np.arange(total)
+            index = g - offsets[p]
+            for q, n, pos, step in shifts:
+                if q != p:
+                    continue
+                at = n * SF + pos
+                if step > 0:
+                    index = np.where(index == at, -(1 << 40), np.where(index > at, index - 1, index))
+                else:
+                    index = np.where(index >= at, index + 1, index)
+            source.append(index)
+            sym = np.where(index > -(1 << 40), txo[index % SF], (rng.choice([-1, 1], total) * GRID[mod]) * (1 + 1j))
+            if no_training:
+                # training words of these superframes sent as random corner points
+                gone = (index % SF < 64) & (index // SF >= no_training[0]) & (index // SF <= no_training[1])
+                corner = LEVELS[mod][-1] * GRID[mod]
+                sym = np.where(gone, corner * (rng.choice([-1, 1], total) + 1j * rng.choice([-1, 1], total)), sym)
+            if conj[p]:
+                sym = np.conj(sym)
+            sym = sym * (1j ** rot[p])
+            for q, n, pos, turn in slips:
+                if q == p:
+                    sym = np.where(g - offsets[p] >= n * SF + pos, sym * (1j ** turn), sym)
+            sym = sym + noise * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+            streams.append((np.clip(np.rint(sym.real), -512, 511).astype(np.int64),
+                            np.clip(np.rint(sym.imag), -512, 511).astype(np.int64)))
+            for q, n, first, last in suspect_spans:
+                if q == p:
+                    lo = (n * SF + first + offsets[p]) // spc
+                    hi = (n * SF + last + offsets[p]) // spc
+                    suspect_at[lo:hi + 1] = True
+        beats = total // spc
+        for b in range(beats):
+            if rng.random() < 0.08:
+                for _ in range(int(rng.integers(1, 3))):
+                    stim_lines.append((0, 0, seq, mod, 0, 0, 0))
+                    model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+            lanes = " ".join(f"{streams[idx // spc][0][b * spc + idx % spc]} {streams[idx // spc][1][b * spc + idx % spc]}"
+                             for idx in range(2 * spc))
+            stim_lines.append((0, 1, seq, mod, b % bpf, int(suspect_at[b]), 0))
+            model_lines.append(f"1 {b % bpf} {int(suspect_at[b])} 0 {seq} {mod} {lanes}")
+        for _ in range(24):
+            stim_lines.append((0, 0, seq, mod, 0, 0, 0))
+            model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+
+        rows = run_checks_model(driver, spc, model_lines, os.path.join(args.out, name))
+
+        # truth of every output beat: the k-th output is the aligned beat of input beat k
+        whole = [offsets[p] // spc for p in range(2)]
+        rest = [offsets[p] % spc for p in range(2)]
+        late = max(whole)
+        outputs = 0
+        unerased = wrong = 0
+        counted = requests = 0
+        misaligned_seen = 0
+        lost = False
+        after_loss = 0
+        for line, ((rst, valid, sq, md, beat, suspect, mode), row) in enumerate(zip(stim_lines, rows)):
+            compare = int(line >= settle)
+            fed_valid, tag = row[0], row[1]
+            fed = row[28:28 + 4 * spc] if fed_valid else [0] * (4 * spc)
+            rest_row = row[28 + 4 * spc if fed_valid else 28:]
+            data = pack([v for v in fed], 10)
+            stim.append(f"{rst} {valid} {sq} {md} {beat} {suspect} {mode} {tag} {data:x} 0")
+            out_valid = row[2]
+            counted += row[17]
+            requests += row[14]
+            misaligned_seen |= row[18]
+            lost = lost or row[6] == 1
+            status = " ".join(str(v) for v in row[2:12])
+            offset = row[12] | (row[13] << 13)
+            tail = " ".join(str(v) for v in row[14:28])
+            if out_valid:
+                lanes = np.array(rest_row).reshape(2 * spc, 5)
+                sym = pack([v for lane in lanes for v in lane[0:2]], 10)
+                erase = pack(lanes[:, 2], 1)
+                known = pack(lanes[:, 3], 1)
+                ref = pack(lanes[:, 4], 2)
+                mask = 0 if outputs == 0 else (1 << (40 * spc)) - 1
+                expect.append(f"{compare} {status} {offset:x} {tail} {sym:x} {mask:x} {erase:x} {known:x} {ref:x}")
+                # transmitted symbol and shift of every lane
+                k = outputs
+                shifted, txvals = [], []
+                for o in range(2):
+                    p = o ^ swap
+                    for j in range(spc):
+                        g = (k - 1 - late + whole[p]) * spc + rest[p] + j
+                        a = g - offsets[p]
+                        src = source[p][g] if 0 <= g < total else a
+                        shifted.append(int(src != a))
+                        txvals += [int(tx[o][a % SF].real), int(tx[o][a % SF].imag)]
+                        if outputs and not lanes[o * spc + j, 2]:
+                            unerased += 1
+                            after_loss += int(lost)
+                            bad = src != a or abs(lanes[o * spc + j, 0] - tx[o][a % SF].real) > limit or \
+                                abs(lanes[o * spc + j, 1] - tx[o][a % SF].imag) > limit
+                            wrong += int(bad)
+                            if bad and len(examples) < 4:
+                                examples.append(f"{name} output {k} pol {o} superframe {a // SF} position {a % SF} "
+                                                f"{'shifted' if src != a else 'turned'}")
+                truth.append(f"{pack(shifted, 1):x} {pack(txvals, 10):x} {int(outputs > 0)}")
+                outputs += 1
+            else:
+                expect.append(f"{compare} {status} {offset:x} {tail} 0 0 0 0 0")
+        if outputs != beats - hold:
+            raise SystemExit(f"FAIL frm_checks {name}: the model gave {outputs} output beats for {beats} input beats")
+        totals["unerased"] += unerased
+        totals["wrong"] += wrong
+        totals["slips"] += counted
+        totals["requests"] += requests
+        totals["outputs"] += outputs
+        outcome.append((name, counted, requests, misaligned_seen, unerased, wrong))
+        return counted, requests, misaligned_seen, unerased, after_loss
+
+    base = int(rng.integers(200, 900))
+    results = {}
+    results["slip_pilot"] = scenario("slip_pilot", 1, 0, (0, 0), (1, 0), [base, base + 3],
+                                     slips=[(0, 2, 32 * 100 + 1, 1)])
+    results["slip_8170"] = scenario("slip_8170", 1, 1, (1, 0), (2, 3), [base + 5, base],
+                                    slips=[(1, 2, 8170, 3)])
+    results["gained"] = scenario("gained", 0, 0, (0, 0), (0, 2), [base, base + 1], seq=ST_LOCKED,
+                                 shifts=[(0, 2, 32 * 60 + 10, 1)])
+    results["lost"] = scenario("lost", 2, 1, (0, 1), (3, 1), [base + 2, base], seq=ST_LOCKED,
+                               shifts=[(1, 2, 32 * 200 + 17, -1)])
+    results["clip"] = scenario("clip", 1, 0, (0, 0), (0, 0), [base, base + 7],
+                               slips=[(0, 2, 32 * 150 + 5, 2)], suspect_spans=[(0, 2, 32 * 151 - 3, 32 * 153 + 3)])
+    results["chance16"] = scenario("chance16", 1, 0, (0, 0), (1, 1), [base, base + 2],
+                                   shifts=[(1, 2, 32 * 80 + 3, 1)], chance=(1, 2, 81, 12))
+    results["slip_64qam"] = scenario("slip_64qam", 2, 0, (0, 1), (0, 2), [base + 1, base],
+                                     slips=[(1, 2, 32 * 120 + 1, 2)])
+    results["resync"] = scenario("resync", 1, 1, (1, 1), (3, 1), [base + 4, base], superframes=7.0,
+                                 slips=[(0, 1, 32 * 50 + 1, 1)], no_training=(2, 4))
+
+    with open(os.path.join(args.out, "frm_stim.txt"), "w") as handle:
+        handle.write("\n".join(stim) + "\n")
+    with open(os.path.join(args.out, "frm_expect.txt"), "w") as handle:
+        handle.write("\n".join(expect) + "\n")
+    with open(os.path.join(args.out, "frm_truth.txt"), "w") as handle:
+        handle.write("\n".join(truth) + "\n")
+    for name, counted, requests, misaligned, unerased, wrong in outcome:
+        print(f"frm_checks {name}: slips counted {counted}, turn requests {requests}, misaligned flags {misaligned:02b}, "
+              f"{unerased} unerased symbols, {wrong} of them on a slipped or shifted stretch")
+    print(f"frm_checks vectors from the reference model: {len(stim)} clocks, {totals['outputs']} output beats, "
+          f"{totals['unerased']} unerased symbols, {totals['wrong']} wrong, {totals['slips']} slips counted, "
+          f"{totals['requests']} turn requests")
+    print(f"frm_checks resync: {results['resync'][4]} unerased symbols after the loss of sync")
+    for line in examples:
+        print(f"frm_checks wrong unerased symbol: {line}")
+    failures = []
+    for name in ("slip_pilot", "slip_8170", "clip", "slip_64qam", "resync"):
+        if results[name][0] < 1 or results[name][1] < 1:
+            failures.append(f"{name} confirmed no slip")
+    for name in ("gained", "lost", "chance16"):
+        if not results[name][2]:
+            failures.append(f"{name} never flagged a polarization misaligned")
+    for name in results:
+        if results[name][3] < 10000:
+            failures.append(f"{name} released only {results[name][3]} symbols")
+    if results["resync"][4] < 3000:
+        failures.append(f"resync released {results['resync'][4]} symbols after the loss of sync")
+    if totals["wrong"]:
+        failures.append(f"{totals['wrong']} unerased symbols on slipped or shifted stretches in the model")
+    if failures:
+        raise SystemExit("FAIL frm_checks: " + "; ".join(failures))
+
+
 if __name__ == "__main__":
-    main()
+    if "--checks" in sys.argv:
+        parser = argparse.ArgumentParser()
+        parser.add_argument("--checks", action="store_true")
+        parser.add_argument("--spc", type=int, default=8)
+        parser.add_argument("--seed", type=int, default=1)
+        parser.add_argument("--driver", required=True)
+        parser.add_argument("--out", required=True)
+        checks_main(parser.parse_args())
+    else:
+        main()

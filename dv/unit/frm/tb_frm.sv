@@ -37,7 +37,8 @@ module tb_frm;
   wire m_slip_valid;
 
   dvk_frm #(
-      .SPC(SPC)
+      .SPC   (SPC),
+      .CHECKS(0)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -21,3 +21,24 @@ test-frm:
 	  test $$modelled -eq 0
 	cd $(BUILD)/frm && ./obj/tb | tee run.log
 	grep -q '^PASS' $(BUILD)/frm/run.log && ! grep -q 'Assertion failed\|%Error' $(BUILD)/frm/run.log
+
+# the build with the checks: slips, turn requests, misalignment and release against the model clock by clock
+UNIT_TESTS += frm_checks
+
+FRM_CHECKS_SRC := $(FRM_SRC) rtl/dvk_frm_check.v rtl/dvk_frm_hold.v rtl/dvk_ram_1r1w.v
+FRM_CHECKS_VFLAGS := $(subst tb_frm ,tb_frm_checks ,$(FRM_VFLAGS))
+
+.PHONY: test-frm_checks
+test-frm_checks:
+	rm -rf $(BUILD)/frm_checks && mkdir -p $(BUILD)/frm_checks
+	g++ -std=c++17 -O2 -Wall -Wextra -Imodel dv/unit/frm/frm_driver.cc -o $(BUILD)/frm_checks/frm_driver
+	python3 dv/unit/frm/frm_stim.py --checks --spc $(SPC) --seed $(SEED) --driver $(BUILD)/frm_checks/frm_driver \
+	  --out $(BUILD)/frm_checks >$(BUILD)/frm_checks/model.log 2>&1 & \
+	  model=$$!; \
+	  verilator $(FRM_CHECKS_VFLAGS) -GSPC=$(SPC) -Mdir $(BUILD)/frm_checks/obj -o tb dv/unit/frm/tb_frm_checks.sv \
+	    dv/sva/dvk_frm_sva.sv $(FRM_CHECKS_SRC) >$(BUILD)/frm_checks/build.log 2>&1; \
+	  built=$$?; wait $$model; modelled=$$?; cat $(BUILD)/frm_checks/model.log; \
+	  test $$built -eq 0 || { tail -20 $(BUILD)/frm_checks/build.log; exit 1; }; \
+	  test $$modelled -eq 0
+	cd $(BUILD)/frm_checks && ./obj/tb | tee run.log
+	grep -q '^PASS' $(BUILD)/frm_checks/run.log && ! grep -q 'Assertion failed\|%Error' $(BUILD)/frm_checks/run.log
