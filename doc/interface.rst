@@ -400,9 +400,12 @@ DGD_EST   [15:0]   Differential group delay seen in the equalizer taps, unsigned
 The SNR is Es/N0 of the active modulation, computed once per superframe from
 the demapper's signal power and noise variance, as the control chapter
 describes bit for bit. It reads -32,768 (0x8000) when the signal power is no
-larger than the noise variance. CD_EST is the span that the CDC built its
-active bank from, after it clamps the span to ±1,023 (about ±128 symbols), so
-a CD_SPAN beyond that range reads back from CD_EST as ±1,023.
+larger than the noise variance. The noise is measured around the nominal
+corner points, so an amplitude error of the symbols counts as noise, and the
+control chapter gives the accuracy measured on channels. CD_EST is the span
+that the CDC built its active bank from, after it clamps the span to ±1,023
+(about ±128 symbols), so a CD_SPAN beyond that range reads back from CD_EST as
+±1,023.
 
 The counters are 32 bits wide and are cleared by their own read (RC). A read
 returns the count and restarts it from zero, and an event counted in the

@@ -58,6 +58,8 @@ struct CtlIn {
   bool tap_limit = false, reseed_event = false;
   const std::vector<Cplx<int64_t>>* taps = nullptr;  // tap bus, filter * 15 + tap, null reads as zero
   bool tap_beat[3] = {false, false, false};  // a valid beat at the FE, MEQ and CPR snapshot taps
+  // entries of that beat, index pol * n + lane with n = 2P at the FE and P at the symbol taps; null reads as zero
+  const std::vector<Cplx<int>>* tap_data[3] = {nullptr, nullptr, nullptr};
 };
 
 struct CtlOut {
@@ -75,7 +77,10 @@ struct CtlOut {
 
 class Ctl {
  public:
-  explicit Ctl(const Config& config) : config_(config) { hard_reset(); }
+  explicit Ctl(const Config& config)
+      : config_(config), snap_ram_(2 * SNAP_ENTRIES), snap_row_(4 * size_t(config.spc)) {
+    hard_reset();
+  }
 
   CtlOut step(const CtlIn& in) {
     CtlOut out;
@@ -88,6 +93,11 @@ class Ctl {
       present(out);
       out.pready = false;
       hard_reset();
+      // the monitor words are sampled at every edge, reset or not
+      sampled_.fo_est = in.fo_est;
+      sampled_.cd_est = in.cd_est;
+      sampled_.sig_pow = in.sig_pow;
+      sampled_.noise_var = in.noise_var;
       // an access phase that spans the last reset edge takes effect at the next one
       phase_ = in.rst_n && in.psel ? 1 : 0;
       setup_in_reset_ = in.rst_n && in.psel;
@@ -176,6 +186,13 @@ class Ctl {
     reseed_cnt_ = read_reseed_ ? reseed_inc : sat_add(reseed_cnt_, reseed_inc);
     retry_cnt_ = read_retry ? retry_inc : sat_add(retry_cnt_, retry_inc);
 
+    // The timeout and dwell compares are registered, so they take the active
+    // set and the count of this clock and act in the next.
+    const bool acquiring = state_ >= ST_SIGNAL && state_ <= ST_EQ_DD;
+    const uint32_t dwell_limit = state_ == ST_EQ_RDE ? active_[8] : active_[9];
+    timeout_flag_ = !moved && acquiring && depth_ >= timeout_of(state_);
+    dwell_flag_ = !moved && depth_ >= dwell_limit;
+
     if (latch) {
       mon_snr_ = live_snr_;
       mon_fo_ = uint32_t(s.fo_est);
@@ -207,7 +224,7 @@ class Ctl {
       snap_busy_ = false;
       snap_done_ = true;
     }
-    if (snap_busy_ && snap_beats_ < snap_needed_ && in.tap_beat[snap_ctrl_ & 3]) ++snap_beats_;
+    if (snap_busy_ && snap_beats_ < snap_needed_ && in.tap_beat[snap_ctrl_ & 3]) snap_take(in);
     const bool lock_event = ((snap_ctrl_ >> 4) & 1) && ((events >> EV_LOCK_LOST) & 1);
     const bool los_event = ((snap_ctrl_ >> 5) & 1) && ((events >> EV_LOS) & 1);
     const bool event_start = snap_armed_ && !snap_write_ && (lock_event || los_event);
@@ -296,6 +313,7 @@ class Ctl {
   };
 
   static constexpr int SNR_STAGES = 6;
+  static constexpr int SNAP_ENTRIES = 4096;
 
   static uint32_t sat_add(uint32_t a, uint32_t b) { return uint64_t(a) + b > 0xFFFFFFFFull ? 0xFFFFFFFFu : a + b; }
 
@@ -343,6 +361,7 @@ class Ctl {
     state_ = ST_IDLE;
     cause_ = CAUSE_NONE;
     depth_ = 0;
+    timeout_flag_ = dwell_flag_ = false;
     int_status_ = int_enable_ = 0;
     sticky_ = 0;
     slip_cnt_ = retry_cnt_ = reseed_cnt_ = 0;
@@ -478,7 +497,7 @@ class Ctl {
         return;
       case REG_SNAP_DATA:
         if (write || snap_busy_) return fail();
-        // the buffer content is not modelled, so a read returns zero
+        read_data_ = (uint32_t(snap_ram_[snap_addr_].im) & 0xFFFF) << 16 | (uint32_t(snap_ram_[snap_addr_].re) & 0xFFFF);
         snap_addr_next_ = (snap_addr_ + 1) % 8192;
         return;
       case REG_RESEED_CNT:
@@ -509,6 +528,36 @@ class Ctl {
   static uint32_t sign12(uint32_t v) { return (v & 0x800) ? (v | 0xFFFFF000u) : (v & 0xFFF); }
 
   uint32_t timeout_of(int state) const { return active_[10 + state - 1]; }
+
+  // One beat into the row register. A row holds 2P entries per polarization
+  // and reaches the buffer when it is full, so a symbol row takes two beats.
+  void snap_take(const CtlIn& in) {
+    const int src = int(snap_ctrl_ & 3);
+    const int row_len = 2 * config_.spc;
+    const int n = src == 0 ? row_len : config_.spc;
+    const std::vector<Cplx<int>>* data = in.tap_data[src];
+    for (int pol = 0; pol < 2; ++pol)
+      for (int lane = 0; lane < n; ++lane) {
+        Cplx<int> entry{};
+        if (data && int(data->size()) >= 2 * n) entry = (*data)[size_t(pol * n + lane)];
+        entry.re = sign_extend(entry.re, 10);
+        entry.im = sign_extend(entry.im, 10);
+        snap_row_[size_t(pol * row_len + (snap_beats_ * n + lane) % row_len)] = entry;
+      }
+    if (src == 0 || snap_beats_ % 2 == 1) {
+      const int row = snap_beats_ * n / row_len;
+      for (int pol = 0; pol < 2; ++pol)
+        for (int w = 0; w < row_len; ++w)
+          snap_ram_[size_t(pol * SNAP_ENTRIES + row * row_len + w)] = snap_row_[size_t(pol * row_len + w)];
+    }
+    ++snap_beats_;
+  }
+
+  static int sign_extend(int v, int bits) {
+    const int m = 1 << bits;
+    v &= m - 1;
+    return v >= m / 2 ? v - m : v;
+  }
 
   void dgd_step(const CtlIn& in) {
     const int k = int(dgd_clock_ % 64);
@@ -566,13 +615,13 @@ class Ctl {
         case ST_TIMING: if (s.tim_lock) { next = ST_EQ_CMA; return true; } break;
         case ST_EQ_CMA: if (s.eq_conv) { next = ST_FO_COARSE; return true; } break;
         case ST_FO_COARSE: if (s.fo_done) { next = mod == MOD_QPSK ? ST_FRAME : ST_EQ_RDE; return true; } break;
-        case ST_EQ_RDE: if (depth_ >= active_[8] + 1) { next = ST_FRAME; return true; } break;
+        case ST_EQ_RDE: if (dwell_flag_) { next = ST_FRAME; return true; } break;
         case ST_FRAME: if (s.frm_sync) { next = ST_EQ_DD; return true; } break;
-        case ST_EQ_DD: if (depth_ >= active_[9] + 1) { next = ST_LOCKED; return true; } break;
+        case ST_EQ_DD: if (dwell_flag_) { next = ST_LOCKED; return true; } break;
         default: break;
       }
     }
-    if (st >= ST_SIGNAL && st <= ST_EQ_DD && depth_ >= timeout_of(st) + 1) {
+    if (st >= ST_SIGNAL && st <= ST_EQ_DD && timeout_flag_) {
       next = ST_SIGNAL;
       cause = CAUSE_TIMEOUT;
       timeout = true;
@@ -591,11 +640,14 @@ class Ctl {
   uint32_t snap_ctrl_ = 0, snap_write_data_ = 0;
   bool snap_armed_ = false, snap_busy_ = false, snap_done_ = false, snap_write_ = false;
   int snap_addr_ = 0, snap_addr_next_ = -1, snap_beats_ = 0, snap_needed_ = 0, snap_tail_ = 0;
+  // the buffer keeps its content through reset
+  std::vector<Cplx<int>> snap_ram_, snap_row_;
   int phase_ = 0;
   bool setup_in_reset_ = false;
   uint32_t shadow_[SHADOWS], active_[SHADOWS];
   int state_ = ST_IDLE, cause_ = CAUSE_NONE;
   uint32_t depth_ = 0;
+  bool timeout_flag_ = false, dwell_flag_ = false;
   uint32_t int_status_ = 0, int_enable_ = 0, sticky_ = 0;
   uint32_t slip_cnt_ = 0, retry_cnt_ = 0;
   uint32_t mon_snr_ = 0, mon_fo_ = 0, mon_cd_ = 0, live_snr_ = 0;
