@@ -25,6 +25,7 @@ struct SymbolBeat {
   bool suspect = false;
   int beat = 0;
   int turn = 0;                 // CPR slip tag A_p, 2 bits per polarization, X low
+  int offset = 0;               // clamped window offset the beat was filtered with
   std::vector<Cplx<V>> sym;     // pol * P + lane
   std::vector<Cplx<V>> window;  // pol * (2S + 14) + element
 };
@@ -95,6 +96,7 @@ class Meq {
     }
 
     out.valid = true;
+    out.offset = offset;
     out.beat = beat_count_;
     beat_count_ = (beat_count_ + 1) % (SF_LEN / config_.spc);
     for (bool s : suspects_) out.suspect = out.suspect || s;

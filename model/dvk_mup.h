@@ -1,6 +1,9 @@
-// Tap update engine: CMA, RDE and DD-LMS gradients, leakage, beat store, convergence flag
+// Tap update engine: CMA, RDE and DD-LMS gradients, leakage, beat store, convergence flag,
+// tap-centroid recentering and the singular-row re-seed
 #pragma once
 #include <array>
+#include <cstdint>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <vector>
@@ -15,6 +18,10 @@ namespace dvk {
 enum { EQ_HOLD, EQ_CMA, EQ_RDE, EQ_DD };
 
 constexpr int MUP_STORE = 32;
+constexpr int MUP_MEASURE_DELAY = 11;
+constexpr int MUP_RESEED_CLOCKS = 5;
+constexpr int MUP_RESEED_RUN = 256;
+constexpr int MUP_OFFSET_MAX = 2;
 
 inline int mup_algorithm(int seq_state, int mod) {
   const bool qpsk = mod == MOD_QPSK || mod == 3;
@@ -33,6 +40,16 @@ class Mup {
     TapSet<V> taps;
     bool eq_conv = false;
     int dropped = 0;
+    bool tap_limit = false;
+    bool reseed_event = false;
+  };
+
+  // measures of one tap set, as the MUP chapter defines them
+  struct Measure {
+    int64_t clock = 0;  // clock of the result, 11 after the set was on the port
+    int64_t sent = 0;
+    int64_t m0[2] = {0, 0}, m1[2] = {0, 0};
+    bool late = false, early = false, centred = false, singular = false;
   };
 
   explicit Mup(const Config& config) : config_(config) {
@@ -62,6 +79,14 @@ class Mup {
     last_algorithm_ = -1;
     first_ = true;
     spike_pending_ = true;
+    measures_.clear();
+    offset_ = 0;
+    block_down_ = block_up_ = limit_ = false;
+    singular_run_ = 0;
+    reseed_start_ = -1;
+    reseed_point_ = 2 * (MEQ_TAPS / 2);
+    reseed_event_clock_ = -1;
+    last_event_ = INT64_MIN / 2;
   }
 
   Out step(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart) {
@@ -77,19 +102,24 @@ class Mup {
     if (spike_pending_) {
       out.taps = rounded();
       out.taps.valid = true;
+      out.taps.offset = 0;
       spike_pending_ = false;
     }
     while (!outputs_.empty() && outputs_.front().clock <= c) {
       out.taps = outputs_.front().taps;
       outputs_.pop_front();
     }
+    if (out.taps.valid) measures_.push_back(measure(out.taps, c));
     out.eq_conv = count_ == 64;
     out.dropped = dropped_;
+    out.tap_limit = limit_;
+    out.reseed_event = reseed_event_clock_ == c;
     return out;
   }
 
   // inputs of this clock; with acq_restart high they are ignored
-  void advance(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart) {
+  void advance(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart,
+               bool recentre_en = false, bool reseed_en = false) {
     const int64_t c = clock_;
     const int algorithm = mup_algorithm(seq_state, mod);
     const bool changed = seq_state != previous_state_ || algorithm != previous_algorithm_;
@@ -101,10 +131,14 @@ class Mup {
       return;
     }
 
+    // the re-seed load restarts the blind stage like a state change
+    const bool reseed_load = reseed_start_ >= 0 && c == reseed_start_ + MUP_RESEED_CLOCKS;
+    const bool conv_clear = changed || reseed_load;
+
     // count at the end of E + 5 from F of the same update
     while (!counts_.empty() && counts_.front().clock <= c) {
       const Count& next = counts_.front();
-      if (!changed) {
+      if (!conv_clear) {
         const int base = next.load ? 0 : count_;
         count_ = next.metric < next.threshold ? std::min(64, base + 1) : 0;
       }
@@ -137,6 +171,7 @@ class Mup {
         entry.beat = sym.beat;
         entry.sym = sym.sym;
         entry.window = sym.window;
+        entry.offset = sym.offset;
         store_[sym.beat % MUP_STORE] = entry;
         if (algorithm == EQ_CMA || algorithm == EQ_RDE) {
           std::vector<int64_t> dispersion;
@@ -146,19 +181,76 @@ class Mup {
       }
     }
 
-    // master taps at the end of E + 4, taps on the port in E + 6
+    // recentering and re-seed from the result of this clock
+    bool shift_down = false, shift_up = false;
+    {
+      const bool busy = reseed_start_ >= 0;
+      Measure result;
+      bool use = false;
+      while (!measures_.empty() && measures_.front().clock <= c) {
+        if (measures_.front().clock == c) {
+          result = measures_.front();
+          use = true;
+        }
+        measures_.pop_front();
+      }
+
+      // a set rounded before the last shift or re-seed no longer describes the master taps
+      use = use && last_event_ < result.sent - 1 && !busy;
+      const bool blind = algorithm == EQ_CMA || algorithm == EQ_RDE;
+      const bool reseed_start = use && reseed_en && blind && result.singular && singular_run_ == MUP_RESEED_RUN - 1;
+      if (!reseed_en || !blind || busy || reseed_start)
+        singular_run_ = 0;
+      else if (use)
+        singular_run_ = result.singular ? singular_run_ + 1 : 0;
+
+      const bool shift_ok = use && recentre_en && algorithm != EQ_HOLD && !reseed_start;
+      const bool want_down = shift_ok && !block_down_ && result.late;
+      const bool want_up = shift_ok && !block_up_ && result.early;
+      shift_down = want_down && offset_ != MUP_OFFSET_MAX;
+      shift_up = want_up && offset_ != -MUP_OFFSET_MAX;
+      if (!recentre_en || (use && result.centred)) {
+        block_down_ = block_up_ = limit_ = false;
+      } else {
+        if (shift_down) block_up_ = true;
+        if (shift_up) block_down_ = true;
+        if ((want_down && !shift_down) || (want_up && !shift_up)) limit_ = true;
+      }
+
+      if (reseed_start) {
+        reseed_start_ = c;
+        reseed_point_ = reversal_point(result.m0[0], result.m1[0]);
+      }
+    }
+
+    // master taps: a shift or re-seed at the end of this clock, or the updates of E + 4
+    const bool event = shift_down || shift_up || reseed_load;
+    if (reseed_load) {
+      reseed();
+      reseed_start_ = -1;
+      reseed_event_clock_ = c + 1;
+    }
+    if (shift_down || shift_up) {
+      shift(shift_down ? 2 : -2);
+      offset_ += shift_down ? 1 : -1;
+    }
+
+    // taps on the port in E + 6; an update is dropped in the clock of an event and when
+    // its beat was filtered at another offset, but it still counts for F and the strobe
     while (!pending_.empty() && pending_.begin()->first <= c) {
       const Update& update = pending_.begin()->second;
-      apply(update);
-      if (!changed) converge(update, c + 1);
-      TapSet<V> taps = rounded();
-      taps.valid = true;
-      outputs_.push_back({c + 2, taps});
+      if (!event && update.entry.offset == offset_) apply(update);
+      if (!conv_clear) converge(update, c + 1);
+      outputs_.push_back({c + 2, port()});
       pending_.erase(pending_.begin());
+    }
+    if (event) {
+      outputs_.push_back({c + 2, port()});
+      last_event_ = c;
     }
 
     // a change of state or algorithm clears F and the count at the end of this clock
-    if (changed) {
+    if (conv_clear) {
       metric_ = count_ = 0;
       first_ = true;
       counts_.clear();
@@ -170,6 +262,7 @@ class Mup {
   struct Entry {
     bool valid = false;
     int beat = -1;
+    int offset = 0;
     std::vector<Cplx<V>> sym, window;
   };
 
@@ -311,6 +404,94 @@ class Mup {
     counts_.push_back({count_clock, metric_, thresholds[update.algorithm - 1][mod], load});
   }
 
+  TapSet<V> port() const {
+    TapSet<V> taps = rounded();
+    taps.valid = true;
+    taps.offset = offset_;
+    return taps;
+  }
+
+  // energy moments per row from the taps shifted right by 4, band-centre determinant and row norms
+  Measure measure(const TapSet<V>& taps, int64_t c) const {
+    Measure out;
+    out.clock = c + MUP_MEASURE_DELAY;
+    out.sent = c;
+    int64_t part[4][MEQ_TAPS][2];
+    int64_t band[4][2] = {};
+    for (int f = 0; f < 4; ++f) {
+      for (int k = 0; k < MEQ_TAPS; ++k) {
+        const auto& t = taps.tap[f * MEQ_TAPS + k];
+        part[f][k][0] = std::llround(A::real(t.re));
+        part[f][k][1] = std::llround(A::real(t.im));
+        band[f][0] += part[f][k][0];
+        band[f][1] += part[f][k][1];
+      }
+    }
+    const int centre = MEQ_TAPS / 2;
+    for (int p = 0; p < 2; ++p) {
+      for (int k = 0; k < MEQ_TAPS; ++k) {
+        int64_t energy = 0;
+        for (int f = 2 * p; f < 2 * p + 2; ++f)
+          for (int axis = 0; axis < 2; ++axis) {
+            const int64_t coarse = floor_shift(part[f][k][axis], 4);
+            energy += coarse * coarse;
+          }
+        out.m0[p] += energy;
+        out.m1[p] += (k - centre) * energy;
+      }
+    }
+    const int64_t m0 = out.m0[0] + out.m0[1], m1 = out.m1[0] + out.m1[1];
+    out.late = m1 > 2 * m0;
+    out.early = m1 < -2 * m0;
+    out.centred = -m0 <= m1 && m1 <= m0;
+
+    int64_t h[4][2];
+    for (int f = 0; f < 4; ++f)
+      for (int axis = 0; axis < 2; ++axis) h[f][axis] = floor_shift(band[f][axis], 4);
+    const int64_t det_i = h[0][0] * h[3][0] - h[0][1] * h[3][1] - (h[1][0] * h[2][0] - h[1][1] * h[2][1]);
+    const int64_t det_q = h[0][0] * h[3][1] + h[0][1] * h[3][0] - (h[1][0] * h[2][1] + h[1][1] * h[2][0]);
+    const int64_t norm_x = h[0][0] * h[0][0] + h[0][1] * h[0][1] + h[1][0] * h[1][0] + h[1][1] * h[1][1];
+    const int64_t norm_y = h[2][0] * h[2][0] + h[2][1] * h[2][1] + h[3][0] * h[3][0] + h[3][1] * h[3][1];
+    const int64_t di = sat_signed(floor_shift(det_i, 2), 16), dq = sat_signed(floor_shift(det_q, 2), 16);
+    const int64_t nx = std::min<int64_t>(65535, norm_x >> 2), ny = std::min<int64_t>(65535, norm_y >> 2);
+    out.singular = di * di + dq * dq < ((nx * ny) >> 4);
+    return out;
+  }
+
+  // twice the X row's centroid offset, rounded, added to 14
+  static int reversal_point(int64_t m0, int64_t m1) {
+    const int mid = 2 * (MEQ_TAPS / 2);
+    if (m0 == 0) return mid;
+    const int64_t q = std::min<int64_t>(2 * (MEQ_TAPS / 2), (4 * std::llabs(m1) + m0) / (2 * m0));
+    return m1 < 0 ? mid - int(q) : mid + int(q);
+  }
+
+  // Y row from the X row reversed about the reversal point, negation as ones' complement
+  void reseed() {
+    const auto xx = master_[0], xy = master_[1];
+    for (int k = 0; k < MEQ_TAPS; ++k) {
+      const int j = reseed_point_ - k;
+      if (j < 0 || j >= MEQ_TAPS) {
+        master_[2][k] = {0, 0};
+        master_[3][k] = {0, 0};
+      } else {
+        master_[2][k] = {-xy[j].re - 1, xy[j].im};
+        master_[3][k] = {xx[j].re, -xx[j].im - 1};
+      }
+    }
+  }
+
+  // every tap of every filter two positions towards tap 0 (down, step 2) or tap 14 (up, step -2)
+  void shift(int step) {
+    for (auto& filter : master_) {
+      const auto old = filter;
+      for (int k = 0; k < MEQ_TAPS; ++k) {
+        const int from = k + step;
+        filter[k] = (from >= 0 && from < MEQ_TAPS) ? old[from] : Cplx<int64_t>{0, 0};
+      }
+    }
+  }
+
   TapSet<V> rounded() const {
     TapSet<V> taps;
     for (int f = 0; f < 4; ++f)
@@ -334,6 +515,15 @@ class Mup {
   bool first_ = true;
   int dropped_ = 0;
   bool spike_pending_ = true;
+
+  std::deque<Measure> measures_;
+  int offset_ = 0;
+  bool block_down_ = false, block_up_ = false, limit_ = false;
+  int singular_run_ = 0;
+  int64_t reseed_start_ = -1;  // clock of the result that started the running re-seed
+  int reseed_point_ = 2 * (MEQ_TAPS / 2);
+  int64_t reseed_event_clock_ = -1;
+  int64_t last_event_ = INT64_MIN / 2;
 };
 
 }  // namespace dvk

@@ -15,8 +15,9 @@ The MUP also keeps the taps centred. When the tap energy drifts more than a
 symbol off the centre, it shifts every tap by two positions and moves the MEQ
 window offset one symbol the other way. When both outputs have converged to
 the same input polarization, it re-seeds the Y row as the orthogonal of the X
-row. Both are built but switched off by ``cfg_recentre_en`` and
-``cfg_reseed_en``, which the top level ties low in this release.
+row. ``cfg_recentre_en`` and ``cfg_reseed_en`` allow the two. They are the
+RECENTRE_EN and RESEED_EN bits of EQ_CTRL (Interface, section Shadowed
+configuration), whose reset value decides whether either is on after reset.
 
 Ports
 -----
@@ -342,7 +343,8 @@ The measures of the tap set on ``m_tap_data`` in clock t (with
 singularity measure of the same set. A result counts only if no shift or
 re-seed has changed the master taps since its set was rounded, so the first
 result after a shift made at the end of clock X is the one of the set on
-``m_tap`` in X + 2.
+``m_tap`` in X + 2. Every set with ``m_tap_valid`` is measured, including the
+initial set, the sets of dropped updates and those of a shift or re-seed.
 
 Recentering
 -----------
@@ -360,9 +362,10 @@ M1 < -2·M0, up not blocked   offset above -2: shift up, offset - 1, block
 -M0 <= M1 <= M0              release both directions, clear ``tap_limit``
 ===========================  =================================================
 
-Reset, ``acq_restart`` and a low ``cfg_recentre_en`` release both directions
-and clear ``tap_limit``, and reset and ``acq_restart`` also set the offset to
-zero. A centroid far off the centre is brought back by several shifts in the
+A counting result within half a symbol releases both directions in every
+algorithm, hold included. Reset, ``acq_restart`` and a low
+``cfg_recentre_en`` release both directions and clear ``tap_limit``, and
+reset and ``acq_restart`` also set the offset to zero. A centroid far off the centre is brought back by several shifts in the
 same direction, one per fresh result.
 
 A shift down sets M_f(k) to M_f(k+2) for k = 0 to 12 and M_f(13), M_f(14) to
@@ -416,10 +419,15 @@ that is when the rows are less than about 14 degrees from parallel. The
 centre-spike taps give D' = 1024 and N' = 1024, far from the threshold.
 
 A counter counts the results in a row that are singular while the decoded
-algorithm is CMA or RDE. A result that is not singular, any other algorithm,
-a low ``cfg_reseed_en``, reset and ``acq_restart`` clear it. When a singular
-result in clock V brings it to 256, the re-seed starts and the counter is
-cleared. Results that arrive while the re-seed runs are ignored.
+algorithm is CMA or RDE. A counting result that is not singular clears it,
+and so does every clock in which the decoded algorithm is neither CMA nor
+RDE, ``cfg_reseed_en`` is low or a re-seed runs, as well as reset and
+``acq_restart``. A result that does not count leaves it as it is. When a
+singular result in clock V brings it to 256, the re-seed starts and the
+counter is cleared. Results that arrive while the re-seed runs are ignored.
+Once started, the re-seed runs to its load even if the algorithm or
+``cfg_reseed_en`` changes in the meantime. Only reset and ``acq_restart``
+cancel it.
 
 The re-seed reverses the Y row about the centroid of the X row, so that both
 outputs keep the same delay. From the X row's moments of the result that
@@ -451,3 +459,16 @@ change, so ``eq_conv`` is low from L + 1 and the current algorithm has to
 settle again. With the rows orthogonal, D is close to N_X at the band centre,
 so the new set is not singular. Updates of beats filtered before the re-seed
 still reach the new Y row for one loop latency, and are applied.
+
+The reversal keeps the two delays equal only if the X row's centroid already
+sits where the X row settles. At the start of the re-seed the X row is often
+still leaving the centre spike, and its residue at tap 7 pulls the centroid
+towards the centre. When the signal lies well between two symbol instants of
+the window, the Y output can then settle one symbol away from the X output.
+For example, with 6 dB of PDL at 45 degrees and the signal 0.7 symbols late
+(``make test TEST=eq_reseed_delay``), the re-seed takes R = 14 from a centroid
+of -0.19 taps, while the settled X row has its centroid at -0.46 taps
+(R = 13), and the Y output ends one symbol earlier than the X output. The FRM
+accepts frame offsets of the two outputs up to 8 symbols apart (Frame sync and
+alignment, section Sync state machine), which covers this difference. No
+top-level run has shown it yet.

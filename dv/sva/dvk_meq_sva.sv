@@ -12,7 +12,12 @@ module dvk_meq_sva #(
     input wire m_sym_suspect,
     input wire m_win_valid,
     input wire [2:0] m_win_offset,
-    input wire [12:0] m_win_beat
+    input wire [12:0] m_win_beat,
+    input wire s_tap_valid,
+    input wire [4*15*2*12-1:0] s_tap_data,
+    input wire [2:0] s_tap_offset,
+    input wire [2:0] offset_reg,
+    input wire [4*15*2*12-1:0] tap_reg
 );
 
   // From power-up the unit's state is random until it has applied reset, at
@@ -96,6 +101,36 @@ module dvk_meq_sva #(
       m_win_offset
   ) <= 3'sd2);
 
+  // The tap set and the window offset load in one clock, so they change between the same two beats:
+  // both registers always hold what came with the latest strobe, the offset clamped.
+  reg [4*15*2*12-1:0] strobe_taps;
+  reg signed [2:0] strobe_offset;
+  wire signed [2:0] offset_in = $signed(s_tap_offset);
+  always @(posedge clk) begin
+    if (!rst_n_q) begin
+      strobe_taps   <= '0;
+      strobe_offset <= 3'sd0;
+    end else if (s_tap_valid) begin
+      strobe_taps   <= s_tap_data;
+      strobe_offset <= (offset_in < -3'sd2) ? -3'sd2 : ((offset_in > 3'sd2) ? 3'sd2 : offset_in);
+    end
+  end
+
+  p_offset_from_strobe :
+  assert property (@(posedge clk) disable iff (!reset_applied) $signed(
+      offset_reg
+  ) == strobe_offset);
+
+  p_taps_from_strobe :
+  assert property (@(posedge clk) disable iff (!reset_applied) tap_reg == strobe_taps);
+
+  p_offset_reg_range :
+  assert property (@(posedge clk) disable iff (!reset_applied) $signed(
+      offset_reg
+  ) >= -3'sd2 && $signed(
+      offset_reg
+  ) <= 3'sd2);
+
 endmodule
 
 bind dvk_meq dvk_meq_sva #(
@@ -111,5 +146,10 @@ bind dvk_meq dvk_meq_sva #(
     .m_sym_suspect (m_sym_suspect),
     .m_win_valid   (m_win_valid),
     .m_win_offset  (m_win_offset),
-    .m_win_beat    (m_win_beat)
+    .m_win_beat    (m_win_beat),
+    .s_tap_valid   (s_tap_valid),
+    .s_tap_data    (s_tap_data),
+    .s_tap_offset  (s_tap_offset),
+    .offset_reg    (offset_reg),
+    .tap_reg       (tap_reg)
 );

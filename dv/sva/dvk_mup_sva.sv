@@ -23,7 +23,11 @@ module dvk_mup_sva #(
     input wire cfg_recentre_en,
     input wire cfg_reseed_en,
     input wire tap_limit,
-    input wire reseed_event
+    input wire reseed_event,
+    input wire shift_down,
+    input wire shift_up,
+    input wire reseed_load,
+    input wire [2:0] offset_now
 );
 
   // From power-up the unit's state is random until it has applied reset, at
@@ -139,6 +143,75 @@ module dvk_mup_sva #(
   p_reseed_strobe :
   assert property (@(posedge clk) disable iff (!reset_applied || clear) reseed_event |=> m_tap_valid);
 
+  // taps and offset move together
+  // A shift at the end of clock X reaches the port in X + 2, and the rounded taps on the port in
+  // X + 1 are those of the master taps it moved, so the new set is the previous bus moved by two.
+  localparam integer NTAP = 15;
+  localparam integer PART_W = TAP_BUS_W / (4 * NTAP * 2);
+  localparam integer WORD_W = 2 * PART_W;
+
+  reg clear_q = 1'b1;
+  reg [TAP_BUS_W-1:0] tap_data_q;
+  reg [2:0] tap_offset_q;
+  reg [1:0] down_line = 2'd0;
+  reg [1:0] up_line = 2'd0;
+  reg [1:0] reseed_line = 2'd0;
+  always @(posedge clk) begin
+    clear_q <= clear;
+    tap_data_q <= m_tap_data;
+    tap_offset_q <= m_tap_offset;
+    down_line <= clear ? 2'd0 : {down_line[0], shift_down};
+    up_line <= clear ? 2'd0 : {up_line[0], shift_up};
+    reseed_line <= clear ? 2'd0 : {reseed_line[0], reseed_load};
+  end
+
+  reg [TAP_BUS_W-1:0] moved_down;
+  reg [TAP_BUS_W-1:0] moved_up;
+  integer f;
+  integer k;
+  always @(*) begin
+    for (f = 0; f < 4; f = f + 1) begin
+      for (k = 0; k < NTAP; k = k + 1) begin
+        moved_down[(f*NTAP+k)*WORD_W+:WORD_W] = (k + 2 < NTAP) ? tap_data_q[(f*NTAP+k+2)*WORD_W+:WORD_W] : '0;
+        moved_up[(f*NTAP+k)*WORD_W+:WORD_W] = (k >= 2) ? tap_data_q[(f*NTAP+k-2)*WORD_W+:WORD_W] : '0;
+      end
+    end
+  end
+
+  wire signed [3:0] offset_step = $signed(
+      {m_tap_offset[2], m_tap_offset}
+  ) - $signed(
+      {tap_offset_q[2], tap_offset_q}
+  );
+
+  p_offset_moves_taps :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      !clear_q && m_tap_offset != tap_offset_q |-> m_tap_valid &&
+      ((offset_step == 4'sd1 && m_tap_data == moved_down) || (offset_step == -4'sd1 && m_tap_data == moved_up)));
+
+  p_shift_down_moves_offset :
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
+      down_line[1] |-> m_tap_valid && offset_step == 4'sd1);
+
+  p_shift_up_moves_offset :
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
+      up_line[1] |-> m_tap_valid && offset_step == -4'sd1);
+
+  p_reseed_keeps_offset :
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
+      reseed_line[1] |-> m_tap_valid && offset_step == 4'sd0);
+
+  p_one_event :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      !(shift_down && shift_up) && !((shift_down || shift_up) && reseed_load));
+
+  p_offset_state_range :
+  assert property (@(posedge clk) disable iff (!reset_applied) $signed(
+      offset_now
+  ) >= -3'sd2 && $signed(
+      offset_now
+  ) <= 3'sd2);
+
 endmodule
 
 bind dvk_mup dvk_mup_sva #(
@@ -165,5 +238,9 @@ bind dvk_mup dvk_mup_sva #(
     .cfg_recentre_en(cfg_recentre_en),
     .cfg_reseed_en  (cfg_reseed_en),
     .tap_limit      (tap_limit),
-    .reseed_event   (reseed_event)
+    .reseed_event   (reseed_event),
+    .shift_down     (shift_down),
+    .shift_up       (shift_up),
+    .reseed_load    (reseed_load),
+    .offset_now     (offset_now)
 );

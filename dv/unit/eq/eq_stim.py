@@ -91,3 +91,82 @@ def wiener_snr(rx, sym, mod, first, count, base_delay):
                     best = (snr, q, delay)
         res.append(best)
     return res
+
+
+def shaped(mod, nsym, rng):
+    """Symbols at the constellation scale and the root-raised-cosine pulse."""
+    d = GRID[mod]
+    sym = np.array([(levels(mod, rng, nsym) + 1j * levels(mod, rng, nsym)) * d for _ in range(2)])
+    return sym, rrc(0.2, 2, 16)
+
+
+def finish(sig, sym, snr_db, rng):
+    """AWGN at the SNR of the symbols, scaled to an RMS of 64 per dimension, 10-bit integers."""
+    es = np.mean(np.abs(sym) ** 2)
+    sigma2 = es / 10 ** (snr_db / 10)
+    sig = sig + np.sqrt(sigma2 / 2) * (rng.standard_normal(sig.shape) + 1j * rng.standard_normal(sig.shape))
+    scale = 64 / np.sqrt(np.mean(np.abs(sig) ** 2) / 2)
+    rx = np.clip(np.round(sig.real * scale), -512, 511) + 1j * np.clip(np.round(sig.imag * scale), -512, 511)
+    return rx.astype(complex)
+
+
+def pdl_channel(mod, nsym, snr_db, pdl_db, seed, delay=0.0):
+    """Loss of pdl_db on transmitted polarization Y, then a 45-degree rotation onto the receiver's axes. Both
+    received polarizations then hold more of X than of Y, so two blind rows started on the centre spike are
+    both drawn towards X. Both polarizations are delayed by delay symbols, which moves the tap centroid
+    off the centre tap by twice as many taps."""
+    rng = np.random.default_rng(seed)
+    sym, pulse = shaped(mod, nsym, rng)
+    up = np.zeros((2, 2 * nsym), complex)
+    up[:, ::2] = sym
+    sig = np.array([np.convolve(up[p], pulse)[len(pulse) // 2:len(pulse) // 2 + 2 * nsym] for p in range(2)])
+    if delay:
+        f = np.fft.fftfreq(2 * nsym, d=0.5)
+        sig = np.fft.ifft(np.fft.fft(sig, axis=1) * np.exp(-2j * np.pi * f * delay), axis=1)
+    sig[1] *= 10 ** (-pdl_db / 20)
+    a = np.pi / 4
+    sig = np.array([[np.cos(a), -np.sin(a)], [np.sin(a), np.cos(a)]]) @ sig
+    return sym, finish(sig, sym, snr_db, rng)
+
+
+def drift_channel(mod, nsym, snr_db, delay, dgd, seed, theta=0.3):
+    """Both polarizations delayed by delay(t) symbols and split by dgd(t) symbols (X early, Y late) on axes
+    rotated by theta, with t the symbol time of each sample. The pulse is evaluated at every sample instant,
+    so the delay can change continuously."""
+    rng = np.random.default_rng(seed)
+    sym, _ = shaped(mod, nsym, rng)
+    t = np.arange(2 * nsym) / 2.0
+    tau = delay(t)
+    half = dgd(t) / 2
+    span = 16
+    out = np.zeros((2, 2 * nsym), complex)
+    for p, sign in ((0, -1), (1, 1)):
+        instant = t - tau - sign * half
+        base = np.floor(instant).astype(int)
+        for m in range(-span, span + 1):
+            n = base - m
+            ok = (n >= 0) & (n < nsym)
+            x = instant - n
+            out[p, ok] += sym[p, n[ok]] * rrc_at(0.2, x[ok])
+    # the pulse has unit energy per symbol, so at two samples per symbol it carries twice the
+    # per-sample power of the pulse in channel(); halve it to keep the same SNR convention
+    out /= np.sqrt(2)
+    c, s = np.cos(theta), np.sin(theta)
+    sig = np.array([c * out[0] - s * out[1], s * out[0] + c * out[1]])
+    return sym, finish(sig, sym, snr_db, rng)
+
+
+def rrc_at(beta, x):
+    """Root-raised-cosine pulse of unit symbol period at times x (symbols)."""
+    x = np.asarray(x, float)
+    h = np.empty_like(x)
+    zero = np.abs(x) < 1e-9
+    edge = np.abs(np.abs(x) - 1 / (4 * beta)) < 1e-9
+    rest = ~zero & ~edge
+    h[zero] = 1 - beta + 4 * beta / np.pi
+    h[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+                                   + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    xr = x[rest]
+    h[rest] = (np.sin(np.pi * xr * (1 - beta)) + 4 * beta * xr * np.cos(np.pi * xr * (1 + beta))) / (
+        np.pi * xr * (1 - (4 * beta * xr) ** 2))
+    return h

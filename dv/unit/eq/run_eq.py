@@ -132,6 +132,158 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
     return not flag_bad and not beat_bad
 
 
+def model_loop(args, inp, out, trace, mod, tag):
+    """The reference model's MEQ and MUP in closed loop over the traced clocks, with the testbench's pairs,
+    states, restarts, enables and decisions. Every output is compared clock by clock: output beats, window
+    offsets, tap strobes with their taps and offset, eq_conv, tap_limit and reseed_event."""
+    spc = args.spc
+    grad = min(spc, 16)
+    with open(inp) as handle:
+        pair_lines = [line.split() for line in handle]
+    clocks, beats, _, data = read_output(out, spc)
+    rtl_out = {int(c) + 11: (int(b), d) for c, b, d in zip(clocks, beats, data)}
+    first = next(index for index, row in enumerate(trace) if row[1])
+    idle = " ".join(["0 0"] * (4 * spc))
+    stored = {}
+    lines = []
+    for row in trace[first:]:
+        cycle, _, restart, state, _, dec_valid, dec_beat = row[:7]
+        recentre, reseed = row[12], row[13]
+        k = cycle - 11
+        valid, pairs = (int(pair_lines[k][0]), " ".join(pair_lines[k][2:])) if 0 <= k < len(pair_lines) else (0, idle)
+        decision = []
+        y = stored.get(dec_beat) if dec_valid else None
+        for p in range(2):
+            for n in range(grad):
+                d = (slicer(y[p, n].real, mod), slicer(y[p, n].imag, mod)) if y is not None else (0, 0)
+                decision.append("%d %d 1024 0" % d)
+        if cycle in rtl_out:
+            stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
+        lines.append("%d %d %d %d %d %d %d %s %s" % (valid, state, restart, dec_valid, dec_beat, recentre, reseed,
+                                                    pairs, " ".join(decision)))
+    stim = os.path.join(args.work, tag + "_model.in")
+    result = os.path.join(args.work, tag + "_model.out")
+    with open(stim, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    res = subprocess.run([args.model, str(spc), str(mod), stim, result], capture_output=True, text=True)
+    if res.returncode != 0:
+        raise RuntimeError("reference model stopped: " + res.stderr.strip())
+    with open(result) as handle:
+        rows = [line.split() for line in handle]
+    if len(rows) != len(lines):
+        raise RuntimeError("reference model gave %d lines for %d clocks" % (len(rows), len(lines)))
+
+    bad = {name: [] for name in ("beat", "win_offset", "strobe", "taps", "offset", "eq_conv", "tap_limit",
+                                 "reseed_event")}
+    for row, f in zip(trace[first:], rows):
+        cycle = row[0]
+        if int(f[3]) != row[7]:
+            bad["eq_conv"].append(cycle)
+        if int(f[5]) != row[10]:
+            bad["tap_limit"].append(cycle)
+        if int(f[6]) != row[11]:
+            bad["reseed_event"].append(cycle)
+        if int(f[2]) != row[8]:
+            bad["strobe"].append(cycle)
+        elif row[8]:
+            if int(f[7]) != row[9]:
+                bad["offset"].append(cycle)
+            if [int(float(v)) for v in f[f.index("t") + 1:]] != row[15:15 + 120]:
+                bad["taps"].append(cycle)
+        model_valid = f[0] == "1"
+        if model_valid or cycle in rtl_out:
+            same = model_valid and cycle in rtl_out and int(f[1]) == rtl_out[cycle][0]
+            if same:
+                end = f.index("t") if "t" in f else len(f)
+                values = [int(float(v)) for v in f[9:end]]
+                sym = (np.array(values[0::2]) + 1j * np.array(values[1::2])).reshape(2, spc)
+                same = np.array_equal(sym, rtl_out[cycle][1])
+                if int(f[8]) != row[14]:
+                    bad["win_offset"].append(cycle)
+            if not same:
+                bad["beat"].append(cycle)
+    compared = sum(1 for f in rows if f[0] == "1")
+    strobes = sum(1 for f in rows if f[2] == "1")
+    differ = ", ".join("%s %d%s" % (name, len(v), (" (first at clock %d)" % v[0]) if v else "")
+                       for name, v in bad.items())
+    print("model %s: %d clocks, %d output beats, %d tap sets compared; differ: %s" % (
+        tag, len(rows), compared, strobes, differ))
+    return not any(bad.values()), bad
+
+
+def tap_measures(parts):
+    """The mup chapter's measures of one tap set (120 parts from the trace, filter*15 + tap, I then Q),
+    written again here from the chapter: row moments of the taps shifted right by 4, and the singularity
+    test on the band-centre sums."""
+    taps = np.array(parts, dtype=np.int64).reshape(4, 15, 2)
+    energy = np.sum((taps >> 4) ** 2, axis=2)
+    rows = np.array([energy[0] + energy[1], energy[2] + energy[3]])
+    m0 = rows.sum(axis=1)
+    m1 = (rows * (np.arange(15) - 7)).sum(axis=1)
+    h = [(int(a) >> 4, int(b) >> 4) for a, b in taps.sum(axis=1)]
+    mul = lambda u, v: (u[0] * v[0] - u[1] * v[1], u[0] * v[1] + u[1] * v[0])
+    first, second = mul(h[0], h[3]), mul(h[1], h[2])
+    sat = lambda v: max(-32768, min(32767, v >> 2))
+    det_i, det_q = sat(first[0] - second[0]), sat(first[1] - second[1])
+    norm = [min(65535, (h[0][0] ** 2 + h[0][1] ** 2 + h[1][0] ** 2 + h[1][1] ** 2) >> 2),
+            min(65535, (h[2][0] ** 2 + h[2][1] ** 2 + h[3][0] ** 2 + h[3][1] ** 2) >> 2)]
+    return {"m0": [int(v) for v in m0], "m1": [int(v) for v in m1], "pair_m0": int(m0.sum()),
+            "pair_m1": int(m1.sum()), "singular": det_i ** 2 + det_q ** 2 < (norm[0] * norm[1]) >> 4}
+
+
+def check_reseed_rule(trace, event_clock):
+    """The re-seed that reseed_event reports in clock e was loaded at the end of L = e - 1 from the result
+    of the set on the port in L - 16. That set must be singular, and the set on the port in L + 2 must hold
+    the X row unchanged and the Y row reversed from it about R, with the negations as the chapter gives
+    them (the ones' complement of a master part rounds to minus the tap, or one less)."""
+    at = {row[0]: row for row in trace}
+    # the bus only changes with a strobe, so the set on the port in clock e is the latest strobe up to e
+    before = next((row for row in reversed(trace) if row[0] <= event_clock and row[8]), None)
+    source, after = at.get(event_clock - 17), at.get(event_clock + 1)
+    if not (source and before and after and source[8] and after[8]):
+        return False, "tap sets missing around the re-seed"
+    meas = tap_measures(source[15:135])
+    m0x, m1x = meas["m0"][0], meas["m1"][0]
+    q = min(14, (4 * abs(m1x) + m0x) // (2 * m0x)) if m0x else 0
+    point = 14 - q if m1x < 0 else 14 + q
+    old = np.array(before[15:135]).reshape(4, 15, 2)
+    new = np.array(after[15:135]).reshape(4, 15, 2)
+    worst = 0
+    for k in range(15):
+        j = point - k
+        xy = old[1, j] if 0 <= j < 15 else np.zeros(2, int)
+        xx = old[0, j] if 0 <= j < 15 else np.zeros(2, int)
+        want = [(-xy[0], xy[1]), (xx[0], -xx[1])] if 0 <= j < 15 else [(0, 0), (0, 0)]
+        for f, (wi, wq) in zip((2, 3), want):
+            worst = max(worst, abs(new[f, k, 0] - wi), abs(new[f, k, 1] - wq))
+    ok = meas["singular"] and np.array_equal(new[:2], old[:2]) and worst <= 1
+    return ok, "set of clock %d singular %s, R %d, X row kept %s, Y row within %d LSB of the reversal" % (
+        event_clock - 17, meas["singular"], point, np.array_equal(new[:2], old[:2]), worst)
+
+
+def polarization_fit(y, sym, first_out, count, spc):
+    """For each output polarization over output beats first_out.., the sent polarization and delay that fit
+    best with a complex gain, and the SNR of that fit."""
+    hb = -(-23 // (2 * spc))
+    res = []
+    for p in range(2):
+        best = None
+        yp = y[p, first_out * spc:(first_out + count) * spc]
+        for q in range(2):
+            for delay_sym in range(-8, 9):
+                first = first_out * spc + hb * spc - 6 - delay_sym
+                if first < 0 or first + len(yp) > sym.shape[1]:
+                    continue
+                ref = sym[q, first:first + len(yp)]
+                gain = np.vdot(ref, yp) / np.vdot(ref, ref)
+                err = np.mean(np.abs(yp - gain * ref) ** 2)
+                snr = 10 * np.log10(np.abs(gain) ** 2 * np.mean(np.abs(ref) ** 2) / err)
+                if best is None or snr > best[0]:
+                    best = (snr, q, delay_sym)
+        res.append(best)
+    return res
+
+
 def window_snr(y, sym, first_out, count, spc):
     """SNR of the output beats first_out.. against the sent symbols, with a
     complex gain fitted per polarization, best input polarization and delay."""
@@ -436,19 +588,146 @@ def check_latency(args):
     return ok
 
 
+def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0))):
+    """45-degree polarization state with 3 dB and 6 dB of loss on one transmitted polarization, so both
+    rows converge on the stronger one under CMA. With the enables on, the re-seed must fire, and the two
+    outputs must end on different sent polarizations with the same delay. Every output equals the model
+    clock by clock, and each re-seed is checked against the chapter's rule."""
+    spc = args.spc
+    ok = True
+    mod = 0
+    ncma, ndd = 1600, 1000
+    for pdl, delay in cases:
+        tag = "pdl%d%s" % (pdl, "_late" if delay else "")
+        nbeat = ncma + ndd
+        sym, rx = em.pdl_channel(mod, nbeat * spc, 14.0, pdl, args.seed + int(pdl), delay)
+        inp = os.path.join(args.work, tag + ".in")
+        write_input(inp, rx, spc)
+        trace_path = os.path.join(args.work, tag + ".trace")
+        out, _ = run_tb(args.bin, args.work, tag,
+                        ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=0",
+                         "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
+                         "+recentre=1", "+reseed=1", "+trace=" + trace_path])
+        trace = read_trace(trace_path)
+        same, _ = model_loop(args, inp, out, trace, mod, tag)
+        clocks, _, _, data = read_output(out, spc)
+        y = np.concatenate(data, axis=1)
+        events = [row[0] for row in trace if row[11]]
+        # output beat i left the MEQ in trace clock clocks[i] + 11
+        first_event = next((i for i, c in enumerate(clocks) if c + 11 >= events[0]), None) if events else None
+        before = polarization_fit(y, sym, first_event - 200, 200, spc) if first_event and first_event >= 200 else None
+        after = polarization_fit(y, sym, len(data) - 300, 300, spc)
+        rules = [check_reseed_rule(trace, e) for e in events]
+        this_ok = (same and len(events) >= 1 and before is not None and before[0][1] == before[1][1]
+                   and after[0][1] != after[1][1] and after[0][2] == after[1][2] and all(r[0] for r in rules))
+        for _, text in rules:
+            print("%s re-seed against the chapter: %s" % (tag, text))
+        show = lambda fit: "X on %d, Y on %d, delays %d and %d symbols (%.1f / %.1f dB)" % (
+            fit[0][1], fit[1][1], fit[0][2], fit[1][2], fit[0][0], fit[1][0])
+        print("%s: %.0f dB, delay %.1f symbols, re-seeds at clocks %s; 200 beats before the first: %s; last 300 "
+              "beats: %s: %s" % (tag, pdl, delay, events, show(before) if before else "-", show(after),
+                                  "ok" if this_ok else "FAIL"))
+        ok = ok and this_ok
+    return ok
+
+
+def check_pdl_late(args):
+    """The 6 dB case with the signal 0.7 symbols late, so the X row's centroid sits off the centre tap and
+    the Y row has to be reversed about another point than tap 7 to keep the delay of the X output."""
+    return check_pdl(args, cases=((6.0, 0.7),))
+
+
+def check_drift(args):
+    """A common delay that walks from 0 to +3.3 symbols and on to -3.3 symbols, with the DGD swinging between
+    0.1 and 0.7 symbols, over 20,000 beats (CMA, then DD from the middle of the run). The tap centroid walks
+    both ways, so the taps are shifted in both directions and the offset reaches both limits, where a further
+    shift is due and tap_limit is raised. Every output equals the model clock by clock, and the output beats
+    within 64 clocks of each shift are counted separately."""
+    spc = args.spc
+    mod = 0
+    nbeat = 20000
+    ncma = nbeat // 2
+    count = nbeat * spc
+    amp = 3.3
+    delay = lambda t: np.interp(t / count, [0, 0.05, 0.35, 0.45, 0.85, 1.0], [0, 0, amp, amp, -amp, -amp])
+    dgd = lambda t: 0.4 + 0.3 * np.sin(2 * np.pi * 3 * t / count)
+    sym, rx = em.drift_channel(mod, count, 14.0, delay, dgd, args.seed + 21)
+    inp = os.path.join(args.work, "drift.in")
+    write_input(inp, rx, spc)
+    trace_path = os.path.join(args.work, "drift.trace")
+    out, _ = run_tb(args.bin, args.work, "drift",
+                    ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=0",
+                     "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
+                     "+recentre=1", "+reseed=1", "+trace=" + trace_path])
+    trace = read_trace(trace_path)
+    same, bad = model_loop(args, inp, out, trace, mod, "drift")
+    clocks, _, _, data = read_output(out, spc)
+    out_clocks = set(int(c) + 11 for c in clocks)
+
+    shifts = []
+    offset = 0
+    for row in trace:
+        if row[8] and row[1] and row[9] != offset:
+            shifts.append((row[0], offset, row[9]))
+            offset = row[9]
+    limits = [trace[i][0] for i in range(1, len(trace)) if trace[i][10] and not trace[i - 1][10]]
+    limit_offsets = [next(r[9] for r in reversed(trace[:i + 1]) if r[8]) for i in range(1, len(trace))
+                     if trace[i][10] and not trace[i - 1][10]]
+    near = set()
+    for clock, _, _ in shifts:
+        near.update(c for c in range(clock - 64, clock + 65) if c in out_clocks)
+    near_bad = [c for c in bad["beat"] if c in near]
+
+    # each shift and each rising tap_limit against the chapter's bands, from the set 11 clocks before the result
+    at = {row[0]: row for row in trace}
+    rule_bad = []
+    for clock, before, after in shifts:
+        source = at.get(clock - 13)
+        meas = tap_measures(source[15:135]) if source and source[8] else None
+        late = meas and meas["pair_m1"] > 2 * meas["pair_m0"]
+        early = meas and meas["pair_m1"] < -2 * meas["pair_m0"]
+        if not ((after > before and late) or (after < before and early)):
+            rule_bad.append(clock)
+    for clock, offset_then in zip(limits, limit_offsets):
+        source = at.get(clock - 12)
+        meas = tap_measures(source[15:135]) if source and source[8] else None
+        beyond = meas and ((offset_then == 2 and meas["pair_m1"] > 2 * meas["pair_m0"])
+                           or (offset_then == -2 and meas["pair_m1"] < -2 * meas["pair_m0"]))
+        if not beyond:
+            rule_bad.append(clock)
+    downs = sum(1 for _, a, b in shifts if b > a)
+    ups = sum(1 for _, a, b in shifts if b < a)
+    fit = polarization_fit(np.concatenate(data, axis=1), sym, len(data) - 300, 300, spc)
+    this_ok = (same and downs >= 2 and ups >= 2 and 2 in limit_offsets and -2 in limit_offsets and not near_bad
+               and not rule_bad)
+    print("drift: shifts (clock, offset before, after) %s; tap_limit raised at clocks %s with offsets %s; "
+          "%d shifts and limits against the chapter's bands, %d wrong; %d output beats within 64 clocks of a "
+          "shift, %d differ from the model; last 300 beats X on %d, Y on %d (%.1f / %.1f dB): %s" % (
+              shifts, limits, limit_offsets, len(shifts) + len(limits), len(rule_bad), len(near), len(near_bad),
+              fit[0][1], fit[1][1], fit[0][0], fit[1][0], "ok" if this_ok else "FAIL"))
+    return this_ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--bin", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("checks", nargs="+", choices=["exact", "conv", "latency", "pairing", "fallback"])
+    parser.add_argument("--model", help="closed-loop MEQ/MUP model driver (eq_model)")
+    parser.add_argument("checks", nargs="+",
+                        choices=["exact", "conv", "latency", "pairing", "fallback", "pdl", "pdl_late", "drift"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
-        ok = {"exact": check_exact, "conv": check_conv, "latency": check_latency,
-              "pairing": check_pairing, "fallback": check_fallback}[check](args) and ok
+        if check in ("pdl", "pdl_late", "drift") and not (args.model and os.path.isfile(args.model)):
+            print("FAIL %s: model driver %s is missing" % (check, args.model))
+            ok = False
+            continue
+        ok = {"exact": check_exact, "conv": check_conv, "latency": check_latency, "pairing": check_pairing,
+              "fallback": check_fallback, "pdl": check_pdl, "pdl_late": check_pdl_late,
+              "drift": check_drift}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))
         return 1

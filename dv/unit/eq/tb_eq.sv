@@ -53,6 +53,9 @@ module tb_eq #(
   wire tap_limit;
   wire reseed_event;
 
+  reg recentre_en = 1'b0;
+  reg reseed_en = 1'b0;
+
   reg dec_valid = 1'b0;
   reg [DVK_BEAT_W-1:0] dec_beat = '0;
   reg [DEC_W-1:0] dec_data = '0;
@@ -104,15 +107,22 @@ module tb_eq #(
       .m_tap_data     (mup_tap_data),
       .m_tap_offset   (mup_tap_offset),
       .eq_conv        (eq_conv),
-      // recentering and re-seed stay off until the model has them
-      .cfg_recentre_en(1'b0),
-      .cfg_reseed_en  (1'b0),
+      .cfg_recentre_en(recentre_en),
+      .cfg_reseed_en  (reseed_en),
       .tap_limit      (tap_limit),
       .reseed_event   (reseed_event)
   );
 
   function automatic integer sext(input [DVK_SYM_W-1:0] v);
     sext = {{(32 - DVK_SYM_W) {v[DVK_SYM_W-1]}}, v};
+  endfunction
+
+  function automatic integer tap_part(input [DVK_TAP_W-1:0] v);
+    tap_part = {{(32 - DVK_TAP_W) {v[DVK_TAP_W-1]}}, v};
+  endfunction
+
+  function automatic integer ofs_value(input [2:0] v);
+    ofs_value = {{29{v[2]}}, v};
   endfunction
 
   // ideal slicer on the grid of the modulation
@@ -170,6 +180,8 @@ module tb_eq #(
     if (!$value$plusargs("maxcycles=%d", max_cycles)) max_cycles = 100000;
     if (!$value$plusargs("restart=%d", restart_line)) restart_line = -1;
     if (!$value$plusargs("fallback=%d", fallback)) fallback = -1;
+    if ($value$plusargs("recentre=%d", code)) recentre_en = (code != 0);
+    if ($value$plusargs("reseed=%d", code)) reseed_en = (code != 0);
     if ($value$plusargs("trace=%s", trace_name)) begin
       ftrace = $fopen(trace_name, "w");
       if (ftrace == 0) $fatal(1, "cannot open %s", trace_name);
@@ -212,11 +224,21 @@ module tb_eq #(
     end
   end
 
-  // per-clock trace of the MUP inputs and flag
+  // per-clock trace of the MUP inputs and outputs, taps in clocks with a tap strobe
   always @(posedge clk) begin
+    integer t;
     if (ftrace != 0) begin
-      $fwrite(ftrace, "%0d %0d %0d %0d %0d %0d %0d %0d\n", cycles, u_mup.rst_n_reg, acq_restart,
-              seq_state, sym_valid, dec_valid, dec_beat, eq_conv);
+      $fwrite(ftrace, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycles,
+              u_mup.rst_n_reg, acq_restart, seq_state, sym_valid, dec_valid, dec_beat, eq_conv,
+              mup_tap_valid, ofs_value(mup_tap_offset), tap_limit, reseed_event, recentre_en,
+              reseed_en, ofs_value(win_offset));
+      if (mup_tap_valid) begin
+        for (t = 0; t < 4 * DVK_NTAP; t = t + 1) begin
+          $fwrite(ftrace, " %0d %0d", tap_part(mup_tap_data[t*2*DVK_TAP_W+:DVK_TAP_W]), tap_part(
+                  mup_tap_data[t*2*DVK_TAP_W+DVK_TAP_W+:DVK_TAP_W]));
+        end
+      end
+      $fwrite(ftrace, "\n");
     end
   end
 
