@@ -100,6 +100,319 @@ Cplx<typename A::V> cdc_coefficient(int k, int n, int spc, int span, int offset)
   }
 }
 
+// Blind scan, register for register: each trial span gets K builds tagged with its number and is
+// scored by the tone readings of the first M bins beats that its banks multiplied.
+class CdcScan {
+ public:
+  struct In {
+    bool reset = false;
+    bool restart = false;
+    int seq_state = 0;
+    int cd_mode = 0;
+    int cd_span = 0;
+    int cd_range = 0;
+    bool build_start = false;
+    int active_bank = 0;
+    bool bin_valid = false;
+    int bin_bank = 0;
+    bool tone_valid = false;
+    int tone = 0;
+    int tone_bank = 0;
+  };
+
+  CdcScan(int n, int spc) {
+    limit_ = 4 * (n - 2 * spc);
+    reads_ = 3072 / spc;
+    const int build_length = n / 4 + 15;
+    builds_ = (3 * reads_ + 2 * build_length - 1) / (2 * build_length);
+    score_mask_ = (int64_t(1) << (16 + ceil_log2(reads_))) - 1;
+  }
+
+  struct Score {
+    int tag;
+    int span;
+    int64_t score;
+  };
+
+  // scores of the current or last scan, in the order they were taken
+  const std::vector<Score>& scores() const { return scores_; }
+
+  bool own() const { return state_ != IDLE; }
+  int span() const { return int(wrap(request_, 12)); }
+  bool done() const { return state_ == DONE; }
+  bool fail() const { return state_ == FAIL; }
+  int state() const { return state_; }
+
+  void clock(const In& in) {
+    const bool clear = in.reset || in.restart;
+    const bool entry = in.seq_state == ST_SCAN && last_state_ != ST_SCAN && in.cd_mode == 2;
+    const bool active = state_ >= RANGE && state_ <= DECIDE;
+    const bool running = state_ >= COARSE && state_ <= WAIT_FINE;
+    const bool coarse_phase = state_ == COARSE || state_ == WAIT_COARSE;
+    const int64_t half = in.cd_range == 0 ? limit_ : 8 * int64_t(in.cd_range);
+    const int fine_after = (fine_index_ + 1) & 7;
+    const int fine_pick = state_ == FINE_PREP ? 0 : fine_after;
+    const int64_t fine_offset = 8 * fine_pick - 32 + (fine_pick >= 4 ? 8 : 0);
+    const bool take = in.build_start && issue_valid_;
+    const bool trial_end = take && builds_done_ == builds_ - 1;
+
+    // first bins beat of a trial, and beats that end one
+    const bool beat_tagged = in.bin_valid && tag_valid_[in.bin_bank];
+    const int beat_tag = tag_[in.bin_bank];
+    const bool push = running && beat_tagged && (!started_ || beat_tag != last_tag_);
+    const bool beat_other = running && started_ && in.bin_valid && (!beat_tagged || beat_tag != last_tag_);
+    const bool short_trial = beat_other && beats_ < reads_;
+
+    // window of the head trial
+    const int offset = (read_number_ - queue_[0].start) & 0xFFF;
+    const bool in_window = read_valid_ && queue_count_ != 0 && offset < reads_;
+    const bool pop = in_window && offset == reads_ - 1;
+    const bool misnumbered = in_window && offset == 0 && read_bank_ != queue_[0].bank;
+    const int write_index = (queue_count_ - int(pop)) & 7;
+    const int64_t acc_next = (acc_sum_ + acc_metric_) & score_mask_;
+    const bool score_first = score_tag_ == 0;
+    const bool coarse_scored = state_ == WAIT_COARSE && scored_ == coarse_count_;
+    const bool fine_scored = state_ == WAIT_FINE && scored_ == ((coarse_count_ + 8) & 63);
+
+    // registers as they stood in this clock
+    const CdcScan old = *this;
+
+    // sequence numbers and readings
+    bin_seq_ = in.reset ? 0 : (bin_seq_ + int(in.bin_valid)) & 0xFFF;
+    if (in.reset) read_seq_ = 0;
+    else if (in.restart) read_seq_ = old.bin_seq_;
+    else read_seq_ = (read_seq_ + int(in.tone_valid)) & 0xFFF;
+    read_valid_ = !clear && in.tone_valid;
+    read_metric_ = in.tone;
+    read_bank_ = in.tone_bank;
+    read_number_ = old.read_seq_;
+
+    // accumulator
+    acc_metric_ = old.read_metric_;
+    acc_tag_ = old.queue_[0].tag;
+    acc_span_ = old.queue_[0].span;
+    score_ = acc_next;
+    score_tag_ = old.acc_tag_;
+    score_span_ = old.acc_span_;
+    if (clear || entry) {
+      acc_valid_ = acc_last_ = score_valid_ = false;
+      acc_sum_ = 0;
+    } else {
+      acc_valid_ = in_window;
+      acc_last_ = pop;
+      score_valid_ = old.acc_valid_ && old.acc_last_;
+      if (old.acc_valid_) acc_sum_ = old.acc_last_ ? 0 : acc_next;
+    }
+    if (clear || entry) scored_ = 0;
+    else if (old.score_valid_) scored_ = (scored_ + 1) & 63;
+
+    // best and smallest scores
+    if (entry) scores_.clear();
+    if (old.score_valid_ && running) {
+      scores_.push_back({old.score_tag_, int(old.score_span_), old.score_});
+      if (score_first || (coarse_phase && old.score_ > old.best_coarse_)) {
+        best_coarse_ = old.score_;
+        best_coarse_span_ = old.score_span_;
+      }
+      if (score_first || (coarse_phase && old.score_ < old.min_coarse_)) min_coarse_ = old.score_;
+      if (score_first || old.score_ > old.best_) {
+        best_ = old.score_;
+        best_span_ = old.score_span_;
+      }
+    }
+    threshold_ = (old.min_coarse_ + (old.min_coarse_ >> 3)) & score_mask_;
+
+    // trial queue
+    if (clear || entry) {
+      queue_count_ = 0;
+      started_ = false;
+      expect_tag_ = 0;
+      bad_ = false;
+    } else {
+      queue_count_ = (queue_count_ + int(push) - int(pop)) & 7;
+      if (push) {
+        started_ = true;
+        last_tag_ = beat_tag;
+        expect_tag_ = (beat_tag + 1) & 63;
+      }
+      if (push) beats_ = 1;
+      else if (in.bin_valid && !beat_other && beats_ != reads_) beats_ = (beats_ + 1) & 0xFFF;
+      if ((push && beat_tag != old.expect_tag_) || (push && write_index == 4) || short_trial || misnumbered)
+        bad_ = true;
+    }
+    if (pop)
+      for (int i = 0; i < 3; ++i) queue_[i] = old.queue_[i + 1];
+    if (push && write_index < 4) queue_[write_index] = {old.bin_seq_, in.bin_bank, beat_tag, old.tag_span_[in.bin_bank]};
+
+    // bank tags
+    if (clear || entry) {
+      pend_valid_ = done_valid_ = false;
+      tag_valid_[0] = tag_valid_[1] = false;
+    } else {
+      if (in.build_start) {
+        done_valid_ = old.pend_valid_;
+        pend_valid_ = old.issue_valid_;
+      }
+      if (old.build_start_d_) tag_valid_[in.active_bank] = old.done_valid_;
+    }
+    build_start_d_ = in.build_start;
+    if (in.build_start) {
+      done_tag_ = old.pend_tag_;
+      done_span_ = old.pend_span_;
+      pend_tag_ = old.issue_tag_;
+      pend_span_ = old.request_;
+    }
+    if (old.build_start_d_) {
+      tag_[in.active_bank] = old.done_tag_;
+      tag_span_[in.active_bank] = old.done_span_;
+    }
+
+    // builds of the current trial
+    if (clear || entry || !old.issue_valid_ || trial_end) builds_done_ = 0;
+    else if (take) ++builds_done_;
+
+    // sequence
+    if (clear) {
+      state_ = IDLE;
+      issue_valid_ = false;
+    } else if (entry) {
+      state_ = RANGE;
+      issue_valid_ = false;
+    } else {
+      switch (old.state_) {
+        case RANGE:
+          low_ = wrap(in.cd_span - half, 13);
+          high_ = wrap(in.cd_span + half, 13);
+          state_ = CLAMP;
+          break;
+        case CLAMP:
+          low_ = clamp(old.low_, -limit_, limit_);
+          high_ = clamp(old.high_, -limit_, limit_);
+          request_ = low_;
+          issue_valid_ = true;
+          issue_tag_ = 0;
+          state_ = COARSE;
+          break;
+        case COARSE:
+          if (trial_end) {
+            issue_tag_ = (old.issue_tag_ + 1) & 63;
+            if (old.request_ + 64 > old.high_) {
+              issue_valid_ = false;
+              coarse_count_ = issue_tag_;
+              state_ = WAIT_COARSE;
+            } else {
+              request_ = old.request_ + 64;
+            }
+          }
+          break;
+        case WAIT_COARSE:
+          if (coarse_scored) {
+            fine_index_ = 0;
+            state_ = FINE_PREP;
+          }
+          break;
+        case FINE_PREP:
+          state_ = FINE_LOAD;
+          break;
+        case FINE_LOAD:
+          request_ = clamp(old.fine_raw_, old.low_, old.high_);
+          issue_valid_ = true;
+          state_ = FINE;
+          break;
+        case FINE:
+          if (trial_end) {
+            issue_tag_ = (old.issue_tag_ + 1) & 63;
+            fine_index_ = fine_after;
+            if (old.fine_index_ == 7) {
+              issue_valid_ = false;
+              state_ = WAIT_FINE;
+            } else {
+              request_ = clamp(old.fine_raw_, old.low_, old.high_);
+            }
+          }
+          break;
+        case WAIT_FINE:
+          if (fine_scored) state_ = DECIDE;
+          break;
+        case DECIDE:
+          if (old.bad_ || old.best_coarse_ <= old.threshold_) {
+            state_ = FAIL;
+          } else {
+            request_ = old.best_span_;
+            state_ = DONE;
+          }
+          break;
+        default:
+          break;
+      }
+      if (active && in.seq_state != ST_SCAN) {
+        issue_valid_ = false;
+        state_ = STOP;
+      }
+    }
+    fine_raw_ = wrap(old.best_coarse_span_ + fine_offset, 13);
+    if (entry) request_ = in.cd_span;
+    last_state_ = in.reset ? 0 : in.seq_state;
+  }
+
+ private:
+  enum { IDLE, RANGE, CLAMP, COARSE, WAIT_COARSE, FINE_PREP, FINE_LOAD, FINE, WAIT_FINE, DECIDE, DONE, FAIL, STOP };
+  static constexpr int ST_SCAN = 2;
+
+  struct Trial {
+    int start = 0;
+    int bank = 0;
+    int tag = 0;
+    int64_t span = 0;
+  };
+
+  static int ceil_log2(int v) {
+    int e = 0;
+    while ((1 << e) < v) ++e;
+    return e;
+  }
+
+  static int64_t wrap(int64_t v, int w) {
+    const int64_t m = int64_t(1) << w;
+    v &= m - 1;
+    return v >= m / 2 ? v - m : v;
+  }
+
+  int64_t limit_;
+  int reads_, builds_;
+  int64_t score_mask_;
+  int state_ = IDLE, last_state_ = 0;
+  int64_t low_ = 0, high_ = 0, request_ = 0;
+  bool issue_valid_ = false;
+  int issue_tag_ = 0, coarse_count_ = 0, fine_index_ = 0;
+  int64_t fine_raw_ = 0, best_coarse_span_ = 0, best_span_ = 0;
+  int builds_done_ = 0;
+  bool pend_valid_ = false, done_valid_ = false, build_start_d_ = false;
+  int pend_tag_ = 0, done_tag_ = 0;
+  int64_t pend_span_ = 0, done_span_ = 0;
+  bool tag_valid_[2] = {false, false};
+  int tag_[2] = {0, 0};
+  int64_t tag_span_[2] = {0, 0};
+  int bin_seq_ = 0, read_seq_ = 0;
+  int queue_count_ = 0;
+  Trial queue_[4];
+  bool started_ = false, bad_ = false;
+  int beats_ = 0, last_tag_ = 0, expect_tag_ = 0;
+  bool read_valid_ = false;
+  int read_metric_ = 0, read_bank_ = 0, read_number_ = 0;
+  bool acc_valid_ = false, acc_last_ = false;
+  int64_t acc_metric_ = 0, acc_sum_ = 0;
+  int acc_tag_ = 0;
+  int64_t acc_span_ = 0;
+  bool score_valid_ = false;
+  int64_t score_ = 0;
+  int score_tag_ = 0;
+  int64_t score_span_ = 0;
+  int64_t best_coarse_ = 0, min_coarse_ = 0, best_ = 0, threshold_ = 0;
+  int scored_ = 0;
+  std::vector<Score> scores_;
+};
+
 template <class A>
 class Cdc {
  public:
@@ -112,10 +425,14 @@ class Cdc {
     std::vector<Cplx<V>> bins;
     int cd_est = 0;
     bool cd_done = false;
+    bool cd_fail = false;
     int offset = 0;
+    bool scan_own = false;
+    int scan_span = 0;
+    int scan_state = 0;
   };
 
-  explicit Cdc(const Config& config) : config_(config) {
+  explicit Cdc(const Config& config) : config_(config), scan_(config.nfft, config.spc) {
     n_ = config.nfft;
     lanes_ = 2 * config.spc;
     stages_ = floor_log2(uint64_t(n_));
@@ -137,11 +454,18 @@ class Cdc {
     bin_queue_.clear();
     frames_[0].assign(n_, Cplx<V>{});
     frames_[1].assign(n_, Cplx<V>{});
+    scan_ = CdcScan(n_, config_.spc);
+    scan_pending_ = false;
   }
 
   // acq_restart at the end of the last stepped clock: the beat of that clock is dropped, history
   // refills, a new build starts, the active bank stays and the offset tracker starts over
   void restart() {
+    if (scan_pending_) {
+      scan_in_.restart = true;
+      scan_.clock(scan_in_);
+      scan_pending_ = false;
+    }
     const int64_t now = clock_ - 1;
     while (!pending_.empty() && pending_.back().clock >= now) pending_.pop_back();
     filled_ = 0;
@@ -152,10 +476,16 @@ class Cdc {
     offset_updates_.clear();
   }
 
-  // One clock. The span request follows cfg_cd_span one clock late except when held.
-  Out step(const SampleBeat<V>& in, int cd_mode, int cd_span, int seq_state = 0) {
+  // One clock. The span request follows cfg_cd_span one clock late except when held, and a
+  // blind scan owns it from its start on. The scan takes this clock's tone reading through tone().
+  Out step(const SampleBeat<V>& in, int cd_mode, int cd_span, int seq_state = 0, int cd_range = 0) {
     const int64_t c = clock_;
+    const bool in_reset = build_clock_ < 0;
     Out out;
+    if (scan_pending_) scan_.clock(scan_in_);
+    scan_pending_ = false;
+    const bool scan_own = config_.cdc_en && scan_.own();
+    const int span_use = scan_own ? scan_.span() : request_;
 
     // offset tracker: held in IDLE, block results land 5L + 10 clocks after the beat
     tracking_ = seq_state != 0;
@@ -185,14 +515,34 @@ class Cdc {
       out_queue_.pop_front();
     }
     out.cd_est = config_.cdc_en && active_ >= 0 ? bank_span_ : 0;
-    out.cd_done = config_.cdc_en && active_ >= 0 && bank_span_ == clamp(request_, -1023, 1023);
+    out.cd_done = config_.cdc_en && active_ >= 0 && bank_span_ == clamp(span_use, -1023, 1023) &&
+                  (cd_mode != CDC_SCAN || scan_.done());
+    out.cd_fail = config_.cdc_en && scan_.fail();
+    out.scan_own = scan_own;
+    out.scan_span = scan_.span();
+    out.scan_state = scan_.state();
 
     if (in.valid) accept(in, c);
+
+    // scan inputs of this clock, the bank id being the registered copy of the active bank
+    if (config_.cdc_en) {
+      scan_in_ = CdcScan::In{};
+      scan_in_.reset = in_reset;
+      scan_in_.seq_state = seq_state;
+      scan_in_.cd_mode = cd_mode;
+      scan_in_.cd_span = cd_span;
+      scan_in_.cd_range = cd_range;
+      scan_in_.build_start = build_clock_ <= 0;
+      scan_in_.active_bank = previous_active_ > 0 ? 1 : 0;
+      scan_in_.bin_valid = out.bin_valid;
+      scan_in_.bin_bank = out.bin_bank;
+      scan_pending_ = true;
+    }
 
     // generator: latch at b = 0, the bank changes at the end of b = N/4 + 14
     previous_active_ = active_;
     if (build_clock_ == 0) {
-      build_span_ = request_;
+      build_span_ = span_use;
       build_offset_ = offset_;
     }
     if (build_clock_ == build_length_ - 1) {
@@ -208,13 +558,22 @@ class Cdc {
     } else {
       ++build_clock_;
     }
-    if (cd_mode != CDC_HELD) request_ = cd_span;
+    if (!in_reset && cd_mode != CDC_HELD) request_ = cd_span;
     ++clock_;
     return out;
   }
 
+  // tone reading that the TED presents in the clock just stepped
+  void tone(bool valid, int metric, int bank) {
+    if (!scan_pending_) return;
+    scan_in_.tone_valid = valid;
+    scan_in_.tone = metric;
+    scan_in_.tone_bank = bank;
+  }
+
   int delay() const { return delay_; }
   int offset() const { return offset_; }
+  const CdcScan& scan() const { return scan_; }
 
  private:
   struct Bins {
@@ -240,6 +599,7 @@ class Cdc {
       ++filled_;
       return;
     }
+    if (config_.cdc_en && active_ < 0) return;
     Pending beat{c, false, {frames_[0], frames_[1]}};
     for (bool s : suspects_) beat.suspect = beat.suspect || s;
     pending_.push_back(beat);
@@ -345,6 +705,9 @@ class Cdc {
   std::deque<Pending> pending_;
   std::deque<std::pair<int64_t, SampleBeat<V>>> out_queue_;
   std::deque<std::pair<int64_t, Bins>> bin_queue_;
+  CdcScan scan_;
+  CdcScan::In scan_in_;
+  bool scan_pending_ = false;
 };
 
 }  // namespace dvk

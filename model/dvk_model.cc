@@ -17,8 +17,8 @@ using namespace dvk;
 static int usage() {
   std::fprintf(stderr,
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
-               "                 [--los-level L] [--cd-span EIGHTHS] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
-               "                 [--frm-checks] [--float]\n");
+               "                 [--los-level L] [--cd-span EIGHTHS] [--cd-mode M] [--cd-range R] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
+               "                 [--frm-checks] [--eq-ctrl V] [--float] [--monitors FILE]\n");
   return 2;
 }
 
@@ -64,23 +64,30 @@ static void dump(std::ostream& file, int64_t clock, bool valid, bool suspect, co
 // The customer's bring-up: configuration, ACQ_START, then STATUS polled every 256 clocks.
 class Firmware {
  public:
-  Firmware(const Config& config, int foe_len) {
+  Firmware(const Config& config, int foe_len, int eq_ctrl, bool monitor_reads)
+      : monitor_reads_(monitor_reads) {
     uint32_t skew = 0;
     for (int t = 0; t < 4; ++t) skew |= uint32_t(config.skew[t] & 0x1F) << (8 * t);
     queue_.push_back({true, REG_MODE, uint32_t(config.mod)});
     if (config.cdc_en) {
-      queue_.push_back({true, REG_CD_CTRL, 0});
+      queue_.push_back({true, REG_CD_CTRL, uint32_t(config.cd_mode & 3) | uint32_t(config.cd_range & 0xFF) << 8});
       queue_.push_back({true, REG_CD_SPAN, uint32_t(config.cd_span) & 0xFFF});
     }
     queue_.push_back({true, REG_SKEW, skew});
     queue_.push_back({true, REG_LOS_LEVEL, uint32_t(config.los_level)});
     if (config.tone_thr >= 0) queue_.push_back({true, REG_TONE_THR, uint32_t(config.tone_thr)});
     if (foe_len >= 0) queue_.push_back({true, REG_FOE_LEN, uint32_t(foe_len)});
+    if (eq_ctrl >= 0) queue_.push_back({true, REG_EQ_CTRL, uint32_t(eq_ctrl)});
     queue_.push_back({true, REG_ACQ_CTRL, 1});
   }
 
   ApbIn drive(int64_t clock) {
-    if (phase_ == 0 && queue_.empty() && clock % 256 == 0) queue_.push_back({false, REG_STATUS, 0});
+    if (phase_ == 0 && queue_.empty() && clock % 256 == 0) {
+      queue_.push_back({false, REG_STATUS, 0});
+      // the set that this STATUS read latches
+      if (monitor_reads_)
+        for (uint32_t address : {REG_SNR_EST, REG_FO_EST, REG_CD_EST, REG_DGD_EST}) queue_.push_back({false, address, 0});
+    }
     ApbIn apb;
     if (queue_.empty()) return apb;
     const auto& t = queue_.front();
@@ -103,10 +110,12 @@ class Firmware {
   };
   std::deque<Transfer> queue_;
   int phase_ = 0;
+  bool monitor_reads_ = false;
 };
 
 template <class A>
-static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware, int foe_len) {
+static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware, int foe_len,
+               int eq_ctrl, const std::string& monitors) {
   std::ifstream adc(vec + "/adc.txt");
   if (!adc) {
     std::fprintf(stderr, "dvk_model: cannot read %s/adc.txt\n", vec.c_str());
@@ -124,7 +133,13 @@ static int run(const Config& config, const std::string& vec, const std::string& 
   status << "# clock seq_state los fe_settled tim_lock eq_conv fo_done frm_sync fo_est cd_est prdata_of_status\n";
 
   Top<A> top(config);
-  Firmware firmware(config, foe_len);
+  Firmware firmware(config, foe_len, eq_ctrl, !monitors.empty());
+  std::ofstream monitor_file;
+  if (!monitors.empty()) {
+    monitor_file.open(monitors);
+    monitor_file << "# R clock seq_state address prdata, for every register read\n"
+                 << "# F clock start symbols (pol*P+lane, I Q), for every framer output beat\n";
+  }
   const int lanes = 2 * config.spc;
   std::string line;
   int64_t clock = 0, line_number = 0;
@@ -151,6 +166,15 @@ static int run(const Config& config, const std::string& vec, const std::string& 
       for (auto v : out.llr.llr) llr << ' ' << A::real(v);
       llr << '\n';
     }
+    if (monitor_file.is_open()) {
+      if (out.ctl.pready && !apb.pwrite)
+        monitor_file << "R " << clock << ' ' << out.ctl.seq_state << ' ' << apb.paddr << ' ' << out.ctl.prdata << '\n';
+      if (out.frm.valid) {
+        monitor_file << "F " << clock << ' ' << int(out.frm.start);
+        for (auto& s : out.frm.sym) monitor_file << ' ' << A::real(s.re) << ' ' << A::real(s.im);
+        monitor_file << '\n';
+      }
+    }
     if (out.ctl.seq_state != last_state || (out.ctl.pready && !apb.pwrite)) {
       status << clock << ' ' << out.ctl.seq_state << ' ' << int(out.los) << ' ' << int(out.fe_settled) << ' '
              << int(out.tim_lock) << ' ' << int(out.eq_conv) << ' ' << int(out.fo_done) << ' ' << int(out.frm_sync)
@@ -165,10 +189,10 @@ static int run(const Config& config, const std::string& vec, const std::string& 
   if (config.frm_checks) {
     const auto& n = top.frm_checks();
     std::printf("dvk_model: frm checks none %lld good %lld turn %lld bad %lld, hard failures %lld; slots decided %lld, "
-                "released %lld, erased by release %lld, misaligned %lld, slip %lld\n",
+                "released %lld, erased by release %lld, misaligned %lld, slip %lld; slips confirmed %lld\n",
                 (long long)n.result[0], (long long)n.result[1], (long long)n.result[2], (long long)n.result[3],
                 (long long)n.hard, (long long)n.decided, (long long)n.released, (long long)n.failed,
-                (long long)n.misaligned, (long long)n.slip);
+                (long long)n.misaligned, (long long)n.slip, (long long)n.confirmed);
   }
   return 0;
 }
@@ -178,6 +202,8 @@ int main(int argc, char** argv) {
   Config config;
   bool use_float = false, use_firmware = true;
   int foe_len = -1;
+  int eq_ctrl = -1;
+  std::string monitors;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg == "--vec" && i + 1 < argc) vec = argv[++i];
@@ -186,6 +212,8 @@ int main(int argc, char** argv) {
     else if (arg == "--mod" && i + 1 < argc) config.mod = std::atoi(argv[++i]);
     else if (arg == "--los-level" && i + 1 < argc) config.los_level = std::atoi(argv[++i]);
     else if (arg == "--cd-span" && i + 1 < argc) config.cd_span = std::atoi(argv[++i]);
+    else if (arg == "--cd-mode" && i + 1 < argc) config.cd_mode = std::atoi(argv[++i]);
+    else if (arg == "--cd-range" && i + 1 < argc) config.cd_range = std::atoi(argv[++i]);
     else if (arg == "--no-cdc") config.cdc_en = false;
     else if (arg == "--frm-checks") config.frm_checks = true;
     else if (arg == "--skew" && i + 4 < argc) for (int t = 0; t < 4; ++t) config.skew[t] = std::atoi(argv[++i]);
@@ -193,6 +221,8 @@ int main(int argc, char** argv) {
     else if (arg == "--no-firmware") use_firmware = false;
     else if (arg == "--tone-thr" && i + 1 < argc) config.tone_thr = std::atoi(argv[++i]);
     else if (arg == "--foe-len" && i + 1 < argc) foe_len = std::atoi(argv[++i]);
+    else if (arg == "--eq-ctrl" && i + 1 < argc) eq_ctrl = std::atoi(argv[++i]);
+    else if (arg == "--monitors" && i + 1 < argc) monitors = argv[++i];
     else return usage();
   }
   if (vec.empty() || out_dir.empty()) return usage();
@@ -204,5 +234,6 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "dvk_model: no spc in %s/header.json\n", vec.c_str());
     return 1;
   }
-  return use_float ? run<Float>(config, vec, out_dir, use_firmware, foe_len) : run<Fixed>(config, vec, out_dir, use_firmware, foe_len);
+  return use_float ? run<Float>(config, vec, out_dir, use_firmware, foe_len, eq_ctrl, monitors)
+                   : run<Fixed>(config, vec, out_dir, use_firmware, foe_len, eq_ctrl, monitors);
 }

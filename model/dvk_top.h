@@ -70,6 +70,8 @@ struct TopOut {
   bool tim_loss = false;
   bool gb_overflow = false;
   int cd_est = 0;
+  bool cd_done = false;
+  bool cd_fail = false;
   int tone = 0;
   bool los = true;
   bool fe_settled = false;
@@ -152,13 +154,15 @@ class Top {
 
     int cd_span = int(cfg.cd_span & 0xFFF);
     if (cd_span >= 2048) cd_span -= 4096;
-    auto cdc = cdc_.step(fe.beat, int(cfg.cd_ctrl & 3), cd_span, state);
+    auto cdc = cdc_.step(fe.beat, int(cfg.cd_ctrl & 3), cd_span, state, int(cfg.cd_range));
     out.cdc = cdc.beat;
     out.bin_valid = cdc.bin_valid;
     out.bin_bank = cdc.bin_bank;
     out.bins = cdc.bins;
     out.bin_offset = cdc.offset;
     out.cd_est = cdc.cd_est;
+    out.cd_done = cdc.cd_done;
+    out.cd_fail = cdc.cd_fail;
 
     BinBeat bins;
     bins.valid = cdc.bin_valid;
@@ -170,6 +174,7 @@ class Top {
     out.tone = ted.tone;
     out.tone_valid = ted.tone_valid;
     out.tone_bank = ted.tone_bank;
+    cdc_.tone(ted.tone_valid, ted.tone, ted.tone_bank);
     out.tim = ted.word;
     out.tim_lock = ted.tim_lock;
     out.tim_loss = ted.tim_loss;
@@ -196,7 +201,7 @@ class Top {
     auto cpr = cpr_.step(foe.beat, foe.phasor, mod);
     out.cpr = cpr.beat;
     out.dec = cpr.dec;
-    mup_.advance(state, mod, meq, cpr.dec, restart);
+    mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en);
 
     auto frm = frm_.step(cpr.beat, 0, state);
     cpr_.request_slip(frm.slip_valid, frm.slip_pol, frm.slip_turn);
@@ -223,9 +228,12 @@ class Top {
     status.los = fe.los;
     status.fe_settled = fe.settled;
     status.cd_done = cdc.cd_done;
+    status.cd_fail = cdc.cd_fail;
     status.tim_lock = ted.tim_lock;
     status.tim_loss = ted.tim_loss;
     status.eq_conv = taps.eq_conv;
+    status.tap_limit = taps.tap_limit;
+    status.reseed_event = taps.reseed_event;
     status.fo_done = foe.fo_done;
     status.frm_sync = frm.frm_sync;
     status.frm_loss = frm.frm_loss;
@@ -243,6 +251,10 @@ class Top {
     status.tap_beat[0] = fe.beat.valid;
     status.tap_beat[1] = meq.valid;
     status.tap_beat[2] = cpr.beat.valid;
+    snap_entries(fe.beat.valid, fe.beat.smp, snap_data_[0]);
+    snap_entries(meq.valid, meq.sym, snap_data_[1]);
+    snap_entries(cpr.beat.valid, cpr.beat.sym, snap_data_[2]);
+    for (int t = 0; t < 3; ++t) status.tap_data[t] = &snap_data_[t];
     out.ctl = ctl_.step(status);
     apb_phase_ = (apb.psel && !apb.penable) ? 1 : (apb.psel && apb.penable && apb_phase_ == 1 ? 2 : 0);
 
@@ -261,6 +273,7 @@ class Top {
   }
 
   const Config& config() const { return config_; }
+  const CdcScan& scan() const { return cdc_.scan(); }
   int64_t timing_words_discarded() const { return rsm_.discarded(); }
   int64_t timing_fifo_empty() const { return rsm_.empty_pops(); }
   int64_t frm_slips() const { return frm_.slips(); }
@@ -281,6 +294,13 @@ class Top {
   Dmp<A> dmp_;
   int apb_phase_ = 0;
   std::vector<Cplx<int64_t>> held_taps_;  // tap bus between strobes, zero before the first
+  std::vector<Cplx<int>> snap_data_[3];  // snapshot tap streams of this clock, as integers
+
+  static void snap_entries(bool valid, const std::vector<Cplx<V>>& words, std::vector<Cplx<int>>& entries) {
+    entries.clear();
+    if (!valid) return;
+    for (const auto& w : words) entries.push_back({int(std::llround(A::real(w.re))), int(std::llround(A::real(w.im)))});
+  }
 };
 
 }  // namespace dvk

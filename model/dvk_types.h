@@ -26,6 +26,7 @@ struct Config {
   int los_level = 64;
   int cd_mode = 0;
   int cd_span = 0;  // 1/8 symbol
+  int cd_range = 0;  // blind scan half-width, whole symbols
   int tone_thr = -1;  // written by the standalone firmware when not negative
 };
 

@@ -69,8 +69,8 @@ module dvk_ted #(
   localparam integer STEPS = 12;
   localparam integer ROOT_W = XY_W / 2;
   localparam integer SHIFT_MAX = NFFT / 8;
+  localparam integer SHIFTS = 2 * SHIFT_MAX + 1;
   localparam integer HALF_N = NFFT / 2;
-  localparam [LOG2_N-1:0] HALF_IDX = HALF_N[LOG2_N-1:0];
   localparam integer STEP_LIMIT = ((1 << 21) / (2 * SPC + 2) < 32767) ? (1 << 21) / (2 * SPC + 2) : 32767;
   localparam integer INT_W = 32;
   localparam integer LOCK_COUNT = 64;
@@ -117,7 +117,11 @@ module dvk_ted #(
   // input register and bin-set shift
   reg in_valid_reg;
   reg in_bank_reg;
+  // Bins away from both band edges are never read, and synthesis drops their
+  // flops.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [2*NFFT*CPX_W-1:0] in_bins_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [LOG2_N-1:0] shift_reg;
 
   wire signed [DVK_OFS_W:0] offset_round = $signed(
@@ -177,19 +181,49 @@ module dvk_ted #(
   wire [4*TAPS*J_W-1:0] term_re;
   wire [4*TAPS*J_W-1:0] term_im;
 
+  // position of the shift among the bins a tap can reach, 0 for -SHIFT_MAX
+  wire [LOG2_N-1:0] shift_pick = shift_reg + SHIFT_MAX[LOG2_N-1:0];
+
   genvar tap;
   genvar gp;
+  genvar k;
+  genvar level;
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      localparam integer BASE_INT = (NFFT + NFFT / 4 + tap - HALF_W) % NFFT;
-      localparam [LOG2_N-1:0] BASE = BASE_INT[LOG2_N-1:0];
-      wire [LOG2_N-1:0] index_a = BASE + shift_reg;
-      wire [LOG2_N-1:0] index_b = index_a + HALF_IDX;
-
       for (gp = 0; gp < 2; gp = gp + 1) begin : g_pol
+        // The clamped shift reaches only SHIFTS bins around each band edge, so
+        // each tap picks its bin from those with a tree of word muxes on the
+        // bits of shift_pick, rather than shifting the whole bin word. Level
+        // LOG2_N holds the bins, zero beyond SHIFTS, and level 0 the pick.
+        for (level = 0; level <= LOG2_N; level = level + 1) begin : g_level
+          wire [(1<<level)*CPX_W-1:0] word_a;
+          wire [(1<<level)*CPX_W-1:0] word_b;
+
+          for (k = 0; k < (1 << level); k = k + 1) begin : g_word
+            if (level == LOG2_N) begin : g_bin
+              localparam integer BIN_A = (NFFT + NFFT / 4 + tap - HALF_W + k - SHIFT_MAX) % NFFT;
+              localparam integer BIN_B = (BIN_A + HALF_N) % NFFT;
+              if (k < SHIFTS) begin : g_used
+                assign word_a[k*CPX_W+:CPX_W] = in_bins_reg[(gp*NFFT+BIN_A)*CPX_W+:CPX_W];
+                assign word_b[k*CPX_W+:CPX_W] = in_bins_reg[(gp*NFFT+BIN_B)*CPX_W+:CPX_W];
+              end else begin : g_pad
+                assign word_a[k*CPX_W+:CPX_W] = {CPX_W{1'b0}};
+                assign word_b[k*CPX_W+:CPX_W] = {CPX_W{1'b0}};
+              end
+            end else begin : g_mux
+              assign word_a[k*CPX_W+:CPX_W] = shift_pick[LOG2_N-1-level] ?
+                  g_level[level+1].word_a[(2*k+1)*CPX_W+:CPX_W] :
+                  g_level[level+1].word_a[(2*k)*CPX_W+:CPX_W];
+              assign word_b[k*CPX_W+:CPX_W] = shift_pick[LOG2_N-1-level] ?
+                  g_level[level+1].word_b[(2*k+1)*CPX_W+:CPX_W] :
+                  g_level[level+1].word_b[(2*k)*CPX_W+:CPX_W];
+            end
+          end
+        end
+
         always @(posedge clk) begin
-          edge_a_reg[(gp*TAPS+tap)*CPX_W+:CPX_W] <= in_bins_reg[(gp*NFFT+{{(32-LOG2_N){1'b0}}, index_a})*CPX_W+:CPX_W];
-          edge_b_reg[(gp*TAPS+tap)*CPX_W+:CPX_W] <= in_bins_reg[(gp*NFFT+{{(32-LOG2_N){1'b0}}, index_b})*CPX_W+:CPX_W];
+          edge_a_reg[(gp*TAPS+tap)*CPX_W+:CPX_W] <= g_level[0].word_a;
+          edge_b_reg[(gp*TAPS+tap)*CPX_W+:CPX_W] <= g_level[0].word_b;
         end
       end
 

@@ -48,8 +48,8 @@ cleared by reset and by ``acq_restart`` and counts valid beats up to H. A
 valid beat that arrives while the counter is below H fills the history and
 produces no output. A beat presented in the same clock as ``acq_restart`` is
 neither counted nor output, and the restart also clears the suspect history.
-In the default build a beat also produces no output
-before the first bank is complete (see Banks). Beats already in the pipeline
+In the default build a beat that arrives before the first bank is complete
+(see Banks) fills the history but produces no output. Beats already in the pipeline
 when ``acq_restart`` arrives still leave the unit.
 
 The suspect bit of an output beat is the OR of the suspect bits of the H+1
@@ -177,7 +177,10 @@ The generator builds from a span request register. In DVK_CD_MANUAL the
 register follows ``cfg_cd_span`` one clock later. In DVK_CD_HELD it keeps its
 value, so the last loaded span stays. In DVK_CD_SCAN it follows
 ``cfg_cd_span`` like manual mode until a blind scan starts, and from then on
-the scan owns it (see Blind scan). Reset clears it to 0.
+the scan owns it (see Blind scan). Reset clears it to 0. The first build
+after reset latches the request in the first clock after reset, before the
+register has taken ``cfg_cd_span``, so the first bank is always built for a
+span of 0.
 
 ``cd_est`` is the span that the active bank was built from, after the clamp
 to ±1023, and 0 until the first bank is active. A request of 1,500 therefore
@@ -200,6 +203,27 @@ products then stop adding up once ΔS reaches about (1+β)/β = 6 symbols, so
 the metric's peak is about 12 symbols wide at its base. We use a coarse step
 of 8 symbols, which leaves the true span within 4 symbols of a coarse trial,
 and a fine step of 1 symbol.
+
+Aliases
+~~~~~~~
+
+The metric sees the bank only through the phase difference between the two
+bins of each pair. Bins a and a+N/2 lie Rs apart, so for a bank of span S this
+difference grows by 4πS/((1+β)N) from one pair to the next, and a bank of span
+S + (1+β)N/2 symbols turns every pair by a whole number of turns more. The
+metric is therefore periodic in the span with a period of (1+β)N/2 symbols,
+apart from rounding: 153.6 symbols at N=256, 76.8 at N=128 and 19.2 at N=32.
+Every peak has aliases of the same height one period away, and the scan can
+only tell the true span from its alias when the range is narrower than a
+period.
+
+At the product size the whole range (128 symbols wide) is narrower than the
+period, and so is the whole range at N=32 (16 symbols wide). At P=8 and N=128
+the whole range is 112 symbols wide, so a span beyond ±20.8 symbols has an
+alias inside it. The example channel's +48 symbols has its alias at
+-28.8 symbols. The two peaks differ by noise only, and the scan picks either
+of them. At that size firmware should therefore centre the range on an
+estimate with ``cfg_cd_span`` and set ``cfg_cd_range`` to 38 symbols or less.
 
 Range and trials
 ~~~~~~~~~~~~~~~~
@@ -326,23 +350,28 @@ TED's V + 40 clocks and the window of M readings after the trial's last
 build), and up to 2B for the winner's bank. With the whole range that is
 about 2,400 clocks (154,000 symbols) at the product size, with Nc = 17, K = 1
 and B = 79, and about 14,100 clocks (113,000 symbols) at P=8 and N=128, where
-each trial sees eight times fewer symbols per clock. The example's
-48-symbol span needs the whole range, so the scan takes about 2,400 of the
-8,192 clocks of the 2^19-symbol acquisition budget at P=64, within the 3,000
-clocks that the budget gives it.
+each trial sees eight times fewer symbols per clock.
 
-The scan has no test in the suite yet. In a bench outside it, built from
-dvk_cdc and dvk_ted at P=8 with the ``cdc_os`` stimulus at N=128 (its
-3,200-clock record repeated), the scan found 47, 55, 54 and 56 symbols for
-true spans of +48 and +56 symbols (at offsets of 0, +Rs/8 and -Rs/8), but for
--56 symbols, at the span limit, it picked +24 and +23 symbols. At N=32 it
-found +8 symbols for +8 and raised ``cd_fail`` for -8. The score of repeated
-trials of one span spread by about ±8 %. At the span limit the frame is
-hardly longer than the dispersed pulse, and a floating-point sketch of the
-metric over 300 beats of a QPSK signal at N=128 showed no clear peak at
-either +56 or -56 symbols, while at ±40 symbols it fell from the peak to
-0.87 at 4 symbols away and to about 0.7 beyond 8. The scan is therefore only
-reliable well inside the span limit.
+The acquisition budget of 2^19 symbols (8,192 clocks at P=64) gives the scan
+3,000 clocks, which is 192,000 symbols or 24,000 clocks at P=8. The example's
+48-symbol span needs the whole range. ``make test TEST=model_scan`` runs the
+reference model on the customer's example channel with CD_CTRL at
+DVK_CD_SCAN for 20 seeds, at offsets of -4.8, -2.4, 0, +2.4 and +4.8 GHz in
+turn, and measures the time from entering CD_SCAN to leaving it.
+
+=================  ===============  ==========================================
+Size               Time (clocks)    Span found
+=================  ===============  ==========================================
+P=64, N=256        2,421            +46 to +49 symbols, every seed
+P=8, N=128         14,046 to        +46 to +50 symbols for 11 seeds, +45 for
+                   14,137           2, and the alias (-28 to -33) for 7
+=================  ===============  ==========================================
+
+The scan is within its share at both sizes, and at the product size it finds
+the span on every seed. At P=8 and N=128 a scan that picks the alias costs
+the acquisition a timeout in EQ_CMA and a second scan. On the vector of
+``acq`` the reference model's first scan picks -29 symbols, EQ_CMA times out
+32,770 clocks after it begins, and the second scan picks +49 symbols.
 
 Offset tracker
 --------------
@@ -418,6 +447,17 @@ model a delay of D±2 samples in place of D is 0.7 to 0.9 dB worse at 56
 symbols (N=128) and 3.6 to 3.7 dB worse at 8 symbols (N=32). The
 fixed-point unit loses 0.1 to 1.4 dB against that model in the cases below.
 
+The floor depends on the block size as well as on N. At the span limit the
+output lane j of a block needs the frame samples j to N-2P+j, so only the
+first and the last lane use the whole overlap, and lane j has min(j, 2P-1-j)
+samples to spare for the tails of the response. At the product size a block
+has 128 lanes, and the same floating-point model reaches -28.7 dB at the
+64-symbol limit. At P=8 and N=128 a block has only 16 lanes, and the model
+reaches -19.4 dB at 56 symbols, -22.6 dB at 55 and -26.8 dB at 54
+(``make test TEST=cdc_os_floor``, no offset). The span limit follows the same
+rule at both sizes, but at P=8 and N=128 the -20 dB pass limit of ``cdc_os``
+at 56 symbols asks more than the overlap-save itself can give.
+
 Most of that loss comes from the offset estimate rather than from rounding.
 An estimate error of Δ shifts the group delay by S·2Δ/(65,536·1.2) symbols,
 and the test measures against a reference with exact timing. For example,
@@ -432,7 +472,14 @@ Without the compensator the sample delay line is built from registers,
 
 At N=32 the tone metric of a single beat is noisy (see the timing detector
 chapter) and the bin set covers few bins, so the blind scan's margin of 1/8
-leaves less room there than at N=128.
+leaves less room there than at N=128. The whole range at N=32 also holds only
+three coarse trials, 8 symbols apart, within one 19.2-symbol period of the
+metric (see Aliases). For a span beyond about ±3 symbols even the farthest
+of the three lies within about 7 symbols of the peak or of its alias, inside
+the peak's skirt, so the smallest coarse score is no floor and the scan can
+fail. With +6 symbols, for example, the trials at -8, 0 and +8 symbols lie
+5.2, 6 and 2 symbols from a peak, and the best coarse score is only 8 % above
+the smallest (``cdc_scan_span6``).
 
 Verification
 ------------
@@ -463,6 +510,42 @@ attached. ``formal-cdc_bank`` proves with SymbiYosys (bounded model check,
 depth 32, yices) at N=16, four lanes and 4-bit coefficients that no
 registered bank copy ever mixes two builds, for any write sequence that
 flags the first group of each build.
+
+``cdc_scan`` runs the CDC and the TED together, wired as in the top, beside
+their reference models, and compares in every clock the valid bit, bank id
+and offset of the bins, the tone readings, ``cd_est``, ``cd_done``,
+``cd_fail``, the scan's request and state, and the valid bit of the samples.
+The samples are the reference model's FE output for a ``chan.py`` vector
+(16QAM, 3 dB above the SNR of BER 2e-2), and the span that ``chan.py``
+applied is the truth. A win counts when it lies within 2 symbols of the
+truth. The cases are listed below. ``model_acq`` also runs the whole
+reference model on white noise with CD_CTRL at DVK_CD_SCAN and checks that
+the sequencer falls back to SIGNAL with cause CD_FAIL.
+
+===================  ===  ========================  ===========  ===========
+Test, case           N    Channel                   Range        Expected
+===================  ===  ========================  ===========  ===========
+cdc_scan, flat       32   no dispersion, with an    whole        win
+                          ``acq_restart`` and a
+                          second scan
+cdc_scan, notone     32   white noise, no tone      whole        ``cd_fail``
+cdc_scan_span6       32   +6 symbols, +1 GHz        whole        win
+cdc_scan_n128        128  +48 symbols               +4 to +56    win
+cdc_scan_n128        128  +48 symbols, +2 GHz       whole        win
+===================  ===  ========================  ===========  ===========
+
+Results at seed 1, where every case had every clock equal to the models:
+
+===================  =======  ==========================================
+Case                 Clocks   Result
+===================  =======  ==========================================
+flat                 11,000   -1 symbol (second scan)
+notone               9,000    ``cd_fail``, best coarse score 2 % above
+                              the smallest
+span6                9,000    ``cd_fail`` (fails, see Limits)
+span48, +4 to +56    17,000   +47 symbols
+span48, whole        17,000   +47 symbols
+===================  =======  ==========================================
 
 Results at seed 1:
 

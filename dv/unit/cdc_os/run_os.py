@@ -221,9 +221,43 @@ def check(args, name, cfg_span, offset, ideal, streams):
     return not problems, problems
 
 
+def float_floor(nfft, spc, span, seed):
+    """Error of the floating-point overlap-save against the ideal compensation, no offset, in dB."""
+    rng = np.random.default_rng(seed)
+    tx, freq = transmit(rng)
+    rx = channel(tx, freq, span, 0)
+    lanes = 2 * spc
+    delay = (nfft - lanes) // 2
+    beats = range(256, 256 + 20000 // lanes)
+    out = float_overlap_save(rx, beats, nfft, spc, 8 * span, 0)
+    err = power = 0.0
+    for b in beats:
+        ref = tx[(b * lanes + np.arange(lanes) - delay) % RECORD]
+        err += float(np.sum(np.abs(out[b] - ref) ** 2))
+        power += float(np.sum(np.abs(ref) ** 2))
+    return 10 * np.log10(err / power)
+
+
+# The floor at the span limit depends on the block size 2P as well as on N,
+# so the product size and the P=8 sizes are measured side by side.
+FLOOR_CASES = [(256, 64, 64), (256, 64, 56), (128, 8, 56), (128, 8, 55), (128, 8, 54), (128, 8, 48),
+               (32, 8, 8), (32, 8, 6)]
+
+
+def floor_report(seed):
+    ok = True
+    for nfft, spc, span in FLOOR_CASES:
+        value = float_floor(nfft, spc, span, seed)
+        print(f"N={nfft} P={spc} span {span}: floating-point overlap-save {value:.1f} dB")
+        if (nfft, spc, span) == (256, 64, 64):
+            ok = value < ERROR_LIMIT_DB
+    print(("PASS" if ok else "FAIL") + f" cdc_os_floor: product size below {ERROR_LIMIT_DB} dB at its span limit")
+    return 0 if ok else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["gen", "check", "cases"])
+    parser.add_argument("mode", choices=["gen", "check", "cases", "floor"])
     parser.add_argument("--nfft", type=int, required=True)
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--clocks", type=int, default=3200)
@@ -231,6 +265,8 @@ def main():
     parser.add_argument("--suspect-beat", type=int, default=300)
     parser.add_argument("--dir", default=".")
     args = parser.parse_args()
+    if args.mode == "floor":
+        return floor_report(args.seed)
     cases = case_list(args.nfft, args.spc)
     if args.mode == "cases":
         print(" ".join(f"{name}:{span}" for name, span, _ in cases))

@@ -37,3 +37,11 @@ test-cdc_os:
 	    | tee $$dir/check.log; \
 	  grep -q '^PASS' $$dir/check.log || fail=1; \
 	done; [ $$fail = 0 ]; echo "PASS cdc_os (N=$(CDC_OS_SIZES))"
+
+# floating-point overlap-save floor at the span limit, product size beside the P=8 sizes
+TOP_TESTS += cdc_os_floor
+LONG_TESTS += cdc_os_floor
+
+.PHONY: test-cdc_os_floor
+test-cdc_os_floor:
+	python3 dv/unit/cdc_os/run_os.py floor --nfft 256 --seed $(SEED)

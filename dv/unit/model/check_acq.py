@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-"""Whole model chain on a channel vector: LOCKED within 2^19 symbols of loss of signal clearing."""
+"""Whole model chain on channel vectors: LOCKED within 2^19 symbols of loss of signal clearing, and the blind scan."""
+import argparse
+import multiprocessing
 import os
 import subprocess
 import sys
+
+import numpy as np
 
 from common import BUILD, SPC, Checker, main_guard, read_status
 
@@ -10,10 +14,115 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 NFFT = 128
 SPAN = 16
 BUDGET = 1 << 19
+CD_SCAN = 2
+ST_SIGNAL, ST_CD_SCAN = 1, 2
+CAUSE_CD_FAIL = 6
+NOISE_CLOCKS = 24000
+
+
+def noise_vector(path, seed):
+    """ADC beats of white Gaussian noise: the signal level clears LOS, but there is no clock tone."""
+    rng = np.random.default_rng(seed)
+    lanes = 2 * SPC
+    os.makedirs(path, exist_ok=True)
+    codes = np.clip(np.round(rng.normal(0.0, 24.0, (NOISE_CLOCKS, 4, lanes))), -128, 127).astype(np.int64) & 0xFF
+    with open(os.path.join(path, "header.json"), "w") as handle:
+        handle.write(f'{{"spc": {SPC}, "clocks": {NOISE_CLOCKS}}}\n')
+    with open(os.path.join(path, "adc.txt"), "w") as handle:
+        for beat in codes:
+            fields = ["".join(f"{code:02x}" for code in reversed(tributary.tolist())) for tributary in beat]
+            handle.write("1 " + " ".join(fields) + "\n")
+
+
+def scan_without_tone(checker):
+    """Blind scan on noise: CD_FAIL, and the sequencer falls back to SIGNAL with that cause."""
+    vec = os.path.join(BUILD, "model_test", "noise_vec")
+    noise_vector(vec, 7)
+    run = vec + "_model"
+    subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", "32",
+                    "--cd-mode", str(CD_SCAN)], check=True, stdout=subprocess.DEVNULL)
+    rows = read_rows(run)
+    states = [r[1] for r in rows]
+    left = next((i for i in range(1, len(rows)) if states[i - 1] == ST_CD_SCAN and states[i] != ST_CD_SCAN), None)
+    cause = None
+    if left is not None:
+        read = next((r for r in rows[left:] if r[10] != 0), None)
+        cause = None if read is None else (read[10] >> 12) & 7
+    checker.check("scan without tone", left is not None and states[left] == ST_SIGNAL and cause == CAUSE_CD_FAIL,
+                  f"CD_SCAN left at clock {rows[left][0] if left else None} to state "
+                  f"{states[left] if left else None}, STATUS cause {cause}")
+
+
+def read_rows(run):
+    rows = []
+    with open(os.path.join(run, "status.txt")) as handle:
+        for line in handle:
+            if not line.startswith("#"):
+                rows.append([int(v) for v in line.split()])
+    return rows
+
+
+# the customer's example channel of the acq test, with its span of 48 symbols
+EXAMPLE_ARGS = ["--mod", "64qam", "--snr-at-ber", "2e-2", "--margin", "3", "--fo", "2e9", "--linewidth", "200e3",
+                "--ppm", "500", "--clip", "0.01", "--cd", "48", "--dgd", "2", "--sop-rate", "1e-5"]
+EXAMPLE_SPAN = 48
+# the scan's share of the acquisition budget, 3,000 clocks at P=64
+SCAN_SHARE = 3000 * 64
+SCAN_TOLERANCE = 16
+
+
+def scan_example(spc, nfft, seed, offset):
+    """Blind scan on the example channel: time in CD_SCAN and the span it leaves with."""
+    vec = os.path.join(BUILD, "model_test", f"scan_vec_p{spc}_s{seed}")
+    clocks = SCAN_SHARE // spc + 512
+    args = [a if a != "2e9" else str(offset) for a in EXAMPLE_ARGS]
+    subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py")] + args +
+                   ["--symbols", str(clocks * spc), "--spc", str(spc), "--seed", str(seed), "--out", vec],
+                   check=True, stdout=subprocess.DEVNULL)
+    run = vec + "_model"
+    subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(nfft),
+                    "--mod", "2", "--cd-mode", str(CD_SCAN)], check=True, stdout=subprocess.DEVNULL)
+    rows = read_rows(run)
+    enter = next((i for i, r in enumerate(rows) if r[1] == ST_CD_SCAN), None)
+    leave = None if enter is None else next((i for i in range(enter, len(rows)) if rows[i][1] != ST_CD_SCAN), None)
+    if enter is None or leave is None:
+        return seed, offset, None, None, None
+    return seed, offset, rows[leave][0] - rows[enter][0], rows[leave][1], rows[leave][9]
+
+
+# seeds of the acquisition target, with offsets spread over -4.8 to +4.8 GHz
+SCAN_SEEDS = [(seed, 2.4e9 * (seed % 5 - 2)) for seed in range(1, 21)]
+
+
+def scan_sweep(checker, spc, nfft):
+    share = SCAN_SHARE // spc
+    with multiprocessing.Pool(4) as pool:
+        results = pool.starmap(scan_example, [(spc, nfft, seed, offset) for seed, offset in SCAN_SEEDS])
+    found = 0
+    longest = 0
+    for seed, offset, took, state, span in results:
+        ok = took is not None and took <= share and state == 3 and abs(span - 8 * EXAMPLE_SPAN) <= SCAN_TOLERANCE
+        found += ok
+        longest = max(longest, took or 0)
+        detail = "the scan never ended" if took is None else (
+            f"CD_SCAN for {took} clocks, left to state {state} with CD_EST {span / 8:+.3f} symbols")
+        print(f"{'ok  ' if ok else 'miss'} P={spc} N={nfft} seed {seed} offset {offset / 1e9:+.1f} GHz: {detail}")
+    checker.check(f"scan P={spc} N={nfft}", found == len(results),
+                  f"{found} of {len(results)} seeds found {EXAMPLE_SPAN:+d} symbols within {SCAN_TOLERANCE // 8} "
+                  f"and the {share}-clock share, longest scan {longest} clocks ({longest * spc} symbols)")
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--scan", action="store_true", help="the blind scan on the example channel only")
+    args = parser.parse_args()
+    if args.scan:
+        checker = Checker("model_scan")
+        scan_sweep(checker, 64, 256)
+        scan_sweep(checker, 8, 128)
+        return checker.finish()
     checker = Checker("model_acq")
+    scan_without_tone(checker)
     vec = os.path.join(BUILD, "model_test", "acq_vec")
     symbols = BUDGET + 16384
     subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py"), "--mod", "16qam", "--snr-at-ber", "2e-2",

@@ -74,7 +74,9 @@ def overlap_save_check(checker, n, span):
     start = 256
     x = dispersed[start:start + beats * LANES]
     y = 0.8 * dispersed[start + 97:start + 97 + beats * LANES]
-    rows = []
+    # The first bank after reset is built from the cleared request, so the beats start once the
+    # second bank, built from the span, is active.
+    rows = ["0 0 0 %d " % (span * 8) + " ".join(["0 0"] * 2 * LANES)] * (2 * (n // 4 + 15) + 2)
     for b in range(beats):
         fields = [1, 0, 0, span * 8]
         for p, sig in enumerate((x, y)):

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Stimulus and checker for the blind scan: CDC and TED against the reference model, clock by clock."""
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+SMP_W = 10
+IDLE_EVERY = 5
+SIGNAL_AT = 20
+SCAN_AT = 1500
+TONE_THR = 512
+ST_IDLE, ST_SIGNAL, ST_CD_SCAN = 0, 1, 2
+CD_SCAN = 2
+SC_DONE, SC_FAIL = 10, 11
+# a winner within two symbols of the channel's span is a find
+TOLERANCE = 16
+
+# name: FFT size, source, channel span (symbols), offset (Hz), CD_SPAN, CD_RANGE, expected result, clocks
+CASES = {
+    "flat": (32, "chan", 0, 0.0, 0, 0, "done", 11000),
+    "pos6": (32, "chan", 6, 1e9, 0, 0, "done", 9000),
+    "notone": (32, "noise", None, 0.0, 0, 0, "fail", 9000),
+    "span48": (128, "chan", 48, 0.0, 256, 28, "done", 17000),
+    "span48_whole": (128, "chan", 48, 2e9, 0, 0, "done", 17000),
+}
+# Runs that restart acquisition part-way through a scan and then scan again
+RESTART = {"flat": 3000}
+
+
+def chan_source(name, nfft, span, offset, clocks, directory, seed):
+    """FE output beats of the reference model on a chan.py vector, and the channel's span from its header."""
+    vec = os.path.join(directory, "vec")
+    symbols = 8 * (clocks + 64)
+    subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py"), "--mod", "16qam", "--snr-at-ber", "2e-2",
+                    "--margin", "3", "--cd", str(span), "--fo", str(offset), "--symbols", str(symbols), "--spc", "8",
+                    "--seed", str(seed), "--out", vec], check=True, stdout=subprocess.DEVNULL)
+    with open(os.path.join(vec, "header.json")) as handle:
+        truth = json.load(handle)["params"]["cd"]
+    run = os.path.join(directory, "fe_run")
+    tool = os.path.join(os.environ.get("BUILD", "build"), "model", "dvk_model")
+    subprocess.run([tool, "--vec", vec, "--out", run, "--no-cdc"], check=True, stdout=subprocess.DEVNULL)
+    beats = {}
+    with open(os.path.join(run, "fe.txt")) as handle:
+        for line in handle:
+            if line.startswith("#"):
+                continue
+            clock, _, suspect, data = line.split()
+            beats[int(clock)] = (int(suspect), data)
+    return beats, float(truth)
+
+
+def noise_source(clocks, seed):
+    """White Gaussian samples at the FE's level: no clock tone at all."""
+    rng = np.random.default_rng(seed)
+    beats = {}
+    mask = (1 << SMP_W) - 1
+    for clock in range(64, clocks):
+        if clock % IDLE_EVERY == 0:
+            continue
+        words = np.clip(np.round(rng.normal(0.0, 64.0, (32, 2))), -512, 511).astype(int)
+        value = 0
+        for re, im in reversed(words.tolist()):
+            value = (value << 20) | ((im & mask) << SMP_W) | (re & mask)
+        beats[clock] = (0, format(value, "0160x"))
+    return beats, None
+
+
+def generate(args):
+    nfft, source, span, offset, cd_span, cd_range, _, clocks = CASES[args.case]
+    os.makedirs(args.dir, exist_ok=True)
+    if source == "chan":
+        beats, truth = chan_source(args.case, nfft, span, offset, clocks, args.dir, args.seed)
+    else:
+        beats, truth = noise_source(clocks, args.seed)
+    restart_at = RESTART.get(args.case)
+    model_lines, hex_lines = [], []
+    for clock in range(clocks):
+        state = ST_IDLE if clock < SIGNAL_AT else (ST_SIGNAL if clock < SCAN_AT else ST_CD_SCAN)
+        restart = 0
+        if restart_at is not None and clock >= restart_at:
+            restart = int(clock == restart_at)
+            state = ST_SIGNAL if clock < restart_at + 40 else ST_CD_SCAN
+        suspect, data = beats.get(clock, (0, "0" * 160))
+        valid = int(clock in beats)
+        model_lines.append(f"{valid} {suspect} {restart} {state} {CD_SCAN} {cd_span} {cd_range} {TONE_THR} {data}")
+        value = restart
+        for field, width in ((state, 4), (CD_SCAN, 2), (cd_span & 0xFFF, 12), (cd_range, 8), (TONE_THR, 16),
+                             (suspect, 1), (valid, 1)):
+            value = (value << width) | field
+        hex_lines.append(format(value, "x") + data)
+    with open(os.path.join(args.dir, "stim.txt"), "w") as handle:
+        handle.write("\n".join(model_lines) + "\n")
+    with open(os.path.join(args.dir, "stim.hex"), "w") as handle:
+        handle.write("\n".join(hex_lines) + "\n")
+    with open(os.path.join(args.dir, "case.json"), "w") as handle:
+        json.dump({"truth": truth, "clocks": clocks, "nfft": nfft}, handle)
+    print(clocks)
+
+
+def check(args):
+    nfft, _, _, _, _, _, expected, clocks = CASES[args.case]
+    with open(os.path.join(args.dir, "case.json")) as handle:
+        truth = json.load(handle)["truth"]
+    rows = {}
+    for side in ("model", "rtl"):
+        with open(os.path.join(args.dir, f"{side}.txt")) as handle:
+            rows[side] = [line.split() for line in handle if line.strip()]
+    problems = []
+    names = ["clock", "bin_valid", "bin_bank", "bin_offset", "tone_valid", "tone", "tone_bank", "cd_est", "cd_done",
+             "cd_fail", "tim_lock", "scan_own", "scan_span", "scan_state", "smp_valid"]
+    if len(rows["model"]) != clocks or len(rows["rtl"]) != clocks:
+        problems.append(f"{len(rows['model'])} model and {len(rows['rtl'])} design lines, expected {clocks}")
+    mismatches = 0
+    for model, rtl in zip(rows["model"], rows["rtl"]):
+        if model != rtl:
+            if mismatches < 5:
+                diff = [f"{n} {m}/{r}" for n, m, r in zip(names, model, rtl) if m != r]
+                problems.append(f"clock {model[0]}: model/design " + ", ".join(diff))
+            mismatches += 1
+    if mismatches:
+        problems.append(f"{mismatches} clocks differ")
+
+    # outcome of the model's scan, which the design matched above
+    final = rows["model"][-1]
+    state = int(final[13])
+    span = int(final[12])
+    span = span - 4096 if span >= 2048 else span
+    decided = next((int(r[0]) for r in rows["model"] if int(r[13]) in (SC_DONE, SC_FAIL)), None)
+    detail = f"scan state {state}, span {span / 8:+.3f} symbols, decided at clock {decided}"
+    if truth is not None:
+        detail += f", channel span {truth:+.1f}"
+    if expected == "done":
+        if state != SC_DONE or int(final[8]) != 1:
+            problems.append(f"no win: {detail}")
+        elif abs(span - 8 * truth) > TOLERANCE:
+            problems.append(f"wrong span: {detail}")
+    elif state != SC_FAIL or int(final[9]) != 1:
+        problems.append(f"no cd_fail: {detail}")
+    status = "PASS" if not problems else "FAIL"
+    print(f"{status} cdc_scan {args.case} (N={nfft}): {detail}, {clocks - mismatches} of {clocks} clocks equal")
+    for problem in problems:
+        print(f"  {problem}")
+    return 0 if not problems else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["gen", "check"])
+    parser.add_argument("--case")
+    parser.add_argument("--dir")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    if args.action == "gen":
+        generate(args)
+        return 0
+    return check(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
