@@ -144,7 +144,7 @@ class Cpr {
     const int mod = effective(mod_in);
     const int levels = 1 << dim_bits(mod);
     const int d = grid_step(mod);
-    const int shift = mod == MOD_64QAM ? 1 : (mod == MOD_16QAM ? 2 : 3);
+    const int shift = mod == MOD_64QAM ? 3 : (mod == MOD_16QAM ? 4 : 5);
     Stored s;
     s.beat = in;
     s.phasor = foe_phasor;

@@ -64,14 +64,18 @@ test phase b:
 ==========  ===  ===
 Modulation  D    E
 ==========  ===  ===
-QPSK        128  3
-16QAM       57   2
-64QAM       28   1
+QPSK        128  5
+16QAM       57   4
+64QAM       28   3
 ==========  ===  ===
 
 The shift E puts about 3.5 steps of a between a point and its decision
-boundary in every modulation. A cfg_mod value that the build lacks (64QAM with
-QAM64_EN = 0) slices as 16QAM.
+boundary in every modulation, so the clamp at 7 only acts on errors of about
+twice that distance. Every symbol inside its decision region keeps its full
+score. A finer shift would clamp inside the region, and near the SNR of the
+accuracy target the window sums would then lose most of what tells the test
+phases apart, which shows up as quadrant slips. A cfg_mod value that the
+build lacks (64QAM with QAM64_EN = 0) slices as 16QAM.
 
 Window sums and minimum
 -----------------------

@@ -4,7 +4,7 @@ import numpy as np
 
 GRID = {0: 128, 1: 57, 2: 28}
 LEVEL_BITS = {0: 1, 1: 2, 2: 3}
-SHIFT = {0: 3, 1: 2, 2: 1}
+SHIFT = {0: 5, 1: 4, 2: 3}
 
 
 def table():

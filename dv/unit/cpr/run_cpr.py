@@ -339,7 +339,8 @@ def winner_plan(tests):
 
 
 def directed_beats(tests, rng):
-    # A small symbol scores 63 at every test phase, so each window's winner is
+    # A symbol within one LSB of the origin rotates to within two LSB of it at
+    # every test phase and scores the same there, so each window's winner is
     # set by the one probe in it. With a probe every 33 symbols the winner
     # changes between two neighbours, one lane further on each time.
     probes = probe_symbols(tests)
@@ -347,10 +348,10 @@ def directed_beats(tests, rng):
     lead = 20
     count = lead + 33 * len(plan) + 16 * SPC
     beats = -(-count // SPC)
-    small = rng.integers(-40, 41, size=(2, beats * SPC, 2))
+    small = rng.integers(-1, 2, size=(2, beats * SPC, 2))
     d, _, _ = cpr_stim.metric(small[..., 0].ravel(), small[..., 1].ravel(), 0, tests)
-    if np.any(d != 63):
-        raise RuntimeError("small symbol with a distance below 63")
+    if np.any(d != d[:, :1]):
+        raise RuntimeError("small symbol whose distance depends on the test phase")
     x = small[..., 0] + 1j * small[..., 1]
     for k, b in enumerate(plan):
         x[0, lead + 33 * k] = probes[b]

@@ -8,7 +8,7 @@ import numpy as np
 from common import SPC, Checker, main_guard, run_unit
 
 B = 32
-D, M, E = 57, 4, 2
+D, M, E = 57, 4, 4
 GRAD = min(SPC, 16)
 K = math.ceil(16 / SPC)
 K_DEC = (GRAD + 15) // SPC
