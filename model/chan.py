@@ -163,6 +163,13 @@ def shift(text):
     return int(parts[0]), 1 if parts[1] in ("+1", "1") else -1
 
 
+def phase_jump(text):
+    parts = text.split(":")
+    if len(parts) != 2:
+        raise argparse.ArgumentTypeError("expected SYMBOL:DEGREES")
+    return int(parts[0]), float(parts[1])
+
+
 def parse_args(argv):
     p = argparse.ArgumentParser(description="Coherent DP-QAM channel and ADC vectors.")
     p.add_argument("--mod", choices=sorted(DIM_BITS), default="16qam")
@@ -181,6 +188,9 @@ def parse_args(argv):
     p.add_argument("--fo", type=float, default=0.0, help="frequency offset in Hz")
     p.add_argument("--linewidth", type=float, default=0.0, help="combined laser linewidth in Hz")
     p.add_argument("--phase0", type=float, default=0.0, help="carrier phase at symbol 0 in degrees")
+    p.add_argument("--phase-jump", type=phase_jump, action="append", default=[], metavar="SYMBOL:DEGREES",
+                   help="carrier phase step by DEGREES from half a symbol before SYMBOL on, in symbol "
+                        "periods after symbol 0, repeatable")
     p.add_argument("--ppm", type=float, default=0.0, help="ADC clock fast by this many ppm (0 to 1000)")
     p.add_argument("--timing", type=float, default=0.0,
                    help="time of ADC sample 0 after the centre of symbol 0, in samples")
@@ -194,7 +204,8 @@ def parse_args(argv):
     p.add_argument("--iq-phase", type=float, nargs=2, default=[0.0, 0.0], metavar=("X", "Y"),
                    help="Q phase error per polarization in degrees")
     p.add_argument("--los", type=interval, action="append", default=[], metavar="START:LEN",
-                   help="loss-of-signal interval in symbols, repeatable")
+                   help="loss-of-signal interval in symbols, repeatable; the light is lost before the "
+                        "receiver, so the channel's noise is left out too and only the ADC quantization remains")
     p.add_argument("--los-swap", action="store_true", help="swap polarizations after each LOS interval")
     p.add_argument("--dropout", type=interval, action="append", default=[], metavar="START:LEN",
                    help="short signal dropout in symbols, repeatable")
@@ -359,6 +370,10 @@ def run(args):
         steps = rng.normal(0.0, np.sqrt(2 * np.pi * args.linewidth / (2 * BAUD)), samples)
         walk = np.cumsum(steps)
         phase += walk - walk[2 * guard]
+    # A jump takes effect half a symbol before the symbol's centre, so that
+    # the symbol and every one after it carry the new phase.
+    for symbol, degrees in args.phase_jump:
+        phase[t_sym >= symbol - 0.5] += np.deg2rad(degrees)
     phase += 2 * np.pi * args.fo / (2 * BAUD) * (np.arange(samples) - 2 * guard)
     field *= np.exp(1j * phase)
 
@@ -369,7 +384,10 @@ def run(args):
         esn0_db = esn0_for_ber(args.snr_at_ber, args.mod) + args.margin
     noise_var = 2 * tx_power / 10 ** (esn0_db / 10)
     if not args.no_noise:
-        field += np.sqrt(noise_var / 2) * (rng.normal(size=field.shape) + 1j * rng.normal(size=field.shape))
+        noise = np.sqrt(noise_var / 2) * (rng.normal(size=field.shape) + 1j * rng.normal(size=field.shape))
+        # The light is lost before the receiver, so its noise goes too.
+        noise[:, symbol_mask(args.los, t_sym)] = 0
+        field += noise
 
     # receiver i/q imbalance
     for pol in (0, 1):

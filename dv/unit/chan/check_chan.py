@@ -253,6 +253,56 @@ def cd_checks(symbols, seed):
           f"noise-free X slices equal truth over {len(z)} symbols, {np.count_nonzero(known)} known")
 
 
+def phase_jump_checks(symbols, seed):
+    common = ["--mod", "16qam", "--no-noise", "--symbols", str(symbols), "--seed", str(seed)]
+    jumps = [(4000, 90.0), (9001, -37.5)]
+    ref_out, header = run_chan("jump_ref", *common)
+    jump_out, _ = run_chan("jump", *common, *[f"--phase-jump={s}:{d}" for s, d in jumps])
+    ref_num, _ = read_truth(ref_out)
+    jump_num, _ = read_truth(jump_out)
+    check("jump same symbols", np.array_equal(ref_num, jump_num), "both runs carry the same symbols")
+
+    # At zero ppm and zero timing ADC sample n is taken at symbol time n/2, so
+    # a jump at symbol s turns samples 2s-1 on.
+    ref = np.concatenate(read_adc(ref_out, header["spc"]))
+    got = np.concatenate(read_adc(jump_out, header["spc"]))
+    count = len(ref) // 2
+    sample = np.arange(2 * count) % count
+    edges = [0] + [2 * s - 1 for s, _ in jumps] + [count]
+    turn = 0.0
+    for k in range(len(edges) - 1):
+        if k:
+            turn += jumps[k - 1][1]
+        inside = (sample >= edges[k]) & (sample < edges[k + 1])
+        a, b = got[inside], ref[inside]
+        gain = np.vdot(b, a) / np.vdot(b, b)
+        angle = np.degrees(np.angle(gain))
+        worst = np.max(np.abs(a - b * abs(gain) * np.exp(1j * np.radians(turn))))
+        wrapped = (angle - turn + 180) % 360 - 180
+        check(f"jump phase {k}", abs(wrapped) < 0.2 and worst < 3,
+              f"samples {edges[k]} to {edges[k + 1] - 1}: turned {angle:.2f} degrees against {turn:.2f}, "
+              f"worst sample {worst:.2f} LSB from the turned reference")
+
+
+def los_checks(symbols, seed):
+    start, length = 6000, 1000
+    out, header = run_chan("los", "--mod", "16qam", "--los", f"{start}:{length}", "--symbols", str(symbols),
+                           "--seed", str(seed))
+    x, y = read_adc(out, header["spc"])
+    codes = np.concatenate([x, y])
+    count = len(x)
+    sample = np.arange(2 * count) % count
+
+    # At zero ppm ADC sample n is taken at symbol time n/2, so the loss covers
+    # samples 2*start to 2*(start+length)-1, where neither signal nor noise is left.
+    inside = (sample >= 2 * start) & (sample < 2 * (start + length))
+    before = (sample >= 2 * (start - length)) & (sample < 2 * start)
+    silent = np.max(np.abs(codes[inside]))
+    power = np.mean(np.abs(codes[before]) ** 2)
+    check("los silent", silent == 0 and power > 100,
+          f"largest code over the loss {silent:.0f}, mean power {power:.0f} before it")
+
+
 def main():
     os.makedirs(OUT, exist_ok=True)
     try:
@@ -262,6 +312,8 @@ def main():
         gray_example(numbers, labels)
         awgn_checks("qpsk", 1 << 16, 7)
         cd_checks(1 << 14, 8)
+        phase_jump_checks(1 << 14, 9)
+        los_checks(1 << 14, 10)
     except Exception as error:
         check("run", False, f"{type(error).__name__}: {error}")
     if failures:
