@@ -28,6 +28,15 @@ counts as killed only when that test's simulation fails (an assertion, a
 mismatch or the cycle watchdog). A build error or a wall-clock time-out is
 not a kill.
 
+The channel vectors that the top-level tests make are written down as
+``chan.py`` arguments, one case per file in ``dv/tests/cases``. After every
+top-level run with a vector, the LLRs are compared with the transmitted
+bits. Besides the floating-point model's bound on wrong LLRs at full
+magnitude, the comparison looks for unerased symbols that fit the
+transmitted ones turned by a quarter turn or one symbol early or late, which
+are slipped or misaligned. No LLR of such a symbol may have the wrong sign.
+The rule is given with the top-level testbench.
+
 Test plan
 ---------
 
@@ -107,7 +116,8 @@ written says so.
      - see README
    * - ``chan``
      - model
-     - Channel model: SNR, framing, Gray map, BER against theory, dispersion.
+     - Channel model: SNR, framing, Gray map, BER against theory, dispersion,
+       and carrier phase jumps against a run without them, sample by sample.
      - see README
    * - ``regs``
      - top
@@ -131,29 +141,54 @@ written says so.
      - Acquisition on a channel-model vector, and relock after loss of signal
        with swapped polarizations.
      - see README
-   * - dropout and clip burst
+   * - ``dr4``
      - top
      - Dropouts shorter than the LOS debounce at every position in a beat,
        and a clipping burst over a training word, with no unerased LLR wrong
        (DR-4).
-     - planned, not written
-   * - offset edge
+     - see README
+   * - ``offset_edge``, ``offset_edge_n128``
      - top
-     - Acquisition at +4.8 GHz and -4.8 GHz with dispersion (DR-2).
-     - planned, not written
-   * - slip and shift
+     - Acquisition at +4.8 GHz and at -4.8 GHz with dispersion (DR-2): 8
+       symbols at N = 32, and the example channel's 48 symbols at N = 128
+       against the 2^19-symbol budget (a long test). The scoreboard and the
+       LLR check follow.
+     - written, fails, listed as a known issue
+   * - ``slip``
      - top
-     - A slip one symbol after a pilot and at symbol 8170 (DR-5); a one-symbol
-       shift in LOCKED for QPSK and 64QAM with every misaligned LLR erased
-       (DR-6); a chance pilot match after a shift (R-2).
-     - planned, needs slip handling
+     - Quarter-turn carrier jumps one symbol after a pilot and at symbol 8170
+       of a superframe, in LOCKED (DR-5). SLIP_CNT must count both, and no
+       unerased LLR of a slipped symbol may have the wrong sign.
+     - written, fails, listed as a known issue
+   * - ``shift``
+     - top
+     - A symbol gained and a symbol lost in LOCKED, for QPSK and 64QAM, with
+       no unerased LLR of a misaligned symbol of the wrong sign (DR-6).
+     - written, fails, listed as a known issue
+   * - chance pilot match
+     - top
+     - A chance pilot match after a shift (R-2).
+     - planned, not written
+   * - ``ppm1000``
+     - top
+     - The ADC at +1,000 ppm, so the gearbox idles about once per thousand
+       clocks. Every stream equal to the model, and the LLR beats counted at
+       the AXI4-Stream port equal to the model's.
+     - written, fails, listed as a known issue
+   * - ``scan_noise``
+     - top
+     - A blind scan on noise, which has no clock tone: CD_SCAN falls back to
+       SIGNAL with cause CD_FAIL and starts again, every stream equal to the
+       model.
+     - see README
    * - pilot-aided
      - top
      - Pilot-aided phase recovery with swapped and with conjugated outputs
        (DR-3), and a one-symbol shift in pilot-aided QPSK (R-3).
      - planned, needs the pilot-aided mode
-   * - PDL corner
+   * - ``pdl45``
      - top
-     - 45-degree state with PDL pulling both outputs to one polarization,
-       both polarizations' LLRs checked (DR-7).
-     - planned, needs the re-seed
+     - 45-degree PDL axis at 3 dB and 6 dB: LOCKED, and both polarizations'
+       LLRs equal to the model and checked against the transmitted bits
+       (DR-7).
+     - written, fails, listed as a known issue

@@ -203,6 +203,8 @@ extern "C" int dvk_model_status(const char* name) {
   if (n == "tone_bank") return last.tone_valid ? last.tone_bank : 0;
   if (n == "tap_offset") return last.taps.valid ? last.taps.offset : 0;
   if (n == "cd_est") return last.cd_est;
+  if (n == "cd_done") return last.cd_done;
+  if (n == "cd_fail") return last.cd_fail;
   if (n == "tim_lock") return last.tim_lock;
   if (n == "tim_loss") return last.tim_loss;
   if (n == "gb_overflow") return last.gb_overflow;

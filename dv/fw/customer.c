@@ -23,18 +23,28 @@ void fw_main(void) {
   status = dvk_rd(STATUS);
   tb_note("LOCKED after %u STATUS polls, clock %u, ADC beat %u", polls, tb_query(TB_Q_CLOCK), tb_query(TB_Q_ADC_BEATS));
   tb_note("SNR_EST X %.2f dB Y %.2f dB, FO_EST %d (%.1f MHz), CD_EST %d, SLIP_CNT %u", DVK_SNR_X(snr) / 256.0,
-          DVK_SNR_Y(snr) / 256.0, (int32_t)fo, (int32_t)fo * 38.4e3 / 1048.576, (int32_t)cd, slips);
+          DVK_SNR_Y(snr) / 256.0, (int32_t)fo, (int32_t)fo * 38.4e3 / 1048576.0, (int32_t)cd, slips);
 
-  // the STATUS poll latched the set, so the monitors hold lock-time values
-  TB_EXPECT(DVK_SNR_X(snr) > 0 && DVK_SNR_Y(snr) > 0, "SNR_EST %08x after LOCKED, expected a latched positive SNR", snr);
-  TB_EXPECT(DVK_SNR_X(snr) <= 12321 && DVK_SNR_Y(snr) <= 12321, "SNR_EST %08x above the largest word of 12,321",
-            snr);
-  TB_EXPECT(slips == 0, "SLIP_CNT %u, slip detection is not built", slips);
-  TB_EXPECT(cd == 0, "CD_EST %d, expected 0 because the scan is not built and CD_SPAN is 0", (int32_t)cd);
+  // The STATUS poll that saw LOCKED latched the set, so these are the values
+  // of the first latch in LOCKED. SNR_EST has no limit against the channel,
+  // only its formula, which the scoreboard checks where it runs, so here each
+  // half must be a word the formula gives (-13,263 to 12,321) and not the
+  // no-signal word.
+  TB_EXPECT(DVK_SNR_X(snr) >= -13263 && DVK_SNR_X(snr) <= 12321 && DVK_SNR_Y(snr) >= -13263 &&
+                DVK_SNR_Y(snr) <= 12321,
+            "SNR_EST %08x, expected both halves within -13,263 to 12,321 and not -32,768", snr);
+  TB_EXPECT(slips == 0, "SLIP_CNT %u, the channel has no phase jump", slips);
+  {
+    // a scan win lies within 2 symbols (16 LSB) of the channel's span
+    int32_t expect = (int32_t)tb_plusarg("cd_eighths", 0);
+    TB_EXPECT((int32_t)cd - expect <= 16 && (int32_t)cd - expect >= -16, "CD_EST %d, the channel's span gives %d",
+              (int32_t)cd, expect);
+  }
   {
     double expect = (int32_t)tb_plusarg("fo_khz", 0) * 1e3 * 1048576.0 / 38.4e9;
     double error = (int32_t)fo - expect;
-    TB_EXPECT(error < 2000 && error > -2000, "FO_EST %d, channel offset gives %.0f", (int32_t)fo, expect);
+    TB_EXPECT(error <= 600 && error >= -600, "FO_EST %d, the channel's offset gives %.0f, 600 allowed", (int32_t)fo,
+              expect);
   }
   TB_EXPECT(status & LOCKED, "LOCKED lost right after lock: %08x", status);
 }

@@ -12,9 +12,19 @@ LLR_MAX = 15
 SLOTS = 6
 SAMPLE_BEATS = 64
 
+# A run of unerased symbols of one polarization counts as slipped or
+# misaligned when, over a window of this many symbols, the LLR signs agree
+# with the transmitted symbols turned by a quarter turn or taken one symbol
+# early or late in at least SLIP_FIT of the bits, and with the transmitted
+# symbols themselves in at most SLIP_MISFIT. At least half of the window's
+# LLRs must be nonzero, so that a window of weak LLRs seldom fits by chance.
+SLIP_WINDOW = 8
+SLIP_FIT = 0.85
+SLIP_MISFIT = 0.7
+
 
 def read_truth(path, slot_bits):
-    position, kind, labels = [], [], []
+    position, kind, labels, levels = [], [], [], []
     with open(path) as handle:
         for line in handle:
             if line.startswith("#") or not line.strip():
@@ -22,9 +32,67 @@ def read_truth(path, slot_bits):
             fields = line.split()
             position.append(int(fields[1]))
             kind.append(int(fields[2]))
+            levels.append([int(v) for v in fields[3:7]])
             labels.append(fields[7] + fields[8])
     bits = np.frombuffer("".join(labels).encode(), dtype=np.uint8) - ord("0")
-    return np.array(position), np.array(kind), bits.reshape(len(labels), 2, slot_bits)
+    return (np.array(position), np.array(kind), bits.reshape(len(labels), 2, slot_bits),
+            np.array(levels, dtype=np.int64).reshape(len(labels), 2, 2))
+
+
+def turned_labels(levels, turns, dim_bits):
+    """Label bits, slot 0 first, of the levels turned by quarter turns counter-clockwise."""
+    corner = (1 << dim_bits) - 1
+    value = (levels[..., 0] + 1j * levels[..., 1]) * 1j ** turns
+    out = []
+    for part in (np.rint(value.real), np.rint(value.imag)):
+        index = ((part.astype(np.int64) + corner) // 2)
+        code = index ^ (index >> 1)
+        out += [(code >> (dim_bits - 1 - k)) & 1 for k in range(dim_bits)]
+    return np.stack(out, axis=-1)
+
+
+def slip_count(symbols, levels, slot_bits):
+    """Wrong-sign LLRs on runs of one polarization that fit a turned or shifted transmission."""
+    dim_bits = slot_bits // 2
+    wrong_total, flagged_total, fits = 0, 0, {}
+    for pol, (index, values) in enumerate(symbols):
+        if len(index) < SLIP_WINDOW:
+            continue
+        decided = values != 0
+        bits = decided.sum(axis=1)
+        agree = {}
+        for shift in (-1, 0, 1):
+            other = np.clip(index + shift, 0, len(levels) - 1)
+            inside = (index + shift >= 0) & (index + shift < len(levels))
+            for turns in range(4):
+                want = turned_labels(levels[other, pol], turns, dim_bits)
+                hits = decided & ((values > 0) == (want == 0))
+                agree[(turns, shift)] = np.where(inside, hits.sum(axis=1), 0)
+
+        def window(series):
+            total = np.concatenate([[0], np.cumsum(series)])
+            return total[SLIP_WINDOW:] - total[:-SLIP_WINDOW]
+
+        bits_w = window(bits)
+        aligned_w = window(agree[(0, 0)])
+        dominated = np.zeros(len(bits_w), dtype=bool)
+        for key, series in agree.items():
+            if key == (0, 0):
+                continue
+            fit = (window(series) >= SLIP_FIT * bits_w) & (aligned_w <= SLIP_MISFIT * bits_w) & \
+                (2 * bits_w >= SLIP_WINDOW * slot_bits)
+            if fit.any():
+                fits[key] = fits.get(key, 0) + int(fit.sum())
+            dominated |= fit
+        # every symbol of a window that fits is slipped or misaligned
+        cover = np.concatenate([[0], np.cumsum(dominated)])
+        first = np.maximum(np.arange(len(index)) - SLIP_WINDOW + 1, 0)
+        last = np.minimum(np.arange(len(index)), len(dominated) - 1)
+        flagged = cover[last + 1] - cover[first] > 0
+        wrong = bits - agree[(0, 0)]
+        wrong_total += int(wrong[flagged].sum())
+        flagged_total += int(flagged.sum())
+    return wrong_total, flagged_total, fits
 
 
 def read_dump(path, spc):
@@ -48,7 +116,7 @@ def read_dump(path, spc):
     return user[:, 0], user[:, 1:].reshape(count, 2, spc), llr
 
 
-def score(start, erased, llr, spc, position, kind, labels, slot_bits):
+def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=None):
     """Align each run of beats between frame starts with a transmitted superframe and count errors."""
     count = len(start)
     # transmitted symbol index by superframe and position (inserted symbols have none)
@@ -77,6 +145,9 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits):
     bit_errors = 0.0
     wrong_full = 0
     checked = 0
+    pol_bits = np.zeros(2, dtype=np.int64)
+    pol_errors = np.zeros(2)
+    stream = [([], []), ([], [])]
     previous = None
     lanes = np.arange(spc)
     for lo, hi in bounds:
@@ -122,10 +193,23 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits):
         bit_errors += float((wrong & payload[..., None]).sum()) + 0.5 * float((zero & payload[..., None]).sum())
         wrong_full += int((wrong & (np.abs(values) >= LLR_MAX) & use[..., None]).sum())
         payload_bits += int(payload.sum()) * slot_bits
+        for pol in (0, 1):
+            pol_bits[pol] += int(payload[:, pol].sum()) * slot_bits
+            pol_errors[pol] += float((wrong[:, pol] & payload[:, pol, :, None]).sum()) + \
+                0.5 * float((zero[:, pol] & payload[:, pol, :, None]).sum())
+            keep = use[:, pol].reshape(-1)
+            stream[pol][0].append(n.reshape(-1)[keep])
+            stream[pol][1].append(values[:, pol].reshape(-1, slot_bits)[keep])
 
     ber = bit_errors / payload_bits if payload_bits else float("nan")
-    return {"checked": checked, "payload_bits": payload_bits, "ber": ber, "wrong_full": wrong_full,
-            "unaligned": unaligned}
+    pol_ber = [pol_errors[p] / pol_bits[p] if pol_bits[p] else float("nan") for p in (0, 1)]
+    result = {"checked": checked, "payload_bits": payload_bits, "ber": ber, "wrong_full": wrong_full,
+              "unaligned": unaligned, "pol_bits": pol_bits.tolist(), "pol_ber": pol_ber}
+    if levels is not None:
+        symbols = [(np.concatenate(i) if i else np.zeros(0, dtype=np.int64),
+                    np.concatenate(v) if v else np.zeros((0, slot_bits))) for i, v in stream]
+        result["slip_wrong"], result["slip_symbols"], result["slip_fits"] = slip_count(symbols, levels, slot_bits)
+    return result
 
 
 def read_model_dump(path, spc):
@@ -154,6 +238,8 @@ def main():
     parser.add_argument("--float-llr", required=True, help="LLR dump of the floating-point model on the vector")
     parser.add_argument("--lock-optional", action="store_true",
                         help="only compare the wrong LLRs, for runs that need not reach LOCKED")
+    parser.add_argument("--both-pols", action="store_true",
+                        help="require unerased payload and the BER limit on each polarization")
     args = parser.parse_args()
     spc = args.spc
 
@@ -163,16 +249,22 @@ def main():
         print(f"FAIL vector made for P={header['spc']}, run at P={spc}")
         return 1
     slot_bits = 2 * header["bits_per_dim"]
-    position, kind, labels = read_truth(os.path.join(args.vec, "truth.txt"), slot_bits)
+    position, kind, labels, levels = read_truth(os.path.join(args.vec, "truth.txt"), slot_bits)
     start, erased, llr = read_dump(args.llr, spc)
     count = len(start)
     print(f"acq_check: {count} LLR beats, {int(start.sum())} frame starts, "
           f"{int((~erased).sum())} unerased symbols of {erased.size}")
 
-    rtl = score(start, erased, llr, spc, position, kind, labels, slot_bits)
+    rtl = score(start, erased, llr, spc, position, kind, labels, slot_bits, levels)
     print(f"acq_check: {rtl['checked']} unerased symbols checked, {rtl['payload_bits']} payload bits, "
           f"BER {rtl['ber']:.3e}, wrong LLRs at full magnitude {rtl['wrong_full']}, "
           f"unerased symbols without alignment {rtl['unaligned']}")
+    print(f"acq_check: payload bits X {rtl['pol_bits'][0]} (BER {rtl['pol_ber'][0]:.3e}), "
+          f"Y {rtl['pol_bits'][1]} (BER {rtl['pol_ber'][1]:.3e})")
+    fits = ", ".join(f"{turns} quarter turns {shift:+d} symbol: {count} windows"
+                     for (turns, shift), count in sorted(rtl["slip_fits"].items()))
+    print(f"acq_check: {rtl['slip_symbols']} unerased symbols slipped or misaligned, "
+          f"{rtl['slip_wrong']} of their LLRs with the wrong sign{' (' + fits + ')' if fits else ''}")
     f_start, f_erased, f_llr = read_model_dump(args.float_llr, spc)
     reference = score(f_start, f_erased, f_llr, spc, position, kind, labels, slot_bits)
     print(f"acq_check: floating-point model on the same vector: {reference['checked']} unerased symbols checked, "
@@ -182,6 +274,14 @@ def main():
     if rtl["wrong_full"] > reference["wrong_full"]:
         failures.append(f"{rtl['wrong_full']} wrong LLRs at full magnitude, the floating-point model gives "
                         f"{reference['wrong_full']}")
+    if rtl["slip_wrong"]:
+        failures.append(f"{rtl['slip_wrong']} unerased LLRs with the wrong sign on slipped or misaligned symbols")
+    if args.both_pols:
+        for pol, name in enumerate("XY"):
+            if rtl["pol_bits"][pol] == 0:
+                failures.append(f"no unerased payload LLRs on polarization {name}")
+            elif rtl["pol_ber"][pol] > 2e-2:
+                failures.append(f"BER {rtl['pol_ber'][pol]:.3e} above 2e-2 on polarization {name}")
     if rtl["unaligned"]:
         failures.append(f"{rtl['unaligned']} unerased symbols outside a known frame alignment")
     if not args.lock_optional and rtl["payload_bits"] == 0:

@@ -1,10 +1,11 @@
 # Top-level tests: make test TEST=<name>
 
 TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
+TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
-LONG_TESTS += acq los_relock
+LONG_TESTS += acq los_relock offset_edge_n128
 
 # every unit's checker runs in every top-level test
 TOP_SVA := $(sort $(wildcard dv/sva/dvk_*_sva.sv)) dv/unit/gearbox/dvk_rsm_gearbox_sva.sv dv/top/tb_bind.sv
@@ -58,9 +59,13 @@ TOP_ARGS_min := +spc=$(SPC) +nfft=$(NFFT) +cdc=0 +qam64=0 +snap=0
 top_lock = $(BUILD)/.lock_$(notdir $(patsubst %/,%,$(dir $(1))))
 top_make = @mkdir -p $(BUILD) && $(foreach target,$(1),flock $(call top_lock,$(target)) $(MAKE) -s $(target) &&) true
 
-# channel vectors that the tests make for themselves
+# Channel vectors that the tests make for themselves. The chan.py arguments
+# of each case are in dv/tests/cases/<case>.chan, where lines starting with #
+# are comments.
 CHAN := python3 model/chan.py
-CUSTOMER_CHAN_ARGS := --mod 64qam --snr-at-ber 2e-2 --margin 3 --fo 2e9 --linewidth 200e3 --ppm 500 --clip 0.01
+CASES := dv/tests/cases
+case_args = $(shell sed '/^[[:space:]]*[#]/d' $(CASES)/$(1).chan)
+CUSTOMER_CHAN_ARGS = $(call case_args,customer)
 CUSTOMER_SUPERFRAMES ?= 72
 CUSTOMER_VEC := $(BUILD)/vec_customer_p$(SPC)
 ACQ_VEC_DEFAULT := $(BUILD)/vec_acq_p$(SPC)
@@ -72,23 +77,25 @@ RELOCK_SUPERFRAMES ?= 132
 RELOCK_LOS := 544768:4000
 ACQ_RUN := $(BUILD)/run_acq
 
-$(CUSTOMER_VEC)/header.json:
+$(CUSTOMER_VEC)/header.json: $(CASES)/customer.chan model/chan.py
 	$(CHAN) $(CUSTOMER_CHAN_ARGS) --seed 11 --superframes $(CUSTOMER_SUPERFRAMES) --spc $(SPC) \
 	  --out $(dir $@)
 
-$(ACQ_VEC_DEFAULT)/header.json:
-	$(CHAN) $(CUSTOMER_CHAN_ARGS) --cd 48 --dgd 2 --sop-rate 1e-5 --seed 11 \
+$(ACQ_VEC_DEFAULT)/header.json: $(CASES)/example.chan model/chan.py
+	$(CHAN) $(call case_args,example) --seed 11 \
 	  --superframes $(CUSTOMER_SUPERFRAMES) --spc $(SPC) --out $(dir $@)
 
-$(RELOCK_VEC)/header.json:
-	$(CHAN) $(CUSTOMER_CHAN_ARGS) --cd 48 --dgd 2 --sop-rate 1e-5 --seed $(SEED) \
+$(RELOCK_VEC)/header.json: $(CASES)/example.chan model/chan.py
+	$(CHAN) $(call case_args,example) --seed $(SEED) \
 	  --los $(RELOCK_LOS) --los-swap --superframes $(RELOCK_SUPERFRAMES) --spc $(SPC) --out $(dir $@)
 
-# fields of a vector's header: modulation code, length in clocks, offset in kHz
+# fields of a vector's header: modulation code, length in clocks, offset in
+# kHz, dispersion span in 1/8 symbol
 vec_field = $$(python3 -c "import json;h=json.load(open('$(1)/header.json'));print($(2))")
 vec_mod = $(call vec_field,$(1),'qpsk 16qam 64qam'.split().index(h['modulation']))
 vec_clocks = $(call vec_field,$(1),h['clocks'])
 vec_fo_khz = $(call vec_field,$(1),int(h['params']['fo']/1e3))
+vec_cd_eighths = $(call vec_field,$(1),round(h['params']['cd']*8))
 
 .PHONY: $(addprefix test-,regs reset fw_customer seq top_chain dr4 acq los_relock)
 
@@ -100,13 +107,13 @@ $(MODEL_SO): model/dvk_model_lib.cc model/dvk_model_dpi.cc $(wildcard model/*.h)
 	$(MODEL_CXX) -std=c++17 -O2 -shared -fPIC -Imodel -o $@ model/dvk_model_lib.cc model/dvk_model_dpi.cc
 
 # 16QAM without dispersion, short enough for the model to run beside the design
-CHAIN_CHAN_ARGS := --mod 16qam --snr-at-ber 2e-2 --margin 3 --fo 1e9 --ppm 100 --clip 0.01 --gap-prob 0.05
+CHAIN_CHAN_ARGS = $(call case_args,chain)
 CHAIN_SYMBOLS ?= 65536
 CHAIN_VEC := $(BUILD)/vec_chain_p$(SPC)_s$(CHAIN_SYMBOLS)
 CHAIN_RUN := $(BUILD)/run_chain
 CHAIN_TONE_THR := 64
 
-$(CHAIN_VEC)/header.json:
+$(CHAIN_VEC)/header.json: $(CASES)/chain.chan model/chan.py
 	$(CHAN) $(CHAIN_CHAN_ARGS) --seed 5 --symbols $(CHAIN_SYMBOLS) --spc $(SPC) --out $(dir $@)
 
 test-regs:
@@ -140,22 +147,30 @@ test-fw_customer:
 	@mkdir -p $(CUSTOMER_RUN)
 	$(TOP_FULL) +fw=$(BUILD)/fw/customer.so $(TOP_ARGS_full) +vec=$(CUSTOMER_VEC)/adc.txt \
 	  +llr_dump=$(CUSTOMER_RUN)/llr.txt +fo_khz=$(call vec_fo_khz,$(CUSTOMER_VEC)) \
+	  +cd_eighths=$(call vec_cd_eighths,$(CUSTOMER_VEC)) \
 	  +max_clocks=$$(( $(call vec_clocks,$(CUSTOMER_VEC)) + 1000 ))
 	$(call float_check,$(CUSTOMER_VEC),$(CUSTOMER_RUN),$(NFFT),,)
 
+# The long acquisition runs compare with the model as well, with the
+# scoreboard reporting the first mismatch of every stream and letting the run
+# go on, so that a mismatch does not hide how the acquisition ends.
+LONG_SB_ARGS ?= +sb_all
+
 test-acq:
-	$(call top_make,$(TOP_ACQ) $(MODEL_TOOL) $(BUILD)/fw/acq.so $(if $(VEC),,$(ACQ_VEC_DEFAULT)/header.json))
+	$(call top_make,$(TOP_ACQ) $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/acq.so $(if $(VEC),,$(ACQ_VEC_DEFAULT)/header.json))
 	@mkdir -p $(ACQ_RUN)
 	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so +spc=$(SPC) +vec=$(ACQ_VEC)/adc.txt +mod=$(call vec_mod,$(ACQ_VEC)) \
+	  +model=$(MODEL_SO) $(LONG_SB_ARGS) +adc_late=1 \
 	  +llr_dump=$(ACQ_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(ACQ_VEC)) + 2000 ))
 	$(call float_check,$(ACQ_VEC),$(ACQ_RUN),$(ACQ_NFFT),,)
 
 RELOCK_RUN := $(BUILD)/run_relock
 
 test-los_relock:
-	$(call top_make,$(TOP_ACQ) $(MODEL_TOOL) $(BUILD)/fw/acq.so $(RELOCK_VEC)/header.json)
+	$(call top_make,$(TOP_ACQ) $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/acq.so $(RELOCK_VEC)/header.json)
 	@mkdir -p $(RELOCK_RUN)
 	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so +spc=$(SPC) +relock=1 +vec=$(RELOCK_VEC)/adc.txt \
+	  +model=$(MODEL_SO) $(LONG_SB_ARGS) +adc_late=1 \
 	  +mod=$(call vec_mod,$(RELOCK_VEC)) +llr_dump=$(RELOCK_RUN)/llr.txt \
 	  +max_clocks=$$(( $(call vec_clocks,$(RELOCK_VEC)) + 2000 ))
 	$(call float_check,$(RELOCK_VEC),$(RELOCK_RUN),$(ACQ_NFFT),,)
@@ -182,7 +197,7 @@ DR4_VEC := $(BUILD)/vec_dr4_p$(SPC)
 DR4_RUN := $(BUILD)/run_dr4
 dr4_dropouts = $(foreach k,$(shell seq 0 $$(( $(SPC) - 1 ))),--dropout $$(( 200000 + $(k) * 20001 )):40)
 
-$(DR4_VEC)/header.json:
+$(DR4_VEC)/header.json: $(CASES)/customer.chan model/chan.py
 	$(CHAN) $(CUSTOMER_CHAN_ARGS) $(dr4_dropouts) --clip-burst $$(( 40 * 8192 - 8 )):80 --seed 13 \
 	  --superframes $(DR4_SUPERFRAMES) --spc $(SPC) --out $(dir $@)
 
@@ -192,3 +207,101 @@ test-dr4:
 	$(TOP_FULL) +fw=$(BUILD)/fw/acq.so $(TOP_ARGS_full) +vec=$(DR4_VEC)/adc.txt +mod=$(call vec_mod,$(DR4_VEC)) \
 	  +cd_mode=0 +llr_dump=$(DR4_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(DR4_VEC)) + 2000 ))
 	$(call float_check,$(DR4_VEC),$(DR4_RUN),$(NFFT),,)
+
+# Channel cases run with the scoreboard on the chain firmware. Each case's
+# vector is made from its file in dv/tests/cases. The run must reach LOCKED by
+# the ADC beat given as +lock_by, which is the superframe of the first event
+# where a case has events, so that they fall in LOCKED, and the 2^19-symbol
+# budget otherwise. The LLR check then takes every polarization on its own.
+lock_budget := $(shell expr 524288 / $(SPC))
+lock_before = $(shell expr $(1) \* 8192 / $(SPC))
+case_vec = $(BUILD)/vec_case_$(1)_p$(SPC)
+case_run = $(BUILD)/run_$(1)
+
+$(BUILD)/vec_case_%_p$(SPC)/header.json: $(CASES)/%.chan model/chan.py
+	$(CHAN) $(call case_args,$*) --spc $(SPC) --out $(dir $@)
+
+# case_test CASE BINARY NFFT FIRMWARE_ARGS MODEL_OPTIONS CHECK_OPTIONS [EXTRA_CHECK]
+# The LLR check runs even when the simulation failed, so that a failing run
+# still reports its slipped and misaligned symbols. The run's output is kept
+# in sim.log for checks that read the scoreboard's summary.
+define case_test
+$(call top_make,$(call case_vec,$(1))/header.json $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/chain.so $(2))
+	@mkdir -p $(call case_run,$(1))
+	$(2) +fw=$(BUILD)/fw/chain.so +spc=$(SPC) +nfft=$(3) +cdc=1 +qam64=1 +snap=1 +model=$(MODEL_SO) \
+	  +vec=$(call case_vec,$(1))/adc.txt +mod=$(call vec_mod,$(call case_vec,$(1))) \
+	  +llr_dump=$(call case_run,$(1))/llr.txt $(4) $(SB_ARGS) \
+	  +max_clocks=$$(( $(call vec_clocks,$(call case_vec,$(1))) + 2000 )) > $(call case_run,$(1))/sim.log 2>&1; \
+	  code=$$?; cat $(call case_run,$(1))/sim.log; \
+	  $(MODEL_TOOL) --vec $(call case_vec,$(1)) --out $(call case_run,$(1))/float --nfft $(3) \
+	    --mod $(call vec_mod,$(call case_vec,$(1))) --float $(5) > $(call case_run,$(1))/float.log || code=1; \
+	  python3 dv/top/acq_check.py --vec $(call case_vec,$(1)) --llr $(call case_run,$(1))/llr.txt \
+	    --float-llr $(call case_run,$(1))/float/llr.txt --spc $(SPC) --both-pols $(6) || code=1; \
+	  $(if $(7),$(7) || code=1;) exit $$code
+endef
+
+# A case test runs every case of its list and fails at the end if any failed.
+run_cases = @fail=0; for name in $(1); do $(MAKE) -s case-$$name || fail=1; done; exit $$fail
+
+CASE_16QAM_ARGS := +tone_thr=$(CHAIN_TONE_THR)
+CASE_16QAM_MODEL := --tone-thr $(CHAIN_TONE_THR)
+
+.PHONY: $(addprefix test-,slip shift offset_edge offset_edge_n128 ppm1000 pdl45)
+.PHONY: $(addprefix case-,slip shift_64qam shift_qpsk offset_pos offset_neg offset_pos_n128 offset_neg_n128)
+.PHONY: $(addprefix case-,ppm1000 pdl45_3db pdl45_6db)
+
+# Quarter turns of the carrier one symbol after a pilot and at symbol 8,170,
+# both after LOCKED. The firmware sums SLIP_CNT and wants both slips counted.
+test-slip:
+	$(call run_cases,slip)
+
+case-slip:
+	$(call case_test,slip,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +lock_by=$(call lock_before,11) +slips_min=2,$(CASE_16QAM_MODEL),)
+
+# A symbol gained in superframe 9 and one lost in superframe 16, in LOCKED
+test-shift:
+	$(call run_cases,shift_64qam shift_qpsk)
+
+case-shift_64qam case-shift_qpsk: case-%:
+	$(call case_test,$*,$(TOP_FULL),$(NFFT),+lock_by=$(call lock_before,9),,)
+
+# The edge of the coarse estimator's range, +4.8 GHz and -4.8 GHz, with the
+# dispersion that a span of 8 symbols at N=32 carries, set by hand
+# (CD_SPAN 64). The N=128 variant takes the example channel's 48 symbols.
+test-offset_edge:
+	$(call run_cases,offset_pos offset_neg)
+
+case-offset_pos case-offset_neg: case-%:
+	$(call case_test,$*,$(TOP_FULL),$(NFFT),+cd_span=64 +lock_by=$(lock_budget),--cd-span 64,)
+
+test-offset_edge_n128:
+	$(call run_cases,offset_pos_n128 offset_neg_n128)
+
+case-offset_pos_n128 case-offset_neg_n128: case-%:
+	$(call case_test,$*,$(TOP_ACQ),$(ACQ_NFFT),+cd_span=384 +tone_thr=96 +lock_by=$(lock_budget),--cd-span 384 --tone-thr 96,)
+
+# ADC at +1,000 ppm. Besides the scoreboard's stream comparison, the LLR
+# beats that the AXI4-Stream monitor counted must equal the model's.
+test-ppm1000:
+	$(call run_cases,ppm1000)
+
+case-ppm1000:
+	$(call case_test,ppm1000,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +lock_by=$(lock_budget),$(CASE_16QAM_MODEL),,\
+	  python3 dv/top/beat_count.py --log $(call case_run,ppm1000)/sim.log --llr $(call case_run,ppm1000)/llr.txt)
+
+# 45-degree PDL axis at 3 dB and 6 dB, with recentering and the re-seed on
+# (EQ_CTRL = 3). The floating-point model's tool has no setting for EQ_CTRL,
+# so its bound on wrong LLRs comes from a run with both off.
+test-pdl45:
+	$(call run_cases,pdl45_3db pdl45_6db)
+
+case-pdl45_3db case-pdl45_6db: case-%:
+	$(call case_test,$*,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +eq_ctrl=3 +lock_by=$(lock_budget),$(CASE_16QAM_MODEL),)
+
+# A blind scan on noise, which has no clock tone: CD_SCAN must fail to SIGNAL
+# with cause CD_FAIL and start again, with every LLR erased.
+.PHONY: test-scan_noise
+
+test-scan_noise:
+	$(call top_make,$(MODEL_SO) $(BUILD)/fw/scan_noise.so $(TOP_FULL))
+	$(TOP_FULL) +fw=$(BUILD)/fw/scan_noise.so $(TOP_ARGS_full) +model=$(MODEL_SO) $(SB_ARGS) +max_clocks=100000

@@ -6,6 +6,8 @@ import os
 import subprocess
 import sys
 
+import numpy as np
+
 from common import BUILD, SPC, Checker, main_guard, read_status
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
@@ -22,7 +24,90 @@ CHANNEL = ["--snr-at-ber", "2e-2", "--margin", "3", "--cd", str(SPAN), "--dgd", 
            "--fo", "2e9", "--linewidth", "200e3", "--ppm", "500", "--clip", "0.01", "--seed", "11"]
 
 
-def run_one(checker, mod, superframes, check_llr, frm_checks):
+def read_symbols(path):
+    """Clock and symbols per polarization of a fixed-point stream dump of the standalone model."""
+    clocks, words = [], []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#"):
+                continue
+            fields = line.split()
+            clocks.append(int(fields[0]))
+            words.append(int(fields[3], 16))
+    values = np.array([[(w >> (10 * k)) & 0x3FF for k in range(4 * SPC)] for w in words], dtype=np.int64)
+    values[values >= 512] -= 1024
+    sym = (values[:, 0::2] + 1j * values[:, 1::2]).reshape(len(words), 2, SPC)
+    return np.array(clocks), sym.transpose(1, 0, 2).reshape(2, -1)
+
+
+def cpr_slips(vec, run, grid):
+    """Quadrant slips of the CPR output in LOCKED against the transmitted symbols.
+
+    Each LOCKED stretch is aligned with the transmitted stream by correlation
+    in blocks of 2,048 symbols, and the quadrant of the phase error, averaged
+    over 64 symbols, is followed. A slip is a change of that quadrant which
+    holds for the next 128 symbols, so a slip that is undone within 128
+    symbols counts once.
+    """
+    clocks, sym = read_symbols(os.path.join(run, "cpr.txt"))
+    rows = []
+    with open(os.path.join(vec, "truth.txt")) as handle:
+        for line in handle:
+            if not line.startswith("#"):
+                fields = line.split()
+                rows.append([int(v) for v in fields[3:7]])
+    levels = np.array(rows, dtype=np.int64) * grid
+    sent = np.stack([levels[:, 0] + 1j * levels[:, 1], levels[:, 2] + 1j * levels[:, 3]])
+    with open(os.path.join(run, "status.txt")) as handle:
+        status = [[int(v) for v in line.split()[:2]] for line in handle if not line.startswith("#")]
+    state = np.zeros(clocks.max() + 1, dtype=np.int64)
+    for clock, value in status:
+        state[clock:] = value
+    locked = np.repeat(state[clocks] == 9, SPC)
+    edges = np.flatnonzero(np.diff(np.concatenate([[0], locked.astype(int), [0]])))
+    block = 2048
+    size = 1 << int(np.ceil(np.log2(sent.shape[1] + block)))
+    spectra = np.fft.fft(sent, size, axis=1)
+    energy = np.mean(np.abs(sent[0]) ** 2)
+    result = []
+    for pol in range(2):
+        y = sym[pol]
+        slips, scored = 0, 0
+        for first, last in zip(edges[0::2], edges[1::2]):
+            start = first + 512
+            while start + block <= last:
+                part = y[start:start + block]
+                corr = np.fft.ifft(spectra * np.conj(np.fft.fft(part, size)), axis=1)
+                source, at = np.unravel_index(np.argmax(np.abs(corr)), corr.shape)
+                if np.abs(corr[source, at]) < 0.3 * np.linalg.norm(part) * np.sqrt(energy * block) or \
+                        at + block > sent.shape[1]:
+                    start += block
+                    continue
+                offset = at - start
+                end = start + block
+                while end + block <= last and end + offset + block <= sent.shape[1]:
+                    ahead = y[end:end + block]
+                    want = sent[source, end + offset:end + offset + block]
+                    if np.abs(np.sum(ahead * np.conj(want))) < 0.3 * np.linalg.norm(ahead) * np.linalg.norm(want):
+                        break
+                    end += block
+                error = y[start:end] * np.conj(sent[source, start + offset:end + offset])
+                total = np.cumsum(np.concatenate([[0], error]))
+                mean = total[64:] - total[:-64]
+                quadrant = np.round(np.angle(mean) / (np.pi / 2)).astype(np.int64) % 4
+                last_slip = -1000
+                for k in np.flatnonzero(np.diff(quadrant) != 0):
+                    held = quadrant[k + 1:k + 129]
+                    if k - last_slip > 128 and len(held) == 128 and np.all(held == held[0]):
+                        slips += 1
+                        last_slip = k
+                scored += end - start
+                start = end
+        result.append((slips, scored))
+    return result
+
+
+def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False):
     # each test has its own folder, because the tests that share a vector run side by side
     vec = os.path.join(BUILD, "model_test", checker.name, f"lock_{mod}_{superframes}")
     subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py"), "--mod", mod] + CHANNEL +
@@ -48,20 +133,29 @@ def run_one(checker, mod, superframes, check_llr, frm_checks):
     checker.check(f"{mod} locked", locked is not None and locked <= limit,
                   f"LOS clear at clock {clear}, LOCKED at {locked} ({symbols} symbols after LOS clear), "
                   f"limit {limit}, {len(states)} state changes, last state {states[-1] if states else None}")
+    if locked is not None and count_slips:
+        with open(os.path.join(vec, "header.json")) as handle:
+            grid = json.load(handle)["grid_step"]
+        (slips_x, symbols_x), (slips_y, symbols_y) = cpr_slips(vec, run, grid)
+        scored = symbols_x + symbols_y
+        rate = (slips_x + slips_y) / scored * 1e5 if scored else float("nan")
+        print(f"{mod} cpr slips in LOCKED: X {slips_x} in {symbols_x} symbols, Y {slips_y} in {symbols_y}, "
+              f"{rate:.1f} per 1e5 symbols")
     if locked is None or not check_llr:
         return
 
     with open(os.path.join(vec, "header.json")) as handle:
         header = json.load(handle)
     slot_bits = 2 * header["bits_per_dim"]
-    position, kind, labels = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
+    position, kind, labels, levels = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
     start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), SPC)
-    result = score(start, erased, llr, SPC, position, kind, labels, slot_bits)
+    result = score(start, erased, llr, SPC, position, kind, labels, slot_bits, levels)
     exits = sum(1 for a, b in zip(states, states[1:]) if a == 9 and b != 9)
     checker.check(f"{mod} llr", result["payload_bits"] > 0 and result["ber"] <= 2e-2 and result["unaligned"] == 0,
                   f"{result['payload_bits']} payload bits unerased, BER {result['ber']:.3e} "
                   f"(theory 2e-2 at 3 dB less SNR), wrong at full magnitude {result['wrong_full']}, "
-                  f"unerased without alignment {result['unaligned']}, LOCKED left {exits} times, "
+                  f"unerased without alignment {result['unaligned']}, wrong signs on turned or shifted runs "
+                  f"{result['slip_wrong']} of {result['slip_symbols']}, LOCKED left {exits} times, "
                   f"FRM checks {'on' if frm_checks else 'off'}, slips confirmed {slips}")
 
 
@@ -72,10 +166,11 @@ def main():
     parser.add_argument("--llr", action="store_true", help="also score the LLRs against truth.txt")
     parser.add_argument("--name", default="model_lock")
     parser.add_argument("--frm-checks", action="store_true", help="run the FRM known-symbol checks and slip correction")
+    parser.add_argument("--cpr-slips", action="store_true", help="also count the CPR's quadrant slips in LOCKED")
     args = parser.parse_args()
     checker = Checker(args.name)
     for mod in args.mods.split(","):
-        run_one(checker, mod, args.superframes, args.llr, args.frm_checks)
+        run_one(checker, mod, args.superframes, args.llr, args.frm_checks, args.cpr_slips)
     return checker.finish()
 
 

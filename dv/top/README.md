@@ -96,6 +96,21 @@ floating-point model has. It also fails on any unerased symbol outside a known
 frame alignment and on a payload BER above 2e-2, and, except in `top_chain`,
 where no unerased payload LLR came out.
 
+It also looks for slipped and misaligned symbols that were let out. For
+each polarization it walks the unerased symbols in output order and tries,
+over every window of 8 of them, the transmitted symbols turned by one, two
+or three quarter turns and taken one symbol early or late. A window whose
+LLR signs agree with such a variant in at least 85% of the bits, and with
+the transmitted symbols in at most 70%, is slipped or misaligned, and every
+LLR of it whose sign disagrees with `truth.txt` is counted. That count must
+be zero. LLRs of 0 carry no sign, so they count for neither side, and a
+window needs at least half of its LLRs nonzero, so that weak LLRs seldom fit
+a variant by chance. A run of fewer than 8 such symbols between correct ones
+can go unseen, and where nearly every LLR is 0, as in the known issue of the
+64QAM runs, the count has nothing to look at. With
+`--both-pols` the check also requires unerased payload and the BER limit on
+each polarization on its own.
+
 ## Stream checks
 
 | Check | Where |
@@ -112,8 +127,9 @@ where no unerased payload LLR came out.
 
 ## Tests
 
-Tests run at SPC=8 and NFFT=32, except `acq` and `los_relock`, which carry
-the example channel's dispersion and run at NFFT=128.
+Tests run at SPC=8 and NFFT=32, except `acq`, `los_relock` and
+`offset_edge_n128`, which carry the example channel's dispersion and run at
+NFFT=128.
 
 | Test | What it checks |
 |---|---|
@@ -122,17 +138,33 @@ the example channel's dispersion and run at NFFT=128.
 | `top_front` | The scoreboard on the FE to RSM streams and the control unit, with XQ two samples late and a second ACQ_START with beats in flight, at N=32. `top_front_n128` runs the same on a vector with the example channel's dispersion at N=128 and is a long test. |
 | `regs` | On both CI builds: the reset value and access type of every register (the size-dependent ones computed from SPC and NFFT), read-back of every RW field with undefined bits ignored, W1C, RC and WO behaviour, five back-to-back transfers that each complete three clocks after the one before, SNR_EST zero when latched before any superframe, every PSLVERR case with nothing changed, PRDATA zero on writes and errors, exactly one wait state per transfer, a write during reset that never completes, the first access after reset completing at R4, a one-clock reset, and the meeting cases that can be driven from the ports: counter read at an increment, W1C at an event, STATUS read at a state change, ACQ_STOP and ACQ_START at a timeout edge, and a shadow write after ACQ_START. SIGNAL timeouts with the ADC idle give the exact event edges. The clip counters are compared with the clipped codes that the ADC model sent. |
 | `reset` | From a random initial state (`+verilator+rand+reset+2`, seeded by SEED), a STATUS read set up in the clock in which the power-on reset ends, then six resets of one to four clocks at random points of running traffic. PREADY and TVALID low during reset, the first access after each reset (read or write) completing at R4, the sequencer back in IDLE with registers at reset values, and LLR beats flowing again. Every bound checker runs from the second rising edge after `rst_n` first falls, which is when the units have applied their reset, and never earlier. |
-| `fw_customer` | The customer's bring-up sequence compiled as written, on a 64QAM vector with 3 dB margin, 2 GHz offset, 200 kHz linewidth, 500 ppm and 1% clipping, no dispersion. It must reach LOCKED before the vector ends, then SNR_EST must be positive for both polarizations, CD_EST 0 (no scan and a zero span), SLIP_CNT 0 and FO_EST within 2,000 LSB (73 MHz) of the channel's offset. |
+| `fw_customer` | The customer's bring-up sequence compiled as written, on a 64QAM vector with 3 dB margin, 2 GHz offset, 200 kHz linewidth, 500 ppm and 1% clipping, no dispersion. It must reach LOCKED before the vector ends. The monitors read after the STATUS read that saw LOCKED, which latched them, are then checked against the control chapter's accuracy and the channel: FO_EST within 600 LSB (22 MHz) of the channel's offset, each half of SNR_EST a word of the formula (-13,263 to 12,321, so not the no-signal word), with no limit against the channel's Es/N0, which the chapter does not give, SLIP_CNT 0 because the channel has no phase jump, and CD_EST within 16 LSB (2 symbols, a scan win in the CDC chapter) of the span that `chan.py` applied, here 0. |
 | `seq` | ACQ_START to SIGNAL with cause NONE, zero input holding SIGNAL with LOS set, SIGNAL advancing on a settled signal, timeouts of 200 clocks falling back to SIGNAL with retries counted, ERR_TIMEOUT and the TIMEOUT interrupt, LOS in TIMING falling back to SIGNAL with cause LOS and the LOS interrupt on `irq`, and ACQ_STOP to IDLE with cause STOP. Every LLR must be erased throughout, and at least 100 LLR beats must have come out. |
-| `acq` | `make test TEST=acq VEC=<dir>` runs a `chan.py` vector through the top level with the customer's sequence (modulation from the vector), requires LOCKED within 2^19 symbols, and compares every unerased LLR with the transmitted bits, aligned by frame start. Without VEC the test makes the customer's example channel at 72 superframes. |
-| `los_relock` | `make test TEST=los_relock SEED=<n>` makes the example channel with a 4,000-symbol loss of signal in superframe 66 and the polarizations swapped on return, requires lock, the fall-back to SIGNAL, and relock within 2^19 symbols of LOS clearing, and checks the LLRs as `acq` does. |
+| `acq` | `make test TEST=acq VEC=<dir>` runs a `chan.py` vector through the top level with the customer's sequence (modulation from the vector), requires LOCKED within 2^19 symbols, and compares every unerased LLR with the transmitted bits, aligned by frame start. Without VEC the test makes the customer's example channel at 72 superframes. The scoreboard runs with `+sb_all` (`LONG_SB_ARGS`), so it reports the first mismatch of every stream and the run goes on to the end. |
+| `slip` | A 16QAM vector (1 GHz offset, +100 ppm, 5% idle ADC clocks) with the carrier turned by +90 degrees one symbol after the pilot at 3,264 of superframe 11 and by -90 degrees at symbol 8,170 of superframe 13, both after LOCKED (required by ADC beat 11,264, the start of superframe 11). The scoreboard, SLIP_CNT summed over the run at least 2, and the LLR check. |
+| `shift` | A symbol gained at 4,000 of superframe 9 and one lost at 2,000 of superframe 16 (`chan.py --shift`), for 64QAM and QPSK on the customer channel without dispersion, LOCKED required by ADC beat 9,216, the start of superframe 9. The scoreboard and the LLR check, which finds the misaligned symbols as those that fit the transmitted stream one symbol early or late. |
+| `offset_edge` | The customer channel with 8 symbols of dispersion, the largest span at N=32 (CD_SPAN 64, manual), DGD 2 and polarization rotation, at +4.8 GHz and at -4.8 GHz. LOCKED within the 2^19-symbol budget (ADC beat 65,536), then the scoreboard and the LLR check. The vectors are 24 superframes long to keep the test short, so a lock after superframe 24 fails here although the budget allows 64. `offset_edge_n128` runs the example channel's 48 symbols at N=128 (CD_SPAN 384) over 72 superframes, which covers the whole budget, and is a long test. |
+| `ppm1000` | A 16QAM vector of 14 superframes with the ADC 1,000 ppm fast, so the gearbox idles about once per thousand clocks. LOCKED must come before the vector ends. The scoreboard finds any sample lost or repeated, and `beat_count.py` then requires the LLR beats counted by the AXI4-Stream monitor and dumped to equal the model's, and the resampler to have produced fewer beats than the front end. |
+| `pdl45` | 16QAM with 3 dB and with 6 dB of PDL on an axis at 45 degrees, 16 superframes each, with recentering and the re-seed on (EQ_CTRL = 3, RESEED_CNT summed and printed). The floating-point bound comes from a run with EQ_CTRL = 0, because the model's standalone tool cannot set it. LOCKED within the 2^19-symbol budget and before the vector ends, the scoreboard, and the LLR check on each polarization. |
+| `los_relock` | `make test TEST=los_relock SEED=<n>` makes the example channel with a 4,000-symbol loss of signal in superframe 66 and the polarizations swapped on return, requires lock, the fall-back to SIGNAL, and relock within 2^19 symbols of LOS clearing, and checks the LLRs as `acq` does, with the scoreboard as in `acq`. |
+| `scan_noise` | The blind scan (CD_CTRL = CD_SCAN) on ADC noise, which has no clock tone, with the scoreboard: CD_SCAN must end in SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and start again, with every LLR erased. |
+
+## Channel cases
+
+The chan.py arguments of every vector that the tests make are kept in
+`dv/tests/cases/<case>.chan`, one case per file, with comment lines starting
+with `#`. The test adds `--spc` and `--out`, and for the older vectors also
+the seed and the length, and a vector is made again when its case file
+or `chan.py` changes. The tests with several cases (`shift`, `offset_edge`,
+`offset_edge_n128`, `pdl45`) run every case and fail at the end if one
+failed, each in its own `build/run_<case>/`.
 
 ## Long tests
 
-`acq`, `los_relock` and `top_front_n128` are in `LONG_TESTS` and are left
-out of the default test list. They are the only tests that need the NFFT=128
-build, and that build, the vector and the simulation together take longer
-than a CI run allows for one test. They run by name as shown below.
+`acq`, `los_relock`, `offset_edge_n128` and `top_front_n128` are in
+`LONG_TESTS` and are left out of the default test list. They are the only
+tests that need the NFFT=128 build, and that build, the vector and the
+simulation together take longer than a CI run allows for one test. They run by name as shown below.
 
 ## Running
 
@@ -169,10 +201,17 @@ while other builds ran, so the build times vary with the load.
 | `top_chain` with `+sb_all`, 9,315 clocks with the model | 5.1 s | 36.5 s |
 | `fw_customer` up to LOCKED, 15,530 clocks | 4.5 s | 51.1 s |
 | `dr4`, 49,176 clocks | 18.3 s | not measured |
+| `scan_noise`, whole test, 6,747 clocks with the model | 16.9 s | not measured |
+| `ppm1000`, whole test, 15,005 clocks with the model | 26.9 s | not measured |
+| `shift`, whole test, two cases of 22,367 clocks | 79.1 s | not measured |
+| `offset_edge`, whole test, two cases of 25,323 clocks | 142.0 s | not measured |
+| `pdl45`, whole test, two cases of 17,191 clocks | 165.6 s | not measured |
 
 The run figures are the Verilator models run with the arguments of the
 `make test` target named in the row, on the RTL as it stood when they were
-taken. Beside the simulation, `fw_customer` and `dr4` spend about 40 s and
+taken. The whole-test rows include making the vectors, the floating-point
+model and the LLR check, measured at a load of 12 to 25, and `slip` has no
+figure because its one run waited for a build. Beside the simulation, `fw_customer` and `dr4` spend about 40 s and
 34 s in the floating-point model and 50 s in `chan.py`. At -O0 a test is
 about ten times slower, so `fw_customer` would take over three minutes once
 the firmware runs to the end of its vector, and we keep -O1.
