@@ -50,7 +50,26 @@ puts $out "cells $cell_count"
 puts $out [format "area %.1f um2" $area_um2]
 puts $out $worst
 puts $out $worst_reg
-puts $out [format "tns %.1f ps" [sta::total_negative_slack_cmd max]]
+puts $out "tns [sta::format_time [sta::total_negative_slack_cmd max] 1] ps"
+
+# macros and block models, whose paths the register lines above may not show
+set macro_masters [dict create]
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    dict set macro_masters [[$inst getMaster] getName] 1
+  }
+}
+set macros {}
+foreach master [dict keys $macro_masters] {
+  lappend macros {*}[get_cells -hierarchical -filter "ref_name == $master" *]
+}
+if { [llength $macros] > 0 } {
+  puts $out "macros [llength $macros]"
+  puts $out [worst_line "worst from macros" -from $macros]
+  puts $out [worst_line "worst into macros" -to $macros]
+  puts $out [worst_line "worst into macros from registers" \
+               -from [all_registers -clock_pins] -to $macros]
+}
 close $out
 
 # paths in full, for the logic on them
@@ -60,3 +79,47 @@ report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -fields {fanout input} -digits 1 >> $report
 
 puts [exec head -9 $report]
+
+# Timing model and a pin-only LEF of this block, so that a larger unit can
+# instantiate it as a macro (SYN_BLOCKS). The LEF has no real geometry and
+# serves synthesis runs only.
+if { [info exists ::env(SYN_WRITE_MODEL)] && $::env(SYN_WRITE_MODEL) } {
+  set name $::env(DESIGN_NAME)
+  set model_lib $::env(RESULTS_DIR)/$name.lib
+  write_timing_model -scene WC -library_name ${name}_model -cell_name $name $model_lib
+
+  # The model writer leaves the semicolon off the area attribute.
+  set handle [open $model_lib r]
+  set text [read $handle]
+  close $handle
+  regsub -line {^(\s*area : [0-9.]+)\s*$} $text {\1;} text
+  set handle [open $model_lib w]
+  puts -nonewline $handle $text
+  close $handle
+
+  set side [format "%.3f" [expr { max(sqrt($area_um2), 1.0) }]]
+  set lef [open $::env(RESULTS_DIR)/$name.lef w]
+  puts $lef "VERSION 5.8 ;"
+  puts $lef {BUSBITCHARS "[]" ;}
+  puts $lef {DIVIDERCHAR "/" ;}
+  puts $lef "MACRO $name"
+  puts $lef "  CLASS BLOCK ;"
+  puts $lef "  ORIGIN 0 0 ;"
+  puts $lef "  SIZE $side BY $side ;"
+  foreach bterm [$block getBTerms] {
+    set pin [$bterm getName]
+    set use [expr { [$bterm getSigType] == "CLOCK" || $pin == "clk" ? "CLOCK" : "SIGNAL" }]
+    puts $lef "  PIN $pin"
+    puts $lef "    DIRECTION [string tolower [$bterm getIoType]] ;"
+    puts $lef "    USE $use ;"
+    puts $lef "    PORT"
+    puts $lef "      LAYER M2 ;"
+    puts $lef "        RECT 0 0 0.018 0.018 ;"
+    puts $lef "    END"
+    puts $lef "  END $pin"
+  }
+  puts $lef "END $name"
+  puts $lef "END LIBRARY"
+  close $lef
+  puts "model $model_lib"
+}

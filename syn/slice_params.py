@@ -50,8 +50,12 @@ def main():
         sys.exit(f"no instance {args.scope} in {args.top}")
     instance = json.loads(text)
     body = instance.get("body", {})
-    if instance.get("kind") != "Instance" or body.get("name") != args.module:
-        sys.exit(f"{args.scope} is not an instance of {args.module}")
+    if not isinstance(body, dict):
+        sys.exit(f"slang dumps {args.scope} as a reference to an identical instance; name the first one")
+    # A context wrapper (syn/context) takes the parameters of the module it wraps.
+    wrapped = args.module.removesuffix("_context")
+    if instance.get("kind") != "Instance" or body.get("name") != wrapped:
+        sys.exit(f"{args.scope} is not an instance of {wrapped}")
 
     pairs = []
     for member in body.get("members", []):

@@ -17,3 +17,10 @@ slice_mup_track = dvk_mup_track dvk_mup dvk_mup.u_centre.u_track
 slice_foe_ramp = dvk_foe_ramp_lane dvk_foe dvk_foe.g_lane[63].u_ramp
 slice_foe_lane = dvk_foe_lane dvk_foe dvk_foe.g_lane[0].g_pol[0].u_lane
 slice_cdc_coef_lane = dvk_cdc_coef_lane dvk_cdc dvk_cdc.g_comp.u_coef.g_lane[0].u_lane
+slice_ted_cordic = dvk_ted_cordic dvk_ted dvk_ted.u_cordic
+slice_ted_isqrt = dvk_ted_isqrt dvk_ted dvk_ted.u_isqrt
+
+# Context wrappers (syn/context) around a slice instance, with its parameters
+slice_fft_bfly_context = dvk_cdc_bfly_context dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly
+slice_cdc_cmul_context = dvk_cdc_cmul_context dvk_cdc dvk_cdc.g_comp.g_pol_comp[0].g_bin[0].u_cmul
+slice_mup_tap_context = dvk_mup_tap_context dvk_mup dvk_mup.g_filter[0].g_tap[0].u_tap
