@@ -37,19 +37,19 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 -include model/model.mk
 
 .PHONY: all check check-parallel lint lint-verilator lint-slang lint-format elab elab-full elab-min lint-product \
-  test test-list formal mutants synth pnr clean
+  test test-list test-list-slow test-prebuild formal mutants synth pnr clean
 
 all: check
 
-# Lint, elaboration and the proofs run beside the tests, each target's output
-# kept together, and the mutants run after them.
-CHECK_JOBS ?= 4
+# Lint, elaboration, the proofs and the mutants run beside the tests, each
+# target's output kept together.
+CHECK_JOBS ?= 5
+MUTANT_JOBS ?= 3
 
 check:
 	$(MAKE) -j$(CHECK_JOBS) --output-sync=target check-parallel
-	$(MAKE) mutants
 
-check-parallel: lint elab test formal
+check-parallel: lint elab test formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -98,11 +98,21 @@ test:
 test-list:
 	@echo $(UNIT_TESTS) $(filter-out $(if $(filter all,$(TEST)),$(LONG_TESTS)),$(TOP_TESTS))
 
+# Tests that take longest start first, and the two top-level builds start with
+# them, so that no runner slot waits on a build while short tests queue.
+SLOW_TESTS := cdc_scan top_front eq_latency cdc_os cpr ted eq frm_checks cdc_fft model_acq ctl_unit
+
+test-list-slow:
+	@echo $(SLOW_TESTS)
+
+test-prebuild:
+	$(call top_make,$(TOP_MIN) $(TOP_FULL) $(MODEL_SO) $(MODEL_TOOL))
+
 formal: $(addprefix formal-,$(FORMAL_TESTS))
 
 # deliberate test bugs of the units whose own tests pass, each on a copy
 mutants:
-	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --jobs $(MUTANT_JOBS)
 
 # OpenROAD flow on ASAP7, one unit or sub-module at a time (outside CI)
 FLOW_HOME ?= /opt/orfs/flow

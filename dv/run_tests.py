@@ -49,6 +49,16 @@ def main():
         subprocess.run(["make", "-s", "-f", "model/model.mk", f"BUILD={build}", "model-build"], check=True)
     passed, failed, known = [], [], []
 
+    # the slow tests go first, and the top-level builds start beside them
+    slow = subprocess.run(["make", "-s", "test-list-slow"], capture_output=True, text=True,
+                          check=True).stdout.split()
+    tests.sort(key=lambda name: slow.index(name) if name in slow else len(slow))
+    prebuild = None
+    if len(tests) > 1:
+        prebuild_log = os.path.join(build, "logs", "prebuild.log")
+        prebuild = subprocess.Popen(["make", "-s", "test-prebuild"], stdout=open(prebuild_log, "w"),
+                                    stderr=subprocess.STDOUT)
+
     def run(name):
         log_path = os.path.join(build, "logs", f"{name}.log")
         start = time.time()
@@ -82,6 +92,9 @@ def main():
                     print("    " + line)
             sys.stdout.flush()
 
+    if prebuild is not None and prebuild.wait() != 0:
+        failed.append("prebuild")
+        print(f"{'prebuild':28s} FAIL  {prebuild_log}")
     print(f"listed known issues that failed: {len(known)} {' '.join(known)}")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
