@@ -72,9 +72,12 @@ last column says so.
      - Training symbols are checked as known symbols too, so known symbols
        are never more than 32 apart. The delay line covers the reach-back
        plus the decision latency in whole beats.
-     - Slip handling is built in the FRM behind ``CHECKS`` (0 by default)
-       and modelled, but the two are not yet compared and the slip tests of
-       the test plan are not written.
+     - ``frm_checks`` compares the FRM with ``CHECKS`` = 1 against the
+       model clock by clock, with slips next to a pilot and at 8170, and
+       finds no unerased symbol off the transmitted frame. ``CHECKS`` stays 0
+       by default, because the phase search also slips and slips back between
+       two pilots, which no known-symbol check can see
+       (``model_lock_long_checks``).
    * - DR-6
      - After a one-symbol shift in LOCKED, pilot positions hold payload
        symbols that pass a quadrant test one time in four, and frame loss
@@ -84,9 +87,9 @@ last column says so.
        pilots by full decision for 16QAM and 64QAM. After a bad known symbol,
        erasure reaches back to the last good one and lasts until K known
        symbols in a row are good.
-     - Misalignment detection is built in the FRM behind ``CHECKS`` (0 by
-       default) and modelled, but the two are not yet compared and the shift
-       test is not written.
+     - ``frm_checks`` runs a gained and a lost symbol in LOCKED against the
+       model clock by clock and finds no unerased symbol off the transmitted
+       frame. ``CHECKS`` is 0 by default (see DR-5).
    * - DR-7
      - With a 45-degree polarization state and PDL, the re-seeded second row
        sits a symbol away from the first, so the X and Y words are found a
@@ -95,8 +98,10 @@ last column says so.
      - One frame offset per polarization, supporting ±8 symbols. The re-seed
        reverses about the first row's centroid.
      - ``frm`` checks offsets per polarization up to 8 symbols apart. The
-       re-seed is built, off by default and not yet modelled, and the PDL
-       corner test is not written.
+       re-seed is modelled and compared in ``eq`` with 3 dB and 6 dB of PDL
+       at 45 degrees. ``eq_reseed_delay`` shows the second row settling one
+       symbol from the first when the signal arrives 0.7 symbols late. The
+       re-seed is off by default.
    * - DR-8
      - By stage count the equalizer loop was 37 clocks, over the 32 required.
      - Serious
@@ -109,8 +114,10 @@ last column says so.
      - Serious
      - NFFT is its own parameter. P = 8 with N = 128 carries 56 symbols.
      - ``cdc_os`` runs at P = 8 with N = 128, and the reference model locks
-       on the example channel there (``model_lock``). ``acq`` at N = 128
-       needs the blind scan in the model and is not run.
+       on the example channel there (``model_lock``). At N = 128 the scan's
+       tone metric repeats every 76.8 symbols of span, so the example's 48
+       symbols have an alias inside the whole range and ``acq`` with the scan
+       misses its budget (``model_scan``, ``acq``).
    * - DR-10
      - The customer's firmware reads the monitors without latching them and
        would read stale values.
@@ -164,8 +171,8 @@ last column says so.
      - Symbols are released only after M later known symbols in a row are
        good, with M sized for chance matches, and after misalignment erasure
        lasts until the training word matches again.
-     - Built in the FRM behind ``CHECKS`` (0 by default) and modelled, not
-       yet compared, and the chance-match test is not written.
+     - ``frm_checks`` runs the 16QAM chance-match case against the model
+       with ``CHECKS`` = 1. ``CHECKS`` is 0 by default (see DR-5).
    * - R-3
      - In pilot-aided QPSK the CPR rotates by the phase of the pilot under
        test, so a payload symbol at a pilot position after a slip passes the

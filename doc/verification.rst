@@ -70,6 +70,19 @@ written says so.
      - unit
      - A bank swap never mixes coefficients within a beat.
      - see README
+   * - ``cdc_scan``, ``cdc_scan_span6``
+     - unit
+     - The CDC and TED wired as in the top, clock by clock against the
+       model through a blind scan: no dispersion with a restart and a second
+       scan, white noise giving cd_fail, and a +6-symbol channel, at N = 32.
+     - ``cdc_scan`` see README, ``cdc_scan_span6`` fails, listed as a known
+       issue
+   * - ``cdc_scan_n128``, ``model_scan``, ``cdc_os_floor``
+     - unit, model (by name)
+     - The scan at N = 128 on the example's +48 symbols, the model's scan on
+       20 seeds with offsets up to ±4.8 GHz at P = 64 and P = 8, and the
+       floating-point overlap-save floor at the span limit.
+     - ``model_scan`` fails at P = 8, listed as a known issue
    * - ``ted``
      - unit
      - Timing lock with an offset and +500 ppm, and at DGD = T/2 (R-1).
@@ -86,8 +99,16 @@ written says so.
    * - ``eq``
      - unit
      - MEQ/MUP convergence under a rotating Jones matrix with DGD for the
-       three modulations, and the MEQ filter bit for bit.
+       three modulations, and the MEQ filter bit for bit. With EQ_CTRL on:
+       the re-seed under 3 dB and 6 dB of PDL at 45 degrees, and recentering
+       both ways up to the offset limit under a ±3.3-symbol delay walk, every
+       output against the model.
      - see README
+   * - ``eq_reseed_delay``
+     - unit
+     - The re-seed with the signal 0.7 symbols late: both outputs must end
+       on different polarizations at the same delay.
+     - written, fails, listed as a known issue
    * - ``eq_latency``
      - unit
      - Equalizer loop latency at P = 64 and P = 8 (DR-8).
@@ -105,6 +126,14 @@ written says so.
      - All eight swap, conjugation and quadrant cases, ±1 quadrant per
        symbol ramps, per-polarization offsets up to 8 symbols (DR-7).
      - see README
+   * - ``frm_checks``
+     - unit
+     - The FRM with ``CHECKS`` = 1 against the model clock by clock, with the
+       CPR's turns emulated in the loop: slips next to a pilot and at 8170,
+       a gained and a lost symbol in LOCKED, a slip under erased pilots,
+       16QAM chance matches, a 64QAM slip and a resync. No unerased symbol
+       may be off the transmitted frame (DR-5, DR-6, R-2).
+     - see README
    * - ``dmp``
      - unit
      - LLRs for the three modulations, erasures, packing, noise variance with
@@ -112,7 +141,14 @@ written says so.
      - see README
    * - ``ctl_unit``
      - unit
-     - Registers, PSLVERR, meeting cases, sequencer transitions and timeouts.
+     - Registers, PSLVERR, meeting cases, sequencer transitions and timeouts,
+       snapshot capture at each tap point, with every read, PREADY, irq and
+       output replayed through the model clock by clock.
+     - see README
+   * - ``ctl_monitors``
+     - model (by name)
+     - FO_EST, SNR_EST and DGD_EST of the model on seven channel vectors
+       against the channel's truth and the control chapter's accuracy.
      - see README
    * - ``chan``
      - model
