@@ -133,6 +133,25 @@ beats (about eight beats at P=64), so a beat of 2P-1 samples arrives about
 every eight beats at P=64 and every 62 beats at P=8. The gearbox then idles
 for one clock once every 2P such beats, about once per thousand clocks.
 
+An overflow means that the timing word is wrong, not that the gearbox is too
+small. The held count grows by K with every arriving beat and falls by 2P
+with every output, so it follows the NCO's phase against the ADC's. With the
+step right, the count after an output stays about 2P or below whatever the
+ADC's rate in the range, and the margin of 2P is there for the loop's phase
+error and its transients.
+A step that stays Δs below the right one adds 2P·Δs/2^21 samples per beat and
+fills the margin in about 2^21/Δs beats. For example, a step of -1,350 when
+the ADC is +500 ppm fast (right step +1,048) makes one sample too many every
+55 beats at P=8, and the first overflow comes about 870 beats after the
+count leaves 2P. No capacity can absorb such a step, so the overflow is
+passed on and the timing loop has to correct the step.
+
+Only reset and ``acq_restart`` empty the gearbox, so it is still nearly full
+when the sequencer falls back to TIMING on an overflow. Once the step is
+right again at +500 ppm, the excess drains by one sample every
+1/(2P·0.0005) beats, which is 2,000 beats for the whole margin at any P.
+Until then a small negative phase step can overflow again.
+
 Latency and reset
 -----------------
 
@@ -155,5 +174,6 @@ Verification
 
 The gearbox has its own testbench (``gearbox``) with sequence-numbered samples
 at P=8 and P=4, a bound checker, and a SymbiYosys proof at P=4 with reduced
-sample width. The Farrow datapath and the position rule are checked bit for
-bit by the ``farrow`` test against a NumPy model written from this chapter.
+sample width. The Farrow datapath, the position rule, the timing FIFO and the
+gearbox inside the unit are checked bit for bit by the ``farrow`` test against
+the reference model, driven with the stimulus the RTL got.
