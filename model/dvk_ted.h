@@ -115,8 +115,12 @@ class Ted {
     previous_state_ = 0;
     loop_updates_.clear();
     metrics_.clear();
+    overflow_ = false;
     restart();
   }
+
+  // gb_overflow of the last stepped clock, cleared from the loop at that clock's end
+  void overflow(bool flag) { overflow_ = flag; }
 
   // acq_restart at the end of the last stepped clock: beats in flight give no error and no
   // metric, their words are still sent, and the beat in the input register carries on
@@ -149,6 +153,15 @@ class Ted {
     // the filter takes an error when seq_state allows it in the error's own clock
     for (auto& update : loop_updates_)
       if (update.clock - 3 == c) update.taken = running;
+
+    // after an overflow the loop restarts from zero, and errors up to the overflow clock are dropped
+    if (overflow_) {
+      for (auto& update : loop_updates_)
+        if (update.clock <= c + 2) update.taken = false;
+      integ_ = step_ = 0;
+      last_error_ = 0;
+      overflow_ = false;
+    }
 
     // loop filter updates that reach the word of this clock's bins
     while (!loop_updates_.empty() && loop_updates_.front().clock <= c) {
@@ -268,6 +281,7 @@ class Ted {
   int lock_count_ = 0;
   int64_t loss_clock_ = -1;
   int previous_state_ = 0;
+  bool overflow_ = false;
 };
 
 }  // namespace dvk

@@ -182,6 +182,7 @@ class Top {
     auto rsm = rsm_.step(cdc.beat, ted.word, restart);
     out.rsm = rsm.beat;
     out.gb_overflow = rsm.overflow;
+    ted_.overflow(rsm.overflow);
 
     auto taps = mup_.present();
     out.taps = taps.taps;

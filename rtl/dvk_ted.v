@@ -13,6 +13,7 @@ module dvk_ted #(
     acq_restart,
     seq_state,
     cfg_tone_thr,
+    gb_overflow,
     s_bin_valid,
     s_bin_data,
     s_bin_bank,
@@ -34,6 +35,7 @@ module dvk_ted #(
   input wire acq_restart;
   input wire [DVK_ST_W-1:0] seq_state;
   input wire [DVK_TONE_W-1:0] cfg_tone_thr;
+  input wire gb_overflow;
   input wire s_bin_valid;
   input wire [2 * NFFT * 2 * DVK_BIN_W-1:0] s_bin_data;
   input wire s_bin_bank;
@@ -472,6 +474,9 @@ module dvk_ted #(
   wire signed [NCO_W-1:0] move_long = ((step_nco * LANES_LONG) >>> 6) + ONE_SAMPLE;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A gearbox overflow proves the step wrong. We restart the filter from zero
+  // and drop the errors in flight, but the NCO phase and the words already
+  // formed from the old step carry on.
   always @(posedge clk) begin
     if (!rst_reg || !loop_run) begin
       lf_valid_reg <= 1'b0;
@@ -483,6 +488,16 @@ module dvk_ted #(
       adv_short_reg <= {(DVK_MU_W + 2) {1'b0}};
       adv_full_reg <= {(DVK_MU_W + 2) {1'b0}};
       adv_long_reg <= {(DVK_MU_W + 2) {1'b0}};
+    end else if (gb_overflow) begin
+      lf_valid_reg <= 1'b0;
+      lf_int_valid_reg <= 1'b0;
+      err_last_reg <= 16'sd0;
+      integ_reg <= {INT_W{1'b0}};
+      step_reg <= {DVK_STEP_W{1'b0}};
+      step_use_reg <= step_reg;
+      adv_short_reg <= move_short[DVK_MU_W+1:0];
+      adv_full_reg <= move_full[DVK_MU_W+1:0];
+      adv_long_reg <= move_long[DVK_MU_W+1:0];
     end else begin
       lf_valid_reg <= err_valid_reg;
       lf_int_valid_reg <= lf_valid_reg;

@@ -255,6 +255,7 @@ module dvk_top #(
       .acq_restart  (acq_restart),
       .seq_state    (seq_state),
       .cfg_tone_thr (cfg_tone_thr),
+      .gb_overflow  (gb_overflow),
       .s_bin_valid  (cdc_bin_valid),
       .s_bin_data   (cdc_bin_data),
       .s_bin_bank   (cdc_bin_bank),

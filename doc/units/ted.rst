@@ -17,6 +17,7 @@ Port                Dir  Meaning
 ==================  ===  ==================================================
 seq_state           in   sequencer state, the loop runs from TIMING on
 cfg_tone_thr        in   lock threshold for the tone metric
+gb_overflow         in   gearbox overflow of the resampler, one-clock pulse
 s_bin_*             in   2 x N bins, bank id and spectral offset
 m_tim_valid         out  one timing word per valid bins beat
 m_tim_mu            out  position of the beat's first output, u1.15 samples
@@ -172,6 +173,19 @@ NCO holds mu = 0. A fall-back from a later state to TIMING leaves i, s, e'
 and mu as they are, because the loop is usually still close to the right
 phase.
 
+A gearbox overflow is the exception. When ``gb_overflow`` is high in clock k
+while the loop runs, i, s and e' are cleared at the edge that ends clock k,
+so the timing word of bins presented in clock k+1 carries a step of 0. The
+errors of clocks k-2 to k (the clock of e in the latency table), which have
+not reached s yet, are dropped. The first error the loop takes after the
+clear is one of clock k+1 or later, with e' = 0. The NCO keeps mu, and the
+words of bins up to clock k keep the old step. We clear the loop because an
+overflow proves the step wrong. At the right step the gearbox never fills
+for an ADC 0 to +1,000 ppm fast, whereas the loop can settle on a false step
+(about -2,000 instead of +1,048 at +500 ppm) where its phase and difference
+terms cancel, and keeping it would make the sequencer's return to TIMING end
+in the same overflow again.
+
 Noise can move the error by more than half a sample from one beat to the
 next, and then d wraps and adds a step of the wrong sign to i. On the example
 channel at N=128 (QPSK, DGD of two symbols, 1 % clipping) such wraps are
@@ -244,7 +258,9 @@ output bit for bit against a clock-stepped model written from this chapter
 (with spectral offsets up to ±12,000, past the clamp, before the loop starts),
 and checks that the loop locks on a timing offset
 with the ADC +500 ppm fast, and with a DGD of T/2 at a 45-degree
-polarization state, where the plain X+Y sum vanishes.
+polarization state, where the plain X+Y sum vanishes. The testbench holds
+``gb_overflow`` low, because there is no resampler, so the clear on an
+overflow is compared with the model only in the top-level tests.
 
 From TIMING on, the test's state follows ``tim_lock`` two clocks late, as
 the sequencer would. The first lock leads to 200 clocks of EQ_CMA and a

@@ -80,6 +80,7 @@ module tb_cdc_scan;
       .acq_restart  (acq_restart),
       .seq_state    (seq_state),
       .cfg_tone_thr (cfg_tone_thr),
+      .gb_overflow  (1'b0),
       .s_bin_valid  (m_bin_valid),
       .s_bin_data   (m_bin_data),
       .s_bin_bank   (m_bin_bank),

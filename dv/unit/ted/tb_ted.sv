@@ -39,6 +39,7 @@ module tb_ted;
       .acq_restart  (acq_restart),
       .seq_state    (seq_state),
       .cfg_tone_thr (cfg_tone_thr),
+      .gb_overflow  (1'b0),
       .s_bin_valid  (s_bin_valid),
       .s_bin_data   (s_bin_data),
       .s_bin_bank   (s_bin_bank),
