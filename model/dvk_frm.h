@@ -88,6 +88,7 @@ class Frm {
     line_.clear();
     status_ = Status{};
     held_.clear();
+    aligned_clock_ = -1;
     slips_ = 0;
     counts_ = CheckCounts{};
   }
@@ -107,6 +108,32 @@ class Frm {
     decisions_[0].clear();
     decisions_[1].clear();
     last_served_ = 1;
+
+    // The output stage configuration clears in the restart clock as well, so
+    // the beat that the state machines took in that clock leaves unsynced.
+    if (clock_ > 0 && aligned_clock_ == clock_ - 1) {
+      const Fsm idle[2];
+      if (!checks_) {
+        outputs_.back().second = align(Status{}, idle);
+      } else {
+        Entry entry;
+        entry.beat = align(Status{}, idle, &entry);
+        held_.back() = entry;
+        if (released_)
+          for (auto& e : outputs_.back().second.erase) e = 1;
+      }
+    }
+
+    // status registers reset from the next clock, but a frequency request
+    // raised before the restart still leaves
+    Status fresh;
+    for (const auto& s : statuses_)
+      if (s.first == clock_ && s.second.fcorr_clock == clock_) {
+        fresh.fcorr_clock = clock_;
+        fresh.fcorr_sign = s.second.fcorr_sign;
+      }
+    statuses_.clear();
+    statuses_.push_back({clock_, fresh});
   }
 
   // release window, allowed failures and clear threshold of the checks; 3 is checked as QPSK
@@ -145,16 +172,24 @@ class Frm {
   FrameOut<V> step(const SymbolBeat<V>& in, int mode, int seq_state) {
     const int64_t c = clock_;
     const bool running = seq_state == 7 || seq_state == 8 || seq_state == 9;
+
+    // The output stage reads registers one clock behind the state machines, so
+    // a beat in the clock that leaves the frame states still sees the old state.
+    const Fsm seen[2] = {fsm_[0], fsm_[1]};
     if (!running) {
       for (auto& f : fsm_) f = Fsm{};
       holdoff_ = 0;
     }
 
     // correlator and state machines at the end of clock t + 7, output stage right after
+    bool processed = false;
     while (!queue_.empty() && queue_.front().clock + FRM_FSM == c) {
-      process(queue_.front(), running, c);
+      process(queue_.front(), running, c, seen);
       queue_.pop_front();
+      processed = true;
     }
+    // the status registers follow the cleared state machines without a beat as well
+    if (!running && !processed) statuses_.push_back({c + 2, derive(fsm_)});
     if (in.valid) queue_.push_back({c, in, mode});
 
     FrameOut<V> out;
@@ -261,15 +296,15 @@ class Frm {
     return result;
   }
 
-  void process(const Input& input, bool running, int64_t c) {
+  void process(const Input& input, bool running, int64_t c, const Fsm* seen) {
     const SymbolBeat<V>& beat = input.beat;
     const int beats = SF_LEN / spc_;
     Hit hits[2] = {correlate(0, beat), correlate(1, beat)};
     const bool warm = seen_ >= warmup_;
     ++seen_;
 
-    const Status before = derive();
-    const Fsm fsm_before[2] = {fsm_[0], fsm_[1]};
+    const Status before = derive(seen);
+    const Fsm fsm_before[2] = {seen[0], seen[1]};
     bool was_sync = before.sync;
     bool lost = false;
     if (running && warm) {
@@ -325,7 +360,7 @@ class Frm {
     }
 
     // registered status one clock after the state machines
-    Status next = derive();
+    Status next = derive(fsm_);
     next.loss_clock = (lost && was_sync) ? c + 2 : -1;
     next.fcorr_clock = fcorr ? c + 2 : -1;
     next.fcorr_sign = fcorr_sign;
@@ -334,6 +369,8 @@ class Frm {
     // the output stage reads registers that hold the state left by the earlier beats
     line_.push_back(input);
     while (int(line_.size()) > depth_) line_.pop_front();
+    aligned_clock_ = c;
+    released_ = false;
     if (!checks_) {
       outputs_.push_back({input.clock + FRM_LATENCY, align(before, fsm_before)});
       return;
@@ -345,27 +382,28 @@ class Frm {
     if (int(held_.size()) > hold_) {
       outputs_.push_back({input.clock + FRM_CHECK_LATENCY, release(held_.front(), entry)});
       held_.pop_front();
+      released_ = true;
     }
   }
 
-  Status derive() const {
+  Status derive(const Fsm* fsm) const {
     Status s;
     int word[2], out_search[2];
     for (int p = 0; p < 2; ++p) {
-      word[p] = fsm_[p].hyp / 2;
-      out_search[p] = fsm_[p].state == SEARCH;
-      s.offset[p] = fsm_[p].offset;
-      if (fsm_[p].hyp & 1) s.conj |= 1 << p;
+      word[p] = fsm[p].hyp / 2;
+      out_search[p] = fsm[p].state == SEARCH;
+      s.offset[p] = fsm[p].offset;
+      if (fsm[p].hyp & 1) s.conj |= 1 << p;
     }
     s.swap = (!out_search[0] && word[0] == 1) || (out_search[0] && !out_search[1] && word[1] == 0);
     for (int p = 0; p < 2; ++p) {
       int want = (p == int(s.swap)) ? 0 : 1;
-      if (fsm_[p].state == SYNC && word[p] == want) s.sync_bits |= 1 << p;
+      if (fsm[p].state == SYNC && word[p] == want) s.sync_bits |= 1 << p;
     }
     s.degen = !out_search[0] && !out_search[1] && word[0] == word[1];
-    int distance = std::abs(fsm_[0].offset - fsm_[1].offset);
+    int distance = std::abs(fsm[0].offset - fsm[1].offset);
     distance = std::min(distance, SF_LEN - distance);
-    s.sync = fsm_[0].state == SYNC && fsm_[1].state == SYNC && word[0] != word[1] && distance <= 8;
+    s.sync = fsm[0].state == SYNC && fsm[1].state == SYNC && word[0] != word[1] && distance <= 8;
     return s;
   }
 
@@ -770,6 +808,8 @@ class Frm {
   std::vector<std::array<int, 2>> train_[2], pilot_[2];
   int word_q_[2][TRAIN_LEN];
   int64_t clock_ = 0;
+  int64_t aligned_clock_ = -1;
+  bool released_ = false;
   Fsm fsm_[2];
   std::deque<int> window_[2];
   int64_t seen_ = 0;

@@ -234,6 +234,19 @@ Beats are never dropped by ``acq_restart``. Leaving the frame states has the
 same effect on the state machines and the hold-off as soon as the state
 machines see it, one clock after ``seq_state`` changes at the earliest.
 
+The two differ at the output stage. When the state machines see a state other
+than FRAME, EQ_DD and LOCKED in clock c, they ignore the beat presented at
+clock c-7, but that beat still leaves with the configuration left by the beats
+before it, like any other beat. If the frame was in sync, it leaves aligned
+and unerased, and ``frm_sync`` stays 1 up to clock c+1. The beats presented
+from clock c-6 on are erased until sync is found again. ``acq_restart`` in
+clock c clears the output stage configuration and the status outputs at the
+same edge as the state machines, so the beat presented at clock c-7 already
+leaves erased and ``frm_sync`` is 0 from clock c+1. A frequency request raised
+by the beat before still leaves in clock c+1. The sequencer raises
+``acq_restart`` in the clock that first shows SIGNAL, so after ACQ_START the
+restart rule decides.
+
 The delay line and the correlator windows are not reset. Before sync the
 output data may be undefined, but it is erased, and sync needs two training
 words, so the delay line has filled long before.
@@ -243,8 +256,8 @@ Known-symbol checks
 
 The checks, the slip correction and the hold are built in ``dvk_frm_check``
 and ``dvk_frm_hold`` and are switched in by the parameter CHECKS of
-``dvk_frm``. With CHECKS = 0, the default, the unit behaves as the sections
-above describe, ``frm_slip`` is 0 and no slip request is sent. ``frm_slip``
+``dvk_frm``, which is 1 by default. With CHECKS = 0 the unit behaves as the
+sections above describe, ``frm_slip`` is 0 and no slip request is sent. ``frm_slip``
 is one bit for now, the OR of both polarizations, so two slips confirmed in
 one clock are counted once.
 

@@ -16,6 +16,8 @@ D16 = 57
 LATENCY = 11
 STATUS_DELAY = 9
 ST_FRAME = 7
+ST_SIGNAL = 1
+ST_TIMING = 3
 
 
 def lfsr_bits(seed, count):
@@ -67,7 +69,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     stim, segments = [], [[]]
     beats_at, modes, txs, names = [], [], [], []
-    summary = dict(sync_beats=0, unerased_checked=0, fcorr=[], loss=0, degen=0, scenarios=0)
+    summary = dict(sync_beats=0, unerased_checked=0, fcorr=[], loss=0, degen=0, scenarios=0, left_aligned=0)
     idle_lanes = " ".join(["0 0"] * (2 * spc))
 
     def idle(count, rst=0, seq=ST_FRAME):
@@ -76,8 +78,11 @@ def main():
             segments[-1].append(f"0 0 0 0 0 {seq} {idle_lanes}")
 
     def scenario(name, swap, conj, rot, offsets, ramp=0, superframes=2.5, suspect_rate=0.02,
-                 pilot_rate=0.1, degenerate=False, kill_training_from=None, flips=0, noise=6.0):
-        """Run one acquisition from reset; offsets are the CPR output frame offsets."""
+                 pilot_rate=0.1, degenerate=False, kill_training_from=None, flips=0, noise=6.0,
+                 leave=(), restarts=()):
+        """Run one acquisition from reset; offsets are the CPR output frame offsets.
+        leave: (beat, count, state) runs of beats presented in another sequencer state;
+        restarts: (beat, state) beats presented with acq_restart in that state."""
         idle(16)
         segments.append([])
         idle(4, rst=1)
@@ -107,8 +112,16 @@ def main():
         beats = total // spc
         expect_pos = None
         for b in range(beats):
-            if rng.random() < 0.08:
-                idle(int(rng.integers(1, 3)))
+            seq = ST_FRAME
+            for first, count, state in leave:
+                if first <= b < first + count:
+                    seq = state
+            acq = 0
+            for at, state in restarts:
+                if b == at:
+                    seq, acq = state, 1
+            if rng.random() < 0.08 and not acq:
+                idle(int(rng.integers(1, 3)), seq=seq)
             data = np.zeros((2, spc, 2), dtype=np.int64)
             for p in range(2):
                 data[p, :, 0] = streams[p][0][b * spc:(b + 1) * spc]
@@ -120,10 +133,10 @@ def main():
             for idx in range(2 * spc):
                 i, q = data[idx // spc, idx % spc]
                 word |= ((int(i) & 0x3FF) | ((int(q) & 0x3FF) << 10)) << (20 * idx)
-            stim.append(f"0 1 {ST_FRAME} {beat_no} {suspect} {mode} {word:x} 0")
+            stim.append(f"0 1 {seq} {beat_no} {suspect} {mode} {word:x} {acq}")
             lanes = " ".join(f"{int(data[idx // spc, idx % spc, 0])} {int(data[idx // spc, idx % spc, 1])}"
                              for idx in range(2 * spc))
-            segments[-1].append(f"0 1 {beat_no} {suspect} {mode} {ST_FRAME} {lanes}")
+            segments[-1].append(f"{acq} 1 {beat_no} {suspect} {mode} {seq} {lanes}")
             beats_at.append(len(stim) - 1)
             modes.append(mode)
             clean = ramp == 0 and not degenerate and kill_training_from is None and not flips
@@ -151,6 +164,14 @@ def main():
     scenario("ramp_minus", 1, (1, 0), (2, 0), [5000, 4996], ramp=-1, superframes=2.3, suspect_rate=0.0)
     scenario("loss", 0, (0, 0), (1, 1), [300, 302], superframes=5.3, kill_training_from=2)
     scenario("degenerate", 0, (0, 0), (0, 0), [700, 700], superframes=2.3, degenerate=True)
+    # Leaving the frame states and acq_restart while in sync. The beat that the
+    # state machines take in the clock they see it still leaves aligned after a
+    # leave and erased after a restart. A restart comes in SIGNAL, as ACQ_START
+    # gives it, and in FRAME.
+    scenario("leave", 1, (0, 1), (1, 3), [2000, 2004], superframes=4.3, suspect_rate=0.0,
+             leave=((int(2.2 * bpf), 3, ST_TIMING), (int(4.2 * bpf), 1, ST_SIGNAL)))
+    scenario("restart", 0, (1, 0), (3, 0), [6000, 5995], superframes=4.3, suspect_rate=0.0,
+             restarts=((int(2.2 * bpf), ST_FRAME), (int(4.2 * bpf), ST_SIGNAL)))
     idle(20)
 
     os.makedirs(args.out, exist_ok=True)
@@ -185,6 +206,8 @@ def main():
         summary["loss"] += loss
         summary["degen"] += degen
         summary["sync_beats"] += sync
+        if names[number] == "leave" and not sync and not out["erase"].all():
+            summary["left_aligned"] += 1
 
         # the aligned output must be the transmitted frame itself, where every source beat was blind
         if txs[number] is None or names[number] not in first_start:
@@ -230,8 +253,8 @@ def main():
     print(f"frm vectors from the reference model: {len(stim)} clocks, {len(outs)} beats, {summary['scenarios']} scenarios, "
           f"{summary['sync_beats']} beats in sync, {summary['unerased_checked']} unerased symbols "
           f"matched the transmitted frame, corrections {summary['fcorr']}, losses {summary['loss']}, "
-          f"degenerate beats {summary['degen']}")
-    if summary["loss"] != 1 or summary["degen"] == 0 or summary["sync_beats"] == 0:
+          f"degenerate beats {summary['degen']}, beats aligned after leaving the frame states {summary['left_aligned']}")
+    if summary["loss"] != 1 or summary["degen"] == 0 or summary["sync_beats"] == 0 or summary["left_aligned"] == 0:
         raise SystemExit("FAIL frm: scenario outcome in the reference model not as intended")
 
 
