@@ -18,7 +18,7 @@ static int usage() {
   std::fprintf(stderr,
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
                "                 [--los-level L] [--cd-span EIGHTHS] [--cd-mode M] [--cd-range R] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
-               "                 [--frm-checks] [--eq-ctrl V] [--float] [--monitors FILE]\n");
+               "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--float] [--monitors FILE]\n");
   return 2;
 }
 
@@ -216,6 +216,7 @@ int main(int argc, char** argv) {
     else if (arg == "--cd-range" && i + 1 < argc) config.cd_range = std::atoi(argv[++i]);
     else if (arg == "--no-cdc") config.cdc_en = false;
     else if (arg == "--frm-checks") config.frm_checks = true;
+    else if (arg == "--no-frm-checks") config.frm_checks = false;
     else if (arg == "--skew" && i + 4 < argc) for (int t = 0; t < 4; ++t) config.skew[t] = std::atoi(argv[++i]);
     else if (arg == "--float") use_float = true;
     else if (arg == "--no-firmware") use_firmware = false;

@@ -20,7 +20,7 @@ struct Config {
   bool cdc_en = true;
   bool qam64_en = true;
   bool snap_en = true;
-  bool frm_checks = false;  // FRM known-symbol checks, slip correction and hold (CHECKS)
+  bool frm_checks = true;   // FRM known-symbol checks, slip correction and hold (CHECKS)
   int mod = MOD_16QAM;
   int skew[4] = {0, 0, 0, 0};
   int los_level = 64;

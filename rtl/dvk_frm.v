@@ -4,7 +4,7 @@
 // to hand the DMP aligned symbols with erasure, known-symbol and start flags.
 module dvk_frm #(
     parameter integer SPC = 8,
-    parameter integer CHECKS = 0
+    parameter integer CHECKS = 1
 ) (
     clk,
     rst_n,

@@ -116,7 +116,7 @@ def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False)
     run = vec + "_model"
     run += "_checks" if frm_checks else ""
     model = subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(NFFT),
-                            "--mod", str(MODS[mod]), "--cd-span", str(8 * SPAN)] + (["--frm-checks"] if frm_checks else []),
+                            "--mod", str(MODS[mod]), "--cd-span", str(8 * SPAN)] + (["--frm-checks"] if frm_checks else ["--no-frm-checks"]),
                            check=True, stdout=subprocess.PIPE, text=True)
     slips = next((line.split("frm slips ")[1].split()[0] for line in model.stdout.splitlines() if "frm slips " in line), None)
     if slips is None:

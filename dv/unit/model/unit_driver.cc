@@ -580,6 +580,8 @@ int main(int argc, char** argv) {
   if (argc < 6) return usage();
   std::string unit = argv[1];
   Config config;
+  // the frm unit test builds CHECKS = 0; frm_checks has a driver of its own
+  config.frm_checks = false;
   config.spc = std::atoi(argv[2]);
   config.mod = std::atoi(argv[3]);
   bool use_float = false;
