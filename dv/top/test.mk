@@ -1,7 +1,7 @@
 # Top-level tests: make test TEST=<name>
 
 TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
-TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise
+TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
@@ -221,14 +221,14 @@ case_run = $(BUILD)/run_$(1)
 $(BUILD)/vec_case_%_p$(SPC)/header.json: $(CASES)/%.chan model/chan.py
 	$(CHAN) $(call case_args,$*) --spc $(SPC) --out $(dir $@)
 
-# case_test CASE BINARY NFFT FIRMWARE_ARGS MODEL_OPTIONS CHECK_OPTIONS [EXTRA_CHECK]
+# case_test CASE BINARY NFFT FIRMWARE_ARGS MODEL_OPTIONS CHECK_OPTIONS [EXTRA_CHECK] [FEATURES]
 # The LLR check runs even when the simulation failed, so that a failing run
 # still reports its slipped and misaligned symbols. The run's output is kept
 # in sim.log for checks that read the scoreboard's summary.
 define case_test
 $(call top_make,$(call case_vec,$(1))/header.json $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/chain.so $(2))
 	@mkdir -p $(call case_run,$(1))
-	$(2) +fw=$(BUILD)/fw/chain.so +spc=$(SPC) +nfft=$(3) +cdc=1 +qam64=1 +snap=1 +model=$(MODEL_SO) \
+	$(2) +fw=$(BUILD)/fw/chain.so +spc=$(SPC) +nfft=$(3) $(or $(8),+cdc=1 +qam64=1 +snap=1) +model=$(MODEL_SO) \
 	  +vec=$(call case_vec,$(1))/adc.txt +mod=$(call vec_mod,$(call case_vec,$(1))) \
 	  +llr_dump=$(call case_run,$(1))/llr.txt $(4) $(SB_ARGS) \
 	  +max_clocks=$$(( $(call vec_clocks,$(call case_vec,$(1))) + 2000 )) > $(call case_run,$(1))/sim.log 2>&1; \
@@ -248,7 +248,7 @@ CASE_16QAM_MODEL := --tone-thr $(CHAIN_TONE_THR)
 
 .PHONY: $(addprefix test-,slip shift offset_edge offset_edge_n128 ppm1000 pdl45)
 .PHONY: $(addprefix case-,slip shift_64qam shift_qpsk offset_pos offset_neg offset_pos_n128 offset_neg_n128)
-.PHONY: $(addprefix case-,ppm1000 pdl45_3db pdl45_6db)
+.PHONY: $(addprefix case-,ppm1000 pdl45_3db pdl45_6db min_16qam min_qpsk) test-min_chain
 
 # Quarter turns of the carrier one symbol after a pilot and at symbol 8,170,
 # both after LOCKED. The firmware sums SLIP_CNT and wants both slips counted.
@@ -290,13 +290,21 @@ case-ppm1000:
 	  python3 dv/top/beat_count.py --log $(call case_run,ppm1000)/sim.log --llr $(call case_run,ppm1000)/llr.txt)
 
 # 45-degree PDL axis at 3 dB and 6 dB, with recentering and the re-seed on
-# (EQ_CTRL = 3). The floating-point model's tool has no setting for EQ_CTRL,
-# so its bound on wrong LLRs comes from a run with both off.
+# (EQ_CTRL = 3) in the design and in the floating-point model.
 test-pdl45:
 	$(call run_cases,pdl45_3db pdl45_6db)
 
 case-pdl45_3db case-pdl45_6db: case-%:
-	$(call case_test,$*,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +eq_ctrl=3 +lock_by=$(lock_budget),$(CASE_16QAM_MODEL),)
+	$(call case_test,$*,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +eq_ctrl=3 +lock_by=$(lock_budget),$(CASE_16QAM_MODEL) --eq-ctrl 3,)
+
+# The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
+# dispersion to LOCKED, with the scoreboard's model in the same build.
+test-min_chain:
+	$(call run_cases,min_16qam min_qpsk)
+
+case-min_16qam case-min_qpsk: case-%:
+	$(call case_test,$*,$(TOP_MIN),$(NFFT),$(CASE_16QAM_ARGS) +lock_by=$(lock_budget),$(CASE_16QAM_MODEL) --no-cdc,,,\
+	  +cdc=0 +qam64=0 +snap=0)
 
 # A blind scan on noise, which has no clock tone: CD_SCAN must fail to SIGNAL
 # with cause CD_FAIL and start again, with every LLR erased.
