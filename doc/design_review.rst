@@ -38,9 +38,10 @@ last column says so.
      - Serious
      - A spectral offset tracker on the CDC bins centres the timing detector's
        bins and shifts the bank delay.
-     - Offset tracking is covered at unit level by ``cdc_os`` at ±Rs/8. The
-       top-level acquisition at +4.8 GHz and -4.8 GHz with dispersion does
-       not exist yet.
+     - Offset tracking is covered at unit level by ``cdc_os`` at ±Rs/8.
+       ``offset_edge`` (8 symbols, N = 32) and ``offset_edge_n128`` (48
+       symbols) acquire at +4.8 GHz and -4.8 GHz with the design equal to the
+       model; both fail on the LLR check.
    * - DR-3
      - The pilot-aided phase recovery knew only the pilot positions. With
        swapped or conjugated outputs it compares against the wrong pilots and
@@ -74,10 +75,10 @@ last column says so.
        plus the decision latency in whole beats.
      - ``frm_checks`` compares the FRM with ``CHECKS`` = 1 against the
        model clock by clock, with slips next to a pilot and at 8170, and
-       finds no unerased symbol off the transmitted frame. ``CHECKS`` stays 0
-       by default, because the phase search also slips and slips back between
-       two pilots, which no known-symbol check can see
-       (``model_lock_long_checks``).
+       finds no unerased symbol off the transmitted frame. ``CHECKS`` is 1 by
+       default. At the top level ``slip`` still finds a few unerased symbols,
+       because the phase search also slips and slips back between two pilots,
+       which no known-symbol check can see.
    * - DR-6
      - After a one-symbol shift in LOCKED, pilot positions hold payload
        symbols that pass a quadrant test one time in four, and frame loss
@@ -89,7 +90,7 @@ last column says so.
        symbols in a row are good.
      - ``frm_checks`` runs a gained and a lost symbol in LOCKED against the
        model clock by clock and finds no unerased symbol off the transmitted
-       frame. ``CHECKS`` is 0 by default (see DR-5).
+       frame. The top-level ``shift`` test runs it in the assembled chain.
    * - DR-7
      - With a 45-degree polarization state and PDL, the re-seeded second row
        sits a symbol away from the first, so the X and Y words are found a
@@ -124,8 +125,9 @@ last column says so.
      - Minor
      - Every STATUS read also latches the monitor set.
      - ``regs`` checks the latch on a STATUS read. ``fw_customer`` runs the
-       sequence as written and reaches LOCKED, but fails on the SNR and
-       offset values it then reads.
+       sequence as written, reaches LOCKED and reads FO_EST within its
+       accuracy, but fails on SNR_EST, because the 64QAM equalizer output
+       carries almost no signal after LOCKED.
    * - DR-11
      - Unreset history feeds loop integrators on the first beat after reset,
        so runs from a random initial state and the netlist run from X fail.
@@ -172,7 +174,7 @@ last column says so.
        good, with M sized for chance matches, and after misalignment erasure
        lasts until the training word matches again.
      - ``frm_checks`` runs the 16QAM chance-match case against the model
-       with ``CHECKS`` = 1. ``CHECKS`` is 0 by default (see DR-5).
+       with ``CHECKS`` = 1, the default.
    * - R-3
      - In pilot-aided QPSK the CPR rotates by the phase of the pilot under
        test, so a payload symbol at a pilot position after a slip passes the

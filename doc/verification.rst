@@ -124,7 +124,9 @@ written says so.
    * - ``frm``
      - unit
      - All eight swap, conjugation and quadrant cases, ±1 quadrant per
-       symbol ramps, per-polarization offsets up to 8 symbols (DR-7).
+       symbol ramps, per-polarization offsets up to 8 symbols (DR-7), and a
+       leave from the frame states and an acq_restart while in sync, with
+       ``CHECKS`` = 0.
      - see README
    * - ``frm_checks``
      - unit
@@ -222,6 +224,12 @@ written says so.
      - Pilot-aided phase recovery with swapped and with conjugated outputs
        (DR-3), and a one-symbol shift in pilot-aided QPSK (R-3).
      - planned, needs the pilot-aided mode
+   * - ``min_chain``
+     - top
+     - The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
+       dispersion to LOCKED within the budget, with the scoreboard's model in
+       the same build, and the LLRs checked against the transmitted bits.
+     - written, fails on the LLR check, listed as a known issue
    * - ``pdl45``
      - top
      - 45-degree PDL axis at 3 dB and 6 dB: LOCKED, and both polarizations'

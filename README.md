@@ -25,16 +25,17 @@ specification is in `doc/`.
 | `dvk_ted` | Godard detector over all four polarization products (determinant), PI loop with a frequency term, NCO, tone metric, lock and loss |
 | `dvk_rsm` | Cubic Farrow interpolator and gearbox for an ADC 0 to +1,000 ppm fast, overflow by whole symbols |
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
-| `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, beat store behind a one-read one-write RAM wrapper; tap-centroid recentering and the singular-row re-seed are built but off by default (EQ_CTRL) |
+| `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, beat store behind a one-read one-write RAM wrapper, tap-centroid recentering and the singular-row re-seed (both off by default, EQ_CTRL) |
 | `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop with a trend term, parallel derotation, ±Rs/4 correction |
 | `dvk_cpr` | Blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM |
-| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction, release rule and hold delay line are built behind the parameter `CHECKS`, which is 0 by default |
+| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction, release rule and hold delay line (parameter `CHECKS`, 1 by default) |
 | `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots, reciprocal by table, AXI4-Stream output |
 | `dvk_ctl` | APB3 with shadowed registers, sequencer with timeouts and fall-backs, interrupts, SNR, offset, dispersion, DGD, slip, retry, re-seed and clip monitors, 4,096-symbol snapshot buffer from the FE, MEQ or CPR tap |
 
 Not built yet: the pilot-aided phase recovery (specified in the CPR
-chapter). The FRM checks, recentering and the re-seed are built but switched
-off until they are compared with the reference model (see known issues).
+chapter). Recentering and the re-seed are built and compared with the
+reference model in the equalizer test, but are off by default until a
+top-level run shows them right (see known issues).
 
 ## Layout
 
@@ -81,44 +82,60 @@ of the requirements have not been met (see known issues).
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 9,305 clocks through LOCKED (16QAM, N=32) |
-| `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48): LOCKED 41,160, 57,552 and 57,552 symbols after LOS clears for QPSK, 16QAM and 64QAM, against the 2^19 budget; LLR bit error rate 0.25, 0.48 and 0.50 (fails) |
-| `make test TEST=model_lock_long_checks` | The same with the FRM checks on: LLR bit error rate 7.1e-3 for QPSK and 1.95e-2 for 16QAM on the 12% and 14% of payload bits left unerased, 53 and 98 slips corrected, 36 wrong 16QAM LLRs at full magnitude, every 64QAM bit erased (fails) |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 9,315 clocks through LOCKED (16QAM, N=32); the LLR check after LOCKED fails |
+| `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48): LOCKED 41,160, 57,552 and 57,552 symbols after LOS clears for QPSK, 16QAM and 64QAM, against the 2^19 budget; LLR bit error rate 8.6e-2, 0.26 and 0.50 (fails) |
+| `make test TEST=model_lock_long_checks` | The same with the FRM checks on: LLR bit error rate 6.07e-3 for QPSK on 1.02 million and 1.65e-2 for 16QAM on 3.13 million unerased payload bits, 16 and 39 wrong LLRs at full magnitude, no 64QAM slot released (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 8,342 (16QAM) and 6,293 (QPSK) |
+| `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
+| `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |
+| `make test TEST=cdc_scan_n128` | Equal to the model in every clock of 2 x 17,000 at N=128; +47 symbols found for the example's +48 |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); -18.3 to -19.2 dB at N=128 and 56 symbols, against the -20 dB limit (fails) |
+| `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, for seeds 1 to 5 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
-| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input |
+| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
-| `make test TEST=cpr` | Equal to the reference model; symbol error rate 3.1e-4, 5.2e-4 and 8.4e-4 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth |
+| `make test TEST=cpr` | Equal to the reference model; symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth |
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
-| `make test TEST=frm` | 32,972 beats and status points equal to the reference model in 12 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart (`CHECKS` = 0) |
+| `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
+| `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 35,699 over 8 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync); none of 252,690 unerased symbols off the transmitted frame |
 | `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
+| `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64, with every register, PSLVERR case, sequencer transition, meeting case and snapshot tap covered |
+| `make test TEST=ctl_monitors` | Reference model on seven channels: FO_EST -33 to +169 LSB from the offset at the first latch in LOCKED (limit 600 LSB); SNR_EST within 0.05 dB of its formula; DGD_EST 0.47 and 0.45 symbols for 0.5 and 1 symbol of DGD at 30 degrees, 0.35 and 0.00 with the axes on X and Y |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
+| `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan |
+| `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats (the LLR check fails) |
+| `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word: no unerased LLR wrong at full magnitude (the test fails on the payload bit error rate) |
-| `make test` | 33 passed, 0 failed, and the 6 listed known issues failed (`cdc_os`, `ctl_unit`, `model_llr`, `fw_customer`, `top_chain`, `dr4`), on a clean clone with `.ci/run` |
-| `make mutants` | 26 rows of the nine units whose own tests pass: 22 killed by their tests, 3 listed as proved equivalent (M16, M30 and M33, by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI) and 1 waived with its reason (M26). The control unit's row is not run while `ctl_unit` fails, and the CDC's rows wait for `cdc_os`. Rows that left the table are in `dv/mutants/retired.tsv` |
-| `.ci/run` | 16 minutes 40 seconds on a clean clone on 8 cores: lint, elab, test and formal side by side in about 11 minutes, then the mutants in about 5 |
+| `make test` | CI_TEST_SUMMARY |
+| `make mutants` | CI_MUTANT_SUMMARY |
+| `.ci/run` | CI_TIME_SUMMARY |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
 
 ### Synthesis
 
 `make synth` at SPC=64, NFFT=256 on ASAP7 at 1.665 ns (slow corner, before
-placement, data pins only), one slice at a time. The full table, with the
-runs that were refused or not finished, is in `syn/README.rst`.
+placement, data pins only), one unit, slice or slice in its unit's context
+at a time. The full table, with the commands and the runs that were refused
+or not finished, is in `syn/README.rst`.
 
-| Slice | Cells | Worst slack (ps) | Register to register (ps) |
+| Run | Cells | Worst slack (ps) | Register to register (ps) |
 |---|---|---|---|
 | gearbox | 378,504 | +268.1 | +662.6 |
 | MEQ lane | 218,828 | +345.9 | +1,064.0 |
-| MUP tap | 60,273 | -11.8 (from an input) | +419.8 |
-| CDC bank multiply | 6,958 | -57.8 (from an input) | +441.0 |
-| FFT butterfly | 7,888 | -79.6 (from the twiddle input) | +322.5 |
+| MUP tap, alone and in context | 60,273, 62,392 | -11.8 (from an input), +226.4 | +419.8, +226.4 |
+| MUP track | 83,407 | +334.0 | +658.8 |
+| CDC bank multiply, alone and in context | 6,958, 7,020 | -57.8 (from an input), +332.6 | +441.0, +332.6 |
+| FFT butterfly, alone and in context | 7,888, 4,567 | -79.6 (from the twiddle input), +330.3 | +322.5, +330.3 |
 | CDC coefficient lane | 7,068 | +110.7 | +502.2 |
+| TED (whole unit, area script) | 503,367 | +655.5 | +655.5 |
+| FRM correlator (popcounts as timing models) | 226,781 | +621.0 | +961.1 |
 | DMP dimension, scale | 4,758, 5,514 | +69.7, +276.9 | +463.0, +574.8 |
 | FOE lane, FOE ramp lane | 3,602, 1,767 | +194.7, +554.9 | +630.2, +709.0 |
+| CPR metric | 45,401 | -69.4 (from the unit's symbol input) | +726.2 |
 | CPR minimum, prefix, window, unwrap | 3,246 to 15,243 | +406.3 to +887.2 | +753.5 to +1,274.0 |
+| Control unit (112 RAM macros) | 70,096 | +131.7 | +131.7 |
 
 ## Known issues
 
@@ -127,16 +144,17 @@ Each failing test below stays in the suite and is listed in
 
 | Issue | Reason |
 |---|---|
-| LLRs wrong after LOCKED (`top_chain`, `dr4`, `fw_customer`, `model_llr`, `model_lock_long`) | Design and model agree, and both lock on the example channel, but after LOCKED the phase search slips a quadrant every few thousand symbols. With the FRM checks off nothing corrects it, the pilot noise variance is far too high and nearly every LLR is 0. The accuracy target is therefore not met. `fw_customer` also reads SNR_EST and FO_EST outside its limits. |
-| FRM checks off by default (`model_lock_long_checks`) | With the checks on, slips are corrected, but a polarization flagged as misaligned confirms no slip and stays erased while the phase search keeps slipping, so most payload is erased and every 64QAM bit. The checks in RTL (`CHECKS` = 1) are not yet compared with the model, and the FRM's request path to the CPR has not been simulated with a real request. Until they are on, the block does not keep its promise of no confident wrong LLRs in LOCKED after a slip or a gained or lost symbol. |
-| FRM check weaknesses found by reasoning | SLIP_CNT takes one slip bit from the FRM, so two slips confirmed in one clock count once. A misaligned QPSK stream can confirm a few false slips before misalignment is declared, and a misaligned polarization sends chance turn requests to the CPR (its symbols are erased, but the residual phase to the FOE takes the turns). A training word passing between a slip's confirmation and the CPR's fix can count one extra slip. The erasure rates in the FRM chapter come from AWGN theory, not from a run. |
-| Acquisition over budget (`acq`, `los_relock`) | `make test TEST=acq` (the customer's example channel, CD_CTRL = CD_SCAN, N=128) reaches LOCKED after 558,400 symbols, against the 2^19 (524,288) budget, so the acquisition target is missed and the LLR check after it is not reached. The reference model does not have the blind scan yet, so this run is not compared with the model. The scan picked wrong spans near the 56-symbol limit at N=128 in a bench outside the suite. `los_relock` was not run. |
-| Recentering, re-seed and the blind scan untested | They are specified and built, but the reference model does not have them and no test in the suite covers them. Recentering and the re-seed are off by default. |
-| `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against a -20 dB limit. A floating-point overlap-save with exact coefficients reaches only -19.5 dB there, and the offset estimate costs up to 1.4 dB more. |
-| `ctl_unit` fails (it passed before the new control registers) | Its testbench keeps its own register model, which predates BUILD bits 26 and 27, DGD_EST, EQ_CTRL, RESEED_CNT and the snapshot registers, and the clock-by-clock replay through the reference model differs in one FO_EST read after a reset. That register model is a second model of the control unit and is to be replaced by the replay. The control unit's mutant rows are not run in CI until the test passes. |
-| Monitors | DGD_EST and the snapshot contents are not compared with the model in any test, and the DGD accuracy on a channel has not been measured. |
-| TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. At +1,000 ppm the loop needs about 4,000 clocks to pull in, and the `ted` stimulus does not show it. Lock at P=64 has not been shown. CI runs seed 1. |
-| Synthesis | Three slices miss by up to 80 ps on their input budget only; in their units those inputs come from registers or constants, which a run in context has not yet shown. The MUP beat-store read, the FRM correlator, the TED, the control unit with its snapshot macros and the CPR metric (after the table split) have not been timed. No layout (`make pnr`), gate-level run from X or coverage has been run. |
-| Pilot-aided phase recovery | Specified in the CPR chapter, not built; PILOTS_ON has no effect. |
-| Test plan cases not written | Acquisition at ±4.8 GHz with dispersion, slip and shift cases, pilot-aided cases, the 45-degree PDL corner, a blind scan with no clock tone. |
-| CI time | `.ci/run` took 16 minutes 40 seconds on a clean clone on 8 cores, against the ten minutes aimed at. Each top-level Verilator build takes about 7 minutes of it. |
+| Accuracy target not met (`top_chain`, `dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `offset_edge`, `offset_edge_n128`, `pdl45`, `ppm1000`) | Design and model agree, and both lock on the example channel, but the LLRs after LOCKED miss the target. The timing loop jitters about 0.1 sample RMS in LOCKED and can settle on a false frequency there, so the sample phase walks by tens of samples and the equalizer output collapses (QPSK) or loses 1 to 2 dB (16QAM); the phase search slips where it does. In a model run outside the suite, the chapter's loop gains in TIMING and a quarter of them from EQ_CMA on held the phase within 0.5 sample and gave QPSK an LLR bit error rate of 3.7e-3; that change is not made. For 64QAM the equalizer output degrades in LOCKED (DD-LMS on wrong decisions is suspected, not shown) and nearly every LLR is 0, so `fw_customer` reads SNR_EST 0x80008000. |
+| Slips undone between two pilots (`slip`, `shift`, `model_lock_long_checks`, `top_chain`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the phase search also slips and slips back between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. The block therefore does not yet keep its promise of no confident wrong LLR in LOCKED. |
+| FRM check weaknesses found by reasoning | SLIP_CNT takes one slip bit from the FRM, so two slips confirmed in one clock count once. A misaligned polarization keeps confirming and correcting slips without releasing anything, so a truly misaligned stream sends chance turn requests to the CPR (35 for QPSK and 43 for 16QAM in about a superframe of a shifted stream), and the residual phase to the FOE takes those turns. The RTL keeps the slot correction per output polarization and the model per CPR output; they agree unless swap or conjugation changes across a resync, which is not tested. The erasure rates in the FRM chapter come from AWGN theory, not from a run. `frm_checks` runs at P=8 only. |
+| Acquisition over budget (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range. On the customer's vector the first scan picks it, EQ_CMA times out and a second scan finds +49, and LOCKED comes after 566,720 symbols, against 2^19 (524,288). At the product's N=256 the range holds no alias (`model_scan`, 20 seeds). A time-domain check that would tell the two peaks apart is not built. `los_relock` (seed 4) locks, sees LOS set and clear, but does not lock again within the vector. The 20-seed acquisition target has been run only with the model. |
+| Timing loop pull-in | A gearbox overflow now clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. No unit test drives the TED's overflow input. |
+| Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
+| `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
+| Recentering and re-seed (`eq_reseed_delay`, `pdl45`) | Compared with the model only in the `eq` unit test, and off by default. With the signal 0.7 symbols late the re-seed leaves Y one symbol from X. The hysteresis block is exercised by no test. `pdl45` runs with EQ_CTRL = 3 but no re-seed fired. |
+| Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. No top-level test reads the snapshot buffer after a capture. |
+| CPR request path | The CPR unit test ties the FRM's turn request to 0, so the CPR's receive path runs only at the top level. |
+| TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
+| Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. No layout (`make pnr`), gate-level run from X or coverage has been run. |
+| Pilot-aided phase recovery | Specified in the CPR chapter, not built; PILOTS_ON has no effect, and the pilot-aided cases of the test plan are not written. |
+| CI time | CI_TIME_ISSUE |
