@@ -498,7 +498,8 @@ module dvk_frm #(
         if (clear) begin
           req_pending_reg <= 2'b00;
           req_turn_reg <= 4'd0;
-          req_last_reg <= 1'b0;
+          // taken as last served, so output 0 goes first
+          req_last_reg <= 1'b1;
           slip_valid_reg <= 1'b0;
         end else begin
           for (q = 0; q < 2; q = q + 1) begin
