@@ -82,7 +82,7 @@ of the requirements have not been met (see known issues).
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 9,315 clocks through LOCKED (16QAM, N=32); the LLR check after LOCKED fails |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 9,341 clocks through LOCKED (16QAM, N=32). With the FRM checks on, LLR bit error rate 1.28e-2 on the 18% of symbols left unerased (floating-point model 1.39e-2), no slipped or misaligned symbol unerased, but 1 wrong LLR at full magnitude against the floating-point model's 0 (fails) |
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48): LOCKED 41,160, 57,552 and 57,552 symbols after LOS clears for QPSK, 16QAM and 64QAM, against the 2^19 budget; LLR bit error rate 8.6e-2, 0.26 and 0.50 (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on: LLR bit error rate 6.07e-3 for QPSK on 1.02 million and 1.65e-2 for 16QAM on 3.13 million unerased payload bits, 16 and 39 wrong LLRs at full magnitude, no 64QAM slot released (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 8,342 (16QAM) and 6,293 (QPSK) |
@@ -104,13 +104,14 @@ of the requirements have not been met (see known issues).
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64, with every register, PSLVERR case, sequencer transition, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on seven channels: FO_EST -33 to +169 LSB from the offset at the first latch in LOCKED (limit 600 LSB); SNR_EST within 0.05 dB of its formula; DGD_EST 0.47 and 0.45 symbols for 0.5 and 1 symbol of DGD at 30 degrees, 0.35 and 0.00 with the axes on X and Y |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
+| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED: every stream equal to the model over 18,077 clocks, slips corrected, LLR bit error rate 1.15e-2 on the 46% of symbols left unerased, but 18 slipped symbols unerased (31 wrong-sign LLRs) and 16 wrong LLRs at full magnitude against the floating-point model's 5 (fails) |
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan |
-| `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats (the LLR check fails) |
+| `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 1.20e-2 on unerased symbols, but 13 slipped symbols unerased (20 wrong-sign LLRs), so the test fails |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word: no unerased LLR wrong at full magnitude (the test fails on the payload bit error rate) |
-| `make test` | CI_TEST_SUMMARY |
-| `make mutants` | CI_MUTANT_SUMMARY |
-| `.ci/run` | CI_TIME_SUMMARY |
+| `make test` | 37 passed, 0 failed, and the 13 listed known issues failed (`cdc_os`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `top_chain`, `dr4`, `slip`, `shift`, `offset_edge`, `ppm1000`, `pdl45`, `min_chain`), on a clean clone with `.ci/run` |
+| `make mutants` | 27 rows of the ten units whose own tests pass: 23 killed by their tests and 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI). None is waived. The CDC's rows wait for `cdc_os`. Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
+| `.ci/run` | 14 minutes 35 seconds on a clean clone on 8 cores, with lint, elab, test, formal and the mutants side by side |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -145,16 +146,17 @@ Each failing test below stays in the suite and is listed in
 | Issue | Reason |
 |---|---|
 | Accuracy target not met (`top_chain`, `dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `offset_edge`, `offset_edge_n128`, `pdl45`, `ppm1000`) | Design and model agree, and both lock on the example channel, but the LLRs after LOCKED miss the target. The timing loop jitters about 0.1 sample RMS in LOCKED and can settle on a false frequency there, so the sample phase walks by tens of samples and the equalizer output collapses (QPSK) or loses 1 to 2 dB (16QAM); the phase search slips where it does. In a model run outside the suite, the chapter's loop gains in TIMING and a quarter of them from EQ_CMA on held the phase within 0.5 sample and gave QPSK an LLR bit error rate of 3.7e-3; that change is not made. For 64QAM the equalizer output degrades in LOCKED (DD-LMS on wrong decisions is suspected, not shown) and nearly every LLR is 0, so `fw_customer` reads SNR_EST 0x80008000. |
-| Slips undone between two pilots (`slip`, `shift`, `model_lock_long_checks`, `top_chain`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the phase search also slips and slips back between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. The block therefore does not yet keep its promise of no confident wrong LLR in LOCKED. |
-| FRM check weaknesses found by reasoning | SLIP_CNT takes one slip bit from the FRM, so two slips confirmed in one clock count once. A misaligned polarization keeps confirming and correcting slips without releasing anything, so a truly misaligned stream sends chance turn requests to the CPR (35 for QPSK and 43 for 16QAM in about a superframe of a shifted stream), and the residual phase to the FOE takes those turns. The RTL keeps the slot correction per output polarization and the model per CPR output; they agree unless swap or conjugation changes across a resync, which is not tested. The erasure rates in the FRM chapter come from AWGN theory, not from a run. `frm_checks` runs at P=8 only. |
+| Slips undone between two pilots (`slip`, `ppm1000`, `model_lock_long_checks`, `top_chain`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the phase search also slips and slips back between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. The block therefore does not yet keep its promise of no confident wrong LLR in LOCKED. |
+| FRM check weaknesses found by reasoning | SLIP_CNT takes one slip bit from the FRM, so two slips confirmed in one clock count once. A misaligned polarization keeps confirming and correcting slips without releasing anything, so a truly misaligned stream sends chance turn requests to the CPR (35 for QPSK and 43 for 16QAM in about a superframe of a shifted stream), and the residual phase to the FOE takes those turns. The RTL keeps the slot correction per output polarization and the model per CPR output; they disagree when swap or conjugation changes across a resync, and `shift` finds the CPR output a quarter turn from the model's after such a resync. The erasure rates in the FRM chapter come from AWGN theory, not from a run. `frm_checks` runs at P=8 only. |
 | Acquisition over budget (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range. On the customer's vector the first scan picks it, EQ_CMA times out and a second scan finds +49, and LOCKED comes after 566,720 symbols, against 2^19 (524,288). At the product's N=256 the range holds no alias (`model_scan`, 20 seeds). A time-domain check that would tell the two peaks apart is not built. `los_relock` (seed 4) locks, sees LOS set and clear, but does not lock again within the vector. The 20-seed acquisition target has been run only with the model. |
 | Timing loop pull-in | A gearbox overflow now clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. No unit test drives the TED's overflow input. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
 | Recentering and re-seed (`eq_reseed_delay`, `pdl45`) | Compared with the model only in the `eq` unit test, and off by default. With the signal 0.7 symbols late the re-seed leaves Y one symbol from X. The hysteresis block is exercised by no test. `pdl45` runs with EQ_CTRL = 3 but no re-seed fired. |
+| `min_chain` | The scoreboard opens its model without the snapshot setting (the DPI entry has no argument for SNAP_EN yet), so the BUILD register read differs in bit 26 and the scoreboard stops before the build without CDC, 64QAM and snapshot has been shown to lock. |
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. No top-level test reads the snapshot buffer after a capture. |
 | CPR request path | The CPR unit test ties the FRM's turn request to 0, so the CPR's receive path runs only at the top level. |
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
 | Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. No layout (`make pnr`), gate-level run from X or coverage has been run. |
 | Pilot-aided phase recovery | Specified in the CPR chapter, not built; PILOTS_ON has no effect, and the pilot-aided cases of the test plan are not written. |
-| CI time | CI_TIME_ISSUE |
+| CI time | `.ci/run` took 14 minutes 35 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes, and the top-level tests added in this release take about 4 minutes of CPU. |
