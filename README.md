@@ -111,7 +111,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word: no unerased LLR wrong at full magnitude (the test fails on the payload bit error rate) |
 | `make test` | 37 passed, 0 failed, and the 13 listed known issues failed (`cdc_os`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `top_chain`, `dr4`, `slip`, `shift`, `offset_edge`, `ppm1000`, `pdl45`, `min_chain`), on a clean clone with `.ci/run` |
 | `make mutants` | 27 rows of the ten units whose own tests pass: 23 killed by their tests and 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI). None is waived. The CDC's rows wait for `cdc_os`. Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
-| `.ci/run` | 14 minutes 35 seconds on a clean clone on 8 cores, with lint, elab, test, formal and the mutants side by side |
+| `.ci/run` | 14 minutes 35 seconds and 17 minutes 36 seconds in two runs on clean clones on 8 cores (the second on the final tree), with lint, elab, test, formal and the mutants side by side |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -145,7 +145,7 @@ Each failing test below stays in the suite and is listed in
 
 | Issue | Reason |
 |---|---|
-| Accuracy target not met (`top_chain`, `dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `offset_edge`, `offset_edge_n128`, `pdl45`, `ppm1000`) | Design and model agree, and both lock on the example channel, but the LLRs after LOCKED miss the target. The timing loop jitters about 0.1 sample RMS in LOCKED and can settle on a false frequency there, so the sample phase walks by tens of samples and the equalizer output collapses (QPSK) or loses 1 to 2 dB (16QAM); the phase search slips where it does. In a model run outside the suite, the chapter's loop gains in TIMING and a quarter of them from EQ_CMA on held the phase within 0.5 sample and gave QPSK an LLR bit error rate of 3.7e-3; that change is not made. For 64QAM the equalizer output degrades in LOCKED (DD-LMS on wrong decisions is suspected, not shown) and nearly every LLR is 0, so `fw_customer` reads SNR_EST 0x80008000. |
+| Accuracy target not met (`top_chain`, `dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `offset_edge`, `offset_edge_n128`, `pdl45`, `ppm1000`) | Design and model agree, and both lock on the example channel, but the LLRs after LOCKED miss the target. The timing loop jitters about 0.1 sample RMS in LOCKED and can settle on a false frequency there, so the sample phase walks by tens of samples and the equalizer output collapses (QPSK) or loses 1 to 2 dB (16QAM); the phase search slips where it does. In a model run outside the suite, the chapter's loop gains in TIMING and a quarter of them from EQ_CMA on held the phase within 0.5 sample and gave QPSK an LLR bit error rate of 3.7e-3; that change is not made. For 64QAM the equalizer output degrades in LOCKED (DD-LMS on wrong decisions is suspected, not shown), nearly every 64QAM symbol is erased or has LLRs of 0, and `fw_customer` reads SNR_EST 0x80008000. |
 | Slips undone between two pilots (`slip`, `ppm1000`, `model_lock_long_checks`, `top_chain`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the phase search also slips and slips back between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. The block therefore does not yet keep its promise of no confident wrong LLR in LOCKED. |
 | FRM check weaknesses found by reasoning | SLIP_CNT takes one slip bit from the FRM, so two slips confirmed in one clock count once. A misaligned polarization keeps confirming and correcting slips without releasing anything, so a truly misaligned stream sends chance turn requests to the CPR (35 for QPSK and 43 for 16QAM in about a superframe of a shifted stream), and the residual phase to the FOE takes those turns. The RTL keeps the slot correction per output polarization and the model per CPR output; they disagree when swap or conjugation changes across a resync, and `shift` finds the CPR output a quarter turn from the model's after such a resync. The erasure rates in the FRM chapter come from AWGN theory, not from a run. `frm_checks` runs at P=8 only. |
 | Acquisition over budget (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range. On the customer's vector the first scan picks it, EQ_CMA times out and a second scan finds +49, and LOCKED comes after 566,720 symbols, against 2^19 (524,288). At the product's N=256 the range holds no alias (`model_scan`, 20 seeds). A time-domain check that would tell the two peaks apart is not built. `los_relock` (seed 4) locks, sees LOS set and clear, but does not lock again within the vector. The 20-seed acquisition target has been run only with the model. |
@@ -159,4 +159,4 @@ Each failing test below stays in the suite and is listed in
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
 | Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. No layout (`make pnr`), gate-level run from X or coverage has been run. |
 | Pilot-aided phase recovery | Specified in the CPR chapter, not built; PILOTS_ON has no effect, and the pilot-aided cases of the test plan are not written. |
-| CI time | `.ci/run` took 14 minutes 35 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes, and the top-level tests added in this release take about 4 minutes of CPU. |
+| CI time | `.ci/run` took 14 minutes 35 seconds and 17 minutes 36 seconds in two clean-clone runs on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes, and the top-level tests added in this release take about 4 minutes of CPU. |
