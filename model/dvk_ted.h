@@ -150,9 +150,12 @@ class Ted {
     previous_state_ = seq_state;
     Out out;
 
-    // the filter takes an error when seq_state allows it in the error's own clock
+    // the filter takes an error, and picks its gear, by seq_state in the error's own clock
     for (auto& update : loop_updates_)
-      if (update.clock - 3 == c) update.taken = running;
+      if (update.clock - 3 == c) {
+        update.taken = running;
+        update.slow = seq_state >= 8;  // EQ_DD and LOCKED
+      }
 
     // after an overflow the loop restarts from zero, and errors up to the overflow clock are dropped
     if (overflow_) {
@@ -165,7 +168,7 @@ class Ted {
 
     // loop filter updates that reach the word of this clock's bins
     while (!loop_updates_.empty() && loop_updates_.front().clock <= c) {
-      if (running && loop_updates_.front().taken) filter(loop_updates_.front().error);
+      if (running && loop_updates_.front().taken) filter(loop_updates_.front().error, loop_updates_.front().slow);
       loop_updates_.pop_front();
     }
     if (!running) {
@@ -182,7 +185,7 @@ class Ted {
       advance_nco();
       auto det = ted_detect(bins, n_);
       const int64_t e = wrap16(-det.angle - 2 * (word.mu & 0x7FFF));
-      loop_updates_.push_back({c + levels_ + 26, e, c, false, det.angle});
+      loop_updates_.push_back({c + levels_ + 26, e, c, false, false, det.angle});
       metrics_.push_back({c + levels_ + 40, int(det.metric), bins.bank, c});
     }
 
@@ -215,6 +218,7 @@ class Ted {
     int64_t error;
     int64_t source;
     bool taken;
+    bool slow;
     int64_t angle;
   };
 
@@ -230,13 +234,15 @@ class Ted {
     int64_t source;
   };
 
-  void filter(int64_t e) {
+  // from EQ_DD on every gain is a quarter of the TIMING gear's
+  void filter(int64_t e, bool slow) {
+    const int gear = slow ? 2 : 0;
     int64_t d = (e - last_error_) & 0xFFFF;
     if (d >= 32768) d -= 65536;
     last_error_ = e;
-    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13) + floor_shift(d * 8192, l_ + 12), -step_max_ * 256,
-                   step_max_ * 256);
-    step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5), -step_max_, step_max_);
+    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, l_ + 12 + gear),
+                   -step_max_ * 256, step_max_ * 256);
+    step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5 + gear), -step_max_, step_max_);
   }
 
   void advance_nco() {

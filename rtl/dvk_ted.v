@@ -83,6 +83,7 @@ module dvk_ted #(
   localparam integer KI_SHIFT = 13;
   localparam integer KF_SHIFT = 12;
   localparam integer KP_SHIFT = 5;
+  localparam integer GEAR_SHIFT = 2;
   localparam integer TONE_SHIFT = 8;
   localparam integer NCO_W = DVK_MU_W + 9;
   localparam [INT_W-1:0] INTEG_LIMIT = STEP_LIMIT * 256;
@@ -446,7 +447,7 @@ module dvk_ted #(
   reg signed [INT_W-1:0] lf_sum_reg;
   reg signed [INT_W-1:0] lf_prop_reg;
   reg signed [15:0] err_last_reg;
-  reg signed [15:0] lf_diff_reg;
+  reg signed [INT_W-1:0] lf_freq_reg;
   reg lf_int_valid_reg;
   reg signed [INT_W-1:0] lf_prop_d_reg;
   reg signed [INT_W-1:0] integ_reg;
@@ -456,13 +457,19 @@ module dvk_ted #(
   reg signed [DVK_MU_W+1:0] adv_full_reg;
   reg signed [DVK_MU_W+1:0] adv_long_reg;
 
+  // gains by the state of the error's own clock, a quarter from EQ_DD on
+  wire slow_gear = seq_state >= DVK_ST_EQ_DD;
+  wire signed [15:0] err_diff = err_reg - err_last_reg;
   wire signed [INT_W-1:0] err_wide = {{(INT_W - 16) {err_reg[15]}}, err_reg};
-  wire signed [INT_W-1:0] int_term = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT);
-  wire signed [INT_W-1:0] prop_term = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT);
-  wire signed [INT_W-1:0] diff_wide = {{(INT_W - 16) {lf_diff_reg[15]}}, lf_diff_reg};
-  wire signed [INT_W-1:0] freq_term = (diff_wide <<< 13) >>> (LOG2_LANES + KF_SHIFT);
+  wire signed [INT_W-1:0] diff_wide = {{(INT_W - 16) {err_diff[15]}}, err_diff};
+  wire signed [INT_W-1:0] int_fast = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT);
+  wire signed [INT_W-1:0] int_slow = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT + GEAR_SHIFT);
+  wire signed [INT_W-1:0] prop_fast = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT);
+  wire signed [INT_W-1:0] prop_slow = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT + GEAR_SHIFT);
+  wire signed [INT_W-1:0] freq_fast = (diff_wide <<< 13) >>> (LOG2_LANES + KF_SHIFT);
+  wire signed [INT_W-1:0] freq_slow = (diff_wide <<< 13) >>> (LOG2_LANES + KF_SHIFT + GEAR_SHIFT);
   wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
-      {freq_term[INT_W-1], freq_term};
+      {lf_freq_reg[INT_W-1], lf_freq_reg};
   wire signed [INT_W:0] integ_limit = {1'b0, INTEG_LIMIT};
   wire signed [INT_W-1:0] step_sum = (integ_reg >>> 8) + lf_prop_d_reg;
   wire signed [INT_W-1:0] step_limit = STEP_LIMIT_W;
@@ -488,38 +495,36 @@ module dvk_ted #(
       adv_short_reg <= {(DVK_MU_W + 2) {1'b0}};
       adv_full_reg <= {(DVK_MU_W + 2) {1'b0}};
       adv_long_reg <= {(DVK_MU_W + 2) {1'b0}};
-    end else if (gb_overflow) begin
-      lf_valid_reg <= 1'b0;
-      lf_int_valid_reg <= 1'b0;
-      err_last_reg <= 16'sd0;
-      integ_reg <= {INT_W{1'b0}};
-      step_reg <= {DVK_STEP_W{1'b0}};
-      step_use_reg <= step_reg;
-      adv_short_reg <= move_short[DVK_MU_W+1:0];
-      adv_full_reg <= move_full[DVK_MU_W+1:0];
-      adv_long_reg <= move_long[DVK_MU_W+1:0];
     end else begin
-      lf_valid_reg <= err_valid_reg;
-      lf_int_valid_reg <= lf_valid_reg;
-      if (err_valid_reg) begin
-        err_last_reg <= err_reg;
-      end
-      if (lf_valid_reg) begin
-        if (integ_sum > integ_limit) begin
-          integ_reg <= integ_limit[INT_W-1:0];
-        end else if (integ_sum < -integ_limit) begin
-          integ_reg <= -integ_limit[INT_W-1:0];
-        end else begin
-          integ_reg <= integ_sum[INT_W-1:0];
+      if (gb_overflow) begin
+        lf_valid_reg <= 1'b0;
+        lf_int_valid_reg <= 1'b0;
+        err_last_reg <= 16'sd0;
+        integ_reg <= {INT_W{1'b0}};
+        step_reg <= {DVK_STEP_W{1'b0}};
+      end else begin
+        lf_valid_reg <= err_valid_reg;
+        lf_int_valid_reg <= lf_valid_reg;
+        if (err_valid_reg) begin
+          err_last_reg <= err_reg;
         end
-      end
-      if (lf_int_valid_reg) begin
-        if (step_sum > step_limit) begin
-          step_reg <= step_limit[DVK_STEP_W-1:0];
-        end else if (step_sum < -step_limit) begin
-          step_reg <= -step_limit[DVK_STEP_W-1:0];
-        end else begin
-          step_reg <= step_sum[DVK_STEP_W-1:0];
+        if (lf_valid_reg) begin
+          if (integ_sum > integ_limit) begin
+            integ_reg <= integ_limit[INT_W-1:0];
+          end else if (integ_sum < -integ_limit) begin
+            integ_reg <= -integ_limit[INT_W-1:0];
+          end else begin
+            integ_reg <= integ_sum[INT_W-1:0];
+          end
+        end
+        if (lf_int_valid_reg) begin
+          if (step_sum > step_limit) begin
+            step_reg <= step_limit[DVK_STEP_W-1:0];
+          end else if (step_sum < -step_limit) begin
+            step_reg <= -step_limit[DVK_STEP_W-1:0];
+          end else begin
+            step_reg <= step_sum[DVK_STEP_W-1:0];
+          end
         end
       end
       step_use_reg  <= step_reg;
@@ -527,9 +532,9 @@ module dvk_ted #(
       adv_full_reg  <= move_full[DVK_MU_W+1:0];
       adv_long_reg  <= move_long[DVK_MU_W+1:0];
     end
-    lf_sum_reg <= int_term;
-    lf_diff_reg <= err_reg - err_last_reg;
-    lf_prop_reg <= prop_term;
+    lf_sum_reg <= slow_gear ? int_slow : int_fast;
+    lf_freq_reg <= slow_gear ? freq_slow : freq_fast;
+    lf_prop_reg <= slow_gear ? prop_slow : prop_fast;
     lf_prop_d_reg <= lf_prop_reg;
   end
 

@@ -137,22 +137,24 @@ The loop filter runs on every valid error while ``seq_state`` is TIMING or a
 later state, with L = log2(2P). Besides the phase error e it uses the wrapped
 difference d = (e - e') mod 2^16, read as a signed 16-bit number, where e' is
 the previous valid error that the loop filter took (0 for the first error
-after the loop starts):
+after the loop starts), and the gear shift g of the error, which is 0 in
+TIMING and 2 from EQ_DD on (see Gear shift below):
 
 =========  ================================================================  ======
 Register   Update                                                            Width
 =========  ================================================================  ======
-i          clamp(i + ((e·2^13) >>> (L+13)) + ((d·2^13) >>> (L+12)),          32
+i          clamp(i + ((e·2^13) >>> (L+13+g)) + ((d·2^13) >>> (L+12+g)),      32
            ±STEP_MAX·2^8)
-s          clamp((i >>> 8) + ((e·2^5) >>> (L+5)), ±STEP_MAX)                 16
+s          clamp((i >>> 8) + ((e·2^5) >>> (L+5+g)), ±STEP_MAX)               16
 =========  ================================================================  ======
 
-Both error terms of i and the difference d are registered one clock after e,
-i updates in the next clock, and s one clock after i, from the new i and the
-error term of the same beat. Per beat, the proportional path corrects 1/32 of
-the phase error and the integral path adds 1/8,192 of it to the phase advance.
-The difference term adds 1/4,096 of the beat-to-beat change of the error to
-the phase advance, so it works as a frequency detector.
+The three error terms (integral, difference and proportional) are formed
+and registered one clock after e, i updates in the next clock, and s one
+clock after i, from the new i and the proportional term of the same beat.
+In TIMING (g = 0), per beat, the proportional path corrects 1/32 of the phase
+error and the integral path adds 1/8,192 of it to the phase advance. The
+difference term adds 1/4,096 of the beat-to-beat change of the error to the
+phase advance, so it works as a frequency detector.
 
 We need the frequency term because the error reaches the NCO about V+26
 beats after its bins, and with the beats back to back that delay sits inside
@@ -204,6 +206,51 @@ products computed one clock ahead, and takes the first that is not negative.
 The word carries the step of the clock before, the same step from which the
 products were formed. The word of a beat leaves two clocks after its bins are
 presented, in every state, so that every bins beat has its word.
+
+Gear shift
+~~~~~~~~~~
+
+The loop filter has two gears, and the state decides which one an error
+goes through. An error e of a clock in which ``seq_state`` is TIMING to FRAME
+is filtered in the fast gear (g = 0) with the gains given above. An error of a
+clock in EQ_DD or LOCKED is filtered in the slow gear (g = 2), in which the
+three shifts L+13, L+12 and L+5 of the table grow by 2 to L+15, L+14 and L+7.
+Every gain is then a quarter of the fast one, so the proportional path
+corrects 1/128 of the phase error per beat and the integral and difference
+paths add 1/32,768 of the error and 1/16,384 of its change to the phase
+advance. The gear is read in the clock of e (the clock of e in the latency
+table), the same clock that decides whether the filter takes e.
+
+Only the shifts change at a switch. i, s, e' and mu carry on in both
+directions, because i/2^8 is the step in either gear, so a switch moves
+neither the step nor the phase. For example, when ``seq_state`` shows FRAME
+in clock c-1 and EQ_DD in clock c, the error of clock c-1 is the last one in
+the fast gear, and the first step formed in the slow gear reaches the word of
+bins presented in clock c+3. A fall-back from EQ_DD or LOCKED to TIMING
+switches back to the fast gear from the error of its first TIMING clock and
+keeps i, s, e' and mu, as any fall-back does. A gearbox overflow clears i, s
+and e' as described above in either gear and leaves the gear to
+``seq_state``. After an overflow in EQ_DD or LOCKED the sequencer returns to
+TIMING within a few clocks (fall-back rule 3 of the control unit chapter),
+and the errors taken from the cleared loop before that go through the slow
+gear.
+
+We shift gears because the fast gains leave too much timing jitter once the
+equalizer depends on a steady sample phase. On the example channel they let
+the loop jitter about 0.1 sample RMS in LOCKED and drift to a false
+frequency there, so the sample phase walks by tens of samples and the
+equalizer output collapses. A quarter of the gains narrows the loop, so far
+less of the beat noise reaches the step and the integrator. With the slow
+gear, QPSK in ``model_lock_long`` stays in LOCKED to the end and its LLR bit
+error rate falls from 8.6e-2 to 3.7e-3.
+
+The shift waits for EQ_DD because ``tim_lock`` rests on the tone alone, so
+the sequencer leaves TIMING 64 metrics after the tone appears, whether or not
+the loop has pulled in. With the shift at EQ_CMA the slow gear would do most
+of the pull-in, and in the ``ted`` test the mean step of the last 600 words
+then ends at 161 to 1,146 for 1,049 (+500 ppm), more than 10 % off on 14 of
+its 20 runs (seeds 1 to 5). By EQ_DD the loop has spent EQ_CMA, FO_COARSE,
+EQ_RDE and FRAME in the fast gear.
 
 Lock
 ----
@@ -258,22 +305,31 @@ output bit for bit against a clock-stepped model written from this chapter
 (with spectral offsets up to ±12,000, past the clamp, before the loop starts),
 and checks that the loop locks on a timing offset
 with the ADC +500 ppm fast, and with a DGD of T/2 at a 45-degree
-polarization state, where the plain X+Y sum vanishes. The testbench holds
-``gb_overflow`` low, because there is no resampler, so the clear on an
-overflow is compared with the model only in the top-level tests.
+polarization state, where the plain X+Y sum vanishes.
 
 From TIMING on, the test's state follows ``tim_lock`` two clocks late, as
 the sequencer would. The first lock leads to 200 clocks of EQ_CMA and a
 fall-back to TIMING, the second to a walk of 40 clocks each through EQ_CMA,
 FO_COARSE, FRAME, EQ_DD and LOCKED and another fall-back, and the third to
 EQ_CMA until the end. The restart keeps the state in its own clock and then
-passes through SIGNAL, and a walk that it cuts short is repeated. Apart from
-the comparison with the model, the testbench checks from this chapter alone
-that ``tim_lock`` is low in the clock after each fall-back taken while
-locked, and that it comes back only after at least 64 tone metrics. The model
-requires two such fall-backs, each followed by a new lock. The checker
-``dvk_ted_sva`` holds the same drop of the lock and the count on every change
-into TIMING.
+passes through SIGNAL, and a walk that it cuts short is repeated. The walk
+takes the loop into the slow gear at EQ_DD and back at the fall-back.
+
+There is no resampler, so the stimulus pulses ``gb_overflow`` itself, three
+times: in CD_SCAN, where it must change nothing, 60 clocks into the first
+TIMING, and two clocks before the walk falls back from LOCKED, so that this
+fall-back is the sequencer's answer to an overflow in the slow gear.
+
+Apart from the comparison with the model, the testbench checks from this
+chapter alone that ``tim_lock`` is low in the clock after each fall-back taken
+while locked, that it comes back only after at least 64 tone metrics, and
+that the word of bins presented in the clock after an overflow while the loop
+runs carries a step of 0. The model requires two such fall-backs, each
+followed by a new lock. The checker ``dvk_ted_sva`` holds the same drop of the
+lock and the count on every change into TIMING, and i and s at 0 in the clock
+after an overflow while the loop runs. The model's own check (``model_ted``)
+compares the first step of a loop started in TIMING and one started in EQ_DD
+with the table above.
 
 A clock-stepped loop model written from this chapter meets the test's lock
 criteria for SEED 1 to 5 at both sizes and both DGD values. At N=32 with the

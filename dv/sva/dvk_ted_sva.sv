@@ -1,10 +1,13 @@
-// TED checker: one timing word per bins beat, step range, loop hold and lock outputs
+// TED checker: one timing word per bins beat, step range, loop hold and overflow clear, lock outputs
 module dvk_ted_sva #(
     parameter integer SPC = 8
 ) (
     input wire        clk,
     input wire        rst_reg,
     input wire        loop_run,
+    input wire        gb_overflow,
+    input wire [31:0] integ_reg,
+    input wire [15:0] step_reg,
     input wire [ 3:0] seq_state,
     input wire [ 6:0] lock_count_reg,
     input wire        in_valid_reg,
@@ -50,6 +53,10 @@ module dvk_ted_sva #(
   nominal_while_held :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !loop_run |=> mu_reg == 16'd0);
 
+  overflow_clears_loop :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) loop_run && gb_overflow |=>
+      integ_reg == 32'd0 && step_reg == 16'd0);
+
   loss_clears_lock :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) tim_loss |-> !tim_lock);
 
@@ -71,6 +78,9 @@ bind dvk_ted dvk_ted_sva #(
     .clk           (clk),
     .rst_reg       (rst_reg),
     .loop_run      (loop_run),
+    .gb_overflow   (gb_overflow),
+    .integ_reg     (integ_reg),
+    .step_reg      (step_reg),
     .seq_state     (seq_state),
     .lock_count_reg(lock_count_reg),
     .in_valid_reg  (in_valid_reg),

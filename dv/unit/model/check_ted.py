@@ -10,7 +10,7 @@ from common import SPC, Checker, main_guard, run_unit
 N = 128
 LANES = 2 * SPC
 V = math.ceil(math.log2(2 * max(2, N // 32) + 1))
-IDLE, TIMING = 0, 3
+IDLE, TIMING, EQ_DD = 0, 3, 8
 UNIT = 1 << 15
 
 
@@ -107,6 +107,19 @@ def main():
     steps = sorted({s for _, s in words})
     checker.check("ted nco", rule_errors == 0 and len(steps) > 1,
                   f"{rule_errors} words off the resampler rule, step from {steps[0]} to {steps[-1]}")
+
+    # first loop step in each gear, from the filter of the chapter and the first beat's detector angle
+    beats = frames(rng, 80, 0.3)
+    shift = int(math.log2(LANES))
+    first = V + 28
+    for state, gear in ((TIMING, 0), (EQ_DD, 2)):
+        out = run_unit("ted", 1, [row(1, state, 65535, b) for b in beats], f"ted_gear{gear}", extra=[f"nfft={N}"])
+        error = ((-int(out[0][8]) + 32768) % 65536) - 32768
+        integ = ((error << 13) >> (shift + 13 + gear)) + ((error << 13) >> (shift + 12 + gear))
+        step = (integ >> 8) + ((error << 5) >> (shift + 5 + gear))
+        got = [int(out[c][2]) for c in (first - 1, first)]
+        checker.check(f"ted gear {gear}", got == [0, step] and step != 0,
+                      f"steps {got} at clocks {first - 1} and {first}, expected [0, {step}] from error {error}")
     return checker.finish()
 
 

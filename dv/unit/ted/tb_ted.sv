@@ -6,7 +6,7 @@ module tb_ted;
   parameter integer MAX_CLK = 5000;
 
   localparam integer BIN_W = 2 * NFFT * 24;
-  localparam integer STIM_W = BIN_W + 39;
+  localparam integer STIM_W = BIN_W + 40;
   localparam integer EXP_W = 53;
 
   reg clk = 1'b0;
@@ -14,6 +14,7 @@ module tb_ted;
   reg acq_restart = 1'b0;
   reg [3:0] seq_state = 4'd0;
   reg [15:0] cfg_tone_thr = 16'd0;
+  reg gb_overflow = 1'b0;
   reg s_bin_valid = 1'b0;
   reg [BIN_W-1:0] s_bin_data = '0;
   reg s_bin_bank = 1'b0;
@@ -39,7 +40,7 @@ module tb_ted;
       .acq_restart  (acq_restart),
       .seq_state    (seq_state),
       .cfg_tone_thr (cfg_tone_thr),
-      .gb_overflow  (1'b0),
+      .gb_overflow  (gb_overflow),
       .s_bin_valid  (s_bin_valid),
       .s_bin_data   (s_bin_data),
       .s_bin_bank   (s_bin_bank),
@@ -66,6 +67,9 @@ module tb_ted;
   integer metrics_since = -1;
   reg [3:0] state_last = 4'd0;
   reg drop_due = 1'b0;
+  integer overflows = 0;
+  integer cleared_words = 0;
+  integer clear_due = -1;
   integer nclk = 0;
   integer cycle = 0;
   string dir;
@@ -93,6 +97,7 @@ module tb_ted;
       s_bin_bank = stim[index][BIN_W+33];
       acq_restart = stim[index][BIN_W+34];
       seq_state = stim[index][BIN_W+35+:4];
+      gb_overflow = stim[index][BIN_W+39];
       #0.1;
       expected = expect_mem[index];
       actual = {
@@ -111,6 +116,20 @@ module tb_ted;
         if (errors < 10) $display("ERROR clock %0d: dut %h model %h", index, actual, expected);
         errors++;
       end
+      // the word of the bins after an overflow carries a step of 0
+      if (index == clear_due && m_tim_valid) begin
+        cleared_words++;
+        if (m_tim_step !== 16'd0) begin
+          $display("ERROR clock %0d: step %0d in the first word after an overflow", index,
+                   $signed(m_tim_step));
+          errors++;
+        end
+      end
+      if (gb_overflow && seq_state >= 4'd3 && !acq_restart) begin
+        overflows++;
+        clear_due = index + 3;
+      end
+
       // fall-back into TIMING while locked
       if (drop_due && tim_lock) begin
         $display("ERROR clock %0d: tim_lock still high after entering TIMING", index);
@@ -148,8 +167,10 @@ module tb_ted;
              nclk, words, tones, locked_clocks);
     $display("ted N=%0d: %0d fall-backs to TIMING while locked, %0d locked again, %0d cut short",
              NFFT, fallbacks, relocks, cut_short);
+    $display("ted N=%0d: %0d gearbox overflows in the loop, %0d first words after them", NFFT,
+             overflows, cleared_words);
     if (errors == 0 && words > 0 && tones > 0 && locked_clocks > 0 && relocks > 0 &&
-        relocks + cut_short == fallbacks)
+        relocks + cut_short == fallbacks && overflows > 0 && cleared_words > 0)
       $display("PASS ted %s", dir);
     else $display("FAIL ted %s: %0d errors", dir, errors);
     $finish;

@@ -30,7 +30,8 @@ def model_line(spc, nfft, item):
         values = "0 0 " * (2 * nfft)
     else:
         values = " ".join(f"{int(bins[pol, k, 0])} {int(bins[pol, k, 1])}" for pol in range(2) for k in range(nfft))
-    return f"{item['restart']} {item['valid']} {item['bank']} {item['offset']} {item['state']} {item['thr']} {values}"
+    return (f"{item['restart']} {item['valid']} {item['bank']} {item['offset']} {item['state']} {item['thr']} {values} "
+            f"{item.get('overflow', 0)}")
 
 
 def model_out(fields):
@@ -173,7 +174,11 @@ def main():
     # leads to EQ_CMA and a fall-back, the second to a walk up to LOCKED and a fall-back, the third to EQ_CMA.
     # The restart keeps the state for its own clock and then goes through SIGNAL. A walk that it cuts short,
     # or whose lock it cuts short after the fall-back, is started again at the next lock.
+    # Gearbox overflows: one before TIMING, one in the first pull-in, and one two clocks before the walk
+    # falls back from LOCKED, so that the fall-back is the sequencer's answer to it.
     timing_from = next(c for c, item in enumerate(clocks) if item["state"] == ST_TIMING)
+    clocks[timing_from - 20]["overflow"] = 1
+    clocks[timing_from + 60]["overflow"] = 1
     walk = [ST_EQ_CMA, ST_FO_COARSE, ST_FRAME, ST_EQ_DD, ST_LOCKED]
     stages = [[ST_EQ_CMA] * 200, [code for code in walk for _ in range(40)], [ST_EQ_CMA] * len(clocks)]
     plan = dict(stage=0, walking=False, relocking=False, queue=[], dwell=0, state=ST_CD_SCAN)
@@ -188,6 +193,8 @@ def main():
             return plan["state"]
         if plan["queue"]:
             state = plan["queue"].pop(0)
+            if plan["walking"] and plan["stage"] == 1 and len(plan["queue"]) == 1:
+                clocks[clock]["overflow"] = 1
             if plan["walking"] and not plan["queue"]:
                 plan.update(stage=plan["stage"] + 1, walking=False, relocking=True)
             return state
@@ -266,7 +273,8 @@ def main():
                     for k in range(args.nfft):
                         re, im = (int(v) & 0xFFF for v in item["bins"][pol, k])
                         data |= (re | (im << 12)) << (24 * (pol * args.nfft + k))
-            ctl = item["valid"] | (item["bank"] << 1) | (item["restart"] << 2) | (item["state"] << 3)
+            ctl = item["valid"] | (item["bank"] << 1) | (item["restart"] << 2) | (item["state"] << 3) | \
+                (item.get("overflow", 0) << 7)
             word = data | (((item["offset"] & 0xFFFF) | (thr << 16) | (ctl << 32)) << bin_w)
             handle.write(f"{word:x}\n")
     with open(os.path.join(args.out, "exp.hex"), "w") as handle:
