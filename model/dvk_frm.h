@@ -53,7 +53,7 @@ struct FrameOut {
   bool frm_sync = false;
   bool frm_loss = false;
   bool frm_degen = false;
-  bool frm_slip = false;
+  int frm_slip = 0;  // bit o: a slip of output polarization o counted in this clock
   bool slip_valid = false;
   int slip_pol = 0;
   int slip_turn = 0;
@@ -101,9 +101,12 @@ class Frm {
     for (auto& t : track_) t = Track{};
     for (int p = 0; p < 2; ++p) {
       base_[p] = 0;
+      sent_[p] = 0;
       confirmed_[p].clear();
       waiting_[p] = -1;
+      trusted_[p] = Trust{};
     }
+    trust_events_.clear();
     confirmations_.clear();
     decisions_[0].clear();
     decisions_[1].clear();
@@ -532,6 +535,7 @@ class Frm {
     int pending = 0;  // suspect turn, 0 for none
     int64_t pending_slot = 0, last_good = -1;
     bool misaligned = false, training_good = false;
+    bool released = false;  // a slot released since the checks started
     std::deque<Slot> slots;
   };
 
@@ -552,14 +556,21 @@ class Frm {
     for (int o = 0; o < 2; ++o) {
       Track& t = track_[o];
       if (!entry.sync) {
-        if (t.active) log(confirm_clock, o, CheckEvent{});
+        if (t.active) {
+          log(confirm_clock, o, CheckEvent{});
+          // the restart of the checks drops the requests that have not left
+          confirmations_.push_back({confirm_clock, -1, 0, false, o});
+          trust_events_.push_back({confirm_clock, o, Trust{}});
+        }
         t.active = false;
         continue;
       }
       if (!t.active) {
         const int64_t period = t.period + 1;
+        // the rotation of the new sync is measured on symbols that the CPR has
+        // turned by the requests that left, so the correction starts from those
         for (int p = 0; p < 2; ++p) {
-          base_[p] = turn_of(p, 0, true);
+          base_[p] = sent_[p];
           confirmed_[p].clear();
         }
         t = Track{};
@@ -651,7 +662,7 @@ class Frm {
         for (auto& r : t.slots)
           if (r.index >= t.last_good && r.index <= t.pending_slot) r.slip_erase = true;
         // a misaligned polarization still corrects its slips but does not count them
-        confirmations_.push_back({confirm_clock, p, turn, !t.misaligned});
+        confirmations_.push_back({confirm_clock, p, turn, !t.misaligned, o});
         slips_ += !t.misaligned;
         ++counts_.confirmed;
         event.confirm = true;
@@ -704,6 +715,7 @@ class Frm {
       counts_.misaligned += t.misaligned;
       counts_.slip += t.slots.front().slip_erase;
       for (const auto& r : t.slots) counts_.hard += r.index == decided + 1 && r.hard;
+      t.released = t.released || !d.erase;
       d.turn = turn_of(p, decided, false);
       decisions_[o][key(t.period, decided)] = d;
       t.slots.pop_front();
@@ -714,6 +726,7 @@ class Frm {
       // a slot that began before sync is decided by the same rule; its beats are erased anyway
       Decision d;
       d.erase = failed > allowed_ || t.misaligned;
+      t.released = t.released || !d.erase;
       d.turn = turn_of(p, decided, false);
       decisions_[o][key(t.period, decided)] = d;
       event.decided = true;
@@ -722,6 +735,7 @@ class Frm {
     }
     event.misaligned = t.misaligned;
     log(confirm_clock, o, event);
+    trust_events_.push_back({confirm_clock, o, Trust{p, t.released && !t.misaligned}});
     while (!confirmed_[p].empty() && confirmed_[p].front().first <= decided - 1) {
       base_[p] = (base_[p] + confirmed_[p].front().second) & 3;
       confirmed_[p].pop_front();
@@ -763,31 +777,58 @@ class Frm {
   }
 
   // slip requests: raised one clock after the confirmation, one leaves per clock, outputs take turns
+  // A request waits while the polarization fed by its CPR output is not trusted,
+  // as the check registers showed it in the clock before.
   void requests(int64_t c, FrameOut<V>& out) {
+    while (!trust_events_.empty() && trust_events_.front().clock < c) {
+      trusted_[trust_events_.front().o] = trust_events_.front().trust;
+      trust_events_.pop_front();
+    }
+    bool ready[2] = {false, false};
+    for (int p = 0; p < 2; ++p)
+      for (const auto& t : trusted_) ready[p] = ready[p] || (t.ok && t.pol == p && waiting_[p] >= 0);
     int pick = -1;
-    if (waiting_[0] >= 0 && waiting_[1] >= 0) pick = last_served_ == 0 ? 1 : 0;
-    else if (waiting_[0] >= 0) pick = 0;
-    else if (waiting_[1] >= 0) pick = 1;
+    if (ready[0] && ready[1]) pick = last_served_ == 0 ? 1 : 0;
+    else if (ready[0]) pick = 0;
+    else if (ready[1]) pick = 1;
     if (pick >= 0) {
       out.slip_valid = true;
       out.slip_pol = pick;
       out.slip_turn = waiting_[pick];
+      sent_[pick] = (sent_[pick] + waiting_[pick]) & 3;
       waiting_[pick] = -1;
       last_served_ = pick;
     }
     for (const auto& n : confirmations_)
-      if (n.clock == c) out.frm_slip = out.frm_slip || n.counted;
+      if (n.clock == c && n.pol >= 0 && n.counted) out.frm_slip |= 1 << n.o;
     while (!confirmations_.empty() && confirmations_.front().clock < c) {
       const Confirmation& n = confirmations_.front();
-      waiting_[n.pol] = waiting_[n.pol] < 0 ? n.turn : (waiting_[n.pol] + n.turn) & 3;
+      if (n.pol < 0) {
+        waiting_[0] = waiting_[1] = -1;
+      } else {
+        waiting_[n.pol] = waiting_[n.pol] < 0 ? n.turn : (waiting_[n.pol] + n.turn) & 3;
+      }
       confirmations_.pop_front();
     }
   }
 
+  // pol -1 drops the waiting requests
   struct Confirmation {
     int64_t clock;
     int pol, turn;
     bool counted;
+    int o;
+  };
+
+  struct Trust {
+    int pol = 0;
+    bool ok = false;
+  };
+
+  struct TrustEvent {
+    int64_t clock;
+    int o;
+    Trust trust;
   };
 
   Config config_;
@@ -802,6 +843,9 @@ class Frm {
   std::deque<Entry> held_;
   std::deque<Confirmation> confirmations_;
   int waiting_[2] = {-1, -1};
+  int sent_[2] = {0, 0};
+  Trust trusted_[2];
+  std::deque<TrustEvent> trust_events_;
   int last_served_ = 1;
   int64_t slips_ = 0;
   CheckCounts counts_;

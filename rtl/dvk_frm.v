@@ -69,7 +69,7 @@ module dvk_frm #(
   output wire frm_sync;
   output wire frm_loss;
   output wire frm_degen;
-  output wire frm_slip;
+  output wire [1:0] frm_slip;
 
   localparam integer LANE_W = $clog2(SPC);
   localparam integer FBEAT_W = DVK_SF_W - LANE_W;
@@ -363,6 +363,8 @@ module dvk_frm #(
   wire align_sync;
   wire [2*SPC-1:0] align_blind;
   wire [4*SPC-1:0] align_tag;
+  wire align_swap;
+  wire [1:0] align_conj;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] slip_counted;
 
@@ -402,7 +404,9 @@ module dvk_frm #(
       .m_beat   (align_beat),
       .m_sync   (align_sync),
       .m_blind  (align_blind),
-      .m_tag    (align_tag)
+      .m_tag    (align_tag),
+      .m_swap   (align_swap),
+      .m_conj   (align_conj)
   );
 
   // known-symbol checks and hold
@@ -412,8 +416,16 @@ module dvk_frm #(
       wire dec_re;
       wire [DEC_A_W-1:0] dec_raddr;
       wire [6*GROUPS-1:0] dec_rdata;
-      wire [3:0] slip_turn;
+      // confirmations per output polarization, read by the testbench only
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [1:0] slip_found;
+      wire [3:0] slip_turn;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [1:0] found_cpr;
+      wire [3:0] cpr_turn;
+      wire [1:0] trusted;
+      wire drop;
+      reg [3:0] sent_reg;
 
       dvk_frm_check #(
           .SPC   (SPC),
@@ -426,6 +438,9 @@ module dvk_frm #(
           .s_valid       (align_valid),
           .s_beat        (align_beat),
           .s_sync        (align_sync),
+          .s_swap        (align_swap),
+          .s_conj        (align_conj),
+          .s_sent        (sent_reg),
           .s_data        (align_data),
           .s_erase       (align_erase),
           .s_known       (align_known),
@@ -437,7 +452,11 @@ module dvk_frm #(
           .dec_rdata     (dec_rdata),
           .m_confirm     (slip_found),
           .m_counted     (slip_counted),
-          .m_confirm_turn(slip_turn)
+          .m_confirm_turn(slip_turn),
+          .m_request     (found_cpr),
+          .m_request_turn(cpr_turn),
+          .m_trusted     (trusted),
+          .m_drop        (drop)
       );
 
       dvk_frm_hold #(
@@ -470,28 +489,21 @@ module dvk_frm #(
 
       // Turn requests to the CPR, one per clock. A second confirmation for
       // the same output before its request leaves is added to it, because
-      // only the sum of the turns matters.
+      // only the sum of the turns matters. A request waits while the
+      // polarization it came from is not trusted, and a restart of the
+      // checks drops it, so that chance turns of a misaligned stream never
+      // reach the CPR.
       reg [1:0] req_pending_reg;
       reg [3:0] req_turn_reg;
       reg req_last_reg;
       reg slip_valid_reg;
       reg slip_pol_reg;
       reg [1:0] slip_turn_reg;
-      wire [3:0] cpr_turn;
-      wire [1:0] found_cpr;
+      wire [1:0] ready = req_pending_reg & trusted;
       wire [1:0] send;
 
-      for (p = 0; p < 2; p = p + 1) begin : g_request
-        // CPR output p feeds output polarization p ^ swap
-        localparam [0:0] P_BIT = p;
-        wire from_pol = cfg_swap_reg ^ P_BIT;
-        wire [1:0] seen = slip_turn[from_pol*2+:2];
-        assign found_cpr[p] = slip_found[from_pol];
-        assign cpr_turn[p*2+:2] = cfg_conj_reg[p] ? (2'd0 - seen) : seen;
-      end
-
-      assign send[0] = req_pending_reg[0] && (!req_pending_reg[1] || req_last_reg);
-      assign send[1] = req_pending_reg[1] && !send[0];
+      assign send[0] = ready[0] && (!ready[1] || req_last_reg);
+      assign send[1] = ready[1] && !send[0];
 
       always @(posedge clk) begin : requests
         integer q;
@@ -501,14 +513,21 @@ module dvk_frm #(
           // taken as last served, so output 0 goes first
           req_last_reg <= 1'b1;
           slip_valid_reg <= 1'b0;
+          sent_reg <= 4'd0;
         end else begin
           for (q = 0; q < 2; q = q + 1) begin
-            if (found_cpr[q]) begin
+            if (drop) begin
+              req_pending_reg[q]   <= 1'b0;
+              req_turn_reg[q*2+:2] <= 2'd0;
+            end else if (found_cpr[q]) begin
               req_pending_reg[q]   <= 1'b1;
               req_turn_reg[q*2+:2] <= (send[q] ? 2'd0 : req_turn_reg[q*2+:2]) + cpr_turn[q*2+:2];
             end else if (send[q]) begin
               req_pending_reg[q]   <= 1'b0;
               req_turn_reg[q*2+:2] <= 2'd0;
+            end
+            if (send[q]) begin
+              sent_reg[q*2+:2] <= sent_reg[q*2+:2] + req_turn_reg[q*2+:2];
             end
           end
           if (send != 2'b00) begin
@@ -612,8 +631,6 @@ module dvk_frm #(
   assign frm_sync = sync_reg;
   assign frm_loss = loss_reg;
   assign frm_degen = degen_reg;
-  // Both polarizations share the one slip flag until the control unit counts
-  // each of them.
-  assign frm_slip = |slip_counted;
+  assign frm_slip = slip_counted;
 
 endmodule

@@ -40,7 +40,9 @@ module dvk_frm_align #(
     output reg  [     BEAT_W-1:0] m_beat,
     output reg                    m_sync,
     output reg  [      2*SPC-1:0] m_blind,
-    output reg  [      4*SPC-1:0] m_tag
+    output reg  [      4*SPC-1:0] m_tag,
+    output reg                    m_swap,
+    output reg  [            1:0] m_conj
 );
 
   localparam integer CPLX_W = 2 * SYM_W;
@@ -86,6 +88,7 @@ module dvk_frm_align #(
   reg conj1_reg[0:1];
   reg [BEAT_W-1:0] beat1_reg;
   reg sync1_reg;
+  reg swap1_reg;
 
   always @(posedge clk) begin : pick
     integer o;
@@ -105,6 +108,7 @@ module dvk_frm_align #(
     end
     beat1_reg <= line_beat_reg - cfg_late - 1'b1;
     sync1_reg <= cfg_sync;
+    swap1_reg <= cfg_swap;
   end
 
   // stage 2: lane rotation
@@ -117,6 +121,7 @@ module dvk_frm_align #(
   reg conj2_reg[0:1];
   reg [BEAT_W-1:0] beat2_reg;
   reg sync2_reg;
+  reg swap2_reg;
 
   always @(posedge clk) begin : rotate_lanes
     integer o;
@@ -139,6 +144,7 @@ module dvk_frm_align #(
     end
     beat2_reg <= beat1_reg;
     sync2_reg <= sync1_reg;
+    swap2_reg <= swap1_reg;
   end
 
   // stage 3: quadrant, conjugation and flags
@@ -178,6 +184,8 @@ module dvk_frm_align #(
     m_start <= valid2_reg && sync2_reg && (beat2_reg == {BEAT_W{1'b0}});
     m_beat  <= beat2_reg;
     m_sync  <= sync2_reg;
+    m_swap  <= swap2_reg;
+    m_conj  <= {conj2_reg[1], conj2_reg[0]};
   end
 
   // valid

@@ -3,7 +3,9 @@
 // sorts are counted per 32-symbol slot, and a small state machine per output
 // polarization turns the slot checks into slip confirmations, a release
 // window and a misalignment flag. One decision per slot (erase and quadrant
-// correction) is written to a table that the hold output reads.
+// correction) is written to a table that the hold output reads, and each
+// confirmation becomes a turn request for the CPR output that feeds the
+// polarization.
 module dvk_frm_check #(
     parameter integer SPC    = 8,
     parameter integer SYM_W  = 10,
@@ -15,6 +17,9 @@ module dvk_frm_check #(
     s_valid,
     s_beat,
     s_sync,
+    s_swap,
+    s_conj,
+    s_sent,
     s_data,
     s_erase,
     s_known,
@@ -26,7 +31,11 @@ module dvk_frm_check #(
     dec_rdata,
     m_confirm,
     m_counted,
-    m_confirm_turn
+    m_confirm_turn,
+    m_request,
+    m_request_turn,
+    m_trusted,
+    m_drop
 );
 
   `include "dvk_defs.vh"
@@ -43,6 +52,9 @@ module dvk_frm_check #(
   input wire s_valid;
   input wire [BEAT_W-1:0] s_beat;
   input wire s_sync;
+  input wire s_swap;
+  input wire [1:0] s_conj;
+  input wire [3:0] s_sent;
   input wire [SPC*4*SYM_W-1:0] s_data;
   input wire [2*SPC-1:0] s_erase;
   input wire [2*SPC-1:0] s_known;
@@ -55,6 +67,10 @@ module dvk_frm_check #(
   output wire [1:0] m_confirm;
   output wire [1:0] m_counted;
   output wire [3:0] m_confirm_turn;
+  output wire [1:0] m_request;
+  output wire [3:0] m_request_turn;
+  output wire [1:0] m_trusted;
+  output reg m_drop;
 
   // release windows
   localparam integer WIN_MAX = 40;
@@ -118,6 +134,8 @@ module dvk_frm_check #(
   reg last_reg;
   reg valid_reg;
   reg sync_reg;
+  reg swap_reg;
+  reg [1:0] conj_reg;
 
   generate
     if (SPC > SLOT) begin : g_two
@@ -153,6 +171,8 @@ module dvk_frm_check #(
       valid_reg <= s_valid;
     end
     sync_reg <= s_sync;
+    swap_reg <= s_swap;
+    conj_reg <= s_conj;
   end
 
   // counts per polarization, group and bucket
@@ -185,6 +205,8 @@ module dvk_frm_check #(
   // beat information alongside the counts
   reg [COUNT_LAT-1:0] cnt_valid_pipe_reg;
   reg [COUNT_LAT-1:0] cnt_sync_pipe_reg;
+  reg [COUNT_LAT-1:0] cnt_swap_pipe_reg;
+  reg [2*COUNT_LAT-1:0] cnt_conj_pipe_reg;
   reg [COUNT_LAT-1:0] cnt_first_pipe_reg;
   reg [COUNT_LAT-1:0] cnt_last_pipe_reg;
   reg [GROUPS*SLOT_W-1:0] cnt_slot_pipe_reg[0:COUNT_LAT-1];
@@ -197,6 +219,8 @@ module dvk_frm_check #(
       cnt_valid_pipe_reg <= {cnt_valid_pipe_reg[COUNT_LAT-2:0], valid_reg};
     end
     cnt_sync_pipe_reg <= {cnt_sync_pipe_reg[COUNT_LAT-2:0], sync_reg};
+    cnt_swap_pipe_reg <= {cnt_swap_pipe_reg[COUNT_LAT-2:0], swap_reg};
+    cnt_conj_pipe_reg <= {cnt_conj_pipe_reg[2*COUNT_LAT-3:0], conj_reg};
     cnt_first_pipe_reg <= {cnt_first_pipe_reg[COUNT_LAT-2:0], first_reg};
     cnt_last_pipe_reg <= {cnt_last_pipe_reg[COUNT_LAT-2:0], last_reg};
     cnt_slot_pipe_reg[0] <= slot_reg;
@@ -207,6 +231,8 @@ module dvk_frm_check #(
 
   wire cnt_valid = cnt_valid_pipe_reg[COUNT_LAT-1];
   wire cnt_sync = cnt_sync_pipe_reg[COUNT_LAT-1];
+  wire cnt_swap = cnt_swap_pipe_reg[COUNT_LAT-1];
+  wire [1:0] cnt_conj = cnt_conj_pipe_reg[2*COUNT_LAT-1-:2];
   wire cnt_first = cnt_first_pipe_reg[COUNT_LAT-1];
   wire cnt_last = cnt_last_pipe_reg[COUNT_LAT-1];
   wire [GROUPS*SLOT_W-1:0] cnt_slot = cnt_slot_pipe_reg[COUNT_LAT-1];
@@ -218,6 +244,8 @@ module dvk_frm_check #(
   reg tot_whole_reg;
   reg tot_valid_reg;
   reg tot_sync_reg;
+  reg tot_swap_reg;
+  reg [1:0] tot_conj_reg;
   reg tot_last_reg;
   reg [GROUPS*SLOT_W-1:0] tot_slot_reg;
 
@@ -255,6 +283,8 @@ module dvk_frm_check #(
       tot_valid_reg <= cnt_valid;
     end
     tot_sync_reg <= cnt_sync;
+    tot_swap_reg <= cnt_swap;
+    tot_conj_reg <= cnt_conj;
     tot_last_reg <= cnt_last;
     tot_slot_reg <= cnt_slot;
   end
@@ -267,6 +297,8 @@ module dvk_frm_check #(
   reg cls_whole_reg;
   reg cls_valid_reg;
   reg cls_sync_reg;
+  reg cls_swap_reg;
+  reg [1:0] cls_conj_reg;
   reg cls_last_reg;
   reg [GROUPS*SLOT_W-1:0] cls_slot_reg;
 
@@ -311,6 +343,8 @@ module dvk_frm_check #(
       cls_valid_reg <= tot_valid_reg;
     end
     cls_sync_reg  <= tot_sync_reg;
+    cls_swap_reg  <= tot_swap_reg;
+    cls_conj_reg  <= tot_conj_reg;
     cls_whole_reg <= tot_whole_reg;
     cls_last_reg  <= tot_last_reg;
     cls_slot_reg  <= tot_slot_reg;
@@ -345,9 +379,19 @@ module dvk_frm_check #(
   wire [4*GROUPS-1:0] dec_corr;
   reg dec_we_reg;
   reg [GROUPS*SLOT_W-1:0] dec_slot_reg;
+  wire [1:0] trusted;
 
   generate
     for (o = 0; o < 2; o = o + 1) begin : g_fsm
+      // A new sync starts from the turns that have left for the CPR output
+      // now feeding this polarization, seen through its conjugation.
+      localparam [0:0] O_BIT = o;
+      wire source = cls_swap_reg ^ O_BIT;
+      wire [1:0] sent = s_sent[source*2+:2];
+      wire [1:0] start_corr = cls_conj_reg[o] ? (2'd0 - sent) : sent;
+      reg fresh_reg;
+      reg released_reg;
+      reg trusted_reg;
       reg pend_reg;
       reg [1:0] pend_turn_reg;
       reg [1:0] corr_reg;
@@ -398,16 +442,18 @@ module dvk_frm_check #(
         reg confirm_any;
         reg counted_any;
         reg [1:0] confirm_turn;
+        reg released;
 
         pend = pend_reg;
         pend_turn = pend_turn_reg;
-        corr = corr_reg;
+        corr = fresh_reg ? start_corr : corr_reg;
         fail = fail_reg;
         hard = hard_reg;
         fail_cnt = fail_cnt_reg;
         hard_cnt = hard_cnt_reg;
         slip_erase = slip_erase_reg;
-        slot_corr = slot_corr_reg;
+        slot_corr = fresh_reg ? {(WIN_MAX + 1) {start_corr}} : slot_corr_reg;
+        released = released_reg;
         misaligned = misaligned_reg;
         train0_good = train0_good_reg;
         since_good = since_good_reg;
@@ -479,15 +525,18 @@ module dvk_frm_check #(
           // decision for slot k - W
           erase_out[n] = (fail_cnt > allowed) || slip_erase[window_len] || misaligned;
           corr_out[2*n+:2] = slot_corr[2*window_len+:2];
+          released = released || !erase_out[n];
         end
 
-        // The correction outlives a loss of sync, like the turns the CPR has applied.
         if (clear) begin
           corr_reg <= 2'd0;
         end else if (step) begin
           corr_reg <= corr;
         end
         if (restart) begin
+          fresh_reg <= 1'b1;
+          released_reg <= 1'b0;
+          trusted_reg <= 1'b0;
           pend_reg <= 1'b0;
           pend_turn_reg <= 2'd0;
           fail_reg <= {WIN_MAX{1'b1}};
@@ -495,13 +544,15 @@ module dvk_frm_check #(
           fail_cnt_reg <= window_len;
           hard_cnt_reg <= {CNT_W{1'b0}};
           slip_erase_reg <= {(WIN_MAX + 1) {1'b0}};
-          slot_corr_reg <= {(WIN_MAX + 1) {corr_reg}};
           misaligned_reg <= 1'b0;
           train0_good_reg <= 1'b0;
           since_good_reg <= WIN_MAX[CNT_W-1:0];
           confirm_reg <= 1'b0;
           counted_reg <= 1'b0;
         end else if (step) begin
+          fresh_reg <= 1'b0;
+          released_reg <= released;
+          trusted_reg <= released && !misaligned;
           pend_reg <= pend;
           pend_turn_reg <= pend_turn;
           fail_reg <= fail;
@@ -531,6 +582,33 @@ module dvk_frm_check #(
       assign m_confirm[o] = confirm_reg;
       assign m_counted[o] = counted_reg;
       assign m_confirm_turn[2*o+:2] = confirm_turn_reg;
+      assign trusted[o] = trusted_reg;
+    end
+  endgenerate
+
+  // turn requests per CPR output, with the swap and conjugation of the step
+  reg req_swap_reg;
+  reg [1:0] req_conj_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      req_swap_reg <= 1'b0;
+      req_conj_reg <= 2'd0;
+    end else if (step) begin
+      req_swap_reg <= cls_swap_reg;
+      req_conj_reg <= cls_conj_reg;
+    end
+    m_drop <= restart;
+  end
+
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_request
+      localparam [0:0] P_BIT = k;
+      wire feeds = req_swap_reg ^ P_BIT;
+      wire [1:0] seen = m_confirm_turn[feeds*2+:2];
+      assign m_request[k] = m_confirm[feeds];
+      assign m_request_turn[k*2+:2] = req_conj_reg[feeds] ? (2'd0 - seen) : seen;
+      assign m_trusted[k] = trusted[feeds];
     end
   endgenerate
 

@@ -98,7 +98,7 @@ module dvk_top #(
   wire frm_sync;
   wire frm_loss;
   wire frm_degen;
-  wire frm_slip;
+  wire [1:0] frm_slip;
   wire mon_valid;
   wire [2*DVK_POW_W-1:0] sig_pow;
   wire [2*DVK_POW_W-1:0] noise_var;
@@ -510,7 +510,7 @@ module dvk_top #(
       .frm_sync       (frm_sync),
       .frm_loss       (frm_loss),
       .frm_degen      (frm_degen),
-      .frm_slip       ({1'b0, frm_slip}),
+      .frm_slip       (frm_slip),
       .mon_valid      (mon_valid),
       .sig_pow        (sig_pow),
       .noise_var      (noise_var),

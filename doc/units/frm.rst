@@ -46,7 +46,8 @@ Port                Dir    Meaning
 ``m_slip_valid``    out    One-clock slip turn request to the CPR
 ``m_slip_pol``      out    CPR output that takes the turn
 ``m_slip_turn``     out    Turn to add to its quadrant carry
-``frm_slip``        out    A slip was confirmed in this clock (0 unless
+``frm_slip``        out    Bit o: a slip of output polarization o (0 is X)
+                           was confirmed and counted in this clock (0 unless
                            CHECKS = 1)
 ==================  =====  ===================================================
 
@@ -257,9 +258,7 @@ Known-symbol checks
 The checks, the slip correction and the hold are built in ``dvk_frm_check``
 and ``dvk_frm_hold`` and are switched in by the parameter CHECKS of
 ``dvk_frm``, which is 1 by default. With CHECKS = 0 the unit behaves as the
-sections above describe, ``frm_slip`` is 0 and no slip request is sent. ``frm_slip``
-is one bit for now, the OR of both polarizations, so two slips confirmed in
-one clock are counted once.
+sections above describe, ``frm_slip`` is 0 and no slip request is sent.
 
 While ``frm_sync`` is 1, every known symbol of the aligned stream is
 checked against its expected corner point c, which has the sign bits of
@@ -327,30 +326,56 @@ three ways:
    to the confirming one. Without dropouts these are slots k_s - 1 and
    k_s.
 3. The CPR output p that feeds polarization o gets the request
-   t = s, or t = -s mod 4 when output p is conjugated. The CPR adds t to its
-   quadrant carry, so that its symbols and its residual phase go back to
-   where they were before the slip.
+   t = s, or t = -s mod 4 when output p is conjugated, because conjugation
+   turns the output the other way. The CPR adds t to its quadrant carry, so
+   that its symbols and its residual phase go back to where they were
+   before the slip. When the request leaves is given under Slip requests.
 
-``frm_slip`` then counts the slip. Both checks of a confirmed slip still
-count as failed in the release window below, so a slip always erases the
-symbols whose window holds it.
+``frm_slip`` then counts the slip on bit o. Both checks of a confirmed slip
+still count as failed in the release window below, so a slip always erases
+the symbols whose window holds it.
 
-To keep the correction and the CPR's own fix from adding up, the FRM keeps,
-per CPR output p, the sum R_p (mod 4) of the turns t it has requested, and
-the CPR tags every beat with the sum A_p of the turns it has applied. A blind
-symbol of CPR output p in slot j is turned by -π/2 times rot_p + R_p(j) -
-A_p, where R_p(j) sums the confirmed slips with k_s <= j and A_p is the tag
-of the symbol's own beat. The check of slot j uses only the slips confirmed
-before slot j. Like A_p, R_p is cleared only by reset and ``acq_restart``.
-It is kept when ``frm_sync`` falls, because the rotation found at the next
-sync is measured on symbols that the CPR has already turned by A_p.
+To keep the correction and the CPR's own fix from adding up, the FRM keeps
+its correction per CPR output p and in the CPR's terms, never per output
+polarization. The CPR turns its own output p, so a correction kept per
+polarization would land on the wrong CPR output when the swap changes at the
+next sync, and would turn the wrong way when the conjugation does. R_p
+(mod 4) is the sum of the turns t of the slips confirmed on the polarization
+that output p feeds, and the CPR tags every beat with the sum A_p of the
+turns it has applied. A blind symbol of CPR output p in slot j is turned by
+-π/2 times rot_p + R_p(j) - A_p before it is conjugated, where R_p(j) sums
+the confirmed slips with k_s <= j and A_p is the tag of the symbol's own
+beat. The check of slot j uses only the slips confirmed before slot j.
+
+Within one sync the swap and the conjugation never change, so the design
+keeps the same correction per output polarization o as R_p, or -R_p when
+output p is conjugated, and negates the tag alike. It maps R_p into that form
+again each time the checks start.
+
+When the checks start after ``frm_sync`` rises, R_p starts from S_p, the sum
+of the turns of the requests that have left for output p. The rotation found
+at the new sync is measured on symbols that the CPR has turned by exactly
+those, since a sync takes at least one superframe and A_p = S_p by then. A
+turn that was confirmed but never requested is dropped with its request. If
+the state machine of output p stayed in SYNC through the loss, it keeps its
+old rotation, and a dropped turn that was a real slip then shows again at
+the first checks of the new sync, where it is confirmed and corrected. Like A_p, S_p is cleared
+only by reset and ``acq_restart``.
+
+For example, take a slip of turn 1 on CPR output 0 while it feeds X. Its
+request leaves, so S_0 = A_0 = 1 from then on. If the next sync finds output
+0 feeding a conjugated Y and output 1 feeding X, R_0 starts from 1, so
+R_0 - A_0 = 0 and neither output is turned for the old slip. A correction
+kept for X would have turned output 1, which never slipped, by a quarter
+turn.
 
 While a polarization is flagged misaligned (see below), slips are still
-confirmed and corrected, so that a polarization whose phase search has
-slipped meets its next training word turned back and can clear the flag,
-but they are not counted on ``frm_slip``. The turns that a truly misaligned
-stream confirms by chance also reach the CPR, which only moves the phase of
-symbols that are erased. A suspect whose next known symbol
+confirmed and corrected in the FRM's own output, so that a polarization whose
+phase search has slipped meets its next training word turned back and can
+clear the flag. They are not counted on ``frm_slip``, and their requests
+wait until the polarization is trusted again (see Slip requests), so the
+turns that a truly misaligned stream confirms by chance never reach the CPR
+or its residual phase. A suspect whose next known symbol
 is in a suspect beat is dropped, and no correction is made for it. If the
 turn persists, the next two checks confirm it, and the erasure of item 2
 then reaches back to the last good check, over the dropout. If it does not,
@@ -404,8 +429,9 @@ Until the flag is set, a misaligned stream can confirm slips by chance,
 because two payload symbols in known positions give the same turn one time
 in 4 for QPSK and 16QAM, and less often for 64QAM. With QPSK up to 8 hard
 failures pass before the flag is set, so a few false slips can be counted
-on ``frm_slip``. Their symbols are erased like every other symbol of the
-misaligned stream.
+on ``frm_slip``, and a polarization that has released slots before sends
+their requests to the CPR. Their symbols are erased like every other symbol
+of the misaligned stream.
 
 The window starts empty when ``frm_sync`` rises. A slot with no check yet,
 including one that began before sync, counts as failed for the release but
@@ -454,16 +480,28 @@ confirmation shows on ``frm_slip`` in clock a+7 and its request leaves on
 ``m_slip_valid`` in clock a+9 at the earliest. The slot decision is written
 to the table in clock a+7, so the hold reads it in clock a+8. At P = 64 the
 two slots of a beat are checked in the same clock in slot order, the second
-seeing the result and any confirmed slip of the first, and ``frm_slip``
-shows one pulse for all confirmations of a clock.
+seeing the result and any confirmed slip of the first. A confirmation leaves
+no suspect behind, so a polarization confirms at most one slip per clock and
+the two bits of ``frm_slip`` count every confirmation.
 
 Slip requests
 -------------
 
 A confirmed slip raises a request for its CPR output one clock after the
-confirmation. One request leaves per clock on ``m_slip_valid``, two clocks
-after the confirmation at the earliest. When both CPR outputs have a request
-waiting, they take turns, starting with output 0. A second confirmation for
-an output whose request has not left yet is added to it modulo 4, because
-the CPR and the tags only need the sum of the turns. Reset and
-``acq_restart`` drop waiting requests.
+confirmation. A request leaves only while the output polarization that its
+CPR output feeds is trusted, that is when the polarization has released a
+slot since its checks last started and is not misaligned. A slot counts as
+released when its decision does not erase it, which includes the slots
+that began before sync. Both flags are read from the check registers of
+the clock before, so a request leaves on ``m_slip_valid`` two clocks after
+the confirmation at the earliest, and one request leaves per clock. When both
+CPR outputs have a request ready, they take turns, starting with output 0. A
+second confirmation for an output whose request has not left yet is added to
+it modulo 4, because the CPR and the tags only need the sum of the turns.
+
+A request that is not trusted waits. When the checks restart, because an
+aligned beat out of sync reaches them, every waiting request is dropped, and
+its turns never enter S_p. The restart acts in clock a+6 of that beat, like a
+check, so the last request can leave in clock a+7 and the waiting ones are
+gone from clock a+8. Reset and ``acq_restart`` drop waiting requests and
+clear S_p.

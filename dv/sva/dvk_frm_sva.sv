@@ -13,7 +13,7 @@ module dvk_frm_sva #(
     input wire             m_fcorr_valid,
     input wire             frm_sync,
     input wire             frm_loss,
-    input wire             frm_slip,
+    input wire [      1:0] frm_slip,
     input wire             align_valid,
     input wire [2*SPC-1:0] align_suspect,
     input wire [2*SPC-1:0] align_erase
@@ -51,7 +51,7 @@ module dvk_frm_sva #(
           s_sym_valid |-> ##LATENCY m_frm_valid);
 
       a_no_slip :
-      assert property (@(posedge clk) disable iff (!reset_applied) !frm_slip);
+      assert property (@(posedge clk) disable iff (!reset_applied) frm_slip == 2'b00);
 
       a_unsynced_erased :
       assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)

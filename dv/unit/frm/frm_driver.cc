@@ -57,12 +57,12 @@ int main(int argc, char** argv) {
       return 1;
     }
 
-    // CPR side: the turns it has applied so far, on its symbols and in the tag
+    // CPR side: the turns it has applied so far, on its blind symbols and in the tag
     while (!requests.empty() && requests.front().clock + CPR_TURN_DELAY <= clock) {
       applied[requests.front().pol] = (applied[requests.front().pol] + requests.front().turn) & 3;
       requests.pop_front();
     }
-    for (int p = 0; p < 2; ++p)
+    for (int p = 0; p < 2 && mode == 0; ++p)
       for (int j = 0; j < config.spc; ++j)
         for (int r = 0; r < applied[p]; ++r) {
           auto& s = beat.sym[p * config.spc + j];
@@ -76,7 +76,7 @@ int main(int argc, char** argv) {
 
     // check records shown in this clock
     int confirm = 0, counted = 0, confirm_turn = 0, decided = 0, slot = 0;
-    int erase[2] = {1, 1}, turn[2] = {-1, -1};
+    int erase[2] = {1, 1}, turn[2] = {-1, -1}, results[2][4] = {{0, 0, 0, 0}, {0, 0, 0, 0}};
     while (!frm.check_events.empty() && frm.check_events.front().clock <= clock) {
       const auto& e = frm.check_events.front();
       if (e.clock == clock) {
@@ -86,6 +86,7 @@ int main(int argc, char** argv) {
           slot = (e.slot - window_of(mod == 3 ? 0 : mod) + 256) & 255;
           erase[e.o] = e.decided ? int(e.erase) : 1;
           turn[e.o] = e.decided ? e.turn : -1;
+          ++results[e.o][e.result];
           confirm |= int(e.confirm) << e.o;
           counted |= int(e.counted) << e.o;
           if (e.confirm) confirm_turn = (confirm_turn & ~(3 << 2 * e.o)) | e.confirm_turn << 2 * e.o;
@@ -100,6 +101,8 @@ int main(int argc, char** argv) {
         << r.offset[1] << ' ' << int(r.slip_valid) << ' ' << r.slip_pol << ' ' << r.slip_turn << ' '
         << int(r.frm_slip) << ' ' << misaligned << ' ' << decided << ' ' << slot << ' ' << erase[0] << ' ' << turn[0]
         << ' ' << erase[1] << ' ' << turn[1] << ' ' << confirm << ' ' << counted << ' ' << confirm_turn;
+    for (const auto& counts : results)
+      for (int n : counts) out << ' ' << n;
     if (valid)
       for (const auto& s : beat.sym) out << ' ' << s.re << ' ' << s.im;
     if (r.beat.valid)

@@ -320,13 +320,18 @@ def checks_main(args):
     idle_lanes = " ".join(["0 0"] * (2 * spc))
 
     def scenario(name, mod, swap, conj, rot, offsets, superframes=3.4, seq=ST_FRAME, slips=(), shifts=(),
-                 suspect_spans=(), chance=None, no_training=()):
-        """slips: (p, n, pos, turn) turn CPR output p from superframe n, position pos on;
-        shifts: (p, n, pos, +1 gained or -1 lost); suspect_spans: (p, n, first, last) positions
-        whose beats are suspect; chance: (p, n, first_slot, count) payload before those pilots
-        made to match them."""
+                 suspect_spans=(), chance=None, no_training=(), changes=(), leave=(), pilot_runs=(), turns=()):
+        """slips: (p, n, pos, turn) turn CPR output p from superframe n, position pos on (counted from
+        the offset of the channel in force there); shifts: (p, n, pos, +1 gained or -1 lost);
+        suspect_spans: (p, n, first, last) positions whose beats are suspect; chance: (p, n, first_slot,
+        count) payload before those pilots made to match them; changes: (beat, swap, conj, rot, offsets)
+        channel from that input beat on; leave: (beat, count, state) beats presented in another
+        sequencer state; pilot_runs: (first, last) input beats tagged pilot-aided; turns: (p, n, pos,
+        turn, mode) known symbols turned on a beat of that mode."""
         tx = [superframe_mod(0, rng, mod), superframe_mod(1, rng, mod)]
         total = int(superframes * bpf) * spc
+        beats = total // spc
+        phases = [(0, swap, conj, rot, offsets)] + list(changes)
         model_lines, stim_lines = [], []
         # reset first, so that the model's fresh start lines up with it; the
         # design's outputs settle within three clocks of its release
@@ -338,42 +343,77 @@ def checks_main(args):
             model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
         settle = 7
 
+        def phase_of(beat):
+            return max(n for n, phase in enumerate(phases) if beat >= phase[0])
+
+        # mode of every input beat
+        mode_at = np.zeros(beats, dtype=np.int64)
+        for first, last in pilot_runs:
+            mode_at[first:last + 1] = 1
+        turned = []
+        for q, n, pos, turn, mode in turns:
+            for number, phase in enumerate(phases):
+                at = phase[4][q] + n * SF + pos
+                if phase_of(at // spc) == number:
+                    turned.append((q, number, at, n * SF + pos, turn, q ^ phase[1]))
+                    mode_at[at // spc] = mode
+
         # stream of every CPR output, with the transmitted index of each symbol (-1: inserted)
-        source, streams, suspect_at = [], [], np.zeros(total // spc, dtype=bool)
+        g = np.arange(total)
+        phase_at = np.array([phase_of(b) for b in range(beats)]).repeat(spc)
+        source, streams, suspect_at = [], [], np.zeros(beats, dtype=bool)
+        turned_truth = [dict(), dict()]
         for p in range(2):
-            o = p ^ swap
-            txo = tx[o]
-            if chance is not None and chance[0] == p:
-                # payload next to the pilots made to carry the pilot's quadrant, so that the
-                # shifted stream passes these pilot checks by chance
-                step = next(d for q, n, pos, d in shifts if q == p)
-                for k in range(chance[2], chance[2] + chance[3]):
-                    near = 32 * k - step
-                    pilot = txo[32 * k]
-                    txo[near] = complex(np.sign(pilot.real) * abs(txo[near].real), np.sign(pilot.imag) * abs(txo[near].imag))
-            g = np.arange(total)
-            index = g - offsets[p]
-            for q, n, pos, step in shifts:
-                if q != p:
-                    continue
-                at = n * SF + pos
-                if step > 0:
-                    index = np.where(index == at, -(1 << 40), np.where(index > at, index - 1, index))
-                else:
-                    index = np.where(index >= at, index + 1, index)
-            source.append(index)
-            sym = np.where(index > -(1 << 40), txo[index % SF], (rng.choice([-1, 1], total) * GRID[mod]) * (1 + 1j))
-            if no_training:
-                # training words of these superframes sent as random corner points
-                gone = (index % SF < 64) & (index // SF >= no_training[0]) & (index // SF <= no_training[1])
-                corner = LEVELS[mod][-1] * GRID[mod]
-                sym = np.where(gone, corner * (rng.choice([-1, 1], total) + 1j * rng.choice([-1, 1], total)), sym)
-            if conj[p]:
-                sym = np.conj(sym)
-            sym = sym * (1j ** rot[p])
+            blind = np.zeros(total, dtype=complex)
+            aided = np.zeros(total, dtype=complex)
+            index_all = np.zeros(total, dtype=np.int64)
+            for number, (first, swap_n, conj_n, rot_n, offsets_n) in enumerate(phases):
+                o = p ^ swap_n
+                txo = tx[o]
+                if chance is not None and chance[0] == p:
+                    # payload next to the pilots made to carry the pilot's quadrant, so that the
+                    # shifted stream passes these pilot checks by chance
+                    step = next(d for q, n, pos, d in shifts if q == p)
+                    for k in range(chance[2], chance[2] + chance[3]):
+                        near = 32 * k - step
+                        pilot = txo[32 * k]
+                        txo[near] = complex(np.sign(pilot.real) * abs(txo[near].real),
+                                            np.sign(pilot.imag) * abs(txo[near].imag))
+                index = g - offsets_n[p]
+                for q, n, pos, step in shifts:
+                    if q != p:
+                        continue
+                    at = n * SF + pos
+                    if step > 0:
+                        index = np.where(index == at, -(1 << 40), np.where(index > at, index - 1, index))
+                    else:
+                        index = np.where(index >= at, index + 1, index)
+                sym = np.where(index > -(1 << 40), txo[index % SF], (rng.choice([-1, 1], total) * GRID[mod]) * (1 + 1j))
+                if no_training:
+                    # training words of these superframes sent as random corner points
+                    gone = (index % SF < 64) & (index // SF >= no_training[0]) & (index // SF <= no_training[1])
+                    corner = LEVELS[mod][-1] * GRID[mod]
+                    sym = np.where(gone, corner * (rng.choice([-1, 1], total) + 1j * rng.choice([-1, 1], total)), sym)
+                for q, phase, at, a, turn, o_turned in turned:
+                    if q == p and phase == number:
+                        sym[at] = sym[at] * (1j ** turn)
+                        turned_truth[o_turned][a] = turn
+                if conj_n[p]:
+                    sym = np.conj(sym)
+                # a pilot-aided beat has neither the quadrant ambiguity nor the slips of the phase search
+                use = phase_at == number
+                aided[use] = sym[use]
+                sym = sym * (1j ** rot_n[p])
+                blind[use] = sym[use]
+                index_all[use] = index[use]
             for q, n, pos, turn in slips:
                 if q == p:
-                    sym = np.where(g - offsets[p] >= n * SF + pos, sym * (1j ** turn), sym)
+                    at = n * SF + pos + offsets[p]
+                    if phase_of(at // spc) > 0:
+                        at = n * SF + pos + phases[phase_of(at // spc)][4][p]
+                    blind = np.where(g >= at, blind * (1j ** turn), blind)
+            sym = np.where(mode_at.repeat(spc) == 1, aided, blind)
+            source.append(index_all)
             sym = sym + noise * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
             streams.append((np.clip(np.rint(sym.real), -512, 511).astype(np.int64),
                             np.clip(np.rint(sym.imag), -512, 511).astype(np.int64)))
@@ -382,16 +422,21 @@ def checks_main(args):
                     lo = (n * SF + first + offsets[p]) // spc
                     hi = (n * SF + last + offsets[p]) // spc
                     suspect_at[lo:hi + 1] = True
-        beats = total // spc
+        beat_line = []
         for b in range(beats):
+            state = seq
+            for first, count, other in leave:
+                if first <= b < first + count:
+                    state = other
             if rng.random() < 0.08:
                 for _ in range(int(rng.integers(1, 3))):
-                    stim_lines.append((0, 0, seq, mod, 0, 0, 0))
-                    model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+                    stim_lines.append((0, 0, state, mod, 0, 0, 0))
+                    model_lines.append(f"0 0 0 0 {state} {mod} {idle_lanes}")
             lanes = " ".join(f"{streams[idx // spc][0][b * spc + idx % spc]} {streams[idx // spc][1][b * spc + idx % spc]}"
                              for idx in range(2 * spc))
-            stim_lines.append((0, 1, seq, mod, b % bpf, int(suspect_at[b]), 0))
-            model_lines.append(f"1 {b % bpf} {int(suspect_at[b])} 0 {seq} {mod} {lanes}")
+            beat_line.append(len(stim_lines))
+            stim_lines.append((0, 1, state, mod, b % bpf, int(suspect_at[b]), int(mode_at[b])))
+            model_lines.append(f"1 {b % bpf} {int(suspect_at[b])} {int(mode_at[b])} {state} {mod} {lanes}")
         for _ in range(24):
             stim_lines.append((0, 0, seq, mod, 0, 0, 0))
             model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
@@ -399,26 +444,38 @@ def checks_main(args):
         rows = run_checks_model(driver, spc, model_lines, os.path.join(args.out, name))
 
         # truth of every output beat: the k-th output is the aligned beat of input beat k
-        whole = [offsets[p] // spc for p in range(2)]
-        rest = [offsets[p] % spc for p in range(2)]
-        late = max(whole)
         outputs = 0
         unerased = wrong = 0
         counted = requests = 0
         misaligned_seen = 0
+        misaligned_requests = 0
+        results = [0, 0, 0, 0]
+        request_lines = []
+        unerased_in = [0] * len(phases)
         lost = False
         after_loss = 0
+        misaligned = 0
+        window = WINDOW[mod if mod != 3 else 0]
         for line, ((rst, valid, sq, md, beat, suspect, mode), row) in enumerate(zip(stim_lines, rows)):
             compare = int(line >= settle)
             fed_valid, tag = row[0], row[1]
-            fed = row[28:28 + 4 * spc] if fed_valid else [0] * (4 * spc)
-            rest_row = row[28 + 4 * spc if fed_valid else 28:]
+            fed = row[36:36 + 4 * spc] if fed_valid else [0] * (4 * spc)
+            rest_row = row[36 + 4 * spc if fed_valid else 36:]
             data = pack([v for v in fed], 10)
             stim.append(f"{rst} {valid} {sq} {md} {beat} {suspect} {mode} {tag} {data:x} 0")
             out_valid = row[2]
-            counted += row[17]
+            counted += bin(row[17]).count("1")
             requests += row[14]
+            if row[14]:
+                request_lines.append((line, row[15], row[16]))
+                # the request's CPR output feeds polarization pol ^ swap of the channel then
+                swap_now = row[9]
+                if (misaligned >> (row[15] ^ swap_now)) & 1:
+                    misaligned_requests += 1
+            misaligned = row[18]
             misaligned_seen |= row[18]
+            for kind in range(8):
+                results[kind % 4] += row[28 + kind]
             lost = lost or row[6] == 1
             status = " ".join(str(v) for v in row[2:12])
             offset = row[12] | (row[13] << 13)
@@ -431,22 +488,29 @@ def checks_main(args):
                 ref = pack(lanes[:, 4], 2)
                 mask = 0 if outputs == 0 else (1 << (40 * spc)) - 1
                 expect.append(f"{compare} {status} {offset:x} {tail} {sym:x} {mask:x} {erase:x} {known:x} {ref:x}")
-                # transmitted symbol and shift of every lane
+                # transmitted symbol and shift of every lane, with the channel of the output's own input beat
                 k = outputs
+                number = phase_of(k)
+                _, swap_k, _, _, offsets_k = phases[number]
+                whole = [offsets_k[p] // spc for p in range(2)]
+                rest = [offsets_k[p] % spc for p in range(2)]
+                late = max(whole)
                 shifted, txvals = [], []
                 for o in range(2):
-                    p = o ^ swap
+                    p = o ^ swap_k
                     for j in range(spc):
-                        g = (k - 1 - late + whole[p]) * spc + rest[p] + j
-                        a = g - offsets[p]
-                        src = source[p][g] if 0 <= g < total else a
+                        g_in = (k - 1 - late + whole[p]) * spc + rest[p] + j
+                        a = g_in - offsets_k[p]
+                        src = source[p][g_in] if 0 <= g_in < total else a
                         shifted.append(int(src != a))
-                        txvals += [int(tx[o][a % SF].real), int(tx[o][a % SF].imag)]
+                        value = tx[o][a % SF] * (1j ** turned_truth[o].get(a, 0))
+                        txvals += [int(np.rint(value.real)), int(np.rint(value.imag))]
                         if outputs and not lanes[o * spc + j, 2]:
                             unerased += 1
+                            unerased_in[number] += 1
                             after_loss += int(lost)
-                            bad = src != a or abs(lanes[o * spc + j, 0] - tx[o][a % SF].real) > limit or \
-                                abs(lanes[o * spc + j, 1] - tx[o][a % SF].imag) > limit
+                            bad = src != a or abs(lanes[o * spc + j, 0] - value.real) > limit or \
+                                abs(lanes[o * spc + j, 1] - value.imag) > limit
                             wrong += int(bad)
                             if bad and len(examples) < 4:
                                 examples.append(f"{name} output {k} pol {o} superframe {a // SF} position {a % SF} "
@@ -463,7 +527,10 @@ def checks_main(args):
         totals["requests"] += requests
         totals["outputs"] += outputs
         outcome.append((name, counted, requests, misaligned_seen, unerased, wrong))
-        return counted, requests, misaligned_seen, unerased, after_loss
+        return dict(counted=counted, requests=requests, misaligned=misaligned_seen, unerased=unerased,
+                    after_loss=after_loss, misaligned_requests=misaligned_requests, results=results,
+                    request_lines=request_lines, beat_line=beat_line, unerased_in=unerased_in,
+                    turned_aided=sum(int(mode_at[at // spc]) for _, _, at, _, _, _ in turned))
 
     base = int(rng.integers(200, 900))
     results = {}
@@ -483,6 +550,23 @@ def checks_main(args):
                                      slips=[(1, 2, 32 * 120 + 1, 2)])
     results["resync"] = scenario("resync", 1, 1, (1, 1), (3, 1), [base + 4, base], superframes=7.0,
                                  slips=[(0, 1, 32 * 50 + 1, 1)], no_training=(2, 4))
+    # Swap and conjugation change across two resyncs. The slip of output 1 in
+    # superframe 1 comes before the first release, so its request waits and the
+    # restart drops it; output 0 then feeds the conjugated Y, and output 1 the
+    # conjugated X after the second change.
+    swap_leave = [((SF + base + 32 * 16) // spc, 3, ST_TIMING), (int(3.6 * bpf), 3, ST_TIMING)]
+    results["swap_conj"] = scenario("swap_conj", 1, 0, (0, 0), (1, 0), [base + 2, base], superframes=5.8,
+                                    leave=swap_leave,
+                                    changes=[(swap_leave[0][0], 1, (1, 0), (2, 3), [base + 2, base]),
+                                             (swap_leave[1][0], 0, (0, 1), (3, 1), [base + 1, base + 5])],
+                                    slips=[(1, 1, 32 * 5 + 1, 1), (0, 3, 32 * 60 + 1, 3), (1, 5, 32 * 100 + 1, 1)])
+    # Pilot-aided beats: a run over a training word, and known symbols turned on
+    # pilot-aided beats (two pilots in a row, and a blind turn followed by a
+    # pilot-aided one), which count bad and never as a slip.
+    results["pilot_aided"] = scenario("pilot_aided", 0, 1, (0, 1), (2, 1), [base + 3, base], superframes=3.4,
+                                      pilot_runs=[(int(1.3 * bpf), int(2.45 * bpf))],
+                                      turns=[(0, 2, 32 * 100, 1, 1), (0, 2, 32 * 101, 1, 1), (1, 2, 32 * 151, 3, 0),
+                                             (1, 2, 32 * 152, 3, 1)])
 
     with open(os.path.join(args.out, "frm_stim.txt"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
@@ -492,25 +576,47 @@ def checks_main(args):
         handle.write("\n".join(truth) + "\n")
     for name, counted, requests, misaligned, unerased, wrong in outcome:
         print(f"frm_checks {name}: slips counted {counted}, turn requests {requests}, misaligned flags {misaligned:02b}, "
-              f"{unerased} unerased symbols, {wrong} of them on a slipped or shifted stretch")
+              f"{unerased} unerased symbols, {wrong} of them on a slipped or shifted stretch, "
+              f"{results[name]['misaligned_requests']} requests from a misaligned polarization")
     print(f"frm_checks vectors from the reference model: {len(stim)} clocks, {totals['outputs']} output beats, "
           f"{totals['unerased']} unerased symbols, {totals['wrong']} wrong, {totals['slips']} slips counted, "
           f"{totals['requests']} turn requests")
-    print(f"frm_checks resync: {results['resync'][4]} unerased symbols after the loss of sync")
+    print(f"frm_checks resync: {results['resync']['after_loss']} unerased symbols after the loss of sync")
+    swapped = results["swap_conj"]
+    print(f"frm_checks swap_conj: requests (clock, output, turn) {swapped['request_lines']}, "
+          f"unerased symbols per channel {swapped['unerased_in']}")
+    aided = results["pilot_aided"]
+    print(f"frm_checks pilot_aided: slot checks none/good/turn/bad {aided['results']}")
     for line in examples:
         print(f"frm_checks wrong unerased symbol: {line}")
     failures = []
     for name in ("slip_pilot", "slip_8170", "clip", "slip_64qam", "resync"):
-        if results[name][0] < 1 or results[name][1] < 1:
+        if results[name]["counted"] < 1 or results[name]["requests"] < 1:
             failures.append(f"{name} confirmed no slip")
     for name in ("gained", "lost", "chance16"):
-        if not results[name][2]:
+        if not results[name]["misaligned"]:
             failures.append(f"{name} never flagged a polarization misaligned")
     for name in results:
-        if results[name][3] < 10000:
-            failures.append(f"{name} released only {results[name][3]} symbols")
-    if results["resync"][4] < 3000:
-        failures.append(f"resync released {results['resync'][4]} symbols after the loss of sync")
+        if results[name]["unerased"] < 10000:
+            failures.append(f"{name} released only {results[name]['unerased']} symbols")
+        if results[name]["misaligned_requests"]:
+            failures.append(f"{name} sent {results[name]['misaligned_requests']} requests from a misaligned polarization")
+    if results["resync"]["after_loss"] < 3000:
+        failures.append(f"resync released {results['resync']['after_loss']} symbols after the loss of sync")
+    # the first slip waits for a release and is dropped by the first resync; the
+    # others leave on the CPR output that feeds the slipped polarization then
+    leaves = [swapped["beat_line"][first] for first, _, _ in swap_leave]
+    wanted = [(0, 0), (1, 0, 3), (1, 1, 1)]
+    got = [sum(1 for line, pol, turn in swapped["request_lines"] if line < leaves[0]),
+           [(pol, turn) for line, pol, turn in swapped["request_lines"] if leaves[0] <= line < leaves[1]],
+           [(pol, turn) for line, pol, turn in swapped["request_lines"] if line >= leaves[1]]]
+    if got != [0, [wanted[1][1:]], [wanted[2][1:]]]:
+        failures.append(f"swap_conj requests {got}, expected none, then turn 3 on output 0, then turn 1 on output 1")
+    if min(swapped["unerased_in"][1:]) < 3000:
+        failures.append(f"swap_conj released {swapped['unerased_in']} symbols per channel")
+    if aided["results"][3] != aided["turned_aided"] or aided["counted"] or aided["requests"]:
+        failures.append(f"pilot_aided: {aided['results'][3]} bad checks for {aided['turned_aided']} turned known "
+                        f"symbols on pilot-aided beats, {aided['counted']} slips, {aided['requests']} requests")
     if totals["wrong"]:
         failures.append(f"{totals['wrong']} unerased symbols on slipped or shifted stretches in the model")
     if failures:

@@ -33,7 +33,7 @@ module tb_frm;
   wire frm_sync;
   wire frm_loss;
   wire frm_degen;
-  wire frm_slip;
+  wire [1:0] frm_slip;
   wire m_slip_valid;
 
   dvk_frm #(
@@ -95,7 +95,7 @@ module tb_frm;
       $display("FAIL frm: watchdog at cycle %0d", cycle);
       $finish;
     end
-    if (frm_slip !== 1'b0 || m_slip_valid !== 1'b0) begin
+    if (frm_slip !== 2'b00 || m_slip_valid !== 1'b0) begin
       errors <= errors + 1;
       $display("ERROR cycle %0d: frm_slip or m_slip_valid set", cycle);
     end

@@ -34,7 +34,7 @@ module tb_frm_checks;
   wire frm_sync;
   wire frm_loss;
   wire frm_degen;
-  wire frm_slip;
+  wire [1:0] frm_slip;
   wire m_slip_valid;
   wire m_slip_pol;
   wire [1:0] m_slip_turn;
@@ -75,13 +75,25 @@ module tb_frm_checks;
       .m_slip_turn  (m_slip_turn)
   );
 
-  // check state inside the unit, one decision table bank at SPC <= 32
+  // check state inside the unit
   wire [1:0] misaligned = {
     dut.g_checks.u_check.g_fsm[1].misaligned_reg, dut.g_checks.u_check.g_fsm[0].misaligned_reg
   };
   wire dec_we = dut.g_checks.u_check.dec_we_reg;
-  wire [7:0] dec_slot = dut.g_checks.u_check.g_bank[0].waddr;
-  wire [5:0] dec_data = dut.g_checks.u_check.g_bank[0].u_table.wdata;
+  wire [7:0] dec_slot;
+  wire [5:0] dec_data;
+
+  // At SPC = 64 the model reports the second slot of a beat, which sits in
+  // the odd bank, so the even bank is compared through the output beats only.
+  generate
+    if (SPC > 32) begin : g_two_banks
+      assign dec_slot = {dut.g_checks.u_check.g_bank[1].waddr, 1'b1};
+      assign dec_data = dut.g_checks.u_check.g_bank[1].u_table.wdata;
+    end else begin : g_one_bank
+      assign dec_slot = dut.g_checks.u_check.g_bank[0].waddr;
+      assign dec_data = dut.g_checks.u_check.g_bank[0].u_table.wdata;
+    end
+  endgenerate
   wire [1:0] confirm = dut.g_checks.u_check.m_confirm;
   wire [1:0] counted = dut.g_checks.u_check.m_counted;
   wire [3:0] confirm_turn = dut.g_checks.u_check.m_confirm_turn;
@@ -229,7 +241,7 @@ module tb_frm_checks;
           end
 
           // slips and turn requests to the CPR
-          if (frm_slip !== (e_slip != 0) || m_slip_valid !== (e_slipv != 0) ||
+          if (frm_slip !== e_slip[1:0] || m_slip_valid !== (e_slipv != 0) ||
               (e_slipv != 0 && (m_slip_pol !== e_slippol[0] || m_slip_turn !== e_slipturn[1:0]))) begin
             report(1, $sformatf(
                    "frm_slip %0b request %0b pol %0b turn %0d, expected %0d %0d %0d %0d",
@@ -348,7 +360,7 @@ module tb_frm_checks;
           end
           beats_out = beats_out + 1;
         end
-        slips = slips + (frm_slip ? 1 : 0);
+        slips = slips + frm_slip[0] + frm_slip[1];
         requests = requests + (m_slip_valid ? 1 : 0);
         decisions = decisions + (dec_we ? 1 : 0);
         misaligned_clocks = misaligned_clocks + ((misaligned != 2'b00) ? 1 : 0);
