@@ -52,6 +52,12 @@ rtl/dvk_cpr_cand.v
 rtl/dvk_cpr_delay.v
 rtl/dvk_cpr_hist.v
 rtl/dvk_cpr_vpipe.v
+rtl/dvk_cpr_pa_sum.v
+rtl/dvk_cpr_pa_slot.v
+rtl/dvk_cpr_pa_angle.v
+rtl/dvk_cpr_pa_interp.v
+rtl/dvk_cpr_pa_rot.v
+rtl/dvk_cpr_pa.v
 rtl/dvk_cpr.v
 rtl/dvk_frm_popcount.v
 rtl/dvk_frm_corr.v

@@ -2,7 +2,8 @@
 // every test phase, the scores are summed over a 33-symbol window with
 // running sums across beats, and the best phase is unwrapped by quadrant and
 // applied. The gradient lanes' decisions leave before the unwrap, straight
-// after the minimum, to keep the equalizer loop short.
+// after the minimum, to keep the equalizer loop short. With cfg_pilots set,
+// the main output comes from the pilot-aided path instead, K_PA beats later.
 module dvk_cpr #(
     parameter integer SPC = 8,
     parameter integer QAM64_EN = 1
@@ -47,13 +48,13 @@ module dvk_cpr #(
   input wire clk;
   input wire rst_n;
   input wire acq_restart;
-  // The pilot-aided mode is not built, so these inputs are not used yet.
+  // the sequencer state does not change what the CPR does
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [DVK_ST_W-1:0] seq_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [2-1:0] cfg_mod;
   input wire cfg_pilots;
   input wire [4-1:0] cfg_pa_len;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_sym_valid;
   input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_sym_data;
   input wire [DVK_BEAT_W-1:0] s_sym_beat;
@@ -109,10 +110,9 @@ module dvk_cpr #(
   // local reset and configuration
   reg rst_n_reg;
   reg [1:0] mod_reg;
-  // Timebase kept for the pilot-aided mode, which is not built.
-  /* verilator lint_off UNUSEDSIGNAL */
+  reg pilots_reg;
+  reg [3:0] pa_len_reg;
   reg [2*DVK_SF_W+5-1:0] tb_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     rst_n_reg <= rst_n;
@@ -122,8 +122,12 @@ module dvk_cpr #(
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       mod_reg <= DVK_MOD_QPSK;
+      pilots_reg <= 1'b0;
+      pa_len_reg <= 4'd0;
     end else begin
       mod_reg <= cfg_mod;
+      pilots_reg <= cfg_pilots;
+      pa_len_reg <= cfg_pa_len;
     end
   end
 
@@ -240,12 +244,18 @@ module dvk_cpr #(
   wire [DVK_BEAT_W-1:0] beat_win = side_win[2*SPC*SYM2_W+:DVK_BEAT_W];
   wire suspect_win = side_win[SIDE_W-1];
 
+  // The first register is shared with the pilot-aided path.
+  reg [SIDE_W-1:0] side_in_reg;
+  always @(posedge clk) begin
+    side_in_reg <= {s_sym_suspect, s_sym_beat, s_sym_data};
+  end
+
   dvk_cpr_delay #(
       .WIDTH(SIDE_W),
-      .DEPTH(TO_WIN)
+      .DEPTH(TO_WIN - 1)
   ) u_side_delay (
       .clk (clk),
-      .din ({s_sym_suspect, s_sym_beat, s_sym_data}),
+      .din (side_in_reg),
       .dout(side_win)
   );
 
@@ -607,6 +617,7 @@ module dvk_cpr #(
 
   // output rotation
   wire [2*SPC*SYM2_W-1:0] sym_rot_in;
+  wire [2*SPC*SYM2_W-1:0] blind_data;
 
   dvk_cpr_delay #(
       .WIDTH(2 * SPC * SYM2_W),
@@ -629,7 +640,7 @@ module dvk_cpr #(
             .sym_in (sym_rot_in[IDX*SYM2_W+:SYM2_W]),
             .index  (unwrap_index[IDX*IDX_W+:IDX_W]),
             .quad   (unwrap_quad[IDX*2+:2]),
-            .sym_out(m_sym_data[IDX*SYM2_W+:SYM2_W])
+            .sym_out(blind_data[IDX*SYM2_W+:SYM2_W])
         );
       end
     end
@@ -640,13 +651,15 @@ module dvk_cpr #(
   wire [DVK_RES_W-1:0] res_phase = {turn_index, {RES_SHIFT{1'b0}}};
   wire [DVK_RES_W-1:0] res_out;
 
+  wire [2*2-1:0] blind_turn;
+
   dvk_cpr_delay #(
       .WIDTH(DVK_RES_W + 2 * 2),
       .DEPTH(ROT_LAT)
   ) u_res_delay (
       .clk (clk),
       .din ({unwrap_tag, res_phase}),
-      .dout({m_sym_turn, res_out})
+      .dout({blind_turn, res_out})
   );
 
   // side channels to the output
@@ -672,10 +685,52 @@ module dvk_cpr #(
       .dout(out_side)
   );
 
-  assign m_sym_valid = out_valid;
-  assign m_sym_beat = out_side[DVK_BEAT_W-1:0];
-  assign m_sym_suspect = out_side[DVK_BEAT_W];
-  assign m_sym_mode = DVK_CPR_BLIND;
+  // pilot-aided path
+  wire pa_valid;
+  wire [2*SPC*SYM2_W-1:0] pa_data;
+  wire [DVK_BEAT_W-1:0] pa_beat;
+  wire pa_suspect;
+  wire pa_mode;
+  wire [2*2-1:0] pa_turn;
+
+  dvk_cpr_pa #(
+      .SPC   (SPC),
+      .SYM_W (DVK_SYM_W),
+      .BEAT_W(DVK_BEAT_W),
+      .SF_W  (DVK_SF_W)
+  ) u_pa (
+      .clk          (clk),
+      .init         (init),
+      .pilots       (pilots_reg),
+      .pa_len       (pa_len_reg),
+      .in_valid     (win_valid_pipe_reg[0]),
+      .in_data      (side_in_reg[2*SPC*SYM2_W-1:0]),
+      .in_beat      (side_in_reg[2*SPC*SYM2_W+:DVK_BEAT_W]),
+      .in_suspect   (side_in_reg[SIDE_W-1]),
+      .in_offset    (tb_reg[2*DVK_SF_W-1:0]),
+      .in_swap      (tb_reg[2*DVK_SF_W]),
+      .in_conj      (tb_reg[2*DVK_SF_W+1+:2]),
+      .in_sync      (tb_reg[2*DVK_SF_W+3+:2]),
+      .blind_valid  (out_valid),
+      .blind_data   (blind_data),
+      .blind_beat   (out_side[DVK_BEAT_W-1:0]),
+      .blind_suspect(out_side[DVK_BEAT_W]),
+      .blind_turn   (blind_turn),
+      .m_valid      (pa_valid),
+      .m_data       (pa_data),
+      .m_beat       (pa_beat),
+      .m_suspect    (pa_suspect),
+      .m_mode       (pa_mode),
+      .m_turn       (pa_turn)
+  );
+
+  // main output by configuration, residual always from the blind path
+  assign m_sym_valid = pilots_reg ? pa_valid : out_valid;
+  assign m_sym_data = pilots_reg ? pa_data : blind_data;
+  assign m_sym_beat = pilots_reg ? pa_beat : out_side[DVK_BEAT_W-1:0];
+  assign m_sym_suspect = pilots_reg ? pa_suspect : out_side[DVK_BEAT_W];
+  assign m_sym_mode = pilots_reg ? pa_mode : DVK_CPR_BLIND;
+  assign m_sym_turn = pilots_reg ? pa_turn : blind_turn;
   assign m_res_valid = out_valid;
   assign m_res_phase = res_out;
 

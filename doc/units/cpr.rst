@@ -13,7 +13,9 @@ A second, faster path serves the equalizer's decision-directed update. For
 the S gradient lanes it delivers the decision and the total derotation phasor
 without unwrapping, as soon as the lane's window is complete.
 
-The pilot-aided mode is not built. Every beat is tagged DVK_CPR_BLIND.
+With ``cfg_pilots`` at 1 the main output takes its phase from the known
+symbols instead, on the FRM's timebase (see Pilot-aided mode). The blind
+search keeps running for the decisions and the residual phase word.
 
 Ports
 -----
@@ -22,19 +24,19 @@ Ports
 Port             Dir  Meaning
 ===============  ===  =========================================================
 cfg_mod          in   active modulation (slicer and distance scale)
-cfg_pilots       in   reserved for the pilot-aided mode, not used
-cfg_pa_len       in   reserved for the pilot-aided mode, not used
+cfg_pilots       in   pilot-aided main output
+cfg_pa_len       in   N, slots in the pilot-aided estimate (0 acts as 1)
 s_sym_*          in   derotated symbols from the FOE
 s_sym_phasor     in   FOE phasor of gradient lanes 0 to S-1
-s_tb_*           in   frame timebase from the FRM, registered, not used yet
+s_tb_*           in   frame timebase from the FRM, for the pilot-aided mode
 s_slip_valid     in   one-clock slip turn request from the FRM
 s_slip_pol       in   polarization that takes the turn
 s_slip_turn      in   turn to add to its quadrant carry, in quarter turns
 m_sym_*          out  phase-corrected symbols, beat number, suspect bit
-m_sym_mode       out  DVK_CPR_BLIND on every beat
+m_sym_mode       out  0 for a blind beat, 1 for a pilot-aided one
 m_sym_turn       out  applied slip turns A_p, 2 bits per polarization
 m_dec_*          out  decisions and total phasors of the gradient lanes
-m_res_valid      out  one residual phase word per output beat
+m_res_valid      out  one residual phase word per blind output beat
 m_res_phase      out  unwrapped phase of polarization X lane 0, 2π/2^16
 ===============  ===  =========================================================
 
@@ -146,7 +148,8 @@ window of the beat.
 
 The residual phase word of beat m is
 ((t_0 - B/2) mod 4B)·2^16/(4B) for polarization X lane 0, a 16-bit signed
-phase in 2π/2^16. It is valid in the same clock as the main output beat.
+phase in 2π/2^16. It is valid in the same clock as the blind main output
+beat, so with ``cfg_pilots`` at 1 it leaves before the beat it belongs to.
 
 The decision stream carries, for polarization p and gradient lane j at index
 p·S + j, the decision (L_I·D, L_Q·D) of test phase b̂_j, which is the slicer
@@ -212,8 +215,6 @@ G = 0, so the first beats see d = 0 before the start. The main output of beat
 m appears once beat m + K has arrived, so no beat is lost and beat 0 is the
 first output. The last K beats before a restart are never output.
 
-The timebase inputs are registered and otherwise unused in this build.
-
 Slip correction
 ---------------
 
@@ -226,7 +227,7 @@ its residual phase word. Per polarization the CPR also keeps the sum A_p of
 the turns it has applied, modulo 4, and sends it with every main output beat
 (``m_sym_turn``, 2 bits per polarization), taken from the same clock as the
 q_carry that beat used, which is the clock of its last unwrap level, 5
-clocks before the beat leaves as ``m_sym_*``. The FRM uses the tag to tell the beats it still has
+clocks before the beat leaves as ``m_sym_*`` with ``cfg_pilots`` at 0. The FRM uses the tag to tell the beats it still has
 to correct from those the CPR has already fixed. Reset and ``acq_restart``
 clear A_p, and a request in the clock of ``acq_restart`` or in the clock
 before it is dropped.
@@ -234,38 +235,63 @@ before it is dropped.
 Pilot-aided mode
 ----------------
 
-The pilot-aided mode is not built yet. This section is the contract for it.
-
 With ``cfg_pilots`` at 1 the CPR takes the phase of its main output from the
 known symbols. It is meant for QPSK and for low SNR, where the blind search
 slips, but it runs for any modulation. The decision path and the residual
 phase word keep the blind search in both configurations, so the equalizer
-loop and the FOE loop do not change. ``cfg_pilots`` is registered like
-``cfg_mod`` and changes only with ``acq_restart``.
+loop and the FOE loop do not change. ``cfg_pilots`` and ``cfg_pa_len`` are
+registered like ``cfg_mod`` and change only with ``acq_restart``.
+
+The mode is built in ``dvk_cpr_pa`` with one slot unit (``dvk_cpr_pa_slot``),
+one angle unit (``dvk_cpr_pa_angle``) and one interpolator
+(``dvk_cpr_pa_interp``) per CPR output, and a rotator per symbol
+(``dvk_cpr_pa_rot``).
 
 Frame positions
 ~~~~~~~~~~~~~~~
 
-For CPR output p the registered timebase gives the superframe position of
-lane j of a beat with beat number n as pos = (n·P + j - off_p) mod 8192.
-Output p carries the X sequences when p equals ``s_tb_swap`` and the Y
-sequences otherwise, and it is conjugated when bit p of ``s_tb_conj`` is 1.
-A known symbol (pos < 64, or pos a multiple of 32) has the expected signs
-(σ_I, σ_Q), with σ = -1 where the FRM's reference bit would be 1, and
-σ_Q is negated for a conjugated output.
+A beat takes the timebase that is present at the ports in the clock in which
+the beat is presented. For CPR output p, lane j of a beat with beat number n
+has the superframe position pos = (n·P + j - off_p) mod 8192. Output p
+carries the X sequences when p equals ``s_tb_swap`` and the Y sequences
+otherwise, and it is conjugated when bit p of ``s_tb_conj`` is 1. A known
+symbol (pos < 64, or pos a multiple of 32) has the expected signs
+(σ_I, σ_Q), with σ = -1 where the FRM's reference bit would be 1, and σ_Q is
+negated for a conjugated output.
+
+The FRM holds the offsets, the swap and the conjugation still while both
+sync bits are 1 (FRM chapter, Sync state machine). The pilot-aided outputs
+below are defined for such a timebase. Every symbol that can reach the
+estimate of a pilot-aided beat then arrived with the same timebase, because
+the sync window G of the mode tag covers it.
 
 Slot phasors
 ~~~~~~~~~~~~
 
 Slots are those of the FRM chapter, 32 symbols each. For a known symbol y
 the CPR forms u = y·(σ_I - jσ_Q), that is
-(σ_I·y_I + σ_Q·y_Q, σ_I·y_Q - σ_Q·y_I), 12 bits signed. The phasor u_k
-of a pilot slot is the u of its pilot. For a training slot it is the sum of the
-32 u of the slot shifted right arithmetically by 5.
+(σ_I·y_I + σ_Q·y_Q, σ_I·y_Q - σ_Q·y_I), 12 bits signed. Every other symbol
+has u = 0.
+
+Per output the CPR keeps a running sum of u over its symbols in arrival
+order. The sum restarts at every symbol with pos mod 32 = 0, whose u is
+then its first term, and at every
+symbol with pos mod 32 = 31 it gives the phasor u_k of the slot that ends
+there: the sum shifted right arithmetically by 5 for a training slot
+(pos 31 or 63), and the sum itself for a pilot slot. The sum is kept
+modulo 2^17 and the phasor modulo 2^12, and reset and ``acq_restart`` set the
+sum to 0. On a steady timebase a pilot slot's phasor is therefore the u of
+its pilot, and a training slot's phasor is the sum of its 32 u shifted
+right by 5.
+
+A beat holds the end of P/32 slots at P >= 32, and of at most one at
+P < 32. The slot unit adds the u of a beat with one masked adder tree per
+slot the beat can touch and completes the first slot from the carried sum.
 
 Phase at the known symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The slot phasors form a sequence in the order in which their slots end.
 With N = ``cfg_pa_len`` (a value of 0 acts as 1), a = floor(N/2) and
 b = N - a, the estimate at slot k is
 
@@ -277,10 +303,15 @@ so exactly N slots enter it and slot k itself never does. The known symbol
 of a slot is therefore turned by a phase taken from the other known symbols
 only, and a payload symbol that has moved into a pilot position cannot turn
 itself onto the expected point. With N = 1 this is the next slot alone.
+Slots before the first one since reset or ``acq_restart`` count as u = 0.
+V_k is 16 bits signed per part and cannot overflow, because 15 phasors
+reach at most 15·1024.
 
-θ_k is the angle of V_k from the 12-iteration vectoring CORDIC of the TED
-chapter (Detector section), 16 bits with 2^16 per turn. V_k is 16 bits
-signed per part.
+The angle unit keeps a running sum R of the phasors and a history of the
+last 17 values of R and u, so that V_k = R_(k+b) - R_(k-a-1) - u_k is ready
+when slot k + b has ended. θ_k is the angle of V_k from the 12-iteration
+vectoring CORDIC of the TED chapter (Detector section), 16 bits with 2^16
+per turn.
 
 Interpolation and rotation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -293,35 +324,74 @@ formed as in Outputs above with that table entry and no quadrant step
 (x' = x). The phase holds the quadrant, so a pilot-aided beat has no
 quadrant ambiguity and the FRM does not turn it.
 
+The interpolator keeps θ in a table of 32 entries by slot number modulo 32.
+A beat reads the angles of the slots it touches and of the slot after them
+(three at P <= 32, four at P = 64). These lie well within 32 slots of the
+newest angle, so the table never overwrites an angle that is still needed.
+
 Mode tag and latency
 ~~~~~~~~~~~~~~~~~~~~
 
-The estimate of a symbol reaches at most 287 symbols back and 319 symbols
-ahead (N = 15, training slots). With ``cfg_pilots`` at 1 the main output of
+The estimate of a symbol reaches at most 255 symbols back and 319 symbols
+ahead (N = 15, a = 7, b = 8). With ``cfg_pilots`` at 1 the main output of
 beat m therefore leaves only once beat m + K_PA has arrived, with
 K_PA = ceil(319/P): 5 beats at P = 64 and 40 at P = 8. This holds for blind
-beats too, so the latency does not change when the mode does.
+beats too, so the latency does not depend on the mode tag. The input beats
+wait in a RAM (``dvk_ram_1r1w``, 128 beats at P = 4 and 8, 64 beats at
+P >= 16), the blind output beats in a second one of the same depth, and the
+lane 0 positions in a third.
 
 A main output beat is pilot-aided (``m_sym_mode`` = 1) when ``cfg_pilots``
-is 1 and the last G = ceil(640/P) + 2·K_PA valid beats up to beat m + K_PA
-all arrived with both bits of ``s_tb_sync`` set. Otherwise it is blind,
-rotated by the blind search and tagged 0. Blind search therefore runs until
-frame sync and takes over again as soon as sync is lost. The suspect bit of
-a pilot-aided beat is the OR of beats m - K_PA to m + K_PA.
+is 1 and the last G = ceil(640/P) + 2·K_PA valid beats up to and including
+beat m + K_PA all arrived with both bits of ``s_tb_sync`` set. The count
+starts again at reset and ``acq_restart``, so after either no beat is
+pilot-aided until G beats have arrived in sync. Otherwise the beat is blind:
+it leaves with the data, beat number, suspect bit and ``m_sym_turn`` that it
+has with ``cfg_pilots`` at 0, only later. Blind search therefore runs until
+frame sync and takes over again as soon as sync is lost. A pilot-aided beat
+takes the beat number and ``m_sym_turn`` of its blind twin, and its suspect
+bit is the OR of the valid beats m - K_PA to m + K_PA since reset or
+``acq_restart``.
 
-=======================  ======================================  ======
-Stage                    Work                                    Clocks
-=======================  ======================================  ======
-slot phasor              sign flips, training sum of 32          3
-estimate                 running sums, window difference         2
-angle                    CORDIC, one iteration per clock         12
-interpolation            product i·d_k, add                      2
-output                   table, products, sums, round            4
-=======================  ======================================  ======
+Reset and ``acq_restart`` drop the pilot-aided beats in flight like the
+blind ones, so the beats whose beat m + K_PA arrived in the last clocks
+before the restart, or in its clock, never leave.
 
-The main output of beat m leaves 23 clocks after beat m + K_PA is presented,
-against 16 to 19 clocks after beat m + K for the blind configuration. The
-figures above are the plan for the build and will be confirmed with it.
+The pipeline counts from the clock in which beat m + K_PA is presented.
+
+=======================  ==========================================  ==================
+Stage                    Work                                        Clocks
+=======================  ==========================================  ==================
+input                    register, lane 0 position per output        2
+position                 position per lane                           1
+signs                    sequence bits in two 16-way selects         2
+products                 u per lane                                  1
+slot sums                adder trees, two levels a clock             ceil(log2(P)/2)
+slot phasors             carried sum, shift                          1
+running sum              pair sum, R                                 2
+window ends              history select                              1
+estimate                 two subtractions                            2
+angle                    fold, 12 CORDIC iterations                  13
+slot angles              table write, read                           2
+step                     d_k, θ_k + 32                               1
+symbol                   slot select, i·d_k, add                     3
+output                   table, products, sums, round                4
+=======================  ==========================================  ==================
+
+The stages hold at most two adds of up to 17 bits or one product-sum. The
+main output of beat m leaves 35 + ceil(log2(P)/2) clocks after beat
+m + K_PA is presented, against 15 to 19 clocks after beat m + K for the
+blind configuration:
+
+=========  ======  =================
+P          K_PA    main (clocks)
+=========  ======  =================
+64         5       38
+32         10      38
+16         20      37
+8          40      37
+4          80      36
+=========  ======  =================
 
 Rules from the frame unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,6 +7,8 @@ module dvk_cpr_sva #(
     input wire acq_restart,
     input wire s_sym_valid,
     input wire [12:0] s_sym_beat,
+    input wire [1:0] s_tb_sync,
+    input wire pilots_reg,
     input wire m_sym_valid,
     input wire [12:0] m_sym_beat,
     input wire m_sym_mode,
@@ -27,6 +29,11 @@ module dvk_cpr_sva #(
 
   localparam integer BEATS = 8192 / SPC;
 
+  // pilot-aided delay and mode window (CPR chapter, Mode tag and latency)
+  localparam integer AHEAD = (319 + SPC - 1) / SPC;
+  localparam integer SYNC_RUN = (640 + SPC - 1) / SPC + 2 * AHEAD;
+  localparam integer PA_LAT = 35 + ($clog2(SPC) + 1) / 2;
+
   reg rst_q;
   reg sym_seen;
   reg dec_seen;
@@ -39,6 +46,22 @@ module dvk_cpr_sva #(
   function automatic [12:0] next_beat(input [12:0] beat);
     next_beat = (beat == BEATS - 1) ? 13'd0 : beat + 13'd1;
   endfunction
+
+  // valid beats in a row that arrived with both sync bits set
+  integer sync_run;
+  wire sync_beat = s_sym_valid && (s_tb_sync == 2'b11);
+  wire sync_window = sync_beat && (sync_run + 1 >= SYNC_RUN);
+
+  reg [PA_LAT-1:0] sync_window_pipe;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      sync_run <= 0;
+    end else if (s_sym_valid) begin
+      sync_run <= sync_beat ? sync_run + 1 : 0;
+    end
+    sync_window_pipe <= {sync_window_pipe[PA_LAT-2:0], sync_window};
+  end
 
   always @(posedge clk) begin
     rst_q <= rst_n;
@@ -62,15 +85,18 @@ module dvk_cpr_sva #(
     end
   end
 
-  // residual phase travels with the output beat
+  // residual phase travels with the blind output beat
   a_res_with_sym :
-  assert property (@(posedge clk) disable iff (!reset_applied) m_sym_valid |-> m_res_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied) (m_sym_valid && !pilots_reg) |-> m_res_valid);
   a_no_res_alone :
-  assert property (@(posedge clk) disable iff (!reset_applied) !m_sym_valid |-> !m_res_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied) (!m_sym_valid && !pilots_reg) |-> !m_res_valid);
 
-  // blind mode only in this build
+  // mode tag
   a_mode_blind :
-  assert property (@(posedge clk) disable iff (!reset_applied) m_sym_valid |-> (m_sym_mode == 1'b0));
+  assert property (@(posedge clk) disable iff (!reset_applied) (m_sym_valid && !pilots_reg) |-> (m_sym_mode == 1'b0));
+  a_mode_sync :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      (m_sym_valid && m_sym_mode) |-> sync_window_pipe[PA_LAT-1]);
 
   // nothing valid right after reset
   a_reset_quiet :
