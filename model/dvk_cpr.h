@@ -1,17 +1,30 @@
-// Carrier phase recovery: blind phase search, unwrapping, decisions for the equalizer update
+// Carrier phase recovery: blind phase search, unwrapping, decisions for the equalizer update, pilot-aided mode
 #pragma once
+#include <array>
 #include <cmath>
 #include <deque>
+#include <map>
 #include <vector>
 
 #include "dvk_arith.h"
 #include "dvk_foe.h"
+#include "dvk_frm.h"
 #include "dvk_meq.h"
+#include "dvk_ted.h"
 #include "dvk_types.h"
 
 namespace dvk {
 
 constexpr int CPR_HALF = 16;
+constexpr int CPR_PA_REACH = 319;  // symbols an estimate reaches ahead
+
+// FRM timebase at the CPR's s_tb_* port
+struct Timebase {
+  int offset[2] = {0, 0};
+  bool swap = false;
+  int conj = 0;
+  int sync = 0;
+};
 
 template <class V>
 struct DecisionBeat {
@@ -28,6 +41,7 @@ class Cpr {
 
   struct Out {
     SymbolBeat<V> beat;
+    int mode = 0;  // 1 for a pilot-aided main beat
     bool res_valid = false;
     int res_phase = 0;
     DecisionBeat<V> dec;
@@ -42,6 +56,14 @@ class Cpr {
     const int lb = floor_log2(uint64_t(phases_));
     dec_latency_ = 3 + (lp + 1) / 2 + 1 + (lb + 1) / 2;
     main_latency_ = dec_latency_ + 1 + (lp + 2) / 2 + 4;
+    look_pa_ = (CPR_PA_REACH + spc_ - 1) / spc_;
+    pa_latency_ = 35 + (lp + 1) / 2;
+    sync_beats_ = (640 + spc_ - 1) / spc_ + 2 * look_pa_;
+    keep_ = std::max(look_ + look_dec_ + 3, look_pa_ + (320 + spc_ - 1) / spc_ + 4);
+    train_[0] = frm_sequence(0x00E, TRAIN_LEN);
+    train_[1] = frm_sequence(0x05C, TRAIN_LEN);
+    pilot_[0] = frm_sequence(0x1FF, 254);
+    pilot_[1] = frm_sequence(0x0AA, 254);
     for (int b = 0; b < phases_; ++b) {
       int address = (((b - phases_ / 2) * 256 / phases_) % 1024 + 1024) % 1024;
       test_.push_back(foe_sincos(address));
@@ -64,11 +86,34 @@ class Cpr {
     unwrap_queue_.clear();
     pending_beats_.clear();
     main_queue_.clear();
+    res_queue_.clear();
     dec_queue_.clear();
+    pa_queue_.clear();
+    blind_ready_.clear();
+    sync_run_ = 0;
+    fresh_ = false;
+  }
+
+  // MODE.PILOTS and PA_LEN of the clock of the next step(); PILOTS changes only with acq_restart
+  void configure(bool pilots, int pa_len) {
+    pilots_ = pilots;
+    pa_len_ = pa_len & 15;
+  }
+
+  // s_tb_* of the clock of the last step(), taken by the beat presented in that clock
+  void timebase(const Timebase& tb) {
+    if (!fresh_) return;
+    fresh_ = false;
+    Stored& s = history_.back();
+    s.tb = tb;
+    sync_run_ = tb.sync == 3 ? sync_run_ + 1 : 0;
+    s.sync_run = sync_run_;
+    if (pilots_ && s.index - look_pa_ >= 0) pilot_output(s.index - look_pa_, clock_ - 1);
   }
 
   Out step(const SymbolBeat<V>& in, const std::vector<Cplx<V>>& foe_phasor, int mod) {
     const int64_t c = clock_;
+    fresh_ = false;
     if (in.valid) accept(in, foe_phasor, mod, c);
 
     // unwrap in its last clock, then the slip turn registered in the clock before
@@ -85,9 +130,16 @@ class Cpr {
     Out out;
     while (!main_queue_.empty() && main_queue_.front().clock <= c) {
       out.beat = main_queue_.front().beat;
-      out.res_valid = true;
-      out.res_phase = main_queue_.front().res;
       main_queue_.pop_front();
+    }
+    while (!pa_queue_.empty() && pa_queue_.front().clock <= c) {
+      pa_output(pa_queue_.front(), out);
+      pa_queue_.pop_front();
+    }
+    while (!res_queue_.empty() && res_queue_.front().first <= c) {
+      out.res_valid = true;
+      out.res_phase = res_queue_.front().second;
+      res_queue_.pop_front();
     }
     while (!dec_queue_.empty() && dec_queue_.front().clock <= c) {
       out.dec = dec_queue_.front().dec;
@@ -119,6 +171,8 @@ class Cpr {
     SymbolBeat<V> beat;
     std::vector<Cplx<V>> phasor;
     int64_t index;                       // valid beats since reset
+    Timebase tb;                         // timebase of the arrival clock
+    int64_t sync_run = 0;                // valid beats in a row up to this one with both sync bits
     std::vector<std::vector<int>> dist;  // [pol * P + lane][b]
     std::vector<std::vector<Cplx<int64_t>>> decision;
   };
@@ -132,6 +186,14 @@ class Cpr {
   struct DecOut {
     int64_t clock;
     DecisionBeat<V> dec;
+  };
+
+  struct PaOut {
+    int64_t clock;
+    int64_t index;
+    bool pilot;
+    bool suspect;
+    std::vector<Cplx<V>> sym;
   };
 
   int effective(int mod) const {
@@ -149,6 +211,7 @@ class Cpr {
     s.beat = in;
     s.phasor = foe_phasor;
     s.index = count_++;
+    fresh_ = true;
     s.dist.assign(2 * spc_, std::vector<int>(phases_));
     s.decision.assign(2 * spc_, std::vector<Cplx<int64_t>>(phases_));
     for (int i = 0; i < 2 * spc_; ++i) {
@@ -167,7 +230,7 @@ class Cpr {
       }
     }
     history_.push_back(s);
-    while (int(history_.size()) > look_ + look_dec_ + 3) history_.pop_front();
+    while (int(history_.size()) > keep_) history_.pop_front();
 
     const int64_t newest = s.index;
     if (newest - look_dec_ >= 0) decide(newest - look_dec_, c);
@@ -181,10 +244,12 @@ class Cpr {
     error = r - level * d;
   }
 
+  // the history holds consecutive indices
   const Stored* find(int64_t index) const {
-    for (const auto& s : history_)
-      if (s.index == index) return &s;
-    return nullptr;
+    if (history_.empty()) return nullptr;
+    const int64_t k = index - history_.front().index;
+    if (k < 0 || k >= int64_t(history_.size())) return nullptr;
+    return &history_[size_t(k)];
   }
 
   // winner of the 33-symbol window centred on lane j of beat m, polarization p
@@ -273,11 +338,150 @@ class Cpr {
                                   A::rnd_sat(V(rq * tp.re - ri * tp.im), 10, 10)};
       }
     }
-    main_queue_.push_back({u.clock + 5, beat, res});
+    res_queue_.push_back({u.clock + 5, res});
+    if (pilots_)
+      blind_ready_[u.index] = beat;
+    else
+      main_queue_.push_back({u.clock + 5, beat, res});
+  }
+
+  // Pilot-aided mode. Every beat leaves K_PA beats late; it is pilot-aided when the
+  // last G valid beats up to beat m + K_PA all came with both sync bits.
+  void pilot_output(int64_t m, int64_t c) {
+    const Stored* newest = find(m + look_pa_);
+    const Stored* s = find(m);
+    PaOut o;
+    o.clock = c + pa_latency_;
+    o.index = m;
+    o.pilot = newest->sync_run >= sync_beats_;
+    o.suspect = false;
+    if (!o.pilot) {
+      pa_queue_.push_back(o);
+      return;
+    }
+    for (int64_t k = m - look_pa_; k <= m + look_pa_; ++k) {
+      const Stored* b = k >= 0 ? find(k) : nullptr;
+      if (b && b->beat.suspect) o.suspect = true;
+    }
+    const int len = pa_len_ == 0 ? 1 : pa_len_;
+    o.sym.resize(2 * spc_);
+    for (int p = 0; p < 2; ++p) {
+      for (int j = 0; j < spc_; ++j) {
+        const int64_t stream = m * spc_ + j;
+        const int pos = position(*s, p, j);
+        const int i = pos & 31;
+        const int first = pos - i;
+        const double theta = slot_angle(s->tb, p, stream - i, first, len);
+        const double next = slot_angle(s->tb, p, stream - i + 32, (first + 32) % SF_LEN, len);
+        o.sym[p * spc_ + j] = rotate(s->beat.sym[p * spc_ + j], theta, next, i);
+      }
+    }
+    pa_queue_.push_back(o);
+  }
+
+  void pa_output(const PaOut& o, Out& out) {
+    auto ready = blind_ready_.find(o.index);
+    if (ready == blind_ready_.end()) return;
+    SymbolBeat<V> beat = ready->second;
+    blind_ready_.erase(ready);
+    if (o.pilot) {
+      beat.sym = o.sym;
+      beat.suspect = o.suspect;
+    }
+    out.beat = beat;
+    out.mode = o.pilot ? 1 : 0;
+  }
+
+  int position(const Stored& s, int p, int j) const {
+    return int(((int64_t(s.beat.beat) * spc_ + j - s.tb.offset[p]) % SF_LEN + SF_LEN) % SF_LEN);
+  }
+
+  // y times the conjugate of the expected corner signs, 12 bits signed
+  Cplx<V> known(const Timebase& tb, int p, int64_t stream, int pos) const {
+    const Stored* s = find(stream >= 0 ? stream / spc_ : -1);
+    if (!s) return {V(0), V(0)};
+    const int word = p == int(tb.swap) ? 0 : 1;
+    const auto& bits = pos < TRAIN_LEN ? train_[word][pos] : pilot_[word][pos / PILOT_GAP - 2];
+    const int64_t sign_i = bits[0] ? 1 : -1;
+    const int64_t sign_q = (bits[1] ? 1 : -1) * (((tb.conj >> p) & 1) ? -1 : 1);
+    const auto& y = s->beat.sym[p * spc_ + int(stream % spc_)];
+    const int64_t yi = std::llround(A::real(y.re)), yq = std::llround(A::real(y.im));
+    return {V(sign_i * yi + sign_q * yq), V(sign_i * yq - sign_q * yi)};
+  }
+
+  // u_k: the pilot, or the training half summed and shifted by 5
+  Cplx<V> slot_phasor(const Timebase& tb, int p, int64_t start, int first) const {
+    if (first >= TRAIN_LEN) return known(tb, p, start, first);
+    Cplx<V> sum{V(0), V(0)};
+    for (int i = 0; i < PILOT_GAP; ++i) {
+      auto u = known(tb, p, start + i, first + i);
+      sum.re += u.re;
+      sum.im += u.im;
+    }
+    return {A::asr(sum.re, 5), A::asr(sum.im, 5)};
+  }
+
+  // theta_k in 2^16 per turn from the N slots around slot k, without slot k
+  double slot_angle(const Timebase& tb, int p, int64_t start, int first, int len) const {
+    const int before = len / 2, after = len - before;
+    Cplx<V> v{V(0), V(0)};
+    for (int r = -before; r <= after; ++r) {
+      if (r == 0) continue;
+      auto u = slot_phasor(tb, p, start + PILOT_GAP * r, ((first + PILOT_GAP * r) % SF_LEN + SF_LEN) % SF_LEN);
+      v.re += u.re;
+      v.im += u.im;
+    }
+    if (!A::exact) return std::atan2(A::real(v.im), A::real(v.re)) * 65536.0 / (2.0 * M_PI);
+    return double(pa_cordic(int64_t(A::real(v.re)), int64_t(A::real(v.im))));
+  }
+
+  // vectoring CORDIC of the timing detector, 12 iterations
+  static int64_t pa_cordic(int64_t x, int64_t y) {
+    int64_t z = 0;
+    if (x < 0) {
+      x = -x;
+      y = -y;
+      z = 1 << 15;
+    }
+    for (int i = 0; i < 12; ++i) {
+      const int64_t xs = floor_shift(x, i), ys = floor_shift(y, i);
+      if (y >= 0) {
+        x += ys;
+        y -= xs;
+        z += ted_atan(i);
+      } else {
+        x -= ys;
+        y += xs;
+        z -= ted_atan(i);
+      }
+    }
+    return z & 0xFFFF;
+  }
+
+  // symbol i of the slot, phase interpolated towards the next slot's estimate
+  Cplx<V> rotate(const Cplx<V>& x, double theta, double next, int i) const {
+    const int64_t xi = std::llround(A::real(x.re)), xq = std::llround(A::real(x.im));
+    Cplx<int64_t> t;
+    if (A::exact) {
+      const int64_t step = int64_t(int16_t(uint16_t(int64_t(next) - int64_t(theta))));
+      const int64_t phase = (int64_t(theta) + floor_shift(i * step, 5)) & 0xFFFF;
+      t = foe_sincos(int(((phase + 32) >> 6) & 1023));
+      return {A::rnd_sat(V(xi * t.re + xq * t.im), 10, 10), A::rnd_sat(V(xq * t.re - xi * t.im), 10, 10)};
+    }
+    const double step = std::remainder(next - theta, 65536.0);
+    const double phase = (theta + i * step / 32.0) * 2.0 * M_PI / 65536.0;
+    const double c = 1024.0 * std::cos(phase), sn = 1024.0 * std::sin(phase);
+    return {A::rnd_sat(V(xi * c + xq * sn), 10, 10), A::rnd_sat(V(xq * c - xi * sn), 10, 10)};
   }
 
   Config config_;
   int spc_, phases_, grad_, look_, look_dec_, dec_latency_, main_latency_;
+  int look_pa_, pa_latency_, sync_beats_, keep_;
+  bool pilots_ = false;
+  int pa_len_ = 8;
+  bool fresh_ = false;  // a beat was taken in the last step() and waits for its timebase
+  int64_t sync_run_ = 0;
+  std::vector<std::array<int, 2>> train_[2], pilot_[2];
   std::vector<Cplx<int64_t>> test_;
   int64_t clock_ = 0;
   std::deque<Stored> history_;
@@ -288,7 +492,10 @@ class Cpr {
   std::deque<Unwrap> unwrap_queue_;
   std::deque<SymbolBeat<V>> pending_beats_;
   std::deque<MainOut> main_queue_;
+  std::deque<std::pair<int64_t, int>> res_queue_;
   std::deque<DecOut> dec_queue_;
+  std::deque<PaOut> pa_queue_;
+  std::map<int64_t, SymbolBeat<V>> blind_ready_;
 };
 
 }  // namespace dvk

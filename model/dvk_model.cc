@@ -18,7 +18,8 @@ static int usage() {
   std::fprintf(stderr,
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
                "                 [--los-level L] [--cd-span EIGHTHS] [--cd-mode M] [--cd-range R] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
-               "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--float] [--monitors FILE]\n");
+               "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--pilots] [--pa-len N] [--float]\n"
+               "                 [--monitors FILE]\n");
   return 2;
 }
 
@@ -61,14 +62,21 @@ static void dump(std::ostream& file, int64_t clock, bool valid, bool suspect, co
   file << '\n';
 }
 
+// registers the bring-up writes when given (negative: left at reset)
+struct FirmwareOptions {
+  int foe_len = -1;
+  int eq_ctrl = -1;
+  int pa_len = -1;
+  bool pilots = false;
+};
+
 // The customer's bring-up: configuration, ACQ_START, then STATUS polled every 256 clocks.
 class Firmware {
  public:
-  Firmware(const Config& config, int foe_len, int eq_ctrl, bool monitor_reads)
-      : monitor_reads_(monitor_reads) {
+  Firmware(const Config& config, const FirmwareOptions& options, bool monitor_reads) : monitor_reads_(monitor_reads) {
     uint32_t skew = 0;
     for (int t = 0; t < 4; ++t) skew |= uint32_t(config.skew[t] & 0x1F) << (8 * t);
-    queue_.push_back({true, REG_MODE, uint32_t(config.mod)});
+    queue_.push_back({true, REG_MODE, uint32_t(config.mod) | (options.pilots ? 0x10u : 0u)});
     if (config.cdc_en) {
       queue_.push_back({true, REG_CD_CTRL, uint32_t(config.cd_mode & 3) | uint32_t(config.cd_range & 0xFF) << 8});
       queue_.push_back({true, REG_CD_SPAN, uint32_t(config.cd_span) & 0xFFF});
@@ -76,8 +84,9 @@ class Firmware {
     queue_.push_back({true, REG_SKEW, skew});
     queue_.push_back({true, REG_LOS_LEVEL, uint32_t(config.los_level)});
     if (config.tone_thr >= 0) queue_.push_back({true, REG_TONE_THR, uint32_t(config.tone_thr)});
-    if (foe_len >= 0) queue_.push_back({true, REG_FOE_LEN, uint32_t(foe_len)});
-    if (eq_ctrl >= 0) queue_.push_back({true, REG_EQ_CTRL, uint32_t(eq_ctrl)});
+    if (options.foe_len >= 0) queue_.push_back({true, REG_FOE_LEN, uint32_t(options.foe_len)});
+    if (options.pa_len >= 0) queue_.push_back({true, REG_PA_LEN, uint32_t(options.pa_len)});
+    if (options.eq_ctrl >= 0) queue_.push_back({true, REG_EQ_CTRL, uint32_t(options.eq_ctrl)});
     queue_.push_back({true, REG_ACQ_CTRL, 1});
   }
 
@@ -114,8 +123,8 @@ class Firmware {
 };
 
 template <class A>
-static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware, int foe_len,
-               int eq_ctrl, const std::string& monitors) {
+static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware,
+               const FirmwareOptions& options, const std::string& monitors) {
   std::ifstream adc(vec + "/adc.txt");
   if (!adc) {
     std::fprintf(stderr, "dvk_model: cannot read %s/adc.txt\n", vec.c_str());
@@ -133,7 +142,7 @@ static int run(const Config& config, const std::string& vec, const std::string& 
   status << "# clock seq_state los fe_settled tim_lock eq_conv fo_done frm_sync fo_est cd_est prdata_of_status\n";
 
   Top<A> top(config);
-  Firmware firmware(config, foe_len, eq_ctrl, !monitors.empty());
+  Firmware firmware(config, options, !monitors.empty());
   std::ofstream monitor_file;
   if (!monitors.empty()) {
     monitor_file.open(monitors);
@@ -201,8 +210,7 @@ int main(int argc, char** argv) {
   std::string vec, out_dir;
   Config config;
   bool use_float = false, use_firmware = true;
-  int foe_len = -1;
-  int eq_ctrl = -1;
+  FirmwareOptions options;
   std::string monitors;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
@@ -221,8 +229,10 @@ int main(int argc, char** argv) {
     else if (arg == "--float") use_float = true;
     else if (arg == "--no-firmware") use_firmware = false;
     else if (arg == "--tone-thr" && i + 1 < argc) config.tone_thr = std::atoi(argv[++i]);
-    else if (arg == "--foe-len" && i + 1 < argc) foe_len = std::atoi(argv[++i]);
-    else if (arg == "--eq-ctrl" && i + 1 < argc) eq_ctrl = std::atoi(argv[++i]);
+    else if (arg == "--foe-len" && i + 1 < argc) options.foe_len = std::atoi(argv[++i]);
+    else if (arg == "--eq-ctrl" && i + 1 < argc) options.eq_ctrl = std::atoi(argv[++i]);
+    else if (arg == "--pilots") options.pilots = true;
+    else if (arg == "--pa-len" && i + 1 < argc) options.pa_len = std::atoi(argv[++i]);
     else if (arg == "--monitors" && i + 1 < argc) monitors = argv[++i];
     else return usage();
   }
@@ -235,6 +245,6 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "dvk_model: no spc in %s/header.json\n", vec.c_str());
     return 1;
   }
-  return use_float ? run<Float>(config, vec, out_dir, use_firmware, foe_len, eq_ctrl, monitors)
-                   : run<Fixed>(config, vec, out_dir, use_firmware, foe_len, eq_ctrl, monitors);
+  return use_float ? run<Float>(config, vec, out_dir, use_firmware, options, monitors)
+                   : run<Fixed>(config, vec, out_dir, use_firmware, options, monitors);
 }

@@ -80,7 +80,7 @@ struct TopOut {
   bool fo_done = false;
   int fo_est = 0;
   bool frm_sync = false;
-  bool frm_slip = false;
+  int frm_slip = 0;  // bit o: slip counted on output polarization o
   bool mon_valid = false;
   V sig_pow[2] = {0, 0};
   V noise_var[2] = {0, 0};
@@ -199,13 +199,21 @@ class Top {
     out.foe = foe.beat;
     out.fo_est = foe.fo_est;
     out.fo_done = foe.fo_done;
+    cpr_.configure((cfg.mode >> 4) & 1, int(cfg.pa_len & 15));
     auto cpr = cpr_.step(foe.beat, foe.phasor, mod);
     out.cpr = cpr.beat;
     out.dec = cpr.dec;
     mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en);
 
-    auto frm = frm_.step(cpr.beat, 0, state);
+    auto frm = frm_.step(cpr.beat, cpr.mode, state);
     cpr_.request_slip(frm.slip_valid, frm.slip_pol, frm.slip_turn);
+    Timebase tb;
+    tb.offset[0] = frm.offset[0];
+    tb.offset[1] = frm.offset[1];
+    tb.swap = frm.swap;
+    tb.conj = frm.conj;
+    tb.sync = frm.sync_bits;
+    cpr_.timebase(tb);
     out.frm = frm.beat;
     out.frm_slip = frm.frm_slip;
     out.frm_sync = frm.frm_sync;
@@ -239,7 +247,8 @@ class Top {
     status.frm_sync = frm.frm_sync;
     status.frm_loss = frm.frm_loss;
     status.frm_degen = frm.frm_degen;
-    status.frm_slip = frm.frm_slip;
+    status.frm_slip = frm.frm_slip & 1;
+    status.frm_slip_y = (frm.frm_slip >> 1) & 1;
     status.gb_overflow = rsm.overflow;
     status.fo_est = foe.fo_est;
     status.cd_est = cdc.cd_est;

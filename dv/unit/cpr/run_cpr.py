@@ -10,6 +10,8 @@ import numpy as np
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "model"))
+import chan  # noqa: E402
 import cpr_stim  # noqa: E402
 import refmodel  # noqa: E402
 
@@ -26,6 +28,7 @@ SNR_DB = {0: 12.0, 1: 19.0, 2: 25.0}
 NAMES = {0: "QPSK", 1: "16QAM", 2: "64QAM"}
 LINEWIDTH = 200e3
 BAUD = 38.4e9
+PA_LATENCY = 35 + (int(math.log2(SPC)) + 1) // 2
 
 
 def clog2(v):
@@ -47,7 +50,8 @@ def build_command(tests):
     obj = os.path.join(BUILD, "obj" if tests == 32 else f"obj{tests}")
     rtl = ["rtl/dvk_cpr.v"] + sorted(
         os.path.join("rtl", f) for f in os.listdir("rtl") if f.startswith("dvk_cpr_"))
-    rtl += ["rtl/dvk_foe_sincos.v", "rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v"]
+    rtl += ["rtl/dvk_foe_sincos.v", "rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v", "rtl/dvk_ram_1r1w.v",
+            "rtl/dvk_ted_cordic.v", "rtl/dvk_ted_atan.v", "rtl/dvk_frm_seq.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}",
            f"+define+TB_QAM64={int(tests == 32)}", "--top-module", "tb_cpr",
@@ -107,22 +111,41 @@ def scenario(rng, mod):
     return tx, li, lq, rx, phasors, suspects, sigma
 
 
-def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None):
+def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=None):
+    """One line per clock. side gives MODE.PILOTS, PA_LEN, the timebase each beat presents
+    (held through the idle clocks after it) and the chance of a slip request per clock."""
+    side = side or {}
+    pilots = int(side.get("pilots", 0))
+    pa_len = int(side.get("pa_len", 0))
+    timebase = side.get("tb")
+    slip_rate = side.get("slip_rate", 0.0)
     beats = rx.shape[0]
     lines = []
     arrival = []
+    ports = []
     restart_clock = None
+    port = (0, 0, 0, 0, 0)
+
+    def extra(clear=False):
+        slip = (0, 0, 0)
+        if not clear and slip_rate and rng.random() < slip_rate:
+            slip = (1, int(rng.integers(0, 2)), int(rng.integers(0, 4)))
+        off0, off1, swap, conj, sync = port
+        ports.append(port)
+        return (f" {slip[0]} {slip[1]} {slip[2]} {pilots} {pa_len:x} {(off1 << 13) | off0:x}"
+                f" {swap} {conj} {sync}")
+
     for _ in range(4):
-        lines.append(f"1 0 {mod} 0 0 0 0 0")
-    lines.append(f"0 0 {mod} 0 0 0 0 0")
+        lines.append(f"1 0 {mod} 0 0 0 0 0" + extra(True))
+    lines.append(f"0 0 {mod} 0 0 0 0 0" + extra(True))
     beat = 0
     clock = len(lines)
     while beat < beats:
         if beat == restart and restart_clock is None:
             restart_clock = clock
-            lines.append(f"0 1 {mod} 1 0 0 0 0")
+            lines.append(f"0 1 {mod} 1 0 0 0 0" + extra())
         elif rng.random() < 0.25:
-            lines.append(f"0 0 {mod} 0 0 0 0 0")
+            lines.append(f"0 0 {mod} 0 0 0 0 0" + extra())
         else:
             data = []
             for pol in range(2):
@@ -133,16 +156,18 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None):
                   for p in phasors[beat]]
             first = restart if restart is not None and beat >= restart else 0
             number = (beat - first) % (8192 // SPC)
+            if timebase is not None:
+                port = tuple(int(v) for v in timebase[beat])
             lines.append(f"0 0 {mod} 1 {suspects[beat]} {number:x} "
-                         f"{hexword(data, 20)} {hexword(ph, 24)}")
+                         f"{hexword(data, 20)} {hexword(ph, 24)}" + extra())
             arrival.append(clock)
             beat += 1
         clock += 1
     for _ in range(80):
-        lines.append(f"0 0 {mod} 0 0 0 0 0")
+        lines.append(f"0 0 {mod} 0 0 0 0 0" + extra())
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    return arrival, restart_clock
+    return arrival, restart_clock, ports
 
 
 def unpack(word, count, width):
@@ -158,91 +183,137 @@ def complex_words(word, count, width):
     return np.array([parts[2 * k] + 1j * parts[2 * k + 1] for k in range(count)])
 
 
-def model_outputs(stim, mod, tests, name):
-    """Main and decision outputs of the C++ model keyed by clock, from the testbench's own stimulus file."""
+def model_lines(stim):
+    """The testbench's stimulus file as unit-driver lines (option tb)."""
     lines = []
     with open(stim) as handle:
         for text in handle:
-            rst, restart, _, valid, suspect, beat, data, phasor = text.split()
+            f = text.split()
+            restart, valid, suspect, beat, data, phasor = (f[1], f[3], f[4], f[5], f[6], f[7])
+            slip_valid, slip_pol, slip_turn, pilots, pa_len, offset, swap, conj, sync = f[8:17]
             sym = unpack(int(data, 16), 4 * SPC, 10)
             ph = unpack(int(phasor, 16), 2 * GRAD, 12)
+            offset = int(offset, 16)
             lines.append(f"{int(restart, 16)} {int(valid, 16)} {int(beat, 16)} {int(suspect, 16)} "
-                         + " ".join(str(v) for v in sym + ph))
-    options = ["restart"] + ([] if tests == 32 else ["noqam64"])
-    main, dec = {}, {}
-    for cycle, f in enumerate(refmodel.run("cpr", SPC, mod, lines, options, os.path.join(BUILD, name))):
-        values = f
+                         + " ".join(str(v) for v in sym + ph)
+                         + f" {int(slip_valid, 16)} {int(slip_pol, 16)} {int(slip_turn, 16)}"
+                         + f" {int(pilots, 16)} {int(pa_len, 16)} {offset & 0x1FFF} {offset >> 13}"
+                         + f" {int(swap, 16)} {int(conj, 16)} {int(sync, 16)}")
+    return lines
+
+
+def parse_model(rows):
+    """Main, decision and residual outputs of the model keyed by clock."""
+    main, dec, res = {}, {}, {}
+    for cycle, values in enumerate(rows):
+        if values[8] == "1":
+            res[cycle] = int(values[3]) & 0xFFFF
         if values[0] == "1":
             d_at = values.index("d") if "d" in values else len(values)
-            sym = [int(v) for v in values[6:d_at]]
+            sym = [int(v) for v in values[9:d_at]]
             out = np.array([sym[2 * k] + 1j * sym[2 * k + 1] for k in range(2 * SPC)]).reshape(2, SPC)
-            main[cycle] = (int(values[1]), int(values[2]), int(values[3]) & 0xFFFF, out)
+            main[cycle] = (int(values[1]), int(values[2]), int(values[6]), int(values[7]), out)
         if values[4] == "1":
             d = [int(v) for v in values[values.index("d") + 1:]]
             dd = np.array([d[4 * k] + 1j * d[4 * k + 1] for k in range(2 * GRAD)]).reshape(2, GRAD)
             ph = np.array([d[4 * k + 2] + 1j * d[4 * k + 3] for k in range(2 * GRAD)]).reshape(2, GRAD)
             dec[cycle] = (int(values[5]), dd, ph)
-    return main, dec
+    return main, dec, res
 
 
-def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests):
-    beats = rx.shape[0]
-    stim = os.path.join(BUILD, f"stim_{name}.txt")
-    resp = os.path.join(BUILD, f"resp_{name}.txt")
-    arrival, restart_clock = write_stimulus(stim, mod, rx, phasors, suspects, rng, restart)
-    subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=100000"], check=True,
-                   stdout=subprocess.DEVNULL)
-    lat_dec, lat_main = latencies(tests)
-    exp_main, exp_dec = model_outputs(stim, mod, tests, name)
+def model_outputs(stim, mod, tests, name):
+    options = ["restart", "tb"] + ([] if tests == 32 else ["noqam64"])
+    rows = refmodel.run("cpr", SPC, mod, model_lines(stim), options, os.path.join(BUILD, name))
+    return parse_model(rows)
+
+
+def by_beat(rows, restart, restart_clock):
     # beat index of every output: outputs after the restart start again from the restart beat
-    main, dec = {}, {}
-    for rows, table in ((exp_main, main), (exp_dec, dec)):
-        count = {0: 0, 1: 0}
-        for cycle in sorted(rows):
-            after = int(restart_clock is not None and cycle > restart_clock)
-            first = restart if after else 0
-            table[first + count[after]] = (cycle, rows[cycle])
-            count[after] += 1
-    # the model's latency against the chapter's, before any restart
-    ahead = -(-16 // SPC)
-    ahead_dec = (GRAD + 15) // SPC
-    late = [m for m, (cycle, _) in main.items()
-            if (restart is None or m < restart) and cycle != arrival[m + ahead] + lat_main]
-    late += [m for m, (cycle, _) in dec.items()
-             if (restart is None or m < restart) and cycle != arrival[m + ahead_dec] + lat_dec]
-    got_main, got_dec = {}, {}
+    table = {}
+    count = {0: 0, 1: 0}
+    for cycle in sorted(rows):
+        after = int(restart_clock is not None and cycle > restart_clock)
+        first = restart if after else 0
+        table[first + count[after]] = (cycle, rows[cycle])
+        count[after] += 1
+    return table
+
+
+def rtl_outputs(resp):
+    main, dec, res = {}, {}, {}
     with open(resp) as handle:
         for line in handle:
             f = line.split()
             cycle = int(f[0])
             if f[1] == "1":
-                got_main[cycle] = (int(f[2], 16), int(f[3]), int(f[4]), int(f[5], 16),
-                                   int(f[10], 16), int(f[11]))
+                main[cycle] = (int(f[2], 16), int(f[3]), int(f[4]), int(f[12], 16),
+                               complex_words(int(f[5], 16), 2 * SPC, 10).reshape(2, SPC))
             if f[6] == "1":
-                got_dec[cycle] = (int(f[7], 16), int(f[8], 16), int(f[9], 16))
+                dec[cycle] = (int(f[7], 16), complex_words(int(f[8], 16), 2 * GRAD, 10).reshape(2, GRAD),
+                              complex_words(int(f[9], 16), 2 * GRAD, 12).reshape(2, GRAD))
+            if f[11] == "1":
+                res[cycle] = int(f[10], 16)
+    return main, dec, res
+
+
+def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side=None):
+    stim = os.path.join(BUILD, f"stim_{name}.txt")
+    resp = os.path.join(BUILD, f"resp_{name}.txt")
+    arrival, restart_clock, ports = write_stimulus(stim, mod, rx, phasors, suspects, rng, restart, side)
+    pilots = bool((side or {}).get("pilots", 0))
+    exp_main, exp_dec, exp_res = model_outputs(stim, mod, tests, name)
     fails = 0
+    if binary is None:
+        print(f"{name}: model only, no testbench binary")
+    else:
+        subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000"], check=True,
+                       stdout=subprocess.DEVNULL)
+    lat_dec, lat_main = latencies(tests)
+    main = by_beat(exp_main, restart, restart_clock)
+    dec = by_beat(exp_dec, restart, restart_clock)
+    res = by_beat(exp_res, restart, restart_clock)
+
+    # the model's latency against the chapter's, before any restart
+    ahead = -(-16 // SPC)
+    ahead_dec = (GRAD + 15) // SPC
+    ahead_pa = -(-319 // SPC)
+
+    def away(table, k, latency):
+        return [m for m, (cycle, _) in table.items()
+                if (restart is None or m < restart) and cycle != arrival[m + k] + latency]
+    late = away(main, ahead_pa, PA_LATENCY) if pilots else away(main, ahead, lat_main)
+    late += away(dec, ahead_dec, lat_dec) + away(res, ahead, lat_main)
     if late:
         print(f"{name}: {len(late)} model outputs away from the chapter's latency, first beat {late[0]}")
         fails += 1
-    if len(got_main) != len(main) or len(got_dec) != len(dec):
-        print(f"{name}: count main {len(got_main)}/{len(main)} dec {len(got_dec)}/{len(dec)}")
+    context = {"arrival": arrival, "ports": ports, "restart_clock": restart_clock, "res": res}
+    if binary is None:
+        return fails, {m: v[1][4] for m, v in main.items()}, main, dec, context
+
+    got_main, got_dec, got_res = rtl_outputs(resp)
+    if len(got_main) != len(main) or len(got_dec) != len(dec) or len(got_res) != len(res):
+        print(f"{name}: count main {len(got_main)}/{len(main)} dec {len(got_dec)}/{len(dec)}"
+              f" res {len(got_res)}/{len(res)}")
         fails += 1
     outputs = {}
-    for m, (cycle, (bnum, susp, res, out)) in main.items():
+    for m, (cycle, (bnum, susp, mode, turn, out)) in main.items():
         g = got_main.get(cycle)
         if g is None:
             if fails < 5:
                 print(f"{name}: main beat {m} missing at clock {cycle}")
             fails += 1
             continue
-        data = complex_words(g[3], 2 * SPC, 10).reshape(2, SPC)
-        outputs[m] = data
-        ok = (g[0] == bnum and g[1] == susp and g[2] == 0 and g[5] == 1 and g[4] == res
-              and np.array_equal(data, out))
-        if not ok:
+        outputs[m] = g[4]
+        if g[:4] != (bnum, susp, mode, turn) or not np.array_equal(g[4], out):
             if fails < 5:
-                print(f"{name}: main beat {m} differs: beat {g[0]}/{bnum} suspect {g[1]}/{susp}"
-                      f" res {g[4]:x}/{res:x} data equal {np.array_equal(data, out)}")
+                print(f"{name}: main beat {m} at clock {cycle} differs: beat {g[0]}/{bnum} suspect "
+                      f"{g[1]}/{susp} mode {g[2]}/{mode} turn {g[3]:x}/{turn:x}"
+                      f" data equal {np.array_equal(g[4], out)}")
+            fails += 1
+    for m, (cycle, value) in res.items():
+        if got_res.get(cycle) != value:
+            if fails < 5:
+                print(f"{name}: residual of beat {m} at clock {cycle}: {got_res.get(cycle)}/{value}")
             fails += 1
     for m, (cycle, (bnum, dd, ph)) in dec.items():
         g = got_dec.get(cycle)
@@ -251,20 +322,19 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests):
                 print(f"{name}: decision beat {m} missing at clock {cycle}")
             fails += 1
             continue
-        data = complex_words(g[1], 2 * GRAD, 10).reshape(2, GRAD)
-        phas = complex_words(g[2], 2 * GRAD, 12).reshape(2, GRAD)
-        if g[0] != bnum or not np.array_equal(data, dd) or not np.array_equal(phas, ph):
+        if g[0] != bnum or not np.array_equal(g[1], dd) or not np.array_equal(g[2], ph):
             if fails < 5:
                 print(f"{name}: decision beat {m} differs")
             fails += 1
-    return fails, outputs, main, dec
+    return fails, outputs, main, dec, context
 
 
 def check_mod(binary, mod, rng):
     name = NAMES[mod]
     tx, li, lq, rx, phasors, suspects, sigma = scenario(rng, mod)
-    fails, outputs, main, dec = simulate(binary, name, mod, rx, phasors, suspects, rng,
-                                         RESTART, TESTS)
+    fails, outputs, main, dec, context = simulate(binary, name, mod, rx, phasors, suspects, rng,
+                                                  RESTART, TESTS)
+    res = context["res"]
 
     # decision errors against the transmitted symbols, best fixed quadrant
     kept = sorted(m for m in outputs if m >= RESTART)
@@ -294,7 +364,7 @@ def check_mod(binary, mod, rng):
     # unwrapping across beats must have happened
     quads = []
     for m in kept:
-        quads.append(main[m][1][2])
+        quads.append(res[m][1])
     turns = np.array(quads, dtype=np.int64)
     steps = np.abs(((np.diff(turns) + 32768) % 65536) - 32768)
     wraps = int(np.sum(np.diff(turns >> 14) % 4 != 0))
@@ -367,7 +437,7 @@ def check_directed(binary, tests, rng):
     addr = rng.integers(0, 1024, size=(beats, GRAD))
     phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
     suspects = np.zeros(beats, dtype=int)
-    fails, _, main, dec = simulate(binary, name, 0, rx, phasors, suspects, rng, None, tests)
+    fails, _, main, dec, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, None, tests)
     if GRAD != SPC:
         print(f"{name}: the winners are read from the decision lanes, which cover every lane only up to P=16")
         return fails + 1
@@ -416,7 +486,7 @@ def check_restart(binary, tests, rng, restart):
     addr = rng.integers(0, 1024, size=(beats, GRAD))
     phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
     suspects = np.zeros(beats, dtype=int)
-    fails, _, main, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, restart, tests)
+    fails, _, main, _, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, restart, tests)
     after = sum(1 for m in main if m >= restart)
     if after == 0:
         print(f"{name}: no beat compared after the restart")
@@ -425,10 +495,245 @@ def check_restart(binary, tests, rng, restart):
           f"mismatches {fails}")
     return fails
 
+# Pilot-aided cases. Each CPR output carries its own frame, offset by up to 8
+# symbols, and the timebase is driven as the FRM drives it: SEARCH (all 0),
+# VERIFY (offsets, swap and conjugation found, no sync), SYNC, and back.
+PA_SF = 8192
+CORNER = {0: 128, 1: 171, 2: 196}
+SEQ = {name: np.array(chan.known_signs(seed, count)).T for name, seed, count in
+       (("x_train", 0x00E, 64), ("y_train", 0x05C, 64), ("x_pilot", 0x1FF, 254), ("y_pilot", 0x0AA, 254))}
+
+
+def known_sign(word, pos):
+    if pos < 64:
+        return SEQ["xy"[word] + "_train"][pos]
+    if pos % 32 == 0:
+        return SEQ["xy"[word] + "_pilot"][pos // 32 - 2]
+    return None
+
+
+def target_snr_db(mod):
+    # Es/N0 at which AWGN theory gives the pre-FEC BER of the accuracy target
+    return chan.esn0_for_ber(2e-2, {0: "qpsk", 1: "16qam", 2: "64qam"}[mod])
+
+
+def frame_case(rng, mod, beats, offsets, swap, conj, plan, restart=None, snr_db=None):
+    """Transmitted and received symbols of both outputs and the timebase of every beat.
+    offsets[p] is the frame offset of output p against the symbol count before any restart."""
+    n = beats * SPC
+    m_bits = cpr_stim.LEVEL_BITS[mod]
+    d = cpr_stim.GRID[mod]
+    sigma_pn = math.sqrt(2 * math.pi * LINEWIDTH / BAUD)
+    phase = 1.1 + np.cumsum(rng.normal(0, sigma_pn, n)) + 2 * math.pi * np.arange(n) / 40000.0
+    tx = np.zeros((2, n), dtype=complex)
+    known = np.zeros((2, n), dtype=bool)
+    for p in range(2):
+        word = 0 if p == swap else 1
+        pos = (np.arange(n) - offsets[p]) % PA_SF
+        li = rng.integers(0, 1 << m_bits, size=n)
+        lq = rng.integers(0, 1 << m_bits, size=n)
+        tx[p] = (2 * li - ((1 << m_bits) - 1)) * d + 1j * (2 * lq - ((1 << m_bits) - 1)) * d
+        for s in range(n):
+            sign = known_sign(word, int(pos[s]))
+            if sign is not None:
+                tx[p, s] = CORNER[mod] * (sign[0] + 1j * sign[1])
+                known[p, s] = True
+    es = np.mean(np.abs(tx[0][~known[0]]) ** 2)
+    sigma = math.sqrt(es / (2 * 10 ** ((SNR_DB[mod] if snr_db is None else snr_db) / 10)))
+    expect = tx.copy()
+    rx = np.zeros((beats, 2, SPC), dtype=complex)
+    for p in range(2):
+        y = tx[p] * np.exp(1j * phase) + rng.normal(0, sigma, n) + 1j * rng.normal(0, sigma, n)
+        if (conj >> p) & 1:
+            y = np.conj(y)
+            expect[p] = np.conj(tx[p])
+        y_i = np.clip(np.round(np.real(y)), -512, 511)
+        y_q = np.clip(np.round(np.imag(y)), -512, 511)
+        rx[:, p, :] = (y_i + 1j * y_q).reshape(beats, SPC)
+
+    # FRM states by beat: (first beat, state)
+    timebase = np.zeros((beats, 5), dtype=np.int64)
+    marks = sorted(plan) + [(beats, None)]
+    for (start, state), (stop, _) in zip(marks[:-1], marks[1:]):
+        for b in range(start, stop):
+            shift = restart * SPC if restart is not None and b >= restart else 0
+            off = [(offsets[p] - shift) % PA_SF for p in range(2)]
+            if state == "search":
+                timebase[b] = (0, 0, 0, 0, 0)
+            else:
+                sync = {"verify": 0, "sync": 3, "half": 1}[state]
+                timebase[b] = (off[0], off[1], swap, conj, sync)
+    addr = rng.integers(0, 1024, size=(beats, GRAD))
+    phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
+    return rx, expect, known, timebase, phasors, sigma
+
+
+def expected_modes(context, beats, restart):
+    """Mode tag of every output beat from the chapter's rule, with the timebase of each beat's clock."""
+    arrival, ports = context["arrival"], context["ports"]
+    k_pa = -(-319 // SPC)
+    g = -(-640 // SPC) + 2 * k_pa
+    run, runs = 0, []
+    for b in range(beats):
+        if b == restart:
+            run = 0
+        run = run + 1 if ports[arrival[b]][4] == 3 else 0
+        runs.append(run)
+    return {m: int(runs[m + k_pa] >= g) for m in range(beats - k_pa)}
+
+
+def genie(rx, expect, offsets, pa_len, beats):
+    """Floating-point target: the chapter's pilot estimate with exact angles, taken from the
+    channel's own frame and known symbols, interpolated between slots without rounding."""
+    n = beats * SPC
+    length = max(1, pa_len)
+    before, after = length // 2, length - length // 2
+    out = np.full((2, n), np.nan, dtype=complex)
+    for p in range(2):
+        y = rx[:, p, :].reshape(n)
+        u = y * np.conj(expect[p])
+        starts = np.nonzero((np.arange(n) - offsets[p]) % 32 == 0)[0]
+        starts = starts[starts + 32 <= n]
+        training = ((starts - offsets[p]) % PA_SF) < 64
+        slot_u = np.array([np.mean(u[s:s + 32]) if t else u[s] for s, t in zip(starts, training)])
+        theta = np.full(len(starts), np.nan)
+        for k in range(before, len(starts) - after):
+            theta[k] = np.angle(np.sum(slot_u[k - before:k + after + 1]) - slot_u[k])
+        for k in range(len(starts) - 1):
+            step = np.angle(np.exp(1j * (theta[k + 1] - theta[k])))
+            phase = theta[k] + np.arange(32) * step / 32
+            out[p, starts[k]:starts[k] + 32] = y[starts[k]:starts[k] + 32] * np.exp(-1j * phase)
+    return out
+
+
+def symbol_errors(values, want, mod):
+    di, _ = cpr_stim.slice_dim(np.round(np.real(values)).astype(np.int64), mod)
+    dq, _ = cpr_stim.slice_dim(np.round(np.imag(values)).astype(np.int64), mod)
+    wi, _ = cpr_stim.slice_dim(np.round(np.real(want)).astype(np.int64), mod)
+    wq, _ = cpr_stim.slice_dim(np.round(np.imag(want)).astype(np.int64), mod)
+    return int(np.sum((di != wi) | (dq != wq)))
+
+
+def check_pilot(binary, name, mod, pa_len, offsets, swap, conj, plan, beats, rng, restart=None):
+    snr_db = target_snr_db(mod)
+    rx, expect, known, timebase, phasors, sigma = frame_case(rng, mod, beats, offsets, swap, conj, plan,
+                                                             restart, snr_db)
+    suspects = (rng.random(beats) < 0.005).astype(int)
+    side = {"pilots": 1, "pa_len": pa_len, "tb": timebase}
+    fails, outputs, main, _, context = simulate(binary, name, mod, rx, phasors, suspects, rng, restart,
+                                                TESTS, side)
+
+    # mode tag against the chapter's rule
+    modes = expected_modes(context, beats, restart)
+    if restart is not None:
+        # the last K_PA beats before a restart never leave, and those in flight are dropped
+        k_pa = -(-319 // SPC)
+        arrival, restart_clock = context["arrival"], context["restart_clock"]
+        modes = {m: v for m, v in modes.items()
+                 if m >= restart or (m + k_pa < restart and arrival[m + k_pa] + PA_LATENCY <= restart_clock)}
+    got_modes = {m: v[1][2] for m, v in main.items()}
+    wrong = [m for m in modes if got_modes.get(m) != modes[m]]
+    if wrong or set(got_modes) != set(modes):
+        print(f"{name}: mode tag of the model differs from the chapter's rule at {len(wrong)} beats"
+              f" (first {wrong[:3]}), beats {len(got_modes)}/{len(modes)}")
+        fails += 1
+    pilot_beats = sorted(m for m, v in modes.items() if v)
+    if len(pilot_beats) < beats // 4:
+        print(f"{name}: only {len(pilot_beats)} pilot-aided beats")
+        fails += 1
+
+    # symbol errors of the pilot-aided beats against the transmitted symbols, no quadrant search
+    target = genie(rx, expect, offsets, pa_len, beats)
+    errors = target_errors = count = 0
+    for m in pilot_beats:
+        if m not in outputs:
+            continue
+        for p in range(2):
+            sel = slice(m * SPC, (m + 1) * SPC)
+            payload = ~known[p][sel]
+            errors += symbol_errors(outputs[m][p][payload], expect[p][sel][payload], mod)
+            target_errors += symbol_errors(target[p][sel][payload], expect[p][sel][payload], mod)
+            count += int(np.sum(payload))
+    # the target's error count with room for its own spread
+    ser, target_ser = errors / max(count, 1), target_errors / max(count, 1)
+    bound = (1.1 * target_errors + 3 * math.sqrt(target_errors) + 3) / max(count, 1)
+    p_dim = 2 * (1 - 2.0 ** -cpr_stim.LEVEL_BITS[mod]) * q_func(cpr_stim.GRID[mod] / sigma)
+    theory = 1 - (1 - p_dim) ** 2
+    if count == 0 or ser > bound:
+        print(f"{name}: pilot-aided SER {ser:.2e} above {bound:.2e} (floating-point target {target_ser:.2e})")
+        fails += 1
+    blind = sum(1 for v in modes.values() if not v)
+    print(f"{name}: {snr_db:.2f} dB, PA_LEN {pa_len}, swap {swap}, conj {conj}, offsets {offsets[0]} {offsets[1]}: "
+          f"{len(main)} beats, {len(pilot_beats)} pilot-aided, {blind} blind, SER {ser:.2e} on {count} "
+          f"payload symbols (floating-point target {target_ser:.2e}, bound {bound:.2e}, AWGN alone {theory:.2e}),"
+          f" mismatches {fails}")
+    return fails
+
+
+def check_slip(binary, rng):
+    # Blind QPSK with slip requests in about one clock in 40, and a driven timebase that
+    # MODE.PILOTS = 0 must ignore: the model's outputs must not change with it.
+    name = "slip_blind"
+    beats = 900
+    rx, _, _, timebase, phasors, _ = frame_case(rng, 0, beats, (5, 13), 1, 2, [(0, "search"), (200, "sync")])
+    suspects = (rng.random(beats) < 0.01).astype(int)
+    state = rng.bit_generator.state
+    side = {"pilots": 0, "pa_len": 8, "tb": timebase, "slip_rate": 0.025}
+    fails, _, main, _, context = simulate(binary, name, 0, rx, phasors, suspects, rng, None, TESTS, side)
+    rng.bit_generator.state = state
+    quiet = dict(side, tb=np.zeros_like(timebase))
+    stim = os.path.join(BUILD, f"stim_{name}_quiet.txt")
+    write_stimulus(stim, 0, rx, phasors, suspects, rng, None, quiet)
+    quiet_main, _, quiet_res = model_outputs(stim, 0, TESTS, name + "_quiet")
+    by_clock = {cycle: value for cycle, value in main.values()}
+    same = set(quiet_main) == set(by_clock) and all(
+        quiet_main[c][:4] == by_clock[c][:4] and np.array_equal(quiet_main[c][4], by_clock[c][4])
+        for c in by_clock)
+    if not same or quiet_res != {cycle: value for cycle, value in context["res"].values()}:
+        print(f"{name}: the timebase changed the model's blind outputs")
+        fails += 1
+    slips = sum(1 for line in open(os.path.join(BUILD, f"stim_{name}.txt")) if line.split()[8] == "1")
+    turns = sorted({v[1][3] for v in main.values()})
+    if len(turns) < 8 or any(v[1][2] for v in main.values()):
+        print(f"{name}: {len(turns)} distinct turn tags, or a beat tagged pilot-aided")
+        fails += 1
+    print(f"{name}: {len(main)} beats, {slips} slip requests, {len(turns)} distinct turn tags, "
+          f"mismatches {fails}")
+    return fails
+
+
+def pilot_cases(binary, rng):
+    per_sf = PA_SF // SPC
+
+    def at(symbols):
+        return symbols // SPC
+
+    fails = check_slip(binary, rng)
+    # QPSK, PA_LEN 8, outputs 8 apart, sync lost for a while and found again at the same offsets
+    fails += check_pilot(binary, "pa_qpsk_len8", 0, 8, (3, 11), 0, 0,
+                         [(0, "search"), (at(1024), "verify"), (at(2048), "sync"), (at(12288), "search"),
+                          (at(12768), "verify"), (at(13008), "sync")], at(20480), rng)
+    # 16QAM, PA_LEN 15, swapped, output 0 conjugated, one output leaves sync
+    fails += check_pilot(binary, "pa_16qam_len15", 1, 15, (5000, 4992), 1, 1,
+                         [(0, "verify"), (at(320), "sync"), (at(9000), "half"), (at(10200), "sync")],
+                         2 * per_sf, rng)
+    # QPSK, PA_LEN 1, output 1 conjugated, and an acq_restart in sync
+    fails += check_pilot(binary, "pa_qpsk_len1", 0, 1, (8100, 8104), 0, 2,
+                         [(0, "verify"), (at(240), "sync"), (per_sf, "search"), (per_sf + at(1600), "verify"),
+                          (per_sf + at(1840), "sync")], 2 * per_sf, rng, restart=per_sf)
+    # 16QAM, PA_LEN 0 (acts as 1), swapped, both outputs conjugated
+    fails += check_pilot(binary, "pa_16qam_len0", 1, 0, (77, 70), 1, 3,
+                         [(0, "search"), (at(240), "sync")], per_sf + per_sf // 2, rng)
+    return fails
+
 
 def main():
     os.makedirs(BUILD, exist_ok=True)
-    if os.environ.get("CPR_BIN"):
+    # CPR_MODEL_ONLY=1 runs every case through the model alone, without building the design
+    model_only = os.environ.get("CPR_MODEL_ONLY") == "1"
+    if model_only:
+        binaries = {32: None, 16: None}
+    elif os.environ.get("CPR_BIN"):
         binaries = {32: os.environ["CPR_BIN"], 16: os.environ.get("CPR_BIN16")}
     else:
         binaries = build()
@@ -437,13 +742,17 @@ def main():
         return 1
     rng = np.random.default_rng(SEED)
     fails = 0
+    if os.environ.get("CPR_CASES") == "pilot":
+        fails = pilot_cases(binaries[32], rng)
+        print("FAIL cpr" if fails else "cpr: pilot cases only")
+        return 1 if fails else 2
     for mod in (0, 1, 2):
         fails += check_mod(binaries[32], mod, rng)
     for tests in (32, 16):
         if tests not in PHASES:
             print(f"directed_B{tests}: not run, CPR_PHASES={' '.join(map(str, PHASES))}")
             continue
-        if binaries.get(tests) is None:
+        if binaries.get(tests) is None and not model_only:
             print(f"directed_B{tests}: no testbench binary given")
             fails += 1
             continue
@@ -452,12 +761,16 @@ def main():
     # restarts swept over the first quadrant crossings of the step plan
     for restart in range(28, 40):
         fails += check_restart(binaries[32], 32, rng, restart)
+    fails += pilot_cases(binaries[32], rng)
     for tests in PHASES:
         lat_dec, lat_main = latencies(tests)
         print(f"latency at P={SPC}, B={tests}: decisions {lat_dec}, main {lat_main} clocks")
     if fails:
         print("FAIL cpr")
         return 1
+    if model_only:
+        print("cpr: model only, the design was not run (not a pass)")
+        return 2
     print("PASS cpr")
     return 0
 

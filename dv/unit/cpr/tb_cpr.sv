@@ -23,6 +23,15 @@ module tb_cpr;
   reg [12:0] s_beat = '0;
   reg s_suspect = 1'b0;
   reg [FPH_BUS-1:0] s_phasor = '0;
+  reg cfg_pilots = 1'b0;
+  reg [3:0] cfg_pa_len = 4'd0;
+  reg [25:0] tb_offset = '0;
+  reg tb_swap = 1'b0;
+  reg [1:0] tb_conj = 2'd0;
+  reg [1:0] tb_sync = 2'd0;
+  reg slip_valid = 1'b0;
+  reg slip_pol = 1'b0;
+  reg [1:0] slip_turn = 2'd0;
 
   wire m_valid;
   wire [SYM_BUS-1:0] m_data;
@@ -35,7 +44,6 @@ module tb_cpr;
   wire [DPH_BUS-1:0] d_phasor;
   wire r_valid;
   wire [15:0] r_phase;
-  // not compared until the model has slip correction
   wire [3:0] m_turn;
 
   dvk_cpr #(
@@ -47,20 +55,20 @@ module tb_cpr;
       .acq_restart  (acq_restart),
       .seq_state    (4'd9),
       .cfg_mod      (cfg_mod),
-      .cfg_pilots   (1'b0),
-      .cfg_pa_len   (4'd0),
+      .cfg_pilots   (cfg_pilots),
+      .cfg_pa_len   (cfg_pa_len),
       .s_sym_valid  (s_valid),
       .s_sym_data   (s_data),
       .s_sym_beat   (s_beat),
       .s_sym_suspect(s_suspect),
       .s_sym_phasor (s_phasor),
-      .s_tb_offset  (26'd0),
-      .s_tb_swap    (1'b0),
-      .s_tb_conj    (2'd0),
-      .s_tb_sync    (2'd0),
-      .s_slip_valid (1'b0),
-      .s_slip_pol   (1'b0),
-      .s_slip_turn  (2'd0),
+      .s_tb_offset  (tb_offset),
+      .s_tb_swap    (tb_swap),
+      .s_tb_conj    (tb_conj),
+      .s_tb_sync    (tb_sync),
+      .s_slip_valid (slip_valid),
+      .s_slip_pol   (slip_pol),
+      .s_slip_turn  (slip_turn),
       .m_sym_valid  (m_valid),
       .m_sym_data   (m_data),
       .m_sym_beat   (m_beat),
@@ -90,6 +98,15 @@ module tb_cpr;
   reg [12:0] line_beat;
   reg [SYM_BUS-1:0] line_data;
   reg [FPH_BUS-1:0] line_phasor;
+  reg line_slip_valid;
+  reg line_slip_pol;
+  reg [1:0] line_slip_turn;
+  reg line_pilots;
+  reg [3:0] line_pa_len;
+  reg [25:0] line_offset;
+  reg line_swap;
+  reg [1:0] line_conj;
+  reg [1:0] line_sync;
   string in_name;
   string out_name;
 
@@ -108,7 +125,7 @@ module tb_cpr;
     )) begin
       code = $fscanf(
           fin,
-          "%h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           line_rst,
           line_restart,
           line_mod,
@@ -116,9 +133,18 @@ module tb_cpr;
           line_suspect,
           line_beat,
           line_data,
-          line_phasor
+          line_phasor,
+          line_slip_valid,
+          line_slip_pol,
+          line_slip_turn,
+          line_pilots,
+          line_pa_len,
+          line_offset,
+          line_swap,
+          line_conj,
+          line_sync
       );
-      if (code != 8) $fatal(1, "bad stimulus line at cycle %0d", cycle);
+      if (code != 17) $fatal(1, "bad stimulus line at cycle %0d", cycle);
       rst_n <= !line_rst;
       acq_restart <= line_restart;
       cfg_mod <= line_mod;
@@ -127,6 +153,15 @@ module tb_cpr;
       s_beat <= line_beat;
       s_data <= line_data;
       s_phasor <= line_phasor;
+      slip_valid <= line_slip_valid;
+      slip_pol <= line_slip_pol;
+      slip_turn <= line_slip_turn;
+      cfg_pilots <= line_pilots;
+      cfg_pa_len <= line_pa_len;
+      tb_offset <= line_offset;
+      tb_swap <= line_swap;
+      tb_conj <= line_conj;
+      tb_sync <= line_sync;
       @(posedge clk);
       cycle = cycle + 1;
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -140,9 +175,10 @@ module tb_cpr;
   integer out_cycle = 0;
   always @(posedge clk) begin
     out_cycle <= out_cycle + 1;
-    if (m_valid || d_valid) begin
-      $fwrite(fout, "%0d %0d %h %0d %0d %h %0d %h %h %h %h %0d\n", out_cycle, m_valid, m_beat,
-              m_suspect, m_mode, m_data, d_valid, d_beat, d_data, d_phasor, r_phase, r_valid);
+    if (m_valid || d_valid || r_valid) begin
+      $fwrite(fout, "%0d %0d %h %0d %0d %h %0d %h %h %h %h %0d %h\n", out_cycle, m_valid, m_beat,
+              m_suspect, m_mode, m_data, d_valid, d_beat, d_data, d_phasor, r_phase, r_valid,
+              m_turn);
     end
   end
 

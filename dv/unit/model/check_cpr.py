@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """CPR model: exact against a numpy blind phase search written from the chapter, and symbol errors."""
 import math
+import os
 import sys
 
 import numpy as np
@@ -13,6 +14,7 @@ GRAD = min(SPC, 16)
 K = math.ceil(16 / SPC)
 K_DEC = (GRAD + 15) // SPC
 LATENCY = {4: (8, 15), 8: (9, 16), 16: (9, 17), 32: (10, 18), 64: (10, 19)}[SPC]
+CPR_PA_LATENCY = {4: 36, 8: 37, 16: 37, 32: 38, 64: 38}[SPC]
 
 
 def table(address):
@@ -148,7 +150,64 @@ def main():
         ser = np.mean(sliced != tx[:, span] * (1j ** k))
         best = ser if best is None else min(best, ser)
     checker.check("cpr symbol errors", best < 1e-3, f"symbol error rate {best:.2e} with phase noise 0.02 rad per symbol")
+    pilot_checks(checker)
     return checker.finish()
+
+
+def pilot_checks(checker):
+    """Pilot-aided mode: latency, mode tag, float twin and symbol errors on a framed QPSK stream."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "cpr"))
+    import run_cpr
+    rng = np.random.default_rng(5)
+    beats = 9 * 8192 // (8 * SPC)
+    rx, expect, known, timebase, phasors, _ = run_cpr.frame_case(rng, 0, beats, (21, 14), 1, 2,
+                                                                 [(0, "verify"), (50, "sync")])
+    k_pa = -(-319 // SPC)
+    g = -(-640 // SPC) + 2 * k_pa
+    rows, arrivals = [], []
+    quiet = []
+    for b in range(beats):
+        if rng.random() < 0.2:
+            rows.append("0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0")
+            quiet.append(rows[-1])
+        fields = [1, b % (8192 // SPC), 0]
+        for p in range(2):
+            fields += [int(v) for z in rx[b, p] for v in (z.real, z.imag)]
+        fields += [int(v) for z in phasors[b] for v in (z.real, z.imag)]
+        off0, off1, swap, conj, sync = (int(v) for v in timebase[b])
+        rows.append(" ".join(str(v) for v in fields) + f" 0 0 0 1 8 {off0} {off1} {swap} {conj} {sync}")
+        arrivals.append(len(rows) - 1)
+    rows += ["0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0"] * (40 + CPR_PA_LATENCY)
+    fixed = run_unit("cpr", 0, rows, "cpr_pa", extra=["tb"])
+    floating = run_unit("cpr", 0, rows, "cpr_pa_float", use_float=True, extra=["tb"])
+    mains = [(c, r) for c, r in enumerate(fixed) if r[0] == "1"]
+    want = [arrivals[m + k_pa] + CPR_PA_LATENCY for m in range(beats - k_pa)]
+    checker.check("cpr pilot latency", [c for c, _ in mains] == want,
+                  f"{len(mains)} main beats at K_PA = {k_pa} beats and {CPR_PA_LATENCY} clocks")
+    runs = np.cumsum(timebase[:, 4] == 3) - np.maximum.accumulate(np.where(timebase[:, 4] != 3,
+                                                                           np.cumsum(timebase[:, 4] == 3), 0))
+    want_mode = [int(runs[m + k_pa] >= g) for m in range(len(mains))]
+    got_mode = [int(r[6]) for _, r in mains]
+    checker.check("cpr pilot mode", got_mode == want_mode and sum(got_mode) > beats // 2,
+                  f"{sum(got_mode)} pilot-aided beats of {len(mains)}, tag by the G = {g} beat rule")
+
+    # float twin and the transmitted symbols
+    spread, errors, count = 0.0, 0, 0
+    for m, (c, r) in enumerate(mains):
+        if r[6] != "1":
+            continue
+        a = np.array([float(v) for v in r[9:9 + 4 * SPC]]).reshape(-1, 2) @ [1, 1j]
+        b = np.array([float(v) for v in floating[c][9:9 + 4 * SPC]]).reshape(-1, 2) @ [1, 1j]
+        spread = max(spread, float(np.max(np.abs(a - b))))
+        for p in range(2):
+            sel = slice(m * SPC, (m + 1) * SPC)
+            y = a[p * SPC:(p + 1) * SPC][~known[p][sel]]
+            x = expect[p][sel][~known[p][sel]]
+            errors += int(np.sum((np.sign(y.real) != np.sign(x.real)) | (np.sign(y.imag) != np.sign(x.imag))))
+            count += len(x)
+    checker.check("cpr pilot float twin", spread <= 3, f"largest difference {spread:.2f} LSB on pilot-aided beats")
+    checker.check("cpr pilot symbol errors", count > 0 and errors / count < 2e-3,
+                  f"{errors} errors on {count} payload symbols at 12 dB, no quadrant search")
 
 
 if __name__ == "__main__":

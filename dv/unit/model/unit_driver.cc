@@ -30,6 +30,7 @@ static bool g_mod_field = false;
 static bool g_full = false;
 static bool g_snapshot = true;
 static bool g_flush = false;
+static bool g_timebase = false;
 
 static void end_line(std::ostream& out) {
   out << '\n';
@@ -48,7 +49,7 @@ static int read_mod(std::istringstream& fields, int mod) {
 }
 
 static int usage() {
-  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|gearbox|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc] [noqam64] [nosnap] [restart] [modfield] [full]\n");
+  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|gearbox|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc] [noqam64] [nosnap] [restart] [modfield] [full] [tb]\n");
   return 2;
 }
 
@@ -474,14 +475,27 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
       s.re = re;
       s.im = im;
     }
+    // "tb": slip request, MODE.PILOTS, PA_LEN and the s_tb_* ports of the clock follow the phasors
+    int slip_valid = 0, slip_pol = 0, slip_turn = 0, pilots = 0, pa_len = 8;
+    Timebase tb;
+    if (g_timebase) {
+      int swap;
+      fields >> slip_valid >> slip_pol >> slip_turn >> pilots >> pa_len >> tb.offset[0] >> tb.offset[1] >> swap >>
+          tb.conj >> tb.sync;
+      tb.swap = swap;
+    }
     if (!fields) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
+    cpr.configure(pilots, pa_len);
     auto r = cpr.step(beat, phasor, config.mod);
+    cpr.request_slip(slip_valid, slip_pol, slip_turn);
+    cpr.timebase(tb);
     if (restart) cpr.restart();
     out << int(r.beat.valid) << ' ' << r.beat.beat << ' ' << int(r.beat.suspect) << ' ' << r.res_phase << ' '
         << int(r.dec.valid) << ' ' << r.dec.beat;
+    if (g_timebase) out << ' ' << r.mode << ' ' << r.beat.turn << ' ' << int(r.res_valid);
     if (r.beat.valid)
       for (auto& s : r.beat.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
     if (r.dec.valid) {
@@ -495,7 +509,7 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
   return 0;
 }
 
-// MEQ and MUP in closed loop; the test feeds pairs, the sequencer state and CPR-style decisions
+// MEQ and MUP in closed loop; the test feeds pairs, the sequencer state, the EQ_CTRL enables and CPR-style decisions
 template <class A>
 static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
   Meq<A> meq(config);
@@ -508,8 +522,8 @@ static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
     std::istringstream fields(line);
     SampleBeat<typename A::V> pairs;
     DecisionBeat<typename A::V> dec;
-    int valid, state, restart, dec_valid;
-    fields >> valid >> state >> restart >> dec_valid >> dec.beat;
+    int valid, state, restart, dec_valid, recentre_en, reseed_en;
+    fields >> valid >> state >> restart >> dec_valid >> dec.beat >> recentre_en >> reseed_en;
     pairs.valid = valid;
     dec.valid = dec_valid;
     pairs.smp.resize(2 * lanes);
@@ -533,10 +547,11 @@ static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
     }
     auto result = mup.present();
     auto sym = meq.step(pairs, result.taps);
-    mup.advance(state, config.mod, sym, dec, restart);
+    mup.advance(state, config.mod, sym, dec, restart, recentre_en, reseed_en);
     if (restart) meq.restart();
     out << int(sym.valid) << ' ' << sym.beat << ' ' << int(result.taps.valid) << ' ' << int(result.eq_conv) << ' '
-        << result.dropped;
+        << result.dropped << ' ' << int(result.tap_limit) << ' ' << int(result.reseed_event) << ' '
+        << result.taps.offset << ' ' << sym.offset;
     if (sym.valid)
       for (auto& s : sym.sym) out << ' ' << A::real(s.re) << ' ' << A::real(s.im);
     if (result.taps.valid) {
@@ -565,7 +580,11 @@ static int run_ted(const Config& config, std::istream& in, std::ostream& out) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
+    // gb_overflow of this clock, optional after the bins
+    int overflow = 0;
+    if (!(fields >> overflow)) overflow = 0;
     auto r = ted.step(bins, state, threshold);
+    ted.overflow(overflow != 0);
     if (restart) ted.restart();
     out << int(r.word.valid) << ' ' << r.word.mu << ' ' << r.word.step << ' ' << int(r.tone_valid) << ' ' << r.tone
         << ' ' << r.tone_bank << ' ' << int(r.tim_lock) << ' ' << int(r.tim_loss);
@@ -594,6 +613,7 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[i], "modfield") == 0) g_mod_field = true;
     if (std::strcmp(argv[i], "full") == 0) g_full = true;
     if (std::strcmp(argv[i], "nosnap") == 0) g_snapshot = false;
+    if (std::strcmp(argv[i], "tb") == 0) g_timebase = true;
   }
   std::ifstream in_file;
   std::ofstream out_file;
