@@ -110,7 +110,8 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
                 decision.append("%d %d 1024 0" % d)
         if cycle in rtl_out:
             stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
-        lines.append("%d %d %d %d %d %s %s" % (valid, state, restart, dec_valid, dec_beat, pairs, " ".join(decision)))
+        lines.append("%d %d %d %d %d 0 0 %s %s" % (valid, state, restart, dec_valid, dec_beat, pairs,
+                                                  " ".join(decision)))
     rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(work, tag))
     flag_bad, beat_bad = [], []
     for row, f in zip(trace[first:], rows):
@@ -121,7 +122,7 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
         if model_valid or cycle in rtl_out:
             same = model_valid and cycle in rtl_out and int(f[1]) == rtl_out[cycle][0]
             if same:
-                values = [int(v) for v in f[5:f.index("t")] if v != "t"] if "t" in f else [int(v) for v in f[5:]]
+                values = [int(v) for v in f[9:f.index("t")] if v != "t"] if "t" in f else [int(v) for v in f[9:]]
                 sym = (np.array(values[0::2]) + 1j * np.array(values[1::2])).reshape(2, spc)
                 same = np.array_equal(sym, rtl_out[cycle][1])
             if not same:
@@ -161,17 +162,7 @@ def model_loop(args, inp, out, trace, mod, tag):
             stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
         lines.append("%d %d %d %d %d %d %d %s %s" % (valid, state, restart, dec_valid, dec_beat, recentre, reseed,
                                                     pairs, " ".join(decision)))
-    stim = os.path.join(args.work, tag + "_model.in")
-    result = os.path.join(args.work, tag + "_model.out")
-    with open(stim, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    res = subprocess.run([args.model, str(spc), str(mod), stim, result], capture_output=True, text=True)
-    if res.returncode != 0:
-        raise RuntimeError("reference model stopped: " + res.stderr.strip())
-    with open(result) as handle:
-        rows = [line.split() for line in handle]
-    if len(rows) != len(lines):
-        raise RuntimeError("reference model gave %d lines for %d clocks" % (len(rows), len(lines)))
+    rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(args.work, tag + "_model"))
 
     bad = {name: [] for name in ("beat", "win_offset", "strobe", "taps", "offset", "eq_conv", "tap_limit",
                                  "reseed_event")}
@@ -714,17 +705,12 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--model", help="closed-loop MEQ/MUP model driver (eq_model)")
     parser.add_argument("checks", nargs="+",
                         choices=["exact", "conv", "latency", "pairing", "fallback", "pdl", "pdl_late", "drift"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
-        if check in ("pdl", "pdl_late", "drift") and not (args.model and os.path.isfile(args.model)):
-            print("FAIL %s: model driver %s is missing" % (check, args.model))
-            ok = False
-            continue
         ok = {"exact": check_exact, "conv": check_conv, "latency": check_latency, "pairing": check_pairing,
               "fallback": check_fallback, "pdl": check_pdl, "pdl_late": check_pdl_late,
               "drift": check_drift}[check](args) and ok

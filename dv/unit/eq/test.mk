@@ -16,25 +16,20 @@ $(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(E
 
 unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit)
 
-# closed-loop MEQ/MUP driver of the reference model with the recentering and re-seed enables
-$(BUILD)/eq/eq_model: dv/unit/eq/eq_model.cc $(wildcard model/*.h)
-	mkdir -p $(@D)
-	$(CXX) -std=c++17 -O2 -Wall -Wextra -Imodel $< -o $@
-
 .PHONY: test-eq test-eq_latency test-eq_reseed_delay
 # both tests share the SPC=8 build, so it is made under a lock
 # At SPC=4 the history takes three beats, so its count is exercised, and the gradient has four
 # lanes. That build runs while the SPC=8 cases do.
-test-eq: $(BUILD)/eq/eq_model
+test-eq:
 	$(unit_model)
 	mkdir -p $(BUILD)/eq $(BUILD)/eq_spc4; rm -f $(BUILD)/eq_spc4/make.rc
 	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
 	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
 	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) \
-	    --model $(BUILD)/eq/eq_model exact pairing conv fallback pdl drift; rc=$$?; wait; \
+	    exact pairing conv fallback pdl drift; rc=$$?; wait; \
 	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; [ $$rc = 0 ]
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) \
-	  --model $(BUILD)/eq/eq_model exact pdl drift
+	  exact pdl drift
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model
 test-eq_latency:
@@ -47,7 +42,7 @@ test-eq_latency:
 	@echo "PASS eq_latency SPC=8 and SPC=64"
 
 # re-seed with the X row's centroid off the centre tap: both outputs must keep one delay
-test-eq_reseed_delay: $(BUILD)/eq/eq_model
+test-eq_reseed_delay:
+	$(unit_model)
 	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
-	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_reseed_delay --spc 8 --seed $(SEED) \
-	  --model $(BUILD)/eq/eq_model pdl_late
+	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_reseed_delay --spc 8 --seed $(SEED) pdl_late

@@ -9,6 +9,7 @@ from common import SPC, Checker, main_guard, run_unit
 
 LANES = 2 * SPC
 GRAD = min(SPC, 16)
+SYM = 9  # first symbol field of the driver's output line
 EQ_CMA, EQ_DD = 4, 8
 
 
@@ -34,7 +35,8 @@ def signal(rng, beats):
 
 
 def line(valid, state, restart, pairs=None, dec=None):
-    fields = [valid, state, restart, 0 if dec is None else 1, 0 if dec is None else dec[0]]
+    # recentering and re-seed off
+    fields = [valid, state, restart, 0 if dec is None else 1, 0 if dec is None else dec[0], 0, 0]
     if pairs is None:
         fields += [0] * 4 * LANES
     else:
@@ -79,7 +81,7 @@ def main():
 
     # first update exact: error from the MEQ output, gradient from the MEQ window of that beat
     r = sym_rows[0][1]
-    y = np.array([float(v) for v in r[5:5 + 4 * SPC]]).reshape(-1, 2) @ [1, 1j]
+    y = np.array([float(v) for v in r[SYM:SYM + 4 * SPC]]).reshape(-1, 2) @ [1, 1j]
     fill = math.ceil(23 / LANES)
     stream = [np.concatenate([p[:LANES] for p in beat_pairs]), np.concatenate([p[LANES:] for p in beat_pairs])]
     base = fill * LANES
@@ -106,7 +108,7 @@ def main():
     checker.check("mup first update", got == want, f"{sum(a != b for a, b in zip(got, want))} of 120 tap parts differ")
 
     # CMA convergence: output modulus at the CMA radius, and each output on one polarization
-    tail = np.array([[float(v) for v in row[5:5 + 4 * SPC]] for _, row in sym_rows[-800:]]).reshape(-1, 2 * SPC, 2)
+    tail = np.array([[float(v) for v in row[SYM:SYM + 4 * SPC]] for _, row in sym_rows[-800:]]).reshape(-1, 2 * SPC, 2)
     out_x = (tail[:, :SPC, 0] + 1j * tail[:, :SPC, 1]).ravel()
     spread = np.std(np.abs(out_x) ** 2) / 32768
     checker.check("mup cma modulus", abs(np.mean(np.abs(out_x) ** 2) / 32768 - 1) < 0.1 and spread < 0.25,
@@ -118,7 +120,7 @@ def main():
     # flag from the dispersion of every output beat: F loaded by the first update, count at E+5, flag at E+6
     metric, count, want_conv = 0, 0, {}
     for k, (c, row) in enumerate(sym_rows):
-        y = np.array([int(float(v)) for v in row[5:5 + 4 * SPC]]).reshape(-1, 2)
+        y = np.array([int(float(v)) for v in row[SYM:SYM + 4 * SPC]]).reshape(-1, 2)
         total = 0
         for p in range(2):
             for n in range(GRAD):
