@@ -122,6 +122,7 @@ class CdcScan {
 
   CdcScan(int n, int spc) {
     limit_ = 4 * (n - 2 * spc);
+    alias_ = (24 * n + 2) / 5;
     reads_ = 3072 / spc;
     const int build_length = n / 4 + 15;
     builds_ = (3 * reads_ + 2 * build_length - 1) / (2 * build_length);
@@ -155,6 +156,12 @@ class CdcScan {
     const int64_t fine_offset = 8 * fine_pick - 32 + (fine_pick >= 4 ? 8 : 0);
     const bool take = in.build_start && issue_valid_;
     const bool trial_end = take && builds_done_ == builds_ - 1;
+    const bool retry = entry && retry_armed_ && (retry_reuse_ || retry_seen_);
+    const bool decide_win = state_ == DECIDE && !bad_ && best_coarse_ > threshold_ && in.seq_state == ST_SCAN;
+    const bool past_eq = in.seq_state >= ST_FO_COARSE && in.seq_state <= ST_LOCKED;
+    const bool confirm = state_ == DONE && past_eq && (!reused_ || in.seq_state == ST_LOCKED);
+    const int64_t alias_low = best_span_ - alias_;
+    const int64_t alias_high = best_span_ + alias_;
 
     // first bins beat of a trial, and beats that end one
     const bool beat_tagged = in.bin_valid && tag_valid_[in.bin_bank];
@@ -267,6 +274,23 @@ class CdcScan {
       tag_span_[in.active_bank] = old.done_span_;
     }
 
+    // span for the next entry instead of a sweep: the winner's alias, or a span the equalizer took
+    if (decide_win) retry_span_ = alias_low >= old.low_ ? alias_low : alias_high;
+    else if (confirm) retry_span_ = old.request_;
+    if (clear) reused_ = false;
+    else if (entry) reused_ = retry && retry_reuse_;
+    if (clear || entry) {
+      retry_armed_ = retry_reuse_ = retry_seen_ = false;
+    } else {
+      if (decide_win) {
+        retry_armed_ = alias_low >= old.low_ || alias_high <= old.high_;
+        retry_reuse_ = false;
+      } else if (confirm) {
+        retry_armed_ = retry_reuse_ = true;
+      }
+      if (old.retry_armed_ && in.seq_state == ST_EQ_CMA) retry_seen_ = true;
+    }
+
     // builds of the current trial
     if (clear || entry || !old.issue_valid_ || trial_end) builds_done_ = 0;
     else if (take) ++builds_done_;
@@ -276,7 +300,7 @@ class CdcScan {
       state_ = IDLE;
       issue_valid_ = false;
     } else if (entry) {
-      state_ = RANGE;
+      state_ = retry ? DONE : RANGE;
       issue_valid_ = false;
     } else {
       switch (old.state_) {
@@ -351,13 +375,13 @@ class CdcScan {
       }
     }
     fine_raw_ = wrap(old.best_coarse_span_ + fine_offset, 13);
-    if (entry) request_ = in.cd_span;
+    if (entry) request_ = retry ? old.retry_span_ : in.cd_span;
     last_state_ = in.reset ? 0 : in.seq_state;
   }
 
  private:
   enum { IDLE, RANGE, CLAMP, COARSE, WAIT_COARSE, FINE_PREP, FINE_LOAD, FINE, WAIT_FINE, DECIDE, DONE, FAIL, STOP };
-  static constexpr int ST_SCAN = 2;
+  static constexpr int ST_SCAN = 2, ST_EQ_CMA = 4, ST_FO_COARSE = 5, ST_LOCKED = 9;
 
   struct Trial {
     int start = 0;
@@ -378,7 +402,7 @@ class CdcScan {
     return v >= m / 2 ? v - m : v;
   }
 
-  int64_t limit_;
+  int64_t limit_, alias_;
   int reads_, builds_;
   int64_t score_mask_;
   int state_ = IDLE, last_state_ = 0;
@@ -410,6 +434,8 @@ class CdcScan {
   int64_t score_span_ = 0;
   int64_t best_coarse_ = 0, min_coarse_ = 0, best_ = 0, threshold_ = 0;
   int scored_ = 0;
+  bool retry_armed_ = false, retry_reuse_ = false, retry_seen_ = false, reused_ = false;
+  int64_t retry_span_ = 0;
   std::vector<Score> scores_;
 };
 

@@ -3,7 +3,8 @@
 // the first M bins beats that its banks multiplied. Bins beats and readings are numbered in the
 // same order, so a trial's window of readings is known from the number of its
 // first bins beat. A coarse grid is followed by a fine grid around the best
-// coarse trial, and the best trial stays in the span request.
+// coarse trial, and the best trial stays in the span request. A later entry
+// to CD_SCAN can load a retry span instead of sweeping again.
 module dvk_cdc_scan #(
     parameter integer SPC  = 8,
     parameter integer NFFT = 32
@@ -64,8 +65,10 @@ module dvk_cdc_scan #(
   localparam integer COUNT_W = 3;
   localparam integer FINE = 8;
   localparam integer COARSE_STEP_INT = 64;
+  localparam integer ALIAS_INT = (24 * NFFT + 2) / 5;
   localparam signed [WIDE_W-1:0] LIMIT = LIMIT_INT[WIDE_W-1:0];
   localparam signed [WIDE_W-1:0] COARSE_STEP = COARSE_STEP_INT[WIDE_W-1:0];
+  localparam signed [WIDE_W-1:0] ALIAS = ALIAS_INT[WIDE_W-1:0];
   localparam [SEQ_W-1:0] READS_W = READS[SEQ_W-1:0];
   localparam [SEQ_W-1:0] READS_LAST = READS_LAST_INT[SEQ_W-1:0];
   localparam [TAKE_W-1:0] BUILDS_LAST = BUILDS_LAST_INT[TAKE_W-1:0];
@@ -367,13 +370,62 @@ module dvk_cdc_scan #(
     end
   end
 
+  // Retry without a sweep. After a win the next scan loads the winner's
+  // alias, one metric period away, if the sequencer reached EQ_CMA on the
+  // winner and came back without getting past it, because the tone metric
+  // cannot tell the two apart. Once the equalizer has converged on a span,
+  // the next scan loads that span again, but a reloaded span is kept for a
+  // further scan only if it reaches LOCKED, so that a span that keeps failing
+  // later on is swept again.
+  reg retry_armed_reg;
+  reg retry_reuse_reg;
+  reg retry_seen_reg;
+  reg reused_reg;
+  reg signed [WIDE_W-1:0] retry_span_reg;
+  wire signed [WIDE_W-1:0] alias_low = best_span_reg - ALIAS;
+  wire signed [WIDE_W-1:0] alias_high = best_span_reg + ALIAS;
+  wire decide_win = (state_reg == SC_DECIDE) && !bad_reg && (best_coarse_reg > threshold_reg) &&
+      (seq_state == DVK_ST_CD_SCAN);
+  wire past_eq = (seq_state >= DVK_ST_FO_COARSE) && (seq_state <= DVK_ST_LOCKED);
+  wire confirm = (state_reg == SC_DONE) && past_eq && (!reused_reg || (seq_state == DVK_ST_LOCKED));
+  wire retry = scan_entry && retry_armed_reg && (retry_reuse_reg || retry_seen_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      reused_reg <= 1'b0;
+    end else if (scan_entry) begin
+      reused_reg <= retry && retry_reuse_reg;
+    end
+    if (!rst_n || restart || scan_entry) begin
+      retry_armed_reg <= 1'b0;
+      retry_reuse_reg <= 1'b0;
+      retry_seen_reg  <= 1'b0;
+    end else begin
+      if (decide_win) begin
+        retry_armed_reg <= (alias_low >= lo_reg) || (alias_high <= hi_reg);
+        retry_reuse_reg <= 1'b0;
+      end else if (confirm) begin
+        retry_armed_reg <= 1'b1;
+        retry_reuse_reg <= 1'b1;
+      end
+      if (retry_armed_reg && (seq_state == DVK_ST_EQ_CMA)) begin
+        retry_seen_reg <= 1'b1;
+      end
+    end
+    if (decide_win) begin
+      retry_span_reg <= (alias_low >= lo_reg) ? alias_low : alias_high;
+    end else if (confirm) begin
+      retry_span_reg <= req_reg;
+    end
+  end
+
   // scan sequence
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       state_reg <= SC_IDLE;
       issue_valid_reg <= 1'b0;
     end else if (scan_entry) begin
-      state_reg <= SC_RANGE;
+      state_reg <= retry ? SC_DONE : SC_RANGE;
       issue_valid_reg <= 1'b0;
     end else begin
       case (state_reg)
@@ -450,7 +502,9 @@ module dvk_cdc_scan #(
       end
     end
     fine_raw_reg <= best_coarse_span_reg + fine_offset;
-    if (scan_entry) begin
+    if (retry) begin
+      req_reg <= retry_span_reg;
+    end else if (scan_entry) begin
       req_reg <= {cfg_cd_span[DVK_CD_W-1], cfg_cd_span};
     end
   end

@@ -222,8 +222,11 @@ period, and so is the whole range at N=32 (16 symbols wide). At P=8 and N=128
 the whole range is 112 symbols wide, so a span beyond ±20.8 symbols has an
 alias inside it. The example channel's +48 symbols has its alias at
 -28.8 symbols. The two peaks differ by noise only, and the scan picks either
-of them. At that size firmware should therefore centre the range on an
-estimate with ``cfg_cd_span`` and set ``cfg_cd_range`` to 38 symbols or less.
+of them. The equalizer then tells them apart, because it converges only on
+the true span, and the next entry to CD_SCAN tries the alias (see Retries).
+Firmware that has an estimate of the span can avoid the wrong pick by
+centring the range on it with ``cfg_cd_span`` and setting ``cfg_cd_range`` to
+38 symbols or less at that size.
 
 Range and trials
 ~~~~~~~~~~~~~~~~
@@ -251,7 +254,8 @@ A scan starts in the clock in which the CDC sees ``seq_state`` at CD_SCAN
 after a clock in which it did not, with ``cfg_cd_mode`` at DVK_CD_SCAN. At the
 edge that ends that clock the scan clears its results, its trial count and
 the tags of both banks, and loads its request register with
-``cfg_cd_span``. At the next edge it forms C - R and C + R, and at the edge
+``cfg_cd_span``, or with the retry span when a retry applies (see Retries),
+in which case nothing of the following happens. At the next edge it forms C - R and C + R, and at the edge
 after that it clamps them and loads the first coarse trial, lo, into the
 request. From the scan's start on the generator reads the scan's request
 directly, so a build that starts in the clock after that edge already takes
@@ -338,8 +342,47 @@ scan runs both flags are low. The request keeps the winner, or after a
 failure its last trial, in every state until the next scan starts or
 ``acq_restart``. A scan abandoned because ``seq_state`` left CD_SCAN makes no
 decision and leaves the request as it is. In scan mode ``cd_done`` is
-therefore low at every time except after a win, also before the first scan
-after reset or ``acq_restart``.
+therefore low at every time except after a win or a retry, also before the
+first scan after reset or ``acq_restart``.
+
+Retries
+~~~~~~~
+
+A later entry to CD_SCAN does not always sweep again. The scan keeps one
+retry span, and an entry that finds the retry armed loads that span into
+the request instead of ``cfg_cd_span`` and goes straight to the state of a
+win, without a sweep. ``cd_done`` then rises as soon as a bank built from that
+span is active, at most about 2B clocks later, and the sequencer goes on to
+TIMING. Every entry disarms the retry, so each one is used once, and reset
+and ``acq_restart`` disarm it, so every ACQ_START begins with a sweep. There
+are two kinds.
+
+The alias retry follows a win. Let A = (24N + 2)/5 in integer division, the
+alias period of 4(1+β)N in 1/8 symbol rounded to the nearest (614 at N=128,
+1,229 at N=256, 154 at N=32). At the decision the scan forms the winner
+minus A if that is not below lo, and the winner plus A otherwise, and arms
+the retry if that span lies within [lo, hi]. At N=32, at the product size
+and whenever ``cfg_cd_range`` keeps the range narrower than a period, it never
+does. The alias retry applies only when the CDC has seen ``seq_state`` at
+EQ_CMA since the win, so a fall-back from TIMING sweeps again.
+
+The reuse retry loads again a span on which the equalizer converged. It is
+armed, replacing an alias retry, in every clock in which the scan holds a win
+or a retry and the CDC sees ``seq_state`` in FO_COARSE to LOCKED, and its span
+is the request of that clock. A span that was itself loaded by a reuse
+retry is armed again only by LOCKED, so a span on which the later states keep
+failing (for example a FRAME timeout) is swept again at the second return. A
+reuse retry applies at the next entry whatever brought the sequencer back,
+including a loss of signal. If the channel changed during the loss, that
+costs one timeout of EQ_CMA before the sweep.
+
+Like the rest of the scan, the retry is armed, replaced or disarmed at the
+edge that ends the clock in which the CDC sees the condition, and an entry
+uses the retry as it stood in its own clock.
+
+For example, on the vector of ``acq`` the first sweep picks -29 symbols, the
+alias of the channel's +48. EQ_CMA times out, the next entry loads
+-29 + 76.75 = +47.75 symbols, and the equalizer converges on it.
 
 Duration
 ~~~~~~~~
@@ -369,9 +412,19 @@ P=8, N=128         14,046 to        +46 to +50 symbols for 11 seeds, +45 for
 
 The scan is within its share at both sizes, and at the product size it finds
 the span on every seed. At P=8 and N=128 a scan that picks the alias costs
-the acquisition a timeout in EQ_CMA and a second scan. On the vector of
-``acq`` the reference model's first scan picks -29 symbols, EQ_CMA times out
-32,770 clocks after it begins, and the second scan picks +49 symbols.
+the acquisition one timeout of EQ_CMA (32,770 clocks, 262,160 symbols) and
+the alias retry, but no second sweep.
+
+``make test TEST=model_acq_scan`` runs the whole reference model on the same
+20 seeds with vectors of 2^19 + 16,384 symbols, and measures the time from
+LOS clearing to LOCKED. At P=8 and N=128, 16 seeds lock within the budget of
+2^19 symbols: 11 seeds whose sweep found the span in 172,296 to 188,688
+symbols, and 5 seeds whose sweep picked the alias in 442,760 to 459,160
+symbols after the alias retry. On the other 4 (seeds 1, 6, 9 and 11) the
+sweep picked the alias, the equalizer converged on the alias retry, but
+FRAME timed out, and again after the reuse retry, so the test fails. The
+equalizer enters EQ_CMA there with the taps left by 32,770 clocks of CMA on
+the alias.
 
 Offset tracker
 --------------
@@ -518,7 +571,11 @@ and offset of the bins, the tone readings, ``cd_est``, ``cd_done``,
 The samples are the reference model's FE output for a ``chan.py`` vector
 (16QAM, 3 dB above the SNR of BER 2e-2), and the span that ``chan.py``
 applied is the truth. A win counts when it lies within 2 symbols of the
-truth. The cases are listed below. ``model_acq`` also runs the whole
+truth. The cases are listed below. After the decision the N=128 cases drive
+``seq_state`` through later states and back to CD_SCAN, and check what each
+entry loads: a sweep when no retry applies, the winner's alias after a
+return from EQ_CMA, the same span after a return from FO_COARSE or LOCKED,
+and a sweep again after a reused span came back without reaching LOCKED. ``model_acq`` also runs the whole
 reference model on white noise with CD_CTRL at DVK_CD_SCAN and checks that
 the sequencer falls back to SIGNAL with cause CD_FAIL.
 
@@ -530,8 +587,13 @@ cdc_scan, flat       32   no dispersion, with an    whole        win
                           second scan
 cdc_scan, notone     32   white noise, no tone      whole        ``cd_fail``
 cdc_scan_span6       32   +6 symbols, +1 GHz        whole        win
-cdc_scan_n128        128  +48 symbols               +4 to +56    win
-cdc_scan_n128        128  +48 symbols, +2 GHz       whole        win
+cdc_scan_n128        128  +48 symbols               +4 to +56    win, sweep
+cdc_scan_n128        128  +48 symbols, +2 GHz       whole        win, alias,
+                                                                 reuse twice,
+                                                                 sweep
+cdc_scan_n128        128  +48 symbols, +2 GHz,      whole        alias win,
+                          another realization                    alias, reuse
+                                                                 twice, sweep
 ===================  ===  ========================  ===========  ===========
 
 Results at seed 1, where every case had every clock equal to the models:
@@ -543,9 +605,18 @@ flat                 11,000   -1 symbol (second scan)
 notone               9,000    ``cd_fail``, best coarse score 2 % above
                               the smallest
 span6                9,000    ``cd_fail`` (fails, see Limits)
-span48, +4 to +56    17,000   +47 symbols
-span48, whole        17,000   +47 symbols
+span48, +4 to +56    17,000   +47 symbols, then a sweep
+span48, whole        18,600   +47 symbols, then -29.75 (alias), -29.75
+                              twice (reuse) and a sweep
+span48, alias        18,600   -29 symbols (the alias), then +47.75
+                              (alias retry), +47.75 twice (reuse) and a
+                              sweep
 ===================  =======  ==========================================
+
+The whole-range case sends a 17,000-clock vector and then its last 4,000
+clocks again, so that its sweep runs on a realization on which it finds the
+span. The alias case uses a vector of the full 18,600 clocks, which ``chan.py``
+draws differently, and there the sweep picks the alias.
 
 Results at seed 1:
 

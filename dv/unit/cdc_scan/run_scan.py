@@ -14,9 +14,9 @@ IDLE_EVERY = 5
 SIGNAL_AT = 20
 SCAN_AT = 1500
 TONE_THR = 512
-ST_IDLE, ST_SIGNAL, ST_CD_SCAN = 0, 1, 2
+ST_IDLE, ST_SIGNAL, ST_CD_SCAN, ST_TIMING, ST_EQ_CMA, ST_FO_COARSE, ST_LOCKED = 0, 1, 2, 3, 4, 5, 9
 CD_SCAN = 2
-SC_DONE, SC_FAIL = 10, 11
+SC_COARSE, SC_DONE, SC_FAIL = 3, 10, 11
 # a winner within two symbols of the channel's span is a find
 TOLERANCE = 16
 
@@ -26,10 +26,36 @@ CASES = {
     "pos6": (32, "chan", 6, 1e9, 0, 0, "done", 9000),
     "notone": (32, "noise", None, 0.0, 0, 0, "fail", 9000),
     "span48": (128, "chan", 48, 0.0, 256, 28, "done", 17000),
-    "span48_whole": (128, "chan", 48, 2e9, 0, 0, "done", 17000),
+    "span48_whole": (128, "chan", 48, 2e9, 0, 0, "done", 18600),
+    "span48_alias": (128, "chan", 48, 2e9, 0, 0, "alias", 18600),
 }
+# Cases whose channel vector is shorter than the run. Beyond it the last
+# REPEAT clocks of beats are sent again, so that span48_whole keeps the
+# realization on which the sweep finds the span itself.
+VECTOR_CLOCKS = {"span48_whole": 17000}
+REPEAT = 4000
 # Runs that restart acquisition part-way through a scan and then scan again
 RESTART = {"flat": 3000}
+# Sequencer states after the scan has decided, from the given clock on, and
+# what each later entry to CD_SCAN must load: the winner's alias after EQ_CMA
+# failed on the winner, the span of the last LOCKED, or a new sweep.
+WALKS = {
+    "span48": [(13000, ST_TIMING, None), (13100, ST_EQ_CMA, None), (13300, ST_SIGNAL, None),
+               (13320, ST_CD_SCAN, "sweep")],
+    "span48_whole": [(16000, ST_TIMING, None), (16100, ST_EQ_CMA, None), (16300, ST_SIGNAL, None),
+                     (16320, ST_CD_SCAN, "alias"), (16600, ST_TIMING, None), (16700, ST_EQ_CMA, None),
+                     (16800, ST_FO_COARSE, None), (16900, ST_SIGNAL, None), (16920, ST_CD_SCAN, "reuse"),
+                     (17200, ST_TIMING, None), (17300, ST_EQ_CMA, None), (17400, ST_FO_COARSE, None),
+                     (17500, ST_LOCKED, None), (17600, ST_SIGNAL, None), (17620, ST_CD_SCAN, "reuse"),
+                     (17900, ST_TIMING, None), (18000, ST_EQ_CMA, None), (18100, ST_FO_COARSE, None),
+                     (18200, ST_SIGNAL, None), (18220, ST_CD_SCAN, "sweep")],
+}
+WALKS["span48_alias"] = WALKS["span48_whole"]
+
+
+def alias_period(nfft):
+    """Period of the tone metric in the span, (1 + 0.2) N / 2 symbols, in 1/8 symbol and rounded."""
+    return (24 * nfft + 2) // 5
 
 
 def chan_source(name, nfft, span, offset, clocks, directory, seed):
@@ -70,23 +96,35 @@ def noise_source(clocks, seed):
     return beats, None
 
 
+def signed_span(field):
+    value = int(field)
+    return value - 4096 if value >= 2048 else value
+
+
 def generate(args):
     nfft, source, span, offset, cd_span, cd_range, _, clocks = CASES[args.case]
     os.makedirs(args.dir, exist_ok=True)
+    vector_clocks = VECTOR_CLOCKS.get(args.case, clocks)
     if source == "chan":
-        beats, truth = chan_source(args.case, nfft, span, offset, clocks, args.dir, args.seed)
+        beats, truth = chan_source(args.case, nfft, span, offset, vector_clocks, args.dir, args.seed)
     else:
         beats, truth = noise_source(clocks, args.seed)
     restart_at = RESTART.get(args.case)
     model_lines, hex_lines = [], []
     for clock in range(clocks):
         state = ST_IDLE if clock < SIGNAL_AT else (ST_SIGNAL if clock < SCAN_AT else ST_CD_SCAN)
+        for at, walk_state, _ in WALKS.get(args.case, []):
+            if clock >= at:
+                state = walk_state
         restart = 0
         if restart_at is not None and clock >= restart_at:
             restart = int(clock == restart_at)
             state = ST_SIGNAL if clock < restart_at + 40 else ST_CD_SCAN
-        suspect, data = beats.get(clock, (0, "0" * 160))
-        valid = int(clock in beats)
+        source_clock = clock
+        while source_clock >= vector_clocks:
+            source_clock -= REPEAT
+        suspect, data = beats.get(source_clock, (0, "0" * 160))
+        valid = int(source_clock in beats)
         model_lines.append(f"{valid} {suspect} {restart} {state} {CD_SCAN} {cd_span} {cd_range} {TONE_THR} {data}")
         value = restart
         for field, width in ((state, 4), (CD_SCAN, 2), (cd_span & 0xFFF, 12), (cd_range, 8), (TONE_THR, 16),
@@ -103,7 +141,7 @@ def generate(args):
 
 
 def check(args):
-    nfft, _, _, _, _, _, expected, clocks = CASES[args.case]
+    nfft, _, _, _, cd_span, cd_range, expected, clocks = CASES[args.case]
     with open(os.path.join(args.dir, "case.json")) as handle:
         truth = json.load(handle)["truth"]
     rows = {}
@@ -125,22 +163,54 @@ def check(args):
     if mismatches:
         problems.append(f"{mismatches} clocks differ")
 
-    # outcome of the model's scan, which the design matched above
-    final = rows["model"][-1]
+    # outcome of the model's scan, which the design matched above, before any later entry to CD_SCAN
+    walk = WALKS.get(args.case, [])
+    before_walk = walk[0][0] - 1 if walk else len(rows["model"]) - 1
+    final = rows["model"][before_walk]
     state = int(final[13])
-    span = int(final[12])
-    span = span - 4096 if span >= 2048 else span
+    span = signed_span(final[12])
     decided = next((int(r[0]) for r in rows["model"] if int(r[13]) in (SC_DONE, SC_FAIL)), None)
     detail = f"scan state {state}, span {span / 8:+.3f} symbols, decided at clock {decided}"
     if truth is not None:
         detail += f", channel span {truth:+.1f}"
-    if expected == "done":
+    if expected in ("done", "alias"):
+        # the alias case's sweep picks the peak one alias period below the channel's span
+        aim = 8 * truth - (alias_period(nfft) if expected == "alias" else 0)
         if state != SC_DONE or int(final[8]) != 1:
             problems.append(f"no win: {detail}")
-        elif abs(span - 8 * truth) > TOLERANCE:
-            problems.append(f"wrong span: {detail}")
+        elif abs(span - aim) > TOLERANCE:
+            problems.append(f"wrong span: {detail}, expected {aim / 8:+.3f}")
     elif state != SC_FAIL or int(final[9]) != 1:
         problems.append(f"no cd_fail: {detail}")
+
+    # each later entry: a retry without a sweep, or a new sweep
+    limit = 4 * (nfft - 16)
+    half = 8 * cd_range if cd_range else limit
+    low = max(-limit, cd_span - half)
+    for index, (at, _, load) in enumerate(walk):
+        if load is None:
+            continue
+        until = walk[index + 1][0] - 1 if index + 1 < len(walk) else len(rows["model"]) - 1
+        held = signed_span(rows["model"][at - 1][12])
+        after = rows["model"][at + 1]
+        end = rows["model"][until]
+        got = f"state {after[13]} after the entry, at clock {until} state {end[13]}, cd_done {end[8]}, " \
+              f"span {signed_span(end[12]) / 8:+.3f}"
+        if load == "sweep":
+            ok = int(after[13]) not in (SC_DONE, SC_FAIL) and int(end[13]) >= SC_COARSE and int(end[13]) < SC_DONE
+            want = "a new sweep"
+        else:
+            if load == "alias":
+                target = held - alias_period(nfft)
+                target = target if target >= low else held + alias_period(nfft)
+            else:
+                target = held
+            ok = int(after[13]) == SC_DONE and int(end[13]) == SC_DONE and int(end[8]) == 1 and \
+                signed_span(end[12]) == target and signed_span(end[7]) == target
+            want = f"{load} {target / 8:+.3f} symbols"
+        detail += f"; entry at {at}: {want}, {got}"
+        if not ok:
+            problems.append(f"entry at clock {at}: expected {want}, got {got}")
     status = "PASS" if not problems else "FAIL"
     print(f"{status} cdc_scan {args.case} (N={nfft}): {detail}, {clocks - mismatches} of {clocks} clocks equal")
     for problem in problems:

@@ -45,7 +45,7 @@ test-cdc_scan_span6:
 	@echo "PASS cdc_scan_span6 (N=32)"
 
 test-cdc_scan_n128:
-	$(call cdc_scan_run,128,span48 span48_whole)
+	$(call cdc_scan_run,128,span48 span48_whole span48_alias)
 	@echo "PASS cdc_scan_n128"
 
 # the scan on the example channel in the reference model, at the product size and at P=8 with N=128
@@ -56,3 +56,12 @@ LONG_TESTS += model_scan
 test-model_scan:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_model
 	python3 dv/unit/model/check_acq.py --scan
+
+# whole acquisition with the blind scan in the reference model, 20 seeds of the example channel at P=8, N=128
+TOP_TESTS += model_acq_scan
+LONG_TESTS += model_acq_scan
+
+.PHONY: test-model_acq_scan
+test-model_acq_scan:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_model
+	python3 dv/unit/model/check_acq.py --lock

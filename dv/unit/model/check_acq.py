@@ -112,10 +112,50 @@ def scan_sweep(checker, spc, nfft):
                   f"and the {share}-clock share, longest scan {longest} clocks ({longest * spc} symbols)")
 
 
+def lock_example(spc, nfft, seed, offset):
+    """Whole acquisition on the example channel with the blind scan: LOCKED clock after LOS clears."""
+    vec = os.path.join(BUILD, "model_test", f"lock_vec_p{spc}_s{seed}")
+    args = [a if a != "2e9" else str(offset) for a in EXAMPLE_ARGS]
+    subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py")] + args +
+                   ["--symbols", str(BUDGET + 16384), "--spc", str(spc), "--seed", str(seed), "--out", vec],
+                   check=True, stdout=subprocess.DEVNULL)
+    run = vec + "_model"
+    subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(nfft),
+                    "--mod", "2", "--cd-mode", str(CD_SCAN)], check=True, stdout=subprocess.DEVNULL)
+    clear, locked, states = read_status(run)
+    spans = [r[9] for r in read_rows(run) if r[1] == 3]
+    return seed, offset, clear, locked, states.count(ST_CD_SCAN), spans
+
+
+def lock_sweep(checker, spc, nfft):
+    with multiprocessing.Pool(4) as pool:
+        results = pool.starmap(lock_example, [(spc, nfft, seed, offset) for seed, offset in SCAN_SEEDS])
+    within = 0
+    times = []
+    for seed, offset, clear, locked, scans, spans in results:
+        took = None if clear is None or locked is None else (locked - clear) * spc
+        ok = took is not None and took <= BUDGET
+        within += ok
+        if took is not None:
+            times.append(took)
+        tried = " ".join(f"{s / 8:+.3f}" for s in dict.fromkeys(spans))
+        detail = "no LOCKED in the vector" if took is None else f"LOCKED {took} symbols after LOS clears"
+        print(f"{'ok  ' if ok else 'miss'} P={spc} N={nfft} seed {seed} offset {offset / 1e9:+.1f} GHz: {detail}, "
+              f"{scans} entries to CD_SCAN, spans left with {tried}")
+    checker.check(f"lock P={spc} N={nfft}", within == len(results),
+                  f"{within} of {len(results)} seeds LOCKED within {BUDGET} symbols, {len(results) - len(times)} "
+                  f"never, latest of the others {max(times, default=0)} symbols")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--scan", action="store_true", help="the blind scan on the example channel only")
+    parser.add_argument("--lock", action="store_true", help="acquisition with the blind scan on the example channel")
     args = parser.parse_args()
+    if args.lock:
+        checker = Checker("model_acq_scan")
+        lock_sweep(checker, 8, 128)
+        return checker.finish()
     if args.scan:
         checker = Checker("model_scan")
         scan_sweep(checker, 64, 256)
