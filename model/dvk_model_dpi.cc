@@ -46,12 +46,14 @@ std::vector<uint32_t> pack_words(bool valid, const Words& words, size_t count, i
 
 }  // namespace
 
-extern "C" int dvk_model_open(int spc, int nfft, int cdc_en, int qam64_en, int mod, int cd_span) {
+extern "C" int dvk_model_open(int spc, int nfft, int cdc_en, int qam64_en, int snap_en, int mod,
+                              int cd_span) {
   config = dvk::Config{};
   config.spc = spc;
   config.nfft = nfft;
   config.cdc_en = cdc_en != 0;
   config.qam64_en = qam64_en != 0;
+  config.snap_en = snap_en != 0;
   config.mod = mod;
   config.cd_span = cd_span;
   model = std::make_unique<dvk::Top<dvk::Fixed>>(config);

@@ -7,7 +7,7 @@ extern "C" {
 #endif
 
 // Buses are passed as svBitVecVal arrays: 32-bit words, bit 0 of word 0 is bit 0 of the bus.
-int dvk_model_open(int spc, int nfft, int cdc_en, int qam64_en, int mod, int cd_span);
+int dvk_model_open(int spc, int nfft, int cdc_en, int qam64_en, int snap_en, int mod, int cd_span);
 void dvk_model_config_skew(int xi, int xq, int yi, int yq);
 void dvk_model_close(void);
 void dvk_model_reset(void);

@@ -14,12 +14,58 @@ static void read_monitors(void) {
   fw_wr_ok(DVK_INT_STATUS, fw_rd_ok(DVK_INT_STATUS));
 }
 
+// One capture at the tap given by +snap_src, then the whole buffer read back.
+// The scoreboard compares every read with the model, and each entry is also
+// checked here against the tap stream that the scoreboard recorded.
+static void snapshot_check(uint32_t src) {
+  uint32_t ctrl, word, expected, missing = 0, wrong = 0, waited = 0;
+  uint32_t beats = src == DVK_SNAP_SRC_FE ? 2048 / tb_plusarg("spc", 8) : 4096 / tb_plusarg("spc", 8);
+
+  fw_wr_ok(DVK_SNAP_CTRL, DVK_SNAP_SRC(src) | DVK_SNAP_START);
+  tb_note("clock %u: snapshot capture started at tap %u", tb_query(TB_Q_CLOCK), src);
+  do {
+    tb_wait(64);
+    waited += 64;
+    ctrl = fw_rd_ok(DVK_SNAP_CTRL);
+  } while (!(ctrl & DVK_SNAP_DONE) && waited < 4 * beats + 1024);
+  if (!(ctrl & DVK_SNAP_DONE) || (ctrl & DVK_SNAP_BUSY)) {
+    tb_error("snapshot not done %u clocks after START: SNAP_CTRL %08x", waited, ctrl);
+    return;
+  }
+
+  // back to back, because the read-out is the longest part of the test
+  fw_wr_ok(DVK_SNAP_ADDR, 0);
+  tb_wait(1);
+  for (uint32_t pol = 0; pol < 2; pol++) {
+    for (uint32_t entry = 0; entry < DVK_SNAP_ENTRIES; entry++) {
+      word = dvk_rd(DVK_SNAP_DATA);
+      TB_EXPECT(tb_apb_status() == TB_APB_OK, "SNAP_DATA read %u of polarization %u: status %d", entry, pol,
+                tb_apb_status());
+      if (tb_tap_word(pol, entry, &expected) != 0) {
+        missing++;
+      } else if (word != expected) {
+        if (!wrong) tb_error("SNAP_DATA entry %u of polarization %u: %08x, the tap gave %08x", entry, pol, word,
+                             expected);
+        wrong++;
+      }
+    }
+  }
+  TB_EXPECT(fw_rd_ok(DVK_SNAP_ADDR) == 0, "SNAP_ADDR not back at 0 after 8,192 reads");
+  TB_EXPECT(missing == 0, "the tap delivered %u entries fewer than the capture holds", missing);
+  TB_EXPECT(wrong == 0, "%u snapshot entries differ from the tap stream", wrong);
+  tb_note("clock %u: snapshot of tap %u read back, %u entries differ from the tap stream", tb_query(TB_Q_CLOCK), src,
+          wrong);
+}
+
 void fw_main(void) {
   uint32_t mod = tb_plusarg("mod", DVK_MOD_16QAM);
   uint32_t poll = tb_plusarg("poll", 256);
   // ADC beat by which LOCKED must be reached, and the slips that must be counted
   uint32_t lock_by = tb_plusarg("lock_by", 0);
   uint32_t slips_min = tb_plusarg("slips_min", 0);
+  // snapshot tap to capture at the first LOCKED, none without +snap_src
+  const char *snap_src = tb_plusarg_str("snap_src");
+  uint32_t snapped = 0;
   uint32_t build, status, last_state = DVK_ST_IDLE, polls = 0, locked_at = 0;
 
   // The scoreboard's model starts at R3, so the first transfer is set up after it.
@@ -27,7 +73,7 @@ void fw_main(void) {
   tb_set(TB_S_MOD, mod);
   build = fw_rd_ok(DVK_BUILD);
 
-  fw_wr_ok(DVK_MODE, mod | DVK_MODE_PILOTS_ON);
+  fw_wr_ok(DVK_MODE, mod | (tb_plusarg("pilots", 1) ? DVK_MODE_PILOTS_ON : 0));
   if (build & DVK_BUILD_CDC) {
     fw_wr_ok(DVK_CD_CTRL, DVK_CD_MANUAL);
     fw_wr_ok(DVK_CD_SPAN, tb_plusarg("cd_span", 0) & DVK_CD_SPAN_MASK);
@@ -48,6 +94,11 @@ void fw_main(void) {
       last_state = DVK_STATUS_STATE(status);
     }
     if (!locked_at && (status & DVK_STATUS_LOCKED)) locked_at = tb_query(TB_Q_ADC_BEATS);
+    if (locked_at && snap_src && !snapped) {
+      TB_EXPECT(build & DVK_BUILD_SNAP, "+snap_src on a build without the snapshot buffer");
+      if (build & DVK_BUILD_SNAP) snapshot_check(tb_plusarg("snap_src", 0));
+      snapped = 1;
+    }
     if (++polls % 4 == 0) read_monitors();
     tb_wait(poll);
   }
@@ -61,6 +112,7 @@ void fw_main(void) {
     TB_EXPECT(locked_at && locked_at <= lock_by, "LOCKED at ADC beat %u, required by beat %u (0: never)", locked_at,
               lock_by);
   }
+  TB_EXPECT(!snap_src || snapped, "no snapshot taken, because LOCKED was never seen");
   TB_EXPECT(slips >= slips_min, "SLIP_CNT summed to %u over the run, at least %u slips were injected", slips,
             slips_min);
 }

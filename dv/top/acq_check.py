@@ -11,6 +11,8 @@ SF_LEN = 8192
 LLR_MAX = 15
 SLOTS = 6
 SAMPLE_BEATS = 64
+# beats decoded at a time, so that a run of 2^22 symbols fits in memory
+CHUNK_BEATS = 1 << 15
 
 # A run of unerased symbols of one polarization counts as slipped or
 # misaligned when, over a window of this many symbols, the LLR signs agree
@@ -109,10 +111,18 @@ def read_dump(path, spc):
     raw = np.frombuffer(bytes.fromhex("".join(d.zfill(width // 4) for d in datas)), dtype=np.uint8)
     # hex prints the most significant byte first, so reverse each beat's bytes
     raw = raw.reshape(count, width // 8)[:, ::-1]
-    bits = np.unpackbits(raw, axis=1, bitorder="little").reshape(count, 2, spc, SLOTS, 5)
-    llr = (bits * (1 << np.arange(5))).sum(axis=4).astype(np.int64)
-    llr[llr >= 16] -= 32
-    user = np.array([[(u >> k) & 1 for k in range(2 * spc + 1)] for u in users], dtype=bool)
+    llr = np.empty((count, 2, spc, SLOTS), dtype=np.int8)
+    weights = (1 << np.arange(5)).astype(np.int16)
+    for lo in range(0, count, CHUNK_BEATS):
+        bits = np.unpackbits(raw[lo:lo + CHUNK_BEATS], axis=1, bitorder="little").reshape(-1, 2, spc, SLOTS, 5)
+        value = (bits.astype(np.int16) * weights).sum(axis=4)
+        value[value >= 16] -= 32
+        llr[lo:lo + CHUNK_BEATS] = value
+    if 2 * spc + 1 < 63:
+        words = np.array(users, dtype=np.int64)
+        user = ((words[:, None] >> np.arange(2 * spc + 1)) & 1).astype(bool)
+    else:
+        user = np.array([[(u >> k) & 1 for k in range(2 * spc + 1)] for u in users], dtype=bool)
     return user[:, 0], user[:, 1:].reshape(count, 2, spc), llr
 
 
@@ -214,7 +224,7 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
 
 def read_model_dump(path, spc):
     """LLR dump of the standalone model: clock, start, erasure string, then 12P LLRs."""
-    starts, erasures, values = [], [], []
+    starts, erasures, values, parts = [], [], [], []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             if line.startswith("#") or not line.strip():
@@ -223,11 +233,18 @@ def read_model_dump(path, spc):
             if len(fields) != 3 + 2 * spc * SLOTS or len(fields[2]) != 2 * spc:
                 raise SystemExit(f"FAIL {path}:{number} unparsed line")
             starts.append(fields[1] == "1")
-            erasures.append([c == "1" for c in fields[2]])
-            values.append([float(v) for v in fields[3:]])
+            erasures.append(fields[2])
+            values.append(fields[3:])
+            if len(values) == CHUNK_BEATS:
+                parts.append(np.array(values, dtype=np.float32))
+                values = []
+    if values:
+        parts.append(np.array(values, dtype=np.float32))
     count = len(starts)
-    llr = np.array(values, dtype=float).reshape(count, 2, spc, SLOTS)
-    return np.array(starts, dtype=bool), np.array(erasures, dtype=bool).reshape(count, 2, spc), llr
+    llr = (np.concatenate(parts) if parts else np.zeros((0, 2 * spc * SLOTS), dtype=np.float32))
+    llr = llr.reshape(count, 2, spc, SLOTS)
+    erased = np.frombuffer("".join(erasures).encode(), dtype=np.uint8) == ord("1")
+    return np.array(starts, dtype=bool), erased.reshape(count, 2, spc), llr
 
 
 def main():
@@ -240,6 +257,8 @@ def main():
                         help="only compare the wrong LLRs, for runs that need not reach LOCKED")
     parser.add_argument("--both-pols", action="store_true",
                         help="require unerased payload and the BER limit on each polarization")
+    parser.add_argument("--no-ber-limit", action="store_true",
+                        help="print the payload BER without a limit, for runs at the SNR of the BER target itself")
     args = parser.parse_args()
     spc = args.spc
 
@@ -280,13 +299,13 @@ def main():
         for pol, name in enumerate("XY"):
             if rtl["pol_bits"][pol] == 0:
                 failures.append(f"no unerased payload LLRs on polarization {name}")
-            elif rtl["pol_ber"][pol] > 2e-2:
+            elif rtl["pol_ber"][pol] > 2e-2 and not args.no_ber_limit:
                 failures.append(f"BER {rtl['pol_ber'][pol]:.3e} above 2e-2 on polarization {name}")
     if rtl["unaligned"]:
         failures.append(f"{rtl['unaligned']} unerased symbols outside a known frame alignment")
     if not args.lock_optional and rtl["payload_bits"] == 0:
         failures.append("no unerased payload LLRs to check")
-    if rtl["payload_bits"] and rtl["ber"] > 2e-2:
+    if rtl["payload_bits"] and rtl["ber"] > 2e-2 and not args.no_ber_limit:
         failures.append(f"BER {rtl['ber']:.3e} above 2e-2 on a vector with {header['params'].get('margin', 0)} dB "
                         "margin")
     if failures:

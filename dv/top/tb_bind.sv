@@ -7,5 +7,6 @@ bind dvk_top tb_score #(
     .SPC(SPC),
     .NFFT(NFFT),
     .CDC_EN(CDC_EN),
-    .QAM64_EN(QAM64_EN)
+    .QAM64_EN(QAM64_EN),
+    .SNAP_EN(SNAP_EN)
 ) u_score (.*);

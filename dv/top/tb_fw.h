@@ -58,6 +58,10 @@ void tb_set(int what, uint32_t value);
 uint32_t tb_plusarg(const char *name, uint32_t fallback);
 const char *tb_plusarg_str(const char *name);
 
+// Snapshot tap entry as the scoreboard saw it after the last SNAP_CTRL START,
+// in SNAP_DATA's format; -1 when the tap has not delivered that entry.
+int tb_tap_word(uint32_t pol, uint32_t entry, uint32_t *word);
+
 void tb_note(const char *format, ...);
 void tb_error(const char *format, ...);
 int tb_errors(void);

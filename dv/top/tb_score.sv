@@ -4,6 +4,7 @@ module tb_score #(
     parameter int NFFT = 32,
     parameter int CDC_EN = 1,
     parameter int QAM64_EN = 1,
+    parameter int SNAP_EN = 1,
     localparam int Grad = SPC < 16 ? SPC : 16
 ) (
     input logic clk,
@@ -106,7 +107,8 @@ module tb_score #(
     input int spc,
     input int nfft,
     input int cdc_en,
-    input int qam64_en
+    input int qam64_en,
+    input int snap_en
   );
   import "DPI-C" function void tb_model_follow(input int state);
   import "DPI-C" function void tb_model_step(
@@ -128,6 +130,11 @@ module tb_score #(
   );
   import "DPI-C" function int tb_model_status(input string name);
   import "DPI-C" function void tb_model_fail();
+  import "DPI-C" function void tb_tap_start();
+  import "DPI-C" function void tb_tap_beat(
+    input bit [SPC*80-1:0] data,
+    input int words_per_pol
+  );
 
   bit enabled = 0;
   bit keep_going = 0;
@@ -203,7 +210,7 @@ module tb_score #(
   };
 
   function automatic void open_model();
-    if (tb_model_open(SPC, NFFT, CDC_EN, QAM64_EN) != 0) begin
+    if (tb_model_open(SPC, NFFT, CDC_EN, QAM64_EN, SNAP_EN) != 0) begin
       $display("FAIL scoreboard: model did not open");
       $fatal(1);
     end
@@ -488,6 +495,29 @@ module tb_score #(
                       s_apb_pwrite, int'(s_apb_paddr), s_apb_pwdata);
         compare_clock();
       end
+    end
+  end
+
+  // Snapshot tap as the design presents it. The action edge of a START write
+  // ends the first access clock, so the beat of the clock in which the write
+  // completes is the first one taken, and recording starts there.
+  int tap_src = -1;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      tap_src = -1;
+    end else begin
+      if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && s_apb_paddr == 12'h200 &&
+          s_apb_pwdata[8] && !s_apb_pslverr) begin
+        tap_src = int'(s_apb_pwdata[1:0]);
+        tb_tap_start();
+      end
+      case (tap_src)
+        0: if (fe_smp_valid) tb_tap_beat(fe_smp_data, 2 * SPC);
+        1: if (meq_sym_valid) tb_tap_beat({{(SPC * 40) {1'b0}}, meq_sym_data}, SPC);
+        2: if (cpr_sym_valid) tb_tap_beat({{(SPC * 40) {1'b0}}, cpr_sym_data}, SPC);
+        default: ;
+      endcase
     end
   end
 

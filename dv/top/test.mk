@@ -1,11 +1,13 @@
 # Top-level tests: make test TEST=<name>
 
 TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
-TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain
+TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain pilot_aided robust
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
 LONG_TESTS += acq los_relock offset_edge_n128
+# 2^22 symbols after the lock, about 540,000 clocks
+LONG_TESTS += robust
 
 # every unit's checker runs in every top-level test
 TOP_SVA := $(sort $(wildcard dv/sva/dvk_*_sva.sv)) dv/unit/gearbox/dvk_rsm_gearbox_sva.sv dv/top/tb_bind.sv
@@ -112,6 +114,10 @@ CHAIN_SYMBOLS ?= 65536
 CHAIN_VEC := $(BUILD)/vec_chain_p$(SPC)_s$(CHAIN_SYMBOLS)
 CHAIN_RUN := $(BUILD)/run_chain
 CHAIN_TONE_THR := 64
+# CPR tap captured at the first LOCKED; reading the buffer back takes about
+# 25,000 clocks after the vector
+CHAIN_SNAP_SRC := 2
+CHAIN_SNAP_CLOCKS := 40000
 
 $(CHAIN_VEC)/header.json: $(CASES)/chain.chan model/chan.py
 	$(CHAN) $(CHAIN_CHAN_ARGS) --seed 5 --symbols $(CHAIN_SYMBOLS) --spc $(SPC) --out $(dir $@)
@@ -134,9 +140,13 @@ test-seq:
 # The floating-point model runs on the same vector with the same settings, and
 # its count of wrong LLRs at full magnitude bounds the design's.
 MODEL_TOOL := $(BUILD)/model/dvk_model
+# The firmware writes MODE with PILOTS set unless told otherwise (+pilots=0),
+# so the floating-point model runs with the pilot-aided mode on as well.
+FLOAT_MODE := --pilots
 # float_check VEC RUN_DIR NFFT MODEL_OPTIONS CHECK_OPTIONS
 define float_check
-$(MODEL_TOOL) --vec $(1) --out $(2)/float --nfft $(3) --mod $(call vec_mod,$(1)) --float $(4) > $(2)/float.log
+$(MODEL_TOOL) --vec $(1) --out $(2)/float --nfft $(3) --mod $(call vec_mod,$(1)) --float $(FLOAT_MODE) $(4) \
+  > $(2)/float.log
 	python3 dv/top/acq_check.py --vec $(1) --llr $(2)/llr.txt --float-llr $(2)/float/llr.txt --spc $(SPC) $(5)
 endef
 
@@ -185,7 +195,7 @@ test-top_chain:
 	@mkdir -p $(CHAIN_RUN)
 	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(TOP_ARGS_full) +model=$(MODEL_SO) +vec=$(CHAIN_VEC)/adc.txt \
 	  +mod=$(call vec_mod,$(CHAIN_VEC)) +tone_thr=$(CHAIN_TONE_THR) +llr_dump=$(CHAIN_RUN)/llr.txt $(SB_ARGS) \
-	  +max_clocks=$$(( $(call vec_clocks,$(CHAIN_VEC)) + 2000 ))
+	  +snap_src=$(CHAIN_SNAP_SRC) +max_clocks=$$(( $(call vec_clocks,$(CHAIN_VEC)) + $(CHAIN_SNAP_CLOCKS) ))
 	$(call float_check,$(CHAIN_VEC),$(CHAIN_RUN),$(NFFT),--tone-thr $(CHAIN_TONE_THR),--lock-optional)
 
 # Dropouts of 40 symbols, shorter than the LOS debounce of 16 beats, starting
@@ -234,7 +244,8 @@ $(call top_make,$(call case_vec,$(1))/header.json $(MODEL_SO) $(MODEL_TOOL) $(BU
 	  +max_clocks=$$(( $(call vec_clocks,$(call case_vec,$(1))) + 2000 )) > $(call case_run,$(1))/sim.log 2>&1; \
 	  code=$$?; cat $(call case_run,$(1))/sim.log; \
 	  $(MODEL_TOOL) --vec $(call case_vec,$(1)) --out $(call case_run,$(1))/float --nfft $(3) \
-	    --mod $(call vec_mod,$(call case_vec,$(1))) --float $(5) > $(call case_run,$(1))/float.log || code=1; \
+	    --mod $(call vec_mod,$(call case_vec,$(1))) --float $(FLOAT_MODE) $(5) > $(call case_run,$(1))/float.log \
+	    || code=1; \
 	  python3 dv/top/acq_check.py --vec $(call case_vec,$(1)) --llr $(call case_run,$(1))/llr.txt \
 	    --float-llr $(call case_run,$(1))/float/llr.txt --spc $(SPC) --both-pols $(6) || code=1; \
 	  $(if $(7),$(7) || code=1;) exit $$code
@@ -252,11 +263,15 @@ CASE_16QAM_MODEL := --tone-thr $(CHAIN_TONE_THR)
 
 # Quarter turns of the carrier one symbol after a pilot and at symbol 8,170,
 # both after LOCKED. The firmware sums SLIP_CNT and wants both slips counted.
+# The pilot-aided mode takes the quadrant from the pilots and leaves the FRM
+# no slip to correct, so this case runs the blind search (MODE.PILOTS off).
 test-slip:
 	$(call run_cases,slip)
 
+case-slip: FLOAT_MODE :=
 case-slip:
-	$(call case_test,slip,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +lock_by=$(call lock_before,11) +slips_min=2,$(CASE_16QAM_MODEL),)
+	$(call case_test,slip,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +pilots=0 +lock_by=$(call lock_before,11) +slips_min=2,\
+	  $(CASE_16QAM_MODEL),)
 
 # A symbol gained in superframe 9 and one lost in superframe 16, in LOCKED
 test-shift:
@@ -313,3 +328,55 @@ case-min_16qam case-min_qpsk: case-%:
 test-scan_noise:
 	$(call top_make,$(MODEL_SO) $(BUILD)/fw/scan_noise.so $(TOP_FULL))
 	$(TOP_FULL) +fw=$(BUILD)/fw/scan_noise.so $(TOP_ARGS_full) +model=$(MODEL_SO) $(SB_ARGS) +max_clocks=100000
+
+# Pilot-aided phase recovery in QPSK (MODE.PILOTS on, PA_LEN at reset): a
+# symbol gained in LOCKED, and the CPR outputs swapped with one conjugated.
+# The floating-point bound comes from the model with the mode on as well
+# (FLOAT_MODE), and cpr_pols.py checks on that model's CPR outputs that the
+# second case really swaps them and conjugates one.
+.PHONY: test-pilot_aided $(addprefix case-,pa_shift_qpsk pa_swap_conj)
+comma := ,
+
+test-pilot_aided:
+	$(call run_cases,pa_shift_qpsk pa_swap_conj)
+
+case-pa_shift_qpsk:
+	$(call case_test,pa_shift_qpsk,$(TOP_FULL),$(NFFT),+pilots=1 +lock_by=$(call lock_before,7),,)
+
+case-pa_swap_conj:
+	$(call case_test,pa_swap_conj,$(TOP_FULL),$(NFFT),+pilots=1 +lock_by=$(lock_budget),,,\
+	  python3 dv/top/cpr_pols.py --cpr $(call case_run,pa_swap_conj)/float/cpr.txt \
+	    --vec $(call case_vec,pa_swap_conj) --spc $(SPC) --expect 'Y$(comma)X*')
+
+# Robustness at the SNR of the BER target: 2^22 symbols after a lock within
+# the first 16 superframes, SOP rotating at 1e-5 rad per symbol, 1% clipping.
+# No slipped or misaligned symbol may leave unerased with a wrong sign. The
+# payload BER is printed without a limit, because the accuracy tests hold it.
+# The scoreboard is left out (ROBUST_SB_ARGS adds it), because the model
+# alongside more than doubles a run of 540,000 clocks, and the shorter
+# tests compare the same streams. ROBUST_SUPERFRAMES runs a shorter piece
+# of the same channel in its own directory.
+ROBUST_SUPERFRAMES ?=
+ROBUST_SB_ARGS ?=
+ROBUST_CASE := robust_16qam$(if $(ROBUST_SUPERFRAMES),_sf$(ROBUST_SUPERFRAMES))
+ROBUST_VEC := $(call case_vec,$(ROBUST_CASE))
+ROBUST_RUN := $(call case_run,$(ROBUST_CASE))
+.PHONY: test-robust
+
+$(ROBUST_VEC)/header.json: $(CASES)/robust_16qam.chan model/chan.py
+	$(CHAN) $(call case_args,robust_16qam) $(if $(ROBUST_SUPERFRAMES),--superframes $(ROBUST_SUPERFRAMES)) \
+	  --spc $(SPC) --out $(dir $@)
+
+test-robust:
+	$(call top_make,$(ROBUST_VEC)/header.json $(if $(ROBUST_SB_ARGS),$(MODEL_SO)) $(MODEL_TOOL) $(BUILD)/fw/chain.so \
+	  $(TOP_FULL))
+	@mkdir -p $(ROBUST_RUN)
+	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(TOP_ARGS_full) +vec=$(ROBUST_VEC)/adc.txt +mod=$(call vec_mod,$(ROBUST_VEC)) \
+	  $(if $(ROBUST_SB_ARGS),+model=$(MODEL_SO) $(ROBUST_SB_ARGS)) $(CASE_16QAM_ARGS) +lock_by=$(call lock_before,16) \
+	  +llr_dump=$(ROBUST_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(ROBUST_VEC)) + 2000 )) \
+	  > $(ROBUST_RUN)/sim.log 2>&1; code=$$?; cat $(ROBUST_RUN)/sim.log; \
+	  $(MODEL_TOOL) --vec $(ROBUST_VEC) --out $(ROBUST_RUN)/float --nfft $(NFFT) --mod $(call vec_mod,$(ROBUST_VEC)) \
+	    --float $(FLOAT_MODE) $(CASE_16QAM_MODEL) > $(ROBUST_RUN)/float.log || code=1; \
+	  python3 dv/top/acq_check.py --vec $(ROBUST_VEC) --llr $(ROBUST_RUN)/llr.txt \
+	    --float-llr $(ROBUST_RUN)/float/llr.txt --spc $(SPC) --both-pols --no-ber-limit || code=1; \
+	  exit $$code

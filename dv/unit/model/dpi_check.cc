@@ -24,7 +24,7 @@ int main(int argc, char** argv) {
     return 2;
   }
   const int spc = std::atoi(argv[2]);
-  if (dvk_model_open(spc, std::atoi(argv[3]), 1, 1, 1, std::atoi(argv[4])) != 0) return 1;
+  if (dvk_model_open(spc, std::atoi(argv[3]), 1, 1, 1, 1, std::atoi(argv[4])) != 0) return 1;
   std::ifstream adc(argv[1]);
   std::vector<uint32_t> buses[4];
   for (auto& b : buses) b.assign((16 * spc + 31) / 32, 0);

@@ -53,6 +53,8 @@ outputs for the clock with the design's. The units apply reset up to R2, so
 the clock ending at R3 is the model's first step, and every reset starts a
 fresh model there. A transfer whose setup phase lies before R3 is therefore
 not seen by the model, and the scoreboard is not run in the `reset` test.
+The model is opened with the build's `CDC_EN`, `QAM64_EN` and `SNAP_EN`, so
+that its BUILD register and its PSLVERR cases match the build.
 
 | Stream | Compared in a valid beat, besides the valid bit |
 |---|---|
@@ -85,16 +87,28 @@ each side. `+sb_follow` makes the model's units see the design's sequencer
 state, and `+sb_front` limits the comparison to the FE to RSM streams and the
 control unit. `make test TEST=top_chain SB_ARGS=+sb_all` passes these on.
 
+The scoreboard also records the snapshot tap as the design presents it.
+After a SNAP_CTRL write with START that completes without PSLVERR, it keeps
+the first 4,096 entries per polarization of the selected tap (FE samples,
+MEQ or CPR symbols), taken from the valid beats from the clock after the
+write's action edge on, which is the clock in which the write completes. Firmware reads an entry back with `tb_tap_word`, in
+SNAP_DATA's format, and compares it with what the buffer returned. This runs
+with or without `+model`.
+
 ## LLR check
 
 `dv/top/acq_check.py` runs after every top-level test with a vector. Each run
 of beats between two frame starts is matched to the transmitted superframe
 that agrees best with its signs. The floating-point model is run on the same
-vector with the same settings, and the check fails where the design has more
+vector with the same settings, MODE.PILOTS included (`--pilots` wherever the
+firmware writes it, which is every test but `slip`), and the check fails where the design has more
 unerased LLRs at full magnitude whose sign disagrees with `truth.txt` than the
 floating-point model has. It also fails on any unerased symbol outside a known
 frame alignment and on a payload BER above 2e-2, and, except in `top_chain`,
-where no unerased payload LLR came out.
+where no unerased payload LLR came out. With `--no-ber-limit` the BER is
+printed but not limited, which `robust` uses because its vector sits at the
+SNR of the BER target itself. The dumps are decoded in pieces of 32,768
+beats, so that a run of 2^22 symbols fits in memory.
 
 It also looks for slipped and misaligned symbols that were let out. For
 each polarization it walks the unerased symbols in output order and tries,
@@ -133,7 +147,7 @@ NFFT=128.
 
 | Test | What it checks |
 |---|---|
-| `top_chain` | The scoreboard on a 16QAM vector of 65,536 symbols without dispersion (1 GHz offset, +100 ppm, 1% clipping, 5% idle ADC clocks) at N=32, with STATUS polled and every monitor read, then the LLR check. |
+| `top_chain` | The scoreboard on a 16QAM vector of 65,536 symbols without dispersion (1 GHz offset, +100 ppm, 1% clipping, 5% idle ADC clocks) at N=32, with STATUS polled and every monitor read, then the LLR check. At the first STATUS read that shows LOCKED, the firmware (`+snap_src=2`) starts a capture at the CPR tap, polls SNAP_CTRL until DONE, and reads all 8,192 entries back to back from SNAP_ADDR 0. The scoreboard compares every read with the model, and each entry must also equal the recorded tap stream. SNAP_ADDR must be back at 0 after the 8,192 reads. The read-out adds about 25,000 clocks after the vector. |
 | `dr4` | Eight dropouts of 40 symbols (shorter than the LOS debounce of 16 beats) starting at each of the P symbol positions of a beat, 20,001 symbols apart after the lock, and a 12 dB clipping burst over the training word of superframe 40, on the customer's 64QAM channel without dispersion (48 superframes). The LLR check then requires no more wrong full-magnitude LLRs than the floating-point model gives. |
 | `top_front` | The scoreboard on the FE to RSM streams and the control unit, with XQ two samples late and a second ACQ_START with beats in flight, at N=32. `top_front_n128` runs the same on a vector with the example channel's dispersion at N=128 and is a long test. |
 | `regs` | On both CI builds: the reset value and access type of every register (the size-dependent ones computed from SPC and NFFT), read-back of every RW field with undefined bits ignored, W1C, RC and WO behaviour, five back-to-back transfers that each complete three clocks after the one before, SNR_EST zero when latched before any superframe, every PSLVERR case with nothing changed, PRDATA zero on writes and errors, exactly one wait state per transfer, a write during reset that never completes, the first access after reset completing at R4, a one-clock reset, and the meeting cases that can be driven from the ports: counter read at an increment, W1C at an event, STATUS read at a state change, ACQ_STOP and ACQ_START at a timeout edge, and a shadow write after ACQ_START. SIGNAL timeouts with the ADC idle give the exact event edges. The clip counters are compared with the clipped codes that the ADC model sent. |
@@ -141,12 +155,15 @@ NFFT=128.
 | `fw_customer` | The customer's bring-up sequence compiled as written, on a 64QAM vector with 3 dB margin, 2 GHz offset, 200 kHz linewidth, 500 ppm and 1% clipping, no dispersion. It must reach LOCKED before the vector ends. The monitors read after the STATUS read that saw LOCKED, which latched them, are then checked against the control chapter's accuracy and the channel: FO_EST within 600 LSB (22 MHz) of the channel's offset, each half of SNR_EST a word of the formula (-13,263 to 12,321, so not the no-signal word), with no limit against the channel's Es/N0, which the chapter does not give, SLIP_CNT 0 because the channel has no phase jump, and CD_EST within 16 LSB (2 symbols, a scan win in the CDC chapter) of the span that `chan.py` applied, here 0. |
 | `seq` | ACQ_START to SIGNAL with cause NONE, zero input holding SIGNAL with LOS set, SIGNAL advancing on a settled signal, timeouts of 200 clocks falling back to SIGNAL with retries counted, ERR_TIMEOUT and the TIMEOUT interrupt, LOS in TIMING falling back to SIGNAL with cause LOS and the LOS interrupt on `irq`, and ACQ_STOP to IDLE with cause STOP. Every LLR must be erased throughout, and at least 100 LLR beats must have come out. |
 | `acq` | `make test TEST=acq VEC=<dir>` runs a `chan.py` vector through the top level with the customer's sequence (modulation from the vector), requires LOCKED within 2^19 symbols, and compares every unerased LLR with the transmitted bits, aligned by frame start. Without VEC the test makes the customer's example channel at 72 superframes. The scoreboard runs with `+sb_all` (`LONG_SB_ARGS`), so it reports the first mismatch of every stream and the run goes on to the end. |
-| `slip` | A 16QAM vector (1 GHz offset, +100 ppm, 5% idle ADC clocks) with the carrier turned by +90 degrees one symbol after the pilot at 3,264 of superframe 11 and by -90 degrees at symbol 8,170 of superframe 13, both after LOCKED (required by ADC beat 11,264, the start of superframe 11). The scoreboard, SLIP_CNT summed over the run at least 2, and the LLR check. |
+| `slip` | The blind search (MODE.PILOTS off, `+pilots=0`), because the pilot-aided mode takes the quadrant from the pilots and leaves the FRM no slip to correct. A 16QAM vector (1 GHz offset, +100 ppm, 5% idle ADC clocks) with the carrier turned by +90 degrees one symbol after the pilot at 3,264 of superframe 11 and by -90 degrees at symbol 8,170 of superframe 13, both after LOCKED (required by ADC beat 11,264, the start of superframe 11). The scoreboard, SLIP_CNT summed over the run at least 2, and the LLR check. |
 | `shift` | A symbol gained at 4,000 of superframe 9 and one lost at 2,000 of superframe 16 (`chan.py --shift`), for 64QAM and QPSK on the customer channel without dispersion, LOCKED required by ADC beat 9,216, the start of superframe 9. The scoreboard and the LLR check, which finds the misaligned symbols as those that fit the transmitted stream one symbol early or late. |
 | `offset_edge` | The customer channel with 8 symbols of dispersion, the largest span at N=32 (CD_SPAN 64, manual), DGD 2 and polarization rotation, at +4.8 GHz and at -4.8 GHz. LOCKED within the 2^19-symbol budget (ADC beat 65,536), then the scoreboard and the LLR check. The vectors are 24 superframes long to keep the test short, so a lock after superframe 24 fails here although the budget allows 64. `offset_edge_n128` runs the example channel's 48 symbols at N=128 (CD_SPAN 384) over 72 superframes, which covers the whole budget, and is a long test. |
 | `ppm1000` | A 16QAM vector of 14 superframes with the ADC 1,000 ppm fast, so the gearbox idles about once per thousand clocks. LOCKED must come before the vector ends. The scoreboard finds any sample lost or repeated, and `beat_count.py` then requires the LLR beats counted by the AXI4-Stream monitor and dumped to equal the model's, and the resampler to have produced fewer beats than the front end. |
 | `pdl45` | 16QAM with 3 dB and with 6 dB of PDL on an axis at 45 degrees, 16 superframes each, with recentering and the re-seed on (EQ_CTRL = 3, RESEED_CNT summed and printed). The floating-point bound comes from a run with EQ_CTRL = 0, because the model's standalone tool cannot set it. LOCKED within the 2^19-symbol budget and before the vector ends, the scoreboard, and the LLR check on each polarization. |
 | `los_relock` | `make test TEST=los_relock SEED=<n>` makes the example channel with a 4,000-symbol loss of signal in superframe 66 and the polarizations swapped on return, requires lock, the fall-back to SIGNAL, and relock within 2^19 symbols of LOS clearing, and checks the LLRs as `acq` does, with the scoreboard as in `acq`. |
+| `min_chain` | The build without CDC, 64QAM and snapshot, with the scoreboard's model opened for the same build: QPSK and 16QAM without dispersion (1 GHz offset, +100 ppm, 1% clipping, 5% idle ADC clocks, 12 superframes), LOCKED within the 2^19-symbol budget, and the LLR check on each polarization. |
+| `pilot_aided` | Pilot-aided phase recovery in QPSK, with MODE.PILOTS on (`+pilots=1`) and PA_LEN at its reset value. `pa_shift_qpsk` (12 superframes) gains a symbol at 4,000 of superframe 7 in LOCKED (required by ADC beat 7,168), so that payload symbols move onto pilot positions. `pa_swap_conj` (10 superframes) sets the polarization state at 90 degrees, which the equalizer's identity start leaves on swapped outputs, and inverts Y's Q in the receiver (`--iq-phase 0 180`), which conjugates it. That channel has no frequency offset, because the conjugated polarization would carry it with the opposite sign. `cpr_pols.py` then requires the floating-point model's CPR output 0 to carry Y and output 1 to carry X conjugated, found by correlating the last 2,048 symbols of each output with the transmitted ones, so that the case cannot quietly lose its point. The scoreboard, then the LLR check on each polarization, with the floating-point model run with `--pilots`. The tests cannot yet see whether a beat was pilot-aided, because the CPR's mode tag reaches neither a port nor a register. |
+| `robust` | The robustness target on 16QAM at the SNR of the BER target (no margin), 2 GHz offset, 200 kHz linewidth, 500 ppm, polarization rotating at 1e-5 rad per symbol and 1% clipping, 528 superframes, so at least 2^22 symbols follow a lock within the first 16 superframes (required by ADC beat 16,384). The scoreboard is left out, because the model alongside takes 2.6 times the CPU time of the design alone (measured on 16 superframes), and `ROBUST_SB_ARGS=+sb_all` puts it back. The LLR check must find no unerased slipped or misaligned symbol with a wrong-sign LLR, no unerased symbol outside a known frame alignment and no more wrong LLRs at full magnitude than the floating-point model, and it prints the BER without a limit. `ROBUST_SUPERFRAMES=<n>` runs the first n superframes of the same channel in its own directory. A long test. |
 | `scan_noise` | The blind scan (CD_CTRL = CD_SCAN) on ADC noise, which has no clock tone, with the scoreboard: CD_SCAN must end in SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and start again, with every LLR erased. |
 
 ## Channel cases
@@ -161,10 +178,12 @@ failed, each in its own `build/run_<case>/`.
 
 ## Long tests
 
-`acq`, `los_relock`, `offset_edge_n128` and `top_front_n128` are in
-`LONG_TESTS` and are left out of the default test list. They are the only
-tests that need the NFFT=128 build, and that build, the vector and the
-simulation together take longer than a CI run allows for one test. They run by name as shown below.
+`acq`, `los_relock`, `offset_edge_n128`, `top_front_n128` and `robust` are
+in `LONG_TESTS` and are left out of the default test list. The first four
+are the only tests that need the NFFT=128 build, and that build, the vector
+and the simulation together take longer than a CI run allows for one test.
+`robust` runs on the default build, but its 2^22 symbols take far longer
+than a CI run. They run by name as shown below.
 
 ## Running
 
@@ -172,7 +191,12 @@ simulation together take longer than a CI run allows for one test. They run by n
 make test TEST=regs
 make test TEST=acq VEC=build/vec
 make test TEST=los_relock SEED=4
+make test-robust
+make test-robust ROBUST_SUPERFRAMES=64
 ```
+
+The runner behind `make test` stops a test after 20 minutes of wall clock,
+so the full `robust` runs through its own target as shown.
 
 Builds go to `build/top_p<SPC>_n<NFFT>_<full|min>/`, firmware to
 `build/fw/`, the model's shared object to `build/model_so/`, and the vectors
@@ -206,10 +230,16 @@ while other builds ran, so the build times vary with the load.
 | `shift`, whole test, two cases of 22,367 clocks | 79.1 s | not measured |
 | `offset_edge`, whole test, two cases of 25,323 clocks | 142.0 s | not measured |
 | `pdl45`, whole test, two cases of 17,191 clocks | 165.6 s | not measured |
+| `top_chain` with the snapshot read-out, 32,560 clocks with the model | 20.0 s (19.6 s CPU) | not measured |
+| `min_chain`, one case of 13,659 clocks with the model, minimal build | 55.5 s (12.2 s CPU) | not measured |
+| `robust`, 541,675 clocks without the model | 1,015 s (279 s CPU) | not measured |
 
 The run figures are the Verilator models run with the arguments of the
 `make test` target named in the row, on the RTL as it stood when they were
-taken. The whole-test rows include making the vectors, the floating-point
+taken. The rows with CPU time were taken at a load of 20 to 40, so their
+wall time says little. Beside its simulation, `robust` spends 1,407 s in
+`chan.py` (made once), 386 s of CPU in the floating-point model and 64 s and
+1.2 GB in the LLR check. The whole-test rows include making the vectors, the floating-point
 model and the LLR check, measured at a load of 12 to 25, and `slip` has no
 figure because its one run waited for a build. Beside the simulation, `fw_customer` and `dr4` spend about 40 s and
 34 s in the floating-point model and 50 s in `chan.py`. At -O0 a test is
