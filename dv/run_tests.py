@@ -25,7 +25,8 @@ def known_issues(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="all")
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=None,
+                        help="seconds per test: 1200 in the suite, 14400 for one test run by name")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
@@ -36,6 +37,8 @@ def main():
             print(f"unknown test: {args.test}")
             return 2
         tests = [args.test]
+    if args.timeout is None:
+        args.timeout = 1200 if args.test == "all" else 14400
     if not tests:
         print("no tests defined")
         return 2

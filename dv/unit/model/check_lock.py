@@ -40,12 +40,24 @@ def read_symbols(path):
     return np.array(clocks), sym.transpose(1, 0, 2).reshape(2, -1)
 
 
+def fits(part, sent, at):
+    """Whether part follows sent from at, each 64 symbols with a phase of its own.
+
+    The phase may turn within the block, so that a slip inside it does not end
+    the alignment and cost a search over the whole stream.
+    """
+    if at < 0 or at + len(part) > len(sent):
+        return False
+    error = (part * np.conj(sent[at:at + len(part)])).reshape(-1, 64).sum(axis=1)
+    return np.sum(np.abs(error)) >= 0.3 * np.linalg.norm(part) * np.linalg.norm(sent[at:at + len(part)])
+
+
 def cpr_slips(vec, run, grid):
     """Quadrant slips of the CPR output in LOCKED against the transmitted symbols.
 
     Each LOCKED stretch is aligned with the transmitted stream by correlation
-    in blocks of 2,048 symbols, and the quadrant of the phase error, averaged
-    over 64 symbols, is followed. A slip is a change of that quadrant which
+    over 2,048 symbols and followed from there in blocks of that length, and
+    the quadrant of the phase error, averaged over 64 symbols, is followed. A slip is a change of that quadrant which
     holds for the next 128 symbols, so a slip that is undone within 128
     symbols counts once.
     """
@@ -75,21 +87,19 @@ def cpr_slips(vec, run, grid):
         slips, scored = 0, 0
         for first, last in zip(edges[0::2], edges[1::2]):
             start = first + 512
+            offset = None
             while start + block <= last:
-                part = y[start:start + block]
-                corr = np.fft.ifft(spectra * np.conj(np.fft.fft(part, size)), axis=1)
-                source, at = np.unravel_index(np.argmax(np.abs(corr)), corr.shape)
-                if np.abs(corr[source, at]) < 0.3 * np.linalg.norm(part) * np.sqrt(energy * block) or \
-                        at + block > sent.shape[1]:
-                    start += block
-                    continue
-                offset = at - start
+                if offset is None:
+                    part = y[start:start + block]
+                    corr = np.fft.ifft(spectra * np.conj(np.fft.fft(part, size)), axis=1)
+                    source, at = np.unravel_index(np.argmax(np.abs(corr)), corr.shape)
+                    if np.abs(corr[source, at]) < 0.3 * np.linalg.norm(part) * np.sqrt(energy * block) or \
+                            at + block > sent.shape[1]:
+                        start += block
+                        continue
+                    offset = at - start
                 end = start + block
-                while end + block <= last and end + offset + block <= sent.shape[1]:
-                    ahead = y[end:end + block]
-                    want = sent[source, end + offset:end + offset + block]
-                    if np.abs(np.sum(ahead * np.conj(want))) < 0.3 * np.linalg.norm(ahead) * np.linalg.norm(want):
-                        break
+                while end + block <= last and fits(y[end:end + block], sent[source], end + offset):
                     end += block
                 error = y[start:end] * np.conj(sent[source, start + offset:end + offset])
                 total = np.cumsum(np.concatenate([[0], error]))
@@ -103,11 +113,50 @@ def cpr_slips(vec, run, grid):
                         last_slip = k
                 scored += end - start
                 start = end
+                # a symbol gained or lost moves the offset, which a local search finds
+                step = next((d for d in (-1, 1, -2, 2) if start + block <= last and
+                             fits(y[start:start + block], sent[source], start + offset + d)), None)
+                offset = None if step is None else offset + step
         result.append((slips, scored))
     return result
 
 
-def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False):
+def model_options(frm_checks, pilots=False, pa_len=None):
+    options = ["--frm-checks"] if frm_checks else ["--no-frm-checks"]
+    if pilots:
+        options.append("--pilots")
+    if pa_len is not None:
+        options += ["--pa-len", str(pa_len)]
+    return options
+
+
+def run_model(vec, run, mod, options, use_float=False):
+    command = [os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(NFFT),
+               "--mod", str(MODS[mod]), "--cd-span", str(8 * SPAN)] + options + (["--float"] if use_float else [])
+    return subprocess.run(command, check=True, stdout=subprocess.PIPE, text=True).stdout
+
+
+def summary_field(text, key):
+    """The text after key on the model's summary line that has it, or None."""
+    return next((line.split(key)[1] for line in text.splitlines() if key in line), None)
+
+
+def released_share(run, locked, spc):
+    """Unerased share of the LLR symbols from the first LOCKED clock on."""
+    unerased, total = 0, 0
+    with open(os.path.join(run, "llr.txt")) as handle:
+        for line in handle:
+            if line.startswith("#"):
+                continue
+            clock, _, erasures = line.split(maxsplit=3)[:3]
+            if int(clock) >= locked:
+                unerased += erasures.count("0")
+                total += 2 * spc
+    return unerased / total if total else float("nan")
+
+
+def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False, pilots=False, pa_len=None,
+            float_bound=False):
     # each test has its own folder, because the tests that share a vector run side by side
     vec = os.path.join(BUILD, "model_test", checker.name, f"lock_{mod}_{superframes}")
     subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py"), "--mod", mod] + CHANNEL +
@@ -115,17 +164,17 @@ def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False)
                    check=True, stdout=subprocess.DEVNULL)
     run = vec + "_model"
     run += "_checks" if frm_checks else ""
-    model = subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(NFFT),
-                            "--mod", str(MODS[mod]), "--cd-span", str(8 * SPAN)] + (["--frm-checks"] if frm_checks else ["--no-frm-checks"]),
-                           check=True, stdout=subprocess.PIPE, text=True)
-    slips = next((line.split("frm slips ")[1].split()[0] for line in model.stdout.splitlines() if "frm slips " in line), None)
+    run += "_pilots" if pilots else ""
+    options = model_options(frm_checks, pilots, pa_len)
+    model = run_model(vec, run, mod, options)
+    print(f"{mod} model: {model.strip()}")
+    slips = summary_field(model, "frm slips ")
     if slips is None:
-        raise SystemExit(f"FAIL no slip count in the model's summary: {model.stdout.strip()}")
-    counts = next((line.split("frm checks ")[1] for line in model.stdout.splitlines() if "frm checks " in line), None)
+        raise SystemExit(f"FAIL no slip count in the model's summary: {model.strip()}")
+    slips = slips.split()[0]
+    counts = summary_field(model, "frm checks ")
     if frm_checks and counts is None:
-        raise SystemExit(f"FAIL no check counts in the model's summary: {model.stdout.strip()}")
-    if counts:
-        print(f"{mod} frm checks {counts}")
+        raise SystemExit(f"FAIL no check counts in the model's summary: {model.strip()}")
 
     clear, locked, states = read_status(run)
     limit = None if clear is None else clear + BUDGET // SPC
@@ -156,7 +205,23 @@ def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False)
                   f"(theory 2e-2 at 3 dB less SNR), wrong at full magnitude {result['wrong_full']}, "
                   f"unerased without alignment {result['unaligned']}, wrong signs on turned or shifted runs "
                   f"{result['slip_wrong']} of {result['slip_symbols']}, LOCKED left {exits} times, "
-                  f"FRM checks {'on' if frm_checks else 'off'}, slips confirmed {slips}")
+                  f"FRM checks {'on' if frm_checks else 'off'}, pilots {'on' if pilots else 'off'}, "
+                  f"slips confirmed {slips}, {released_share(run, locked, SPC):.1%} of the symbols from LOCKED on "
+                  f"released")
+    if not float_bound:
+        return
+
+    # the top-level LLR rules, with the bound from the floating-point model on the same vector
+    reference = run_model(vec, run + "_float", mod, options, use_float=True)
+    f_start, f_erased, f_llr = read_model_dump(os.path.join(run + "_float", "llr.txt"), SPC)
+    bound = score(f_start, f_erased, f_llr, SPC, position, kind, labels, slot_bits)
+    checker.check(f"{mod} wrong at full magnitude", result["wrong_full"] <= bound["wrong_full"],
+                  f"{result['wrong_full']} LLRs, floating-point model {bound['wrong_full']} "
+                  f"(its BER {bound['ber']:.3e} on {bound['payload_bits']} payload bits, "
+                  f"slips confirmed {summary_field(reference, 'frm slips ').split()[0]})")
+    checker.check(f"{mod} slipped or misaligned", result["slip_wrong"] == 0,
+                  f"{result['slip_symbols']} unerased symbols fit a turned or shifted transmission, "
+                  f"{result['slip_wrong']} of their LLRs with the wrong sign")
 
 
 def main():
@@ -167,10 +232,15 @@ def main():
     parser.add_argument("--name", default="model_lock")
     parser.add_argument("--frm-checks", action="store_true", help="run the FRM known-symbol checks and slip correction")
     parser.add_argument("--cpr-slips", action="store_true", help="also count the CPR's quadrant slips in LOCKED")
+    parser.add_argument("--pilots", action="store_true", help="pilot-aided phase recovery (MODE.PILOTS)")
+    parser.add_argument("--pa-len", type=int, default=None, help="PA_LEN, left at its reset value when not given")
+    parser.add_argument("--float-bound", action="store_true",
+                        help="with --llr, also run the floating-point model and apply the top-level LLR rules")
     args = parser.parse_args()
     checker = Checker(args.name)
     for mod in args.mods.split(","):
-        run_one(checker, mod, args.superframes, args.llr, args.frm_checks, args.cpr_slips)
+        run_one(checker, mod, args.superframes, args.llr, args.frm_checks, args.cpr_slips, args.pilots, args.pa_len,
+                args.float_bound)
     return checker.finish()
 
 

@@ -100,3 +100,20 @@ LONG_TESTS += model_lock_long_checks
 test-model_lock_long_checks:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_lock.py --mods qpsk,16qam,64qam --superframes 72 --llr --frm-checks --name model_lock_long_checks
+
+TOP_TESTS += model_lock_long_pilots
+LONG_TESTS += model_lock_long_pilots
+
+test-model_lock_long_pilots:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_lock.py --mods qpsk,16qam,64qam --superframes 72 --llr --frm-checks --pilots \
+	  --float-bound --name model_lock_long_pilots
+
+TOP_TESTS += model_robust
+LONG_TESTS += model_robust
+
+# 2^22 symbols after the lock take about 15 minutes a modulation, past the
+# runner's 20-minute limit, so call make test-model_robust directly
+test-model_robust:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_robust.py --mods qpsk,16qam --pilots qpsk
