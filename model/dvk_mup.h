@@ -10,6 +10,7 @@
 
 #include "dvk_arith.h"
 #include "dvk_cpr.h"
+#include "dvk_ctl.h"
 #include "dvk_meq.h"
 #include "dvk_types.h"
 
@@ -62,7 +63,7 @@ class Mup {
     clock_ = 0;
     restart();
     dropped_ = 0;
-    previous_state_ = 0;
+    previous_state_ = ST_IDLE;
     previous_algorithm_ = EQ_HOLD;
   }
 
@@ -117,15 +118,16 @@ class Mup {
     return out;
   }
 
-  // inputs of this clock; with acq_restart high they are ignored
+  // inputs of this clock; with acq_restart high or on entry to SIGNAL they are ignored
   void advance(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart,
                bool recentre_en = false, bool reseed_en = false) {
     const int64_t c = clock_;
     const int algorithm = mup_algorithm(seq_state, mod);
     const bool changed = seq_state != previous_state_ || algorithm != previous_algorithm_;
+    const bool signal_entry = seq_state == ST_SIGNAL && previous_state_ != ST_SIGNAL;
     previous_state_ = seq_state;
     previous_algorithm_ = algorithm;
-    if (acq_restart) {
+    if (acq_restart || signal_entry) {
       restart();
       ++clock_;
       return;

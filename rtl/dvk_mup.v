@@ -105,7 +105,15 @@ module dvk_mup #(
     rst_n_reg <= rst_n;
   end
 
-  wire clear = !rst_n_reg || acq_restart;
+  // The first clock of SIGNAL clears like acq_restart, which falls in the same
+  // clock after ACQ_START, so a retry never starts from a failed attempt's taps.
+  reg signal_seen_reg;
+  always @(posedge clk) begin
+    signal_seen_reg <= (seq_state == DVK_ST_SIGNAL);
+  end
+
+  wire signal_entry = (seq_state == DVK_ST_SIGNAL) && !signal_seen_reg;
+  wire clear = !rst_n_reg || acq_restart || signal_entry;
 
   // algorithm
   wire mod_qam = (cfg_mod == DVK_MOD_16QAM) || (cfg_mod == DVK_MOD_64QAM);

@@ -61,9 +61,18 @@ EQ_DD, LOCKED                   DD      DD
 
 In hold there are no updates and no leakage, so the taps keep their value. A
 fall-back from LOCKED to FRAME keeps the taps and continues with RDE (CMA for
-QPSK). Falling back to SIGNAL or TIMING holds them. Only reset and
-``acq_restart`` reinitialize the taps. A ``cfg_mod`` value of 3 uses the QPSK
-constants.
+QPSK), and a fall-back to TIMING holds them. A ``cfg_mod`` value of 3 uses the
+QPSK constants.
+
+Entering SIGNAL restarts the MUP. In the clock in which ``seq_state`` first
+shows SIGNAL after another state, the MUP does exactly what it does in a clock
+of ``acq_restart``, so wherever this chapter names ``acq_restart`` that clock
+is meant as well. After ACQ_START both fall in the same clock. After a
+fall-back to SIGNAL we restart because the next attempt may run on another
+dispersion span (the CDC's alias retry, see the CDC chapter, section Retries).
+Taps adapted to the wrong span are a poor start there. CMA still converges
+from them, but FRAME can then time out on the right span. Only reset,
+``acq_restart`` and the entry to SIGNAL reinitialize the taps.
 
 Master taps
 -----------
@@ -73,8 +82,8 @@ M_f(k), real and imaginary parts 24-bit signed, with 1.0 = 2^21. The MEQ tap
 is T = rnd_sat(M, 12 bits, 12 bits), that is
 min(2047, max(-2048, floor((M + 2048) / 4096))) per part.
 
-Reset and ``acq_restart`` set the centre spike: M_0(7) = M_3(7) = 2^22 (a tap
-of 1024, a gain of two), every other part zero.
+Reset, ``acq_restart`` and the entry to SIGNAL set the centre spike:
+M_0(7) = M_3(7) = 2^22 (a tap of 1024, a gain of two), every other part zero.
 
 CMA and RDE error
 -----------------

@@ -43,10 +43,16 @@ module dvk_mup_sva #(
   localparam integer DEPTH = 32;
   localparam [3:0] ST_EQ_DD = 4'd8;
   localparam [3:0] ST_LOCKED = 4'd9;
+  localparam [3:0] ST_SIGNAL = 4'd1;
 
   reg rst_n_q = 1'b0;
   always @(posedge clk) rst_n_q <= rst_n;
-  wire clear = !rst_n_q || acq_restart;
+
+  // the first clock of SIGNAL restarts the unit as acq_restart does
+  reg [3:0] state_q = 4'd0;
+  always @(posedge clk) state_q <= seq_state;
+  wire restart = acq_restart || (seq_state == ST_SIGNAL && state_q != ST_SIGNAL);
+  wire clear = !rst_n_q || restart;
 
   // shadow of the beat store
   reg [12:0] shadow_beat[0:DEPTH-1];
@@ -96,7 +102,7 @@ module dvk_mup_sva #(
 
   p_restart_no_stale_update :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
-    acq_restart |=> m_tap_valid ##1 (!m_tap_valid) [* 8]);
+    restart |=> m_tap_valid ##1 (!m_tap_valid) [* 8]);
 
   // the flag drops in the clock after a new state is seen
   p_conv_clear_on_state :
