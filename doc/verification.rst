@@ -115,7 +115,18 @@ written says so.
      - see README
    * - ``cpr``
      - unit
-     - Phase steps, phase noise and additive noise.
+     - The blind search under phase steps, phase noise and additive noise,
+       and slip turn requests on the FRM's port in a blind stream, with the
+       turn tag of every beat. The pilot-aided mode with the timebase driven
+       as the FRM drives it (offsets 8 symbols apart, swapped outputs, each
+       conjugation, sync lost and found again, one output out of sync, an
+       acq_restart in sync), PA_LEN 0, 1, 8 and 15, QPSK and 16QAM with
+       200 kHz of laser phase noise at the SNR of the accuracy target (6.25
+       and 12.71 dB). The mode tag is checked against the chapter's rule.
+       The pilot-aided symbol error rate, taken against the transmitted
+       symbols with no quadrant search, may exceed a floating-point
+       estimate from the channel's own pilots by at most 10% and three
+       standard deviations.
      - see README
    * - ``foe``
      - unit
@@ -174,6 +185,14 @@ written says so.
      - top
      - The customer's firmware sequence through DPI-C.
      - see README
+   * - ``top_chain``
+     - top
+     - The scoreboard on a 16QAM vector without dispersion through LOCKED,
+       with every monitor read, and a snapshot capture at the CPR tap at
+       the first LOCKED. All 8,192 entries are read back over APB, and each
+       read is compared with the model by the scoreboard and with the tap
+       stream that the scoreboard recorded after the START write.
+     - see README
    * - ``acq``, ``los_relock``
      - top
      - Acquisition on a channel-model vector, and relock after loss of signal
@@ -200,13 +219,16 @@ written says so.
      - written, fails, listed as a known issue
    * - ``shift``
      - top
-     - A symbol gained and a symbol lost in LOCKED, for QPSK and 64QAM, with
-       no unerased LLR of a misaligned symbol of the wrong sign (DR-6).
+     - A symbol gained and a symbol lost in LOCKED, for QPSK, 16QAM (blind)
+       and 64QAM, with no unerased LLR of a misaligned symbol of the wrong
+       sign (DR-6).
      - written, fails, listed as a known issue
    * - chance pilot match
      - top
-     - A chance pilot match after a shift (R-2).
-     - planned, not written
+     - A chance pilot match after a shift (R-2): ``shift_16qam`` in
+       ``shift`` gains and loses a symbol in blind 16QAM, where moved pilots
+       match payload symbols one time in four.
+     - written, runs in ``shift``
    * - ``ppm1000``
      - top
      - The ADC at +1,000 ppm, so the gearbox idles about once per thousand
@@ -219,17 +241,60 @@ written says so.
        SIGNAL with cause CD_FAIL and starts again, every stream equal to the
        model.
      - see README
-   * - pilot-aided
+   * - ``pilot_aided``
      - top
-     - Pilot-aided phase recovery with swapped and with conjugated outputs
-       (DR-3), and a one-symbol shift in pilot-aided QPSK (R-3).
-     - planned, needs the pilot-aided mode
+     - Pilot-aided phase recovery in QPSK (MODE.PILOTS on): a symbol gained
+       in LOCKED, so that payload symbols move onto pilot positions (R-3),
+       and a channel that leaves the CPR outputs swapped with one of them
+       conjugated (DR-3). No unerased LLR of a slipped or misaligned symbol
+       may have the wrong sign, and there may be no more wrong LLRs at full
+       magnitude than the floating-point model gives with the mode on.
+     - see README. The CPR's own part (swap, conjugation, offsets and sync
+       changes of the timebase) runs in ``cpr``.
+   * - ``robust``
+     - top (long, by name)
+     - The robustness target at P = 8: 16QAM at the SNR of the BER target,
+       polarization rotating at 1e-5 rad per symbol and 1% of samples
+       clipped, for 2^22 symbols after a lock within the first 16
+       superframes. No unerased LLR of a slipped or misaligned symbol may
+       have the wrong sign, and no unerased symbol may lie outside a known
+       frame alignment. The payload BER is printed without a limit.
+       ``ROBUST_SUPERFRAMES`` runs a shorter piece of the same channel.
+     - written, fails, listed as a known issue
+   * - ``model_lock_long_pilots``
+     - model (long, by name)
+     - The reference model on the example channel for 72 superframes at
+       P = 8 and N = 128, with the FRM checks on and MODE.PILOTS set, for
+       QPSK, 16QAM and 64QAM. Each must reach LOCKED within the 2^19-symbol
+       budget and give a payload BER of at most 2e-2 on the unerased
+       symbols, with no unerased symbol outside a known frame alignment.
+       The LLRs then follow the top-level rule: no more wrong LLRs at full
+       magnitude than the floating-point model gives on the same vector with
+       the same settings, and no wrong sign on an unerased slipped or
+       misaligned symbol. The share of symbols released from LOCKED on is
+       printed.
+     - written, fails for 64QAM, listed as a known issue
+   * - ``model_robust``
+     - model (long, by name)
+     - The robustness target on the reference model at P = 8 and N = 128:
+       QPSK with MODE.PILOTS set and 16QAM in the blind mode, on the example
+       channel at the SNR of the BER target itself (no margin), for 2^22
+       symbols after LOCKED. The vector leaves 16 superframes for the lock.
+       Against the channel's truth, no unerased stretch of the LLR output
+       may fit the transmitted symbols turned by a quadrant, so a slip of
+       the CPR output that the FRM neither corrects nor erases fails here.
+       No unerased symbol may lie outside a known frame alignment or fit
+       the transmission one symbol early or late. The CPR's quadrant slips
+       in LOCKED, the slips the FRM confirmed and the payload BER are
+       printed without a limit. ``--superframes`` runs a shorter piece and
+       ``--margin`` a higher SNR, and both fail the length check.
+     - written, fails, listed as a known issue
    * - ``min_chain``
      - top
      - The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
        dispersion to LOCKED within the budget, with the scoreboard's model in
        the same build, and the LLRs checked against the transmitted bits.
-     - written, fails on the LLR check, listed as a known issue
+     - see README
    * - ``pdl45``
      - top
      - 45-degree PDL axis at 3 dB and 6 dB: LOCKED, and both polarizations'

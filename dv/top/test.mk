@@ -258,7 +258,7 @@ CASE_16QAM_ARGS := +tone_thr=$(CHAIN_TONE_THR)
 CASE_16QAM_MODEL := --tone-thr $(CHAIN_TONE_THR)
 
 .PHONY: $(addprefix test-,slip shift offset_edge offset_edge_n128 ppm1000 pdl45)
-.PHONY: $(addprefix case-,slip shift_64qam shift_qpsk offset_pos offset_neg offset_pos_n128 offset_neg_n128)
+.PHONY: $(addprefix case-,slip shift_16qam shift_64qam shift_qpsk offset_pos offset_neg offset_pos_n128 offset_neg_n128)
 .PHONY: $(addprefix case-,ppm1000 pdl45_3db pdl45_6db min_16qam min_qpsk) test-min_chain
 
 # Quarter turns of the carrier one symbol after a pilot and at symbol 8,170,
@@ -274,11 +274,19 @@ case-slip:
 	  $(CASE_16QAM_MODEL),)
 
 # A symbol gained in superframe 9 and one lost in superframe 16, in LOCKED
+# (superframes 11 and 17 for 16QAM, which locks later). The 16QAM case runs
+# the blind search, so that only the FRM's release rule stands between chance
+# pilot matches and the output.
 test-shift:
-	$(call run_cases,shift_64qam shift_qpsk)
+	$(call run_cases,shift_64qam shift_qpsk shift_16qam)
 
 case-shift_64qam case-shift_qpsk: case-%:
 	$(call case_test,$*,$(TOP_FULL),$(NFFT),+lock_by=$(call lock_before,9),,)
+
+case-shift_16qam: FLOAT_MODE :=
+case-shift_16qam:
+	$(call case_test,shift_16qam,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +pilots=0 +lock_by=$(call lock_before,11),\
+	  $(CASE_16QAM_MODEL),)
 
 # The edge of the coarse estimator's range, +4.8 GHz and -4.8 GHz, with the
 # dispersion that a span of 8 symbols at N=32 carries, set by hand
