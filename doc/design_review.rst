@@ -49,8 +49,10 @@ last column says so.
      - Serious
      - The FRM sends the CPR a frame timebase per polarization: offset, swap,
        conjugation and in-sync.
-     - The timebase is wired. The pilot-aided mode is not built, so its test
-       with swapped and conjugated outputs does not exist yet.
+     - The CPR unit test drives the timebase with offsets 8 symbols apart,
+       swap and each conjugation against the model. At the top level
+       ``pilot_aided`` runs QPSK with the CPR outputs swapped and one
+       conjugated, equal to the model.
    * - DR-4
      - A power drop late in an FE beat trips only the next beat, and its
        effect spreads back through the CDC, MEQ and CPR windows, leaving 50 to
@@ -76,9 +78,9 @@ last column says so.
      - ``frm_checks`` compares the FRM with ``CHECKS`` = 1 against the
        model clock by clock, with slips next to a pilot and at 8170, and
        finds no unerased symbol off the transmitted frame. ``CHECKS`` is 1 by
-       default. At the top level ``slip`` still finds a few unerased symbols,
-       because the phase search also slips and slips back between two pilots,
-       which no known-symbol check can see.
+       default. At the top level ``slip`` (blind search) still finds a few
+       unerased symbols, because the phase search also slips and slips back
+       between two pilots, which no known-symbol check can see.
    * - DR-6
      - After a one-symbol shift in LOCKED, pilot positions hold payload
        symbols that pass a quadrant test one time in four, and frame loss
@@ -182,8 +184,10 @@ last column says so.
      - Serious
      - Each pilot is checked with a phase estimated from other pilots only,
        and the multi-pilot release rule applies to this mode too.
-     - The pilot-aided mode is not built. The rule is in the CPR chapter and
-       the test is in the test plan.
+     - The pilot-aided mode is built as the CPR chapter gives it. At the top
+       level ``pilot_aided`` gains a symbol in LOCKED in pilot-aided QPSK,
+       equal to the model, and leaves no slipped or misaligned symbol
+       unerased.
    * - R-4
      - A dropout shorter than the LOS debounce adds its pilots' large errors
        to the superframe's noise variance, so the next superframe's LLRs are
