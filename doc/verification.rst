@@ -79,13 +79,20 @@ written says so.
        issue
    * - ``cdc_scan_n128``, ``model_scan``, ``cdc_os_floor``
      - unit, model (by name)
-     - The scan at N = 128 on the example's +48 symbols, the model's scan on
-       20 seeds with offsets up to ±4.8 GHz at P = 64 and P = 8, and the
-       floating-point overlap-save floor at the span limit.
+     - The scan at N = 128 on the example's +48 symbols, with the walk back
+       to CD_SCAN that loads the alias and reuses a span past EQ_CMA, the
+       model's scan on 20 seeds with offsets up to ±4.8 GHz at P = 64 and
+       P = 8, and the floating-point overlap-save floor at the span limit.
      - ``model_scan`` fails at P = 8, listed as a known issue
+   * - ``model_acq_scan``
+     - model (long, by name)
+     - The whole model with the blind scan on the example channel, 20 seeds
+       at P = 8 and N = 128: LOCKED within 2^19 symbols on every seed.
+     - see README
    * - ``ted``
      - unit
-     - Timing lock with an offset and +500 ppm, and at DGD = T/2 (R-1).
+     - Timing lock with an offset and +500 ppm, and at DGD = T/2 (R-1),
+       through the gear shift and gearbox overflows.
      - see README
    * - ``farrow``
      - unit
