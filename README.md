@@ -116,8 +116,8 @@ of the requirements have not been met (see known issues).
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 58,752 symbols, no unerased LLR wrong at full magnitude, but a payload bit error rate of 4.43e-2 on 226,605 unerased symbols (floating-point model 3.71e-2), above 2e-2 (fails) |
 | `make test` | 41 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `slip`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
-| `make mutants` | 27 rows of the ten units whose own tests pass: 23 killed by their tests and 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI). None is waived. The CDC's rows wait for `cdc_os`. Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
-| `.ci/run` | 14 minutes 35 seconds and 17 minutes 36 seconds in two runs on clean clones on 8 cores (the second on the final tree), with lint, elab, test, formal and the mutants side by side |
+| `make mutants` | 27 rows of the ten units whose own tests pass: 23 killed by their tests and 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI). None is waived. The CDC's rows wait for `cdc_os`. No row covers the CPR's pilot-aided path or the TED's gear shift. Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
+| `.ci/run` | 20 minutes 34 seconds on a clean clone on 8 cores (and 30 minutes 2 seconds in an earlier run beside other jobs), with lint, elab, test, formal and the mutants side by side |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -164,4 +164,4 @@ Each failing test below stays in the suite and is listed in
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits with several read ports) is a register array, not behind the RAM wrapper; the K_PA delay and the other two stores are. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The mode tag reaches no port or register, so the top-level tests cannot see which beats were pilot-aided, and a change of PILOTS or PA_LEN without `acq_restart` is not tested (the chapter leaves it undefined). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. `make test TEST=cpr SPC=64` reports a failure by the test's own rule (its directed case cannot read every lane above P=16), although every compared case is equal there. |
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
 | Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. The pilot-aided path of the CPR was timed in three slices (all pass); the path as a whole was stopped after 35 minutes in ABC, so its rotators have no figure. No layout (`make pnr`), gate-level run from X or coverage has been run. |
-| CI time | `.ci/run` took 14 minutes 35 seconds and 17 minutes 36 seconds in two clean-clone runs on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes, and the top-level tests added in this release take about 4 minutes of CPU. |
+| CI time | `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes; the CPR test now builds its testbench twice with the pilot-aided path (about 210 s), and the top-level tests added in this release (`pilot_aided`, the 16QAM case of `shift`, the snapshot read-back) add about 3 minutes of CPU. |
