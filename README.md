@@ -110,7 +110,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search: every stream equal to the model over 18,077 clocks, both slips counted, no slipped symbol unerased, LLR bit error rate 9.77e-3 on the 46 % of symbols left unerased, but 11 wrong LLRs at full magnitude against the floating-point model's 6 (fails) |
 | `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,133 and 10,949 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0) |
 | `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED with every stream equal to the model over 13,649 clocks each; LLR bit error rate 9.94e-3 and 3.71e-3, no wrong LLR at full magnitude |
-| `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0, measured on the design before the last FRM change (fails) |
+| `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 9.97e-3 on the unerased symbols, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
