@@ -180,6 +180,9 @@ Address  Name               Access  Content
 0x040    RDE_DWELL          RW      Dwell of EQ_RDE (shadowed)
 0x044    DD_DWELL           RW      Lock qualification dwell (shadowed)
 0x048    EQ_CTRL            RW      Equalizer tap management (shadowed)
+0x04C    DQ_THR             RW      Decision-quality thresholds (shadowed)
+0x050    DQ_WIN             RW      Decision-quality collapse window (shadowed)
+0x054    CPR_CTRL           RW      Phase search winner-jump flag (shadowed)
 0x084    TIMEOUT_SIGNAL     RW      Timeout of SIGNAL (shadowed)
 0x088    TIMEOUT_CD_SCAN    RW      Timeout of CD_SCAN (shadowed)
 0x08C    TIMEOUT_TIMING     RW      Timeout of TIMING (shadowed)
@@ -195,6 +198,7 @@ Address  Name               Access  Content
 0x110    SLIP_CNT           RC      Cycle slips
 0x114    RETRY_CNT          RC      Acquisition retries
 0x118    RESEED_CNT         RC      Re-seeds of the equalizer's Y row
+0x11C    DQ_CNT             RC      Decision-quality fall-backs
 0x120    CLIP_CNT_XI        RC      Clipped samples of XI
 0x124    CLIP_CNT_XQ        RC      Clipped samples of XQ
 0x128    CLIP_CNT_YI        RC      Clipped samples of YI
@@ -240,15 +244,18 @@ Bits     Field           Reset  Meaning
 [6]      TAP_LIMIT       0      The equalizer taps need a shift beyond the
                                 window offset range (level)
 [11:8]   STATE           0      Sequencer state code
-[14:12]  CAUSE           0      Cause of the last fall-back
+[15:12]  CAUSE           0      Cause of the last fall-back
 [16]     ERR_GB_OVF      0      Sticky: gearbox overflow seen
 [17]     ERR_CD_FAIL     0      Sticky: dispersion scan failed
 [18]     ERR_TIMEOUT     0      Sticky: a state timed out
 [19]     ERR_TIM_LOSS    0      Sticky: timing loss seen
 [20]     ERR_FRM_LOSS    0      Sticky: frame loss seen
+[24]     PA_X            0      The last valid beat of CPR output X was
+                                pilot-aided
+[25]     PA_Y            0      The same for CPR output Y
 =======  ==============  =====  ===============================================
 
-Bits [6:1] show the unit status inputs one clock late. The sticky errors are
+Bits [6:1], [24] and [25] show the unit status inputs one clock late. The sticky errors are
 set by the same conditions as the interrupt events of the same name and are
 cleared only by ACQ_START and by reset. A sticky error set in the same clock
 as an ACQ_START stays set.
@@ -264,7 +271,7 @@ Code  State       Cause
 5     FO_COARSE   FRAME
 6     EQ_RDE      CD_FAIL
 7     FRAME       STOP
-8     EQ_DD
+8     EQ_DD       QUALITY
 9     LOCKED
 ====  ==========  ==========
 
@@ -312,17 +319,19 @@ Bit    Event           Set by
 8      TIM_LOSS        Every clock with a timing loss
 9      DEGEN           The framer's degenerate-polarization flag rising
 10     TAP_LIMIT       The MUP's tap-limit flag rising
+11     QUALITY         A decision-quality fall-back of the sequencer
 =====  ==============  ======================================================
 
 A unit status input that is high at rising edge E sets its bit at edge E+1, so
 ``irq`` follows one clock later (at E+1 the bit is set, and ``irq`` is high in
-the clock after E+1). The sequencer's own events (bits 1, 2 and 5) set their
+the clock after E+1). The sequencer's own events (bits 1, 2, 5 and 11) set their
 bits at the edge at which the state changes.
 
 Shadowed configuration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every register from MODE to TIMEOUT_EQ_DD, EQ_CTRL included, has a shadow
+Every register from MODE to TIMEOUT_EQ_DD, EQ_CTRL, DQ_THR, DQ_WIN and
+CPR_CTRL included, has a shadow
 copy and an active copy. A write lands in the shadow, and a read returns the shadow. The units
 see only the active copy. COMMIT copies every shadow except MODE and CD_CTRL
 into the active set at its action edge, and ACQ_START copies all of them, so
@@ -354,6 +363,18 @@ RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
 DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
 EQ_CTRL             [0]      0               RECENTRE_EN: the MUP may shift the taps
 EQ_CTRL             [1]      0               RESEED_EN: the MUP may re-seed the Y row
+DQ_THR              [15:0]   1229            DQ_ENTER: highest decision-quality
+                                             measure that lets FRAME and EQ_DD
+                                             advance, 4,096 per D^2 (0.30 D^2)
+DQ_THR              [31:16]  1843            DQ_COLLAPSE: measure above which
+                                             EQ_DD and LOCKED count towards a
+                                             fall-back (0.45 D^2)
+DQ_WIN              [19:0]   256 x 64/P      Clocks above DQ_COLLAPSE before a
+                                             decision-quality fall-back
+CPR_CTRL            [0]      0               WJ_EN: the phase search flags winner
+                                             jumps
+CPR_CTRL            [12:8]   6               WJ_THR: winner jump that raises the
+                                             flag, in test phases
 TIMEOUT_SIGNAL      [19:0]   256 x 64/P      Timeout, clocks
 TIMEOUT_CD_SCAN     [19:0]   6000 x 64/P     Timeout, clocks
 TIMEOUT_TIMING      [19:0]   1024 x 64/P     Timeout, clocks
@@ -410,7 +431,7 @@ that the CDC built its active bank from, after it clamps the span to ±1,023
 The counters are 32 bits wide and are cleared by their own read (RC). A read
 returns the count and restarts it from zero, and an event counted in the
 clock of the read's action edge is kept in the new count, so no event is lost
-or counted twice. SLIP_CNT, RETRY_CNT and RESEED_CNT saturate at
+or counted twice. SLIP_CNT, RETRY_CNT, RESEED_CNT and DQ_CNT saturate at
 2^32 - 1. The clip
 counters are kept by the FE, and the FE chapter says what they do at their
 limit. Writing a counter gets PSLVERR.
@@ -423,6 +444,8 @@ SLIP_CNT     Confirmed cycle slips of both output polarizations (a clock in
 RETRY_CNT    State timeouts of the sequencer
 RESEED_CNT   Re-seeds of the equalizer's Y row (every clock with the MUP's
              re-seed flag)
+DQ_CNT       Decision-quality fall-backs of the sequencer (EQ_DD or LOCKED to
+             EQ_RDE with cause QUALITY)
 CLIP_CNT_x   Clipped ADC samples of tributary x, counted by the FE
 ===========  ==================================================================
 

@@ -42,6 +42,7 @@ class Cpr {
   struct Out {
     SymbolBeat<V> beat;
     int mode = 0;  // 1 for a pilot-aided main beat
+    int pa_mode = 0;  // bit p: mode tag of the last valid beat on output p
     bool res_valid = false;
     int res_phase = 0;
     DecisionBeat<V> dec;
@@ -95,9 +96,11 @@ class Cpr {
   }
 
   // MODE.PILOTS and PA_LEN of the clock of the next step(); PILOTS changes only with acq_restart
-  void configure(bool pilots, int pa_len) {
+  void configure(bool pilots, int pa_len, bool wj_en = false, int wj_thr = 6) {
     pilots_ = pilots;
     pa_len_ = pa_len & 15;
+    wj_en_ = wj_en;
+    wj_thr_ = wj_thr & 31;
   }
 
   // s_tb_* of the clock of the last step(), taken by the beat presented in that clock
@@ -479,6 +482,8 @@ class Cpr {
   int look_pa_, pa_latency_, sync_beats_, keep_;
   bool pilots_ = false;
   int pa_len_ = 8;
+  bool wj_en_ = false;  // winner-jump flag, not built yet
+  int wj_thr_ = 6;
   bool fresh_ = false;  // a beat was taken in the last step() and waits for its timebase
   int64_t sync_run_ = 0;
   std::vector<std::array<int, 2>> train_[2], pilot_[2];

@@ -11,7 +11,7 @@
 namespace dvk {
 
 enum State { ST_IDLE, ST_SIGNAL, ST_CD_SCAN, ST_TIMING, ST_EQ_CMA, ST_FO_COARSE, ST_EQ_RDE, ST_FRAME, ST_EQ_DD, ST_LOCKED };
-enum Cause { CAUSE_NONE, CAUSE_TIMEOUT, CAUSE_LOS, CAUSE_TIMING, CAUSE_OVERFLOW, CAUSE_FRAME, CAUSE_CD_FAIL, CAUSE_STOP };
+enum Cause { CAUSE_NONE, CAUSE_TIMEOUT, CAUSE_LOS, CAUSE_TIMING, CAUSE_OVERFLOW, CAUSE_FRAME, CAUSE_CD_FAIL, CAUSE_STOP, CAUSE_QUALITY };
 
 // interrupt bits
 enum Event { EV_LOS, EV_LOCK_GAINED, EV_LOCK_LOST, EV_GB_OVF, EV_CD_FAIL, EV_TIMEOUT, EV_FRM_LOSS, EV_SLIP, EV_TIM_LOSS, EV_DEGEN, EV_TAP_LIMIT };
@@ -56,6 +56,9 @@ struct CtlIn {
   uint32_t clip_cnt[4] = {0, 0, 0, 0};
   bool frm_slip_y = false;  // second bit of frm_slip, output polarization Y
   bool tap_limit = false, reseed_event = false;
+  bool dq_valid = false;
+  int dq_level = 0;
+  int pa_mode = 0;  // bit p: CPR output p pilot-aided
   const std::vector<Cplx<int64_t>>* taps = nullptr;  // tap bus, filter * 15 + tap, null reads as zero
   bool tap_beat[3] = {false, false, false};  // a valid beat at the FE, MEQ and CPR snapshot taps
   // entries of that beat, index pol * n + lane with n = 2P at the FE and P at the symbol taps; null reads as zero
@@ -73,6 +76,8 @@ struct CtlOut {
   uint32_t mode = 0, cd_ctrl = 0, cd_span = 0, skew = 0, los_level = 64, tone_thr = 512, foe_len = 7, pa_len = 8;
   uint32_t cd_range = 0;
   bool recentre_en = false, reseed_en = false;
+  bool wj_en = false;
+  int wj_thr = 6;
 };
 
 class Ctl {

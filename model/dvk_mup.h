@@ -43,6 +43,8 @@ class Mup {
     int dropped = 0;
     bool tap_limit = false;
     bool reseed_event = false;
+    bool dq_valid = false;
+    int dq_level = 0;  // 4096 per D^2
   };
 
   // measures of one tap set, as the MUP chapter defines them

@@ -77,6 +77,9 @@ struct TopOut {
   bool fe_settled = false;
   bool tim_lock = false;
   bool eq_conv = false;
+  bool dq_valid = false;
+  int dq_level = 0;
+  int pa_mode = 0;
   bool fo_done = false;
   int fo_est = 0;
   bool frm_sync = false;
@@ -192,6 +195,8 @@ class Top {
         held_taps_[k] = {std::llround(A::real(taps.taps.tap[k].re)), std::llround(A::real(taps.taps.tap[k].im))};
     }
     out.eq_conv = taps.eq_conv;
+    out.dq_valid = taps.dq_valid;
+    out.dq_level = taps.dq_level;
     auto meq = meq_.step(rsm.beat, taps.taps);
     out.meq = meq;
 
@@ -199,10 +204,11 @@ class Top {
     out.foe = foe.beat;
     out.fo_est = foe.fo_est;
     out.fo_done = foe.fo_done;
-    cpr_.configure((cfg.mode >> 4) & 1, int(cfg.pa_len & 15));
+    cpr_.configure((cfg.mode >> 4) & 1, int(cfg.pa_len & 15), cfg.wj_en, cfg.wj_thr);
     auto cpr = cpr_.step(foe.beat, foe.phasor, mod);
     out.cpr = cpr.beat;
     out.dec = cpr.dec;
+    out.pa_mode = cpr.pa_mode;
     mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en);
 
     auto frm = frm_.step(cpr.beat, cpr.mode, state);
@@ -243,6 +249,9 @@ class Top {
     status.eq_conv = taps.eq_conv;
     status.tap_limit = taps.tap_limit;
     status.reseed_event = taps.reseed_event;
+    status.dq_valid = taps.dq_valid;
+    status.dq_level = taps.dq_level;
+    status.pa_mode = cpr.pa_mode;
     status.fo_done = foe.fo_done;
     status.frm_sync = frm.frm_sync;
     status.frm_loss = frm.frm_loss;

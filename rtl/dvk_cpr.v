@@ -15,6 +15,8 @@ module dvk_cpr #(
     cfg_mod,
     cfg_pilots,
     cfg_pa_len,
+    cfg_wj_en,
+    cfg_wj_thr,
     s_sym_valid,
     s_sym_data,
     s_sym_beat,
@@ -38,7 +40,8 @@ module dvk_cpr #(
     m_dec_data,
     m_dec_phasor,
     m_res_valid,
-    m_res_phase
+    m_res_phase,
+    pa_mode
 );
 
   `include "dvk_defs.vh"
@@ -55,6 +58,11 @@ module dvk_cpr #(
   input wire [2-1:0] cfg_mod;
   input wire cfg_pilots;
   input wire [4-1:0] cfg_pa_len;
+  // winner-jump flag, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire cfg_wj_en;
+  input wire [5-1:0] cfg_wj_thr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_sym_valid;
   input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_sym_data;
   input wire [DVK_BEAT_W-1:0] s_sym_beat;
@@ -79,6 +87,7 @@ module dvk_cpr #(
   output wire [2 * GRAD_LANES * 2 * DVK_PHS_W-1:0] m_dec_phasor;
   output wire m_res_valid;
   output wire [DVK_RES_W-1:0] m_res_phase;
+  output wire [2-1:0] pa_mode;
 
   // search size and window geometry
   localparam integer TESTS = (QAM64_EN != 0) ? 32 : 16;
@@ -690,7 +699,7 @@ module dvk_cpr #(
   wire [2*SPC*SYM2_W-1:0] pa_data;
   wire [DVK_BEAT_W-1:0] pa_beat;
   wire pa_suspect;
-  wire pa_mode;
+  wire pa_main_mode;
   wire [2*2-1:0] pa_turn;
 
   dvk_cpr_pa #(
@@ -720,7 +729,7 @@ module dvk_cpr #(
       .m_data       (pa_data),
       .m_beat       (pa_beat),
       .m_suspect    (pa_suspect),
-      .m_mode       (pa_mode),
+      .m_mode       (pa_main_mode),
       .m_turn       (pa_turn)
   );
 
@@ -729,7 +738,10 @@ module dvk_cpr #(
   assign m_sym_data = pilots_reg ? pa_data : blind_data;
   assign m_sym_beat = pilots_reg ? pa_beat : out_side[DVK_BEAT_W-1:0];
   assign m_sym_suspect = pilots_reg ? pa_suspect : out_side[DVK_BEAT_W];
-  assign m_sym_mode = pilots_reg ? pa_mode : DVK_CPR_BLIND;
+  assign m_sym_mode = pilots_reg ? pa_main_mode : DVK_CPR_BLIND;
+
+  // mode tag per output
+  assign pa_mode = 2'b00;
   assign m_sym_turn = pilots_reg ? pa_turn : blind_turn;
   assign m_res_valid = out_valid;
   assign m_res_phase = res_out;

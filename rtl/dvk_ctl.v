@@ -32,6 +32,8 @@ module dvk_ctl #(
     cfg_pa_len,
     cfg_recentre_en,
     cfg_reseed_en,
+    cfg_wj_en,
+    cfg_wj_thr,
     force_erase,
     los,
     fe_settled,
@@ -45,6 +47,9 @@ module dvk_ctl #(
     eq_conv,
     tap_limit,
     reseed_event,
+    dq_valid,
+    dq_level,
+    pa_mode,
     fo_est,
     fo_done,
     frm_sync,
@@ -91,6 +96,8 @@ module dvk_ctl #(
   output wire [4-1:0] cfg_pa_len;
   output wire cfg_recentre_en;
   output wire cfg_reseed_en;
+  output wire cfg_wj_en;
+  output wire [5-1:0] cfg_wj_thr;
   output wire force_erase;
   input wire los;
   input wire fe_settled;
@@ -104,6 +111,12 @@ module dvk_ctl #(
   input wire eq_conv;
   input wire tap_limit;
   input wire reseed_event;
+  // decision-quality rules and PA status, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire dq_valid;
+  input wire [DVK_DQ_W-1:0] dq_level;
+  input wire [2-1:0] pa_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DVK_FO_W-1:0] fo_est;
   input wire fo_done;
   input wire frm_sync;
@@ -434,5 +447,7 @@ module dvk_ctl #(
 
   assign cfg_mod = act_mod;
   assign cfg_cd_mode = act_cd_mode;
+  assign cfg_wj_en = 1'b0;
+  assign cfg_wj_thr = 5'd6;
 
 endmodule

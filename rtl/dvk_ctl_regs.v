@@ -43,7 +43,7 @@ module dvk_ctl_regs #(
     output wire [  TIME_W-1:0] act_dd_dwell,
     output wire [         3:0] clip_clear,
     input  wire [         3:0] seq_state,
-    input  wire [         2:0] seq_cause,
+    input  wire [         3:0] seq_cause,
     input  wire                timeout_fire,
     input  wire                lock_enter,
     input  wire                lock_leave,
@@ -504,7 +504,6 @@ module dvk_ctl_regs #(
   wire [DATA_W-1:0] status_word = {
     11'd0,
     error_reg,
-    1'b0,
     seq_cause,
     seq_state,
     1'b0,

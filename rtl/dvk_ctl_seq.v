@@ -28,7 +28,7 @@ module dvk_ctl_seq #(
     input  wire                frm_sync,
     input  wire                frm_loss,
     output wire [         3:0] state,
-    output wire [         2:0] cause,
+    output wire [         3:0] cause,
     output wire                force_erase,
     output reg                 timeout_fire,
     output wire                lock_enter,

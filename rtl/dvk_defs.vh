@@ -56,6 +56,9 @@ localparam integer DVK_APB_AW = 12;
 localparam integer DVK_CNT_W = 32;
 localparam integer DVK_POW_W = 16;
 
+// decision-quality measure of the MUP, 4096 per D^2
+localparam integer DVK_DQ_W = 16;
+
 // modulation
 localparam [1:0] DVK_MOD_QPSK = 2'd0;
 localparam [1:0] DVK_MOD_16QAM = 2'd1;
@@ -88,15 +91,16 @@ localparam [3:0] DVK_ST_EQ_DD = 4'd8;
 localparam [3:0] DVK_ST_LOCKED = 4'd9;
 
 // fall-back causes
-localparam integer DVK_CAUSE_W = 3;
-localparam [2:0] DVK_CAUSE_NONE = 3'd0;
-localparam [2:0] DVK_CAUSE_TIMEOUT = 3'd1;
-localparam [2:0] DVK_CAUSE_LOS = 3'd2;
-localparam [2:0] DVK_CAUSE_TIMING = 3'd3;
-localparam [2:0] DVK_CAUSE_OVERFLOW = 3'd4;
-localparam [2:0] DVK_CAUSE_FRAME = 3'd5;
-localparam [2:0] DVK_CAUSE_CD_FAIL = 3'd6;
-localparam [2:0] DVK_CAUSE_STOP = 3'd7;
+localparam integer DVK_CAUSE_W = 4;
+localparam [3:0] DVK_CAUSE_NONE = 4'd0;
+localparam [3:0] DVK_CAUSE_TIMEOUT = 4'd1;
+localparam [3:0] DVK_CAUSE_LOS = 4'd2;
+localparam [3:0] DVK_CAUSE_TIMING = 4'd3;
+localparam [3:0] DVK_CAUSE_OVERFLOW = 4'd4;
+localparam [3:0] DVK_CAUSE_FRAME = 4'd5;
+localparam [3:0] DVK_CAUSE_CD_FAIL = 4'd6;
+localparam [3:0] DVK_CAUSE_STOP = 4'd7;
+localparam [3:0] DVK_CAUSE_QUALITY = 4'd8;
 
 // equalizer update algorithm
 localparam [1:0] DVK_EQ_HOLD = 2'd0;

@@ -31,7 +31,9 @@ module dvk_mup #(
     cfg_recentre_en,
     cfg_reseed_en,
     tap_limit,
-    reseed_event
+    reseed_event,
+    dq_valid,
+    dq_level
 );
 
   `include "dvk_defs.vh"
@@ -68,6 +70,8 @@ module dvk_mup #(
   input wire cfg_reseed_en;
   output wire tap_limit;
   output wire reseed_event;
+  output wire dq_valid;
+  output wire [DVK_DQ_W-1:0] dq_level;
 
   localparam integer S = GRAD_LANES;
   localparam integer LOG_S = $clog2(S);
@@ -675,5 +679,9 @@ module dvk_mup #(
   assign m_tap_data = tap_bus;
   assign m_tap_offset = offset_out_reg;
   assign eq_conv = (conv_cnt_reg == CONV_COUNT);
+
+  // decision quality
+  assign dq_valid = 1'b0;
+  assign dq_level = {DVK_DQ_W{1'b0}};
 
 endmodule

@@ -149,6 +149,8 @@ module dvk_top #(
   wire mup_reseed_event;
   wire cfg_recentre_en;
   wire cfg_reseed_en;
+  wire mup_dq_valid;
+  wire [DVK_DQ_W-1:0] mup_dq_level;
 
   // foe -> cpr symbols
   wire foe_sym_valid;
@@ -170,6 +172,9 @@ module dvk_top #(
   wire [DPH_BUS_W-1:0] cpr_dec_phasor;
   wire cpr_res_valid;
   wire [DVK_RES_W-1:0] cpr_res_phase;
+  wire [1:0] cpr_pa_mode;
+  wire cfg_wj_en;
+  wire [4:0] cfg_wj_thr;
 
   // frm -> dmp frame, frm -> cpr timebase, frm -> foe correction
   wire frm_frm_valid;
@@ -336,7 +341,9 @@ module dvk_top #(
       .cfg_recentre_en(cfg_recentre_en),
       .cfg_reseed_en  (cfg_reseed_en),
       .tap_limit      (mup_tap_limit),
-      .reseed_event   (mup_reseed_event)
+      .reseed_event   (mup_reseed_event),
+      .dq_valid       (mup_dq_valid),
+      .dq_level       (mup_dq_level)
   );
 
   dvk_foe #(
@@ -375,6 +382,8 @@ module dvk_top #(
       .cfg_mod      (cfg_mod),
       .cfg_pilots   (cfg_pilots),
       .cfg_pa_len   (cfg_pa_len),
+      .cfg_wj_en    (cfg_wj_en),
+      .cfg_wj_thr   (cfg_wj_thr),
       .s_sym_valid  (foe_sym_valid),
       .s_sym_data   (foe_sym_data),
       .s_sym_beat   (foe_sym_beat),
@@ -398,7 +407,8 @@ module dvk_top #(
       .m_dec_data   (cpr_dec_data),
       .m_dec_phasor (cpr_dec_phasor),
       .m_res_valid  (cpr_res_valid),
-      .m_res_phase  (cpr_res_phase)
+      .m_res_phase  (cpr_res_phase),
+      .pa_mode      (cpr_pa_mode)
   );
 
   dvk_frm #(
@@ -492,6 +502,8 @@ module dvk_top #(
       .cfg_pa_len     (cfg_pa_len),
       .cfg_recentre_en(cfg_recentre_en),
       .cfg_reseed_en  (cfg_reseed_en),
+      .cfg_wj_en      (cfg_wj_en),
+      .cfg_wj_thr     (cfg_wj_thr),
       .force_erase    (force_erase),
       .los            (los),
       .fe_settled     (fe_settled),
@@ -505,6 +517,9 @@ module dvk_top #(
       .eq_conv        (eq_conv),
       .tap_limit      (mup_tap_limit),
       .reseed_event   (mup_reseed_event),
+      .dq_valid       (mup_dq_valid),
+      .dq_level       (mup_dq_level),
+      .pa_mode        (cpr_pa_mode),
       .fo_est         (fo_est),
       .fo_done        (fo_done),
       .frm_sync       (frm_sync),

@@ -29,6 +29,9 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_RDE_DWELL 0x040u
 #define DVK_DD_DWELL 0x044u
 #define DVK_EQ_CTRL 0x048u
+#define DVK_DQ_THR 0x04Cu
+#define DVK_DQ_WIN 0x050u
+#define DVK_CPR_CTRL 0x054u
 #define DVK_TIMEOUT(state) (0x080u + 4u * (uint32_t)(state))
 #define DVK_TIMEOUT_SIGNAL 0x084u
 #define DVK_TIMEOUT_CD_SCAN 0x088u
@@ -45,6 +48,7 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_SLIP_CNT 0x110u
 #define DVK_RETRY_CNT 0x114u
 #define DVK_RESEED_CNT 0x118u
+#define DVK_DQ_CNT 0x11Cu
 #define DVK_CLIP_CNT(trib) (0x120u + 4u * (uint32_t)(trib))
 #define DVK_CLIP_CNT_XI 0x120u
 #define DVK_CLIP_CNT_XQ 0x124u
@@ -73,12 +77,14 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_STATUS_FRM_SYNC (1u << 5)
 #define DVK_STATUS_TAP_LIMIT (1u << 6)
 #define DVK_STATUS_STATE(v) (((v) >> 8) & 0xFu)
-#define DVK_STATUS_CAUSE(v) (((v) >> 12) & 0x7u)
+#define DVK_STATUS_CAUSE(v) (((v) >> 12) & 0xFu)
 #define DVK_STATUS_ERR_GB_OVF (1u << 16)
 #define DVK_STATUS_ERR_CD_FAIL (1u << 17)
 #define DVK_STATUS_ERR_TIMEOUT (1u << 18)
 #define DVK_STATUS_ERR_TIM_LOSS (1u << 19)
 #define DVK_STATUS_ERR_FRM_LOSS (1u << 20)
+#define DVK_STATUS_PA_X (1u << 24)
+#define DVK_STATUS_PA_Y (1u << 25)
 
 /* sequencer states (STATUS.STATE) */
 #define DVK_ST_IDLE 0u
@@ -101,6 +107,7 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_CAUSE_FRAME 5u
 #define DVK_CAUSE_CD_FAIL 6u
 #define DVK_CAUSE_STOP 7u
+#define DVK_CAUSE_QUALITY 8u
 
 /* ACQ_CTRL */
 #define DVK_ACQ_START (1u << 0)
@@ -120,7 +127,8 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_INT_TIM_LOSS (1u << 8)
 #define DVK_INT_DEGEN (1u << 9)
 #define DVK_INT_TAP_LIMIT (1u << 10)
-#define DVK_INT_ALL 0x7FFu
+#define DVK_INT_QUALITY (1u << 11)
+#define DVK_INT_ALL 0xFFFu
 
 /* MODE */
 #define DVK_MOD_QPSK 0x0u
@@ -140,6 +148,16 @@ uint32_t dvk_rd(uint32_t addr);
 /* EQ_CTRL */
 #define DVK_EQ_RECENTRE_EN (1u << 0)
 #define DVK_EQ_RESEED_EN (1u << 1)
+
+/* DQ_THR and DQ_WIN: decision-quality measure, 4096 per D^2 */
+#define DVK_DQ_ONE 4096u
+#define DVK_DQ_THR_FIELD(enter, collapse) (((uint32_t)(enter) & 0xFFFFu) | (((uint32_t)(collapse) & 0xFFFFu) << 16))
+#define DVK_DQ_ENTER(v) ((v) & 0xFFFFu)
+#define DVK_DQ_COLLAPSE(v) (((v) >> 16) & 0xFFFFu)
+
+/* CPR_CTRL */
+#define DVK_CPR_WJ_EN (1u << 0)
+#define DVK_CPR_WJ_THR(phases) (((uint32_t)(phases) & 0x1Fu) << 8)
 
 /* CD_SPAN and CD_EST: signed, 1/8 symbol, 12 bits, CD_EST clamped to +-1023 */
 #define DVK_CD_EST_MAX 1023

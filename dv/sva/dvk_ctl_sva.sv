@@ -11,7 +11,7 @@ module dvk_ctl_sva (
     input logic         pready,
     input logic         pslverr,
     input logic [  3:0] state,
-    input logic [  2:0] cause,
+    input logic [  3:0] cause,
     input logic         force_erase,
     input logic         acq_restart,
     input logic         acq_start,
@@ -111,22 +111,22 @@ module dvk_ctl_sva (
 
   a_start :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) acq_start |=>
-      state == SIGNAL && acq_restart && cause == 3'd0);
+      state == SIGNAL && acq_restart && cause == 4'd0);
 
   a_stop :
-  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) acq_stop |=> state == IDLE && cause == 3'd7);
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) acq_stop |=> state == IDLE && cause == 4'd7);
 
   a_restart_only_on_start :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !acq_start |=> !acq_restart);
 
   a_los_to_signal :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
-      !override && los && state >= CD_SCAN && state <= LOCKED |=> state == SIGNAL && cause == 3'd2);
+      !override && los && state >= CD_SCAN && state <= LOCKED |=> state == SIGNAL && cause == 4'd2);
 
   a_overflow_to_timing :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       !override && !los && gb_overflow && state >= EQ_CMA && state <= LOCKED |=>
-      state == TIMING && cause == 3'd4);
+      state == TIMING && cause == 4'd4);
 
   a_timing_loss_to_timing :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
@@ -135,7 +135,7 @@ module dvk_ctl_sva (
   a_frame_loss_to_frame :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       !override && !los && !gb_overflow && !tim_loss && frm_loss && state >= EQ_DD |=>
-      state == FRAME && cause == 3'd5);
+      state == FRAME && cause == 4'd5);
 
   a_timeout_acts :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)

@@ -33,13 +33,13 @@ module ctl_seq_formal (
   localparam logic [3:0] FRAME = 4'd7;
   localparam logic [3:0] EQ_DD = 4'd8;
   localparam logic [3:0] LOCKED = 4'd9;
-  localparam logic [2:0] CAUSE_LOS = 3'd2;
-  localparam logic [2:0] CAUSE_OVERFLOW = 3'd4;
-  localparam logic [2:0] CAUSE_TIMING = 3'd3;
-  localparam logic [2:0] CAUSE_FRAME = 3'd5;
+  localparam logic [3:0] CAUSE_LOS = 4'd2;
+  localparam logic [3:0] CAUSE_OVERFLOW = 4'd4;
+  localparam logic [3:0] CAUSE_TIMING = 4'd3;
+  localparam logic [3:0] CAUSE_FRAME = 4'd5;
 
   logic [3:0] state;
-  logic [2:0] cause;
+  logic [3:0] cause;
   logic force_erase;
   logic timeout_fire;
   logic lock_enter;
