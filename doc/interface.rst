@@ -288,8 +288,8 @@ Bit      Field      Action when written as 1
                     acquisition restart, clear the sticky errors and the
                     cause, and enter SIGNAL
 [1]      ACQ_STOP   Enter IDLE and set the cause to STOP
-[2]      COMMIT     Copy the shadow set, except MODE and CD_CTRL, into the
-                    active set
+[2]      COMMIT     Copy the shadow set, except MODE, CD_CTRL and PA_LEN, into
+                    the active set
 [3]      MON_LATCH  Latch the monitor set
 =======  =========  ===========================================================
 
@@ -333,9 +333,10 @@ Shadowed configuration
 Every register from MODE to TIMEOUT_EQ_DD, EQ_CTRL, DQ_THR, DQ_WIN and
 CPR_CTRL included, has a shadow
 copy and an active copy. A write lands in the shadow, and a read returns the shadow. The units
-see only the active copy. COMMIT copies every shadow except MODE and CD_CTRL
-into the active set at its action edge, and ACQ_START copies all of them, so
-MODE and CD_CTRL take effect only through ACQ_START. The units see the new
+see only the active copy. COMMIT copies every shadow except MODE, CD_CTRL and
+PA_LEN into the active set at its action edge, and ACQ_START copies all of
+them, so MODE (PILOTS included), CD_CTRL and PA_LEN take effect only through
+ACQ_START. The units see the new
 active set from the clock after the action edge. Reset sets both copies to
 the reset value.
 
@@ -516,18 +517,25 @@ outcome wherever an access meets the hardware in the same clock:
 Case                                                  Outcome
 ====================================================  ==================================
 INT_STATUS write of 1 at the action edge at which     The event wins, the bit stays set
-the same bit is set by an event
+the same bit is set by an event (QUALITY included)
 Counter read at the action edge at which the          The read returns the count before
-counter is incremented                                the increment, and the new count
-                                                      starts at one
+counter is incremented (DQ_CNT at a                   the increment, and the new count
+decision-quality fall-back included)                  starts at one
 A write to a shadowed register after COMMIT or        It lands in the shadow only and
 ACQ_START                                             waits for the next COMMIT or
                                                       ACQ_START
 ACQ_START or ACQ_STOP at the edge at which the        The write wins. The sequencer's
-sequencer would change state by itself                own transition, retry count and
-                                                      TIMEOUT event are dropped, but a
+sequencer would change state by itself                own transition, retry or DQ_CNT
+                                                      count and TIMEOUT or QUALITY
+                                                      event are dropped, but a
                                                       LOCK_LOST event from leaving
                                                       LOCKED is set
+Decision-quality fall-back at the edge of a LOS,      The loss wins with its own state
+gearbox overflow, timing loss or frame loss           and cause. DQ_CNT and QUALITY
+                                                      are left as they are
+Decision-quality fall-back at the edge at which       The fall-back wins: EQ_RDE with
+EQ_DD would advance to LOCKED or time out             cause QUALITY, no LOCKED, no
+                                                      retry and no TIMEOUT event
 STATUS read at the edge at which the state changes    STATE and LOCKED show the state
                                                       before the edge
 Monitor latch at the edge at which a new SNR, offset  The set gets the value from before

@@ -14,14 +14,15 @@ enum State { ST_IDLE, ST_SIGNAL, ST_CD_SCAN, ST_TIMING, ST_EQ_CMA, ST_FO_COARSE,
 enum Cause { CAUSE_NONE, CAUSE_TIMEOUT, CAUSE_LOS, CAUSE_TIMING, CAUSE_OVERFLOW, CAUSE_FRAME, CAUSE_CD_FAIL, CAUSE_STOP, CAUSE_QUALITY };
 
 // interrupt bits
-enum Event { EV_LOS, EV_LOCK_GAINED, EV_LOCK_LOST, EV_GB_OVF, EV_CD_FAIL, EV_TIMEOUT, EV_FRM_LOSS, EV_SLIP, EV_TIM_LOSS, EV_DEGEN, EV_TAP_LIMIT };
+enum Event { EV_LOS, EV_LOCK_GAINED, EV_LOCK_LOST, EV_GB_OVF, EV_CD_FAIL, EV_TIMEOUT, EV_FRM_LOSS, EV_SLIP, EV_TIM_LOSS, EV_DEGEN, EV_TAP_LIMIT, EV_QUALITY };
 
 // register addresses
 enum Address {
   REG_BUILD = 0x000, REG_STATUS = 0x004, REG_ACQ_CTRL = 0x008, REG_INT_STATUS = 0x00C, REG_INT_ENABLE = 0x010,
   REG_MODE = 0x020, REG_CD_CTRL = 0x024, REG_CD_SPAN = 0x028, REG_SKEW = 0x02C, REG_LOS_LEVEL = 0x030,
   REG_TONE_THR = 0x034, REG_FOE_LEN = 0x038, REG_PA_LEN = 0x03C, REG_RDE_DWELL = 0x040, REG_DD_DWELL = 0x044, REG_EQ_CTRL = 0x048,
-  REG_TIMEOUT = 0x080, REG_SNR_EST = 0x100, REG_FO_EST = 0x104, REG_CD_EST = 0x108, REG_DGD_EST = 0x10C, REG_SLIP_CNT = 0x110, REG_RESEED_CNT = 0x118,
+  REG_DQ_THR = 0x04C, REG_DQ_WIN = 0x050, REG_CPR_CTRL = 0x054,
+  REG_TIMEOUT = 0x080, REG_SNR_EST = 0x100, REG_FO_EST = 0x104, REG_CD_EST = 0x108, REG_DGD_EST = 0x10C, REG_SLIP_CNT = 0x110, REG_RESEED_CNT = 0x118, REG_DQ_CNT = 0x11C,
   REG_RETRY_CNT = 0x114, REG_CLIP_CNT = 0x120, REG_SNAP_CTRL = 0x200, REG_SNAP_ADDR = 0x204, REG_SNAP_DATA = 0x208
 };
 
@@ -141,6 +142,7 @@ class Ctl {
     bool start = false, stop = false, commit = false, latch = false;
     bool read_slip = false, read_retry = false;
     read_reseed_ = false;
+    read_dq_ = false;
     if (access_first) action(in, clear, start, stop, commit, latch, read_slip, read_retry);
 
     // unit events from sampled copies
@@ -157,7 +159,7 @@ class Ctl {
     // sequencer
     int next = state_;
     int cause = cause_;
-    bool timeout = false;
+    bool timeout = false, quality = false;
     bool moved = start || stop;
     if (start) {
       next = ST_SIGNAL;
@@ -166,9 +168,10 @@ class Ctl {
       next = ST_IDLE;
       cause = CAUSE_STOP;
     } else {
-      moved = sequence(next, cause, timeout);
+      moved = sequence(next, cause, timeout, quality);
     }
     if (timeout) events |= 1u << EV_TIMEOUT;
+    if (quality) events |= 1u << EV_QUALITY;
     if (next != state_ || start) {
       if (next == ST_LOCKED && state_ != ST_LOCKED) events |= 1u << EV_LOCK_GAINED;
       if (state_ == ST_LOCKED && next != ST_LOCKED) events |= 1u << EV_LOCK_LOST;
@@ -190,6 +193,19 @@ class Ctl {
     const uint32_t reseed_inc = s.reseed_event ? 1 : 0;
     reseed_cnt_ = read_reseed_ ? reseed_inc : sat_add(reseed_cnt_, reseed_inc);
     retry_cnt_ = read_retry ? retry_inc : sat_add(retry_cnt_, retry_inc);
+    const uint32_t dq_inc = quality ? 1 : 0;
+    dq_cnt_ = read_dq_ ? dq_inc : sat_add(dq_cnt_, dq_inc);
+
+    // Run of bad decisions in EQ_DD and LOCKED, and its registered compare
+    // with DQ_WIN, a window of 0 acting as 1. The sampled flags took the
+    // thresholds of the active set of the clock in which the MUP drove them.
+    const bool decision_directed = state_ == ST_EQ_DD || state_ == ST_LOCKED;
+    const uint32_t window = std::max<uint32_t>(active_[SHADOW_DQ_WIN], 1);
+    collapse_flag_ = decision_directed && run_ >= window;
+    run_ = decision_directed && s.dq_bad ? std::min<uint32_t>(run_ + 1, (1u << 20) - 1) : 0;
+    const uint32_t enter = active_[SHADOW_DQ_THR] & 0xFFFF, collapse = active_[SHADOW_DQ_THR] >> 16;
+    const bool dq_ok_in = in.dq_valid && uint32_t(in.dq_level) <= enter;
+    const bool dq_bad_in = in.dq_valid && uint32_t(in.dq_level) > collapse;
 
     // The timeout and dwell compares are registered, so they take the active
     // set and the count of this clock and act in the next.
@@ -206,7 +222,7 @@ class Ctl {
     }
     if (start || commit) {
       for (int r = 0; r < SHADOWS; ++r)
-        if (start || (r != 0 && r != 1)) active_[r] = shadow_[r];
+        if (start || (r != 0 && r != 1 && r != 7)) active_[r] = shadow_[r];
     }
     acq_restart_ = start;
     if (moved) depth_ = 0;
@@ -282,10 +298,24 @@ class Ctl {
     sampled_.mon_valid = in.mon_valid;
     sampled_.sig_pow = in.sig_pow;
     sampled_.noise_var = in.noise_var;
+    sampled_.dq_ok = dq_ok_in;
+    sampled_.dq_bad = dq_bad_in;
+    sampled_.pa_mode = in.pa_mode & 3;
     return out;
   }
 
   int state() const { return state_; }
+
+  // Sequencer flags of the coming edge, for the unit test's count of meeting
+  // cases: a pending decision-quality fall-back, a pending timeout, an advance
+  // of FRAME or EQ_DD held by the measure, and one that the measure lets pass.
+  int sequencer_flags() const {
+    const bool decision_directed = state_ == ST_EQ_DD || state_ == ST_LOCKED;
+    const bool ready = depth_ >= 4 && ((state_ == ST_FRAME && sampled_.frm_sync) || (state_ == ST_EQ_DD && dwell_flag_));
+    const bool acquiring = state_ >= ST_SIGNAL && state_ <= ST_EQ_DD;
+    return int(decision_directed && collapse_flag_) | int(acquiring && timeout_flag_) << 1 |
+           int(ready && !sampled_.dq_ok) << 2 | int(ready && sampled_.dq_ok) << 3;
+  }
 
   // The build without the snapshot buffer answers its window with PSLVERR.
   void set_snapshot_built(bool built) { snap_en_ = built; }
@@ -298,8 +328,12 @@ class Ctl {
   }
 
  private:
-  static constexpr int SHADOWS = 19;  // MODE .. DD_DWELL, TIMEOUT_SIGNAL .. TIMEOUT_EQ_DD, EQ_CTRL
+  // MODE .. DD_DWELL, TIMEOUT_SIGNAL .. TIMEOUT_EQ_DD, EQ_CTRL, DQ_THR, DQ_WIN, CPR_CTRL
+  static constexpr int SHADOWS = 22;
   static constexpr int SHADOW_EQ_CTRL = 18;
+  static constexpr int SHADOW_DQ_THR = 19;
+  static constexpr int SHADOW_DQ_WIN = 20;
+  static constexpr int SHADOW_CPR_CTRL = 21;
 
   struct Sampled {
     bool los = false, fe_settled = false, cd_done = false, cd_fail = false, tim_lock = false, tim_loss = false;
@@ -309,6 +343,8 @@ class Ctl {
     int32_t fo_est = 0, cd_est = 0;
     bool mon_valid = false;
     uint32_t sig_pow = 0, noise_var = 0;
+    bool dq_ok = false, dq_bad = false;  // dq_level against DQ_ENTER and DQ_COLLAPSE, with dq_valid
+    int pa_mode = 0;
   };
 
   struct SnrStage {
@@ -327,11 +363,17 @@ class Ctl {
     if (address >= REG_MODE && address <= REG_DD_DWELL) return int((address - REG_MODE) / 4);
     if (address >= REG_TIMEOUT + 4 && address <= REG_TIMEOUT + 4 * ST_EQ_DD) return 10 + int((address - REG_TIMEOUT) / 4) - 1;
     if (address == REG_EQ_CTRL) return SHADOW_EQ_CTRL;
+    if (address == REG_DQ_THR) return SHADOW_DQ_THR;
+    if (address == REG_DQ_WIN) return SHADOW_DQ_WIN;
+    if (address == REG_CPR_CTRL) return SHADOW_CPR_CTRL;
     return -1;
   }
 
   static uint32_t shadow_mask(int index) {
     if (index == SHADOW_EQ_CTRL) return 0x3;
+    if (index == SHADOW_DQ_THR) return 0xFFFFFFFF;
+    if (index == SHADOW_DQ_WIN) return 0xFFFFF;
+    if (index == SHADOW_CPR_CTRL) return 0x1F01;
     static const uint32_t masks[10] = {0x13, 0xFF03, 0xFFF, 0x1F1F1F1F, 0xFFFF, 0xFFFF, 0xF, 0xF, 0xFFFFF, 0xFFFFF};
     return index < 10 ? masks[index] : 0xFFFFF;
   }
@@ -343,7 +385,9 @@ class Ctl {
       case 5: return floor_log2(uint64_t(config_.nfft)) % 2 ? config_.nfft : config_.nfft / 2;
       case 6: return 7;
       case 7: return 8;
-      case 8: case 9: return 256 * scale;
+      case 8: case 9: case SHADOW_DQ_WIN: return 256 * scale;
+      case SHADOW_DQ_THR: return 1229 | 1843u << 16;
+      case SHADOW_CPR_CTRL: return 6 << 8;
       default: break;
     }
     static const uint32_t timeouts[8] = {256, 6000, 1024, 4096, 512, 1024, 768, 1024};
@@ -367,6 +411,9 @@ class Ctl {
     cause_ = CAUSE_NONE;
     depth_ = 0;
     timeout_flag_ = dwell_flag_ = false;
+    run_ = 0;
+    collapse_flag_ = false;
+    dq_cnt_ = 0;
     int_status_ = int_enable_ = 0;
     sticky_ = 0;
     slip_cnt_ = retry_cnt_ = reseed_cnt_ = 0;
@@ -396,6 +443,8 @@ class Ctl {
     out.cd_range = config_.cdc_en ? (active_[1] >> 8) & 0xFF : 0;
     out.recentre_en = active_[SHADOW_EQ_CTRL] & 1;
     out.reseed_en = (active_[SHADOW_EQ_CTRL] >> 1) & 1;
+    out.wj_en = active_[SHADOW_CPR_CTRL] & 1;
+    out.wj_thr = int((active_[SHADOW_CPR_CTRL] >> 8) & 31);
     out.cd_span = config_.cdc_en ? active_[2] : 0;
     uint32_t skew = active_[3];
     out.skew = (skew & 0x1F) | (((skew >> 8) & 0x1F) << 5) | (((skew >> 16) & 0x1F) << 10) | (((skew >> 24) & 0x1F) << 15);
@@ -410,7 +459,7 @@ class Ctl {
     return uint32_t(state_ == ST_LOCKED) | uint32_t(s.los) << 1 | uint32_t(s.fe_settled) << 2 |
            uint32_t(s.tim_lock) << 3 | uint32_t(s.eq_conv) << 4 | uint32_t(s.frm_sync) << 5 |
            uint32_t(s.tap_limit) << 6 |
-           uint32_t(state_) << 8 | uint32_t(cause_) << 12 | sticky_;
+           uint32_t(state_) << 8 | uint32_t(cause_) << 12 | sticky_ | uint32_t(s.pa_mode) << 24;
   }
 
   static bool skew_ok(uint32_t value) {
@@ -472,11 +521,11 @@ class Ctl {
         latch = latch || ((data >> 3) & 1);
         return;
       case REG_INT_STATUS:
-        if (write) clear = data & 0x7FF;
+        if (write) clear = data & 0xFFF;
         else read_data_ = int_status_;
         return;
       case REG_INT_ENABLE:
-        if (write) int_enable_ = data & 0x7FF;
+        if (write) int_enable_ = data & 0xFFF;
         else read_data_ = int_enable_;
         return;
       case REG_SNR_EST: case REG_FO_EST: case REG_CD_EST:
@@ -509,6 +558,11 @@ class Ctl {
         if (write) return fail();
         read_data_ = reseed_cnt_;
         read_reseed_ = true;
+        return;
+      case REG_DQ_CNT:
+        if (write) return fail();
+        read_data_ = dq_cnt_;
+        read_dq_ = true;
         return;
       case REG_SLIP_CNT:
         if (write) return fail();
@@ -601,7 +655,7 @@ class Ctl {
   }
 
   // true when a rule fires, so that d restarts even on re-entry
-  bool sequence(int& next, int& cause, bool& timeout) {
+  bool sequence(int& next, int& cause, bool& timeout, bool& quality) {
     const Sampled& s = sampled_;
     const int st = state_;
     const bool after_scan = st >= ST_CD_SCAN && st <= ST_LOCKED;
@@ -612,6 +666,12 @@ class Ctl {
     if (after_cma && s.gb_overflow) { next = ST_TIMING; cause = CAUSE_OVERFLOW; return true; }
     if (after_cma && s.tim_loss) { next = ST_TIMING; cause = CAUSE_TIMING; return true; }
     if ((st == ST_EQ_DD || st == ST_LOCKED) && s.frm_loss) { next = ST_FRAME; cause = CAUSE_FRAME; return true; }
+    if ((st == ST_EQ_DD || st == ST_LOCKED) && collapse_flag_) {
+      next = ST_EQ_RDE;
+      cause = CAUSE_QUALITY;
+      quality = true;
+      return true;
+    }
     if (st == ST_CD_SCAN && s.cd_fail && depth_ >= 4) { next = ST_SIGNAL; cause = CAUSE_CD_FAIL; return true; }
     if (depth_ >= 4) {
       switch (st) {
@@ -621,8 +681,8 @@ class Ctl {
         case ST_EQ_CMA: if (s.eq_conv) { next = ST_FO_COARSE; return true; } break;
         case ST_FO_COARSE: if (s.fo_done) { next = mod == MOD_QPSK ? ST_FRAME : ST_EQ_RDE; return true; } break;
         case ST_EQ_RDE: if (dwell_flag_) { next = ST_FRAME; return true; } break;
-        case ST_FRAME: if (s.frm_sync) { next = ST_EQ_DD; return true; } break;
-        case ST_EQ_DD: if (dwell_flag_) { next = ST_LOCKED; return true; } break;
+        case ST_FRAME: if (s.frm_sync && s.dq_ok) { next = ST_EQ_DD; return true; } break;
+        case ST_EQ_DD: if (dwell_flag_ && s.dq_ok) { next = ST_LOCKED; return true; } break;
         default: break;
       }
     }
@@ -637,8 +697,10 @@ class Ctl {
 
   Config config_;
   bool rst_copy_ = true;
-  uint32_t reseed_cnt_ = 0;
-  bool read_reseed_ = false;
+  uint32_t reseed_cnt_ = 0, dq_cnt_ = 0;
+  bool read_reseed_ = false, read_dq_ = false;
+  uint32_t run_ = 0;  // consecutive clocks of bad decisions in EQ_DD and LOCKED, up to the last one
+  bool collapse_flag_ = false;
   bool snap_en_ = true;
   uint32_t mon_dgd_ = 0, live_dgd_ = 0, dgd_result_ = 0;
   int64_t dgd_clock_ = 0, dgd_x_ = 0, dgd_yr_ = 0, dgd_yi_ = 0, dgd_e_ = 0;

@@ -111,12 +111,9 @@ module dvk_ctl #(
   input wire eq_conv;
   input wire tap_limit;
   input wire reseed_event;
-  // decision-quality rules and PA status, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire dq_valid;
   input wire [DVK_DQ_W-1:0] dq_level;
   input wire [2-1:0] pa_mode;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DVK_FO_W-1:0] fo_est;
   input wire fo_done;
   input wire frm_sync;
@@ -164,6 +161,14 @@ module dvk_ctl #(
   reg frm_degen_prev_reg;
   reg [1:0] frm_slip_reg;
   reg mon_valid_reg;
+  reg dq_ok_reg;
+  reg dq_bad_reg;
+  reg [1:0] pa_mode_reg;
+
+  // The decision-quality measure is compared with the active thresholds as it
+  // is sampled, so the sequencer sees two flags like any other status input.
+  wire [DVK_DQ_W-1:0] act_dq_enter;
+  wire [DVK_DQ_W-1:0] act_dq_collapse;
 
   always @(posedge clk) begin
     if (!rst_reg) begin
@@ -187,6 +192,9 @@ module dvk_ctl #(
       frm_degen_prev_reg <= 1'b0;
       frm_slip_reg <= 2'b00;
       mon_valid_reg <= 1'b0;
+      dq_ok_reg <= 1'b0;
+      dq_bad_reg <= 1'b0;
+      pa_mode_reg <= 2'b00;
     end else begin
       los_reg <= los;
       los_prev_reg <= los_reg;
@@ -208,6 +216,9 @@ module dvk_ctl #(
       frm_degen_prev_reg <= frm_degen_reg;
       frm_slip_reg <= frm_slip;
       mon_valid_reg <= mon_valid;
+      dq_ok_reg <= dq_valid && (dq_level <= act_dq_enter);
+      dq_bad_reg <= dq_valid && (dq_level > act_dq_collapse);
+      pa_mode_reg <= pa_mode;
     end
   end
 
@@ -337,7 +348,9 @@ module dvk_ctl #(
   wire [TIME_W-1:0] act_dd_dwell;
   wire [DVK_CAUSE_W-1:0] seq_cause;
   wire timeout_fire;
+  wire quality_fire;
   wire lock_enter;
+  wire [TIME_W-1:0] act_dq_win;
 
   dvk_ctl_regs #(
       .SPC     (SPC),
@@ -377,10 +390,16 @@ module dvk_ctl #(
       .act_timeouts   (act_timeouts),
       .act_rde_dwell  (act_rde_dwell),
       .act_dd_dwell   (act_dd_dwell),
+      .act_dq_enter   (act_dq_enter),
+      .act_dq_collapse(act_dq_collapse),
+      .act_dq_win     (act_dq_win),
+      .act_wj_en      (cfg_wj_en),
+      .act_wj_thr     (cfg_wj_thr),
       .clip_clear     (clip_clear),
       .seq_state      (seq_state),
       .seq_cause      (seq_cause),
       .timeout_fire   (timeout_fire),
+      .quality_fire   (quality_fire),
       .lock_enter     (lock_enter),
       .lock_leave     (lock_leave),
       .los            (los_reg),
@@ -389,6 +408,7 @@ module dvk_ctl #(
       .eq_conv        (eq_conv_reg),
       .tap_limit      (tap_limit_reg),
       .frm_sync       (frm_sync_reg),
+      .pa_mode        (pa_mode_reg),
       .ev_los         (ev_los),
       .ev_gb_ovf      (gb_overflow_reg),
       .ev_cd_fail     (cd_fail_reg & ~cd_fail_prev_reg),
@@ -437,17 +457,19 @@ module dvk_ctl #(
       .fo_done     (fo_done_reg),
       .frm_sync    (frm_sync_reg),
       .frm_loss    (frm_loss_reg),
+      .dq_ok       (dq_ok_reg),
+      .dq_bad      (dq_bad_reg),
+      .dq_win      (act_dq_win),
       .state       (seq_state),
       .cause       (seq_cause),
       .force_erase (force_erase),
       .timeout_fire(timeout_fire),
+      .quality_fire(quality_fire),
       .lock_enter  (lock_enter),
       .lock_leave  (lock_leave)
   );
 
   assign cfg_mod = act_mod;
   assign cfg_cd_mode = act_cd_mode;
-  assign cfg_wj_en = 1'b0;
-  assign cfg_wj_thr = 5'd6;
 
 endmodule

@@ -41,10 +41,16 @@ module dvk_ctl_regs #(
     output wire [8*TIME_W-1:0] act_timeouts,
     output wire [  TIME_W-1:0] act_rde_dwell,
     output wire [  TIME_W-1:0] act_dd_dwell,
+    output wire [        15:0] act_dq_enter,
+    output wire [        15:0] act_dq_collapse,
+    output wire [  TIME_W-1:0] act_dq_win,
+    output wire                act_wj_en,
+    output wire [         4:0] act_wj_thr,
     output wire [         3:0] clip_clear,
     input  wire [         3:0] seq_state,
     input  wire [         3:0] seq_cause,
     input  wire                timeout_fire,
+    input  wire                quality_fire,
     input  wire                lock_enter,
     input  wire                lock_leave,
     input  wire                los,
@@ -53,6 +59,7 @@ module dvk_ctl_regs #(
     input  wire                eq_conv,
     input  wire                frm_sync,
     input  wire                tap_limit,
+    input  wire [         1:0] pa_mode,
     input  wire                ev_los,
     input  wire                ev_gb_ovf,
     input  wire                ev_cd_fail,
@@ -82,7 +89,7 @@ module dvk_ctl_regs #(
   localparam integer DATA_W = 32;
   localparam integer WORD_W = 10;
   localparam integer NTIMEOUT = 8;
-  localparam integer NINT = 11;
+  localparam integer NINT = 12;
   localparam integer NERR = 5;
   localparam integer SKEW_W = DVK_SKEW_W;
   localparam integer SCALE = 64 / SPC;
@@ -104,6 +111,9 @@ module dvk_ctl_regs #(
   localparam [WORD_W-1:0] W_RDE_DWELL = 10'h010;
   localparam [WORD_W-1:0] W_DD_DWELL = 10'h011;
   localparam [WORD_W-1:0] W_EQ_CTRL = 10'h012;
+  localparam [WORD_W-1:0] W_DQ_THR = 10'h013;
+  localparam [WORD_W-1:0] W_DQ_WIN = 10'h014;
+  localparam [WORD_W-1:0] W_CPR_CTRL = 10'h015;
   localparam [WORD_W-1:0] W_TIMEOUT = 10'h020;
   localparam [WORD_W-1:0] W_SNR_EST = 10'h040;
   localparam [WORD_W-1:0] W_FO_EST = 10'h041;
@@ -112,6 +122,7 @@ module dvk_ctl_regs #(
   localparam [WORD_W-1:0] W_SLIP_CNT = 10'h044;
   localparam [WORD_W-1:0] W_RETRY_CNT = 10'h045;
   localparam [WORD_W-1:0] W_RESEED_CNT = 10'h046;
+  localparam [WORD_W-1:0] W_DQ_CNT = 10'h047;
   localparam [WORD_W-1:0] W_CLIP_CNT = 10'h048;
   localparam [WORD_W-1:0] W_SNAP_CTRL = 10'h080;
   localparam [WORD_W-1:0] W_SNAP_ADDR = 10'h081;
@@ -136,6 +147,10 @@ module dvk_ctl_regs #(
   localparam [3:0] PA_LEN_RESET = 4'd8;
   localparam integer RDE_DWELL_CLOCKS = 256 * SCALE;
   localparam integer DD_DWELL_CLOCKS = 256 * SCALE;
+  localparam integer DQ_WIN_CLOCKS = 256 * SCALE;
+  localparam [15:0] DQ_ENTER_RESET = 16'd1229;
+  localparam [15:0] DQ_COLLAPSE_RESET = 16'd1843;
+  localparam [4:0] WJ_THR_RESET = 5'd6;
   localparam integer TO_SIGNAL_CLOCKS = 256 * SCALE;
   localparam integer TO_CD_SCAN_CLOCKS = 6000 * SCALE;
   localparam integer TO_TIMING_CLOCKS = 1024 * SCALE;
@@ -190,6 +205,10 @@ module dvk_ctl_regs #(
   wire hit_rde_dwell = aligned & (word == W_RDE_DWELL);
   wire hit_dd_dwell = aligned & (word == W_DD_DWELL);
   wire hit_eq_ctrl = aligned & (word == W_EQ_CTRL);
+  wire hit_dq_thr = aligned & (word == W_DQ_THR);
+  wire hit_dq_win = aligned & (word == W_DQ_WIN);
+  wire hit_cpr_ctrl = aligned & (word == W_CPR_CTRL);
+  wire hit_dq_cnt = aligned & (word == W_DQ_CNT);
   wire hit_snr = aligned & (word == W_SNR_EST);
   wire hit_fo = aligned & (word == W_FO_EST);
   wire hit_cd_est = aligned & (word == W_CD_EST) & (CDC_EN != 0);
@@ -220,9 +239,10 @@ module dvk_ctl_regs #(
 
   wire hit_writable = hit_acq | hit_int_status | hit_int_enable | hit_mode | hit_cd_ctrl |
       hit_cd_span | hit_skew | hit_los_level | hit_tone_thr | hit_foe_len | hit_pa_len |
-      hit_rde_dwell | hit_dd_dwell | hit_eq_ctrl | (|hit_timeout) | hit_snap_ctrl | hit_snap_addr;
+      hit_rde_dwell | hit_dd_dwell | hit_eq_ctrl | hit_dq_thr | hit_dq_win | hit_cpr_ctrl |
+      (|hit_timeout) | hit_snap_ctrl | hit_snap_addr;
   wire hit_readonly = hit_build | hit_status | hit_snr | hit_fo | hit_cd_est | hit_dgd |
-      hit_slip | hit_retry | hit_reseed | (|hit_clip) | hit_snap_data;
+      hit_slip | hit_retry | hit_reseed | hit_dq_cnt | (|hit_clip) | hit_snap_data;
 
   // write values that the build cannot take
   wire [1:0] wr_mod = s_apb_pwdata[1:0];
@@ -275,6 +295,11 @@ module dvk_ctl_regs #(
   reg [TIME_W-1:0] shd_rde_dwell_reg;
   reg [TIME_W-1:0] shd_dd_dwell_reg;
   reg [8*TIME_W-1:0] shd_timeout_reg;
+  reg [15:0] shd_dq_enter_reg;
+  reg [15:0] shd_dq_collapse_reg;
+  reg [TIME_W-1:0] shd_dq_win_reg;
+  reg shd_wj_en_reg;
+  reg [4:0] shd_wj_thr_reg;
 
   reg [1:0] act_mod_reg;
   reg act_pilots_reg;
@@ -290,6 +315,11 @@ module dvk_ctl_regs #(
   reg [TIME_W-1:0] act_rde_dwell_reg;
   reg [TIME_W-1:0] act_dd_dwell_reg;
   reg [8*TIME_W-1:0] act_timeout_reg;
+  reg [15:0] act_dq_enter_reg;
+  reg [15:0] act_dq_collapse_reg;
+  reg [TIME_W-1:0] act_dq_win_reg;
+  reg act_wj_en_reg;
+  reg [4:0] act_wj_thr_reg;
 
   wire [4*SKEW_W-1:0] wr_skew = {
     s_apb_pwdata[24+:SKEW_W],
@@ -314,6 +344,11 @@ module dvk_ctl_regs #(
       shd_rde_dwell_reg <= RDE_DWELL_CLOCKS[TIME_W-1:0];
       shd_dd_dwell_reg <= DD_DWELL_CLOCKS[TIME_W-1:0];
       shd_timeout_reg <= TIMEOUT_RESET;
+      shd_dq_enter_reg <= DQ_ENTER_RESET;
+      shd_dq_collapse_reg <= DQ_COLLAPSE_RESET;
+      shd_dq_win_reg <= DQ_WIN_CLOCKS[TIME_W-1:0];
+      shd_wj_en_reg <= 1'b0;
+      shd_wj_thr_reg <= WJ_THR_RESET;
     end else if (write_ok) begin
       if (hit_mode) begin
         shd_mod_reg <= wr_mod;
@@ -350,6 +385,17 @@ module dvk_ctl_regs #(
       if (hit_dd_dwell) begin
         shd_dd_dwell_reg <= s_apb_pwdata[TIME_W-1:0];
       end
+      if (hit_dq_thr) begin
+        shd_dq_enter_reg <= s_apb_pwdata[15:0];
+        shd_dq_collapse_reg <= s_apb_pwdata[31:16];
+      end
+      if (hit_dq_win) begin
+        shd_dq_win_reg <= s_apb_pwdata[TIME_W-1:0];
+      end
+      if (hit_cpr_ctrl) begin
+        shd_wj_en_reg  <= s_apb_pwdata[0];
+        shd_wj_thr_reg <= s_apb_pwdata[12:8];
+      end
       for (index = 0; index < NTIMEOUT; index = index + 1) begin
         if (hit_timeout[index]) begin
           shd_timeout_reg[index*TIME_W+:TIME_W] <= s_apb_pwdata[TIME_W-1:0];
@@ -374,12 +420,18 @@ module dvk_ctl_regs #(
       act_rde_dwell_reg <= RDE_DWELL_CLOCKS[TIME_W-1:0];
       act_dd_dwell_reg <= DD_DWELL_CLOCKS[TIME_W-1:0];
       act_timeout_reg <= TIMEOUT_RESET;
+      act_dq_enter_reg <= DQ_ENTER_RESET;
+      act_dq_collapse_reg <= DQ_COLLAPSE_RESET;
+      act_dq_win_reg <= DQ_WIN_CLOCKS[TIME_W-1:0];
+      act_wj_en_reg <= 1'b0;
+      act_wj_thr_reg <= WJ_THR_RESET;
     end else begin
       if (do_start) begin
         act_mod_reg <= shd_mod_reg;
         act_pilots_reg <= shd_pilots_reg;
         act_cd_mode_reg <= shd_cd_mode_reg;
         act_cd_range_reg <= shd_cd_range_reg;
+        act_pa_len_reg <= shd_pa_len_reg;
       end
       if (do_commit) begin
         act_cd_span_reg <= shd_cd_span_reg;
@@ -387,11 +439,15 @@ module dvk_ctl_regs #(
         act_los_level_reg <= shd_los_level_reg;
         act_tone_thr_reg <= shd_tone_thr_reg;
         act_foe_len_reg <= shd_foe_len_reg;
-        act_pa_len_reg <= shd_pa_len_reg;
         act_rde_dwell_reg <= shd_rde_dwell_reg;
         act_dd_dwell_reg <= shd_dd_dwell_reg;
         act_eq_ctrl_reg <= shd_eq_ctrl_reg;
         act_timeout_reg <= shd_timeout_reg;
+        act_dq_enter_reg <= shd_dq_enter_reg;
+        act_dq_collapse_reg <= shd_dq_collapse_reg;
+        act_dq_win_reg <= shd_dq_win_reg;
+        act_wj_en_reg <= shd_wj_en_reg;
+        act_wj_thr_reg <= shd_wj_thr_reg;
       end
     end
   end
@@ -402,6 +458,7 @@ module dvk_ctl_regs #(
   reg [NERR-1:0] error_reg;
 
   wire [NINT-1:0] int_events = {
+    quality_fire,
     ev_tap_limit,
     ev_degen,
     ev_tim_loss,
@@ -440,6 +497,8 @@ module dvk_ctl_regs #(
   reg [DATA_W-1:0] retry_cnt_next;
   reg [DATA_W-1:0] reseed_cnt_reg;
   reg [DATA_W-1:0] reseed_cnt_next;
+  reg [DATA_W-1:0] dq_cnt_reg;
+  reg [DATA_W-1:0] dq_cnt_next;
 
   // both polarizations can slip in one clock
   wire [1:0] slip_count = {1'b0, ev_slip[0]} + {1'b0, ev_slip[1]};
@@ -467,6 +526,13 @@ module dvk_ctl_regs #(
     end else begin
       reseed_cnt_next = reseed_cnt_reg;
     end
+    if (read_ok & hit_dq_cnt) begin
+      dq_cnt_next = {{(DATA_W - 1) {1'b0}}, quality_fire};
+    end else if (quality_fire && dq_cnt_reg != COUNT_MAX) begin
+      dq_cnt_next = dq_cnt_reg + 1'b1;
+    end else begin
+      dq_cnt_next = dq_cnt_reg;
+    end
   end
 
   // latched monitor set
@@ -481,6 +547,7 @@ module dvk_ctl_regs #(
       slip_cnt_reg <= {DATA_W{1'b0}};
       retry_cnt_reg <= {DATA_W{1'b0}};
       reseed_cnt_reg <= {DATA_W{1'b0}};
+      dq_cnt_reg <= {DATA_W{1'b0}};
       snr_latch_reg <= {DATA_W{1'b0}};
       fo_latch_reg <= 20'd0;
       cd_latch_reg <= 12'd0;
@@ -490,6 +557,7 @@ module dvk_ctl_regs #(
       slip_cnt_reg   <= slip_cnt_next;
       retry_cnt_reg  <= retry_cnt_next;
       reseed_cnt_reg <= reseed_cnt_next;
+      dq_cnt_reg     <= dq_cnt_next;
       if (do_latch) begin
         snr_latch_reg <= snr_live;
         fo_latch_reg  <= fo_live;
@@ -502,7 +570,9 @@ module dvk_ctl_regs #(
 
   // read data
   wire [DATA_W-1:0] status_word = {
-    11'd0,
+    6'd0,
+    pa_mode,
+    3'd0,
     error_reg,
     seq_cause,
     seq_state,
@@ -539,6 +609,9 @@ module dvk_ctl_regs #(
     read_word = read_word | ({DATA_W{hit_mode}} & {27'd0, shd_pilots_reg, 2'd0, shd_mod_reg});
     read_word = read_word | ({DATA_W{hit_cd_ctrl}} & {16'd0, shd_cd_range_reg, 6'd0, shd_cd_mode_reg});
     read_word = read_word | ({DATA_W{hit_eq_ctrl}} & {30'd0, shd_eq_ctrl_reg});
+    read_word = read_word | ({DATA_W{hit_dq_thr}} & {shd_dq_collapse_reg, shd_dq_enter_reg});
+    read_word = read_word | ({DATA_W{hit_dq_win}} & {{(DATA_W - TIME_W) {1'b0}}, shd_dq_win_reg});
+    read_word = read_word | ({DATA_W{hit_cpr_ctrl}} & {19'd0, shd_wj_thr_reg, 7'd0, shd_wj_en_reg});
     read_word = read_word | ({DATA_W{hit_cd_span}} & {20'd0, shd_cd_span_reg});
     read_word = read_word | ({DATA_W{hit_skew}} & skew_word);
     read_word = read_word | ({DATA_W{hit_los_level}} & {16'd0, shd_los_level_reg});
@@ -558,6 +631,7 @@ module dvk_ctl_regs #(
     read_word = read_word | ({DATA_W{hit_slip}} & slip_cnt_reg);
     read_word = read_word | ({DATA_W{hit_retry}} & retry_cnt_reg);
     read_word = read_word | ({DATA_W{hit_reseed}} & reseed_cnt_reg);
+    read_word = read_word | ({DATA_W{hit_dq_cnt}} & dq_cnt_reg);
     for (index = 0; index < 4; index = index + 1) begin
       read_word = read_word | ({DATA_W{hit_clip[index]}} & clip_cnt[index*DATA_W+:DATA_W]);
     end
@@ -604,6 +678,11 @@ module dvk_ctl_regs #(
   assign act_timeouts = act_timeout_reg;
   assign act_rde_dwell = act_rde_dwell_reg;
   assign act_dd_dwell = act_dd_dwell_reg;
+  assign act_dq_enter = act_dq_enter_reg;
+  assign act_dq_collapse = act_dq_collapse_reg;
+  assign act_dq_win = act_dq_win_reg;
+  assign act_wj_en = act_wj_en_reg;
+  assign act_wj_thr = act_wj_thr_reg;
   assign clip_clear = clip_clear_reg;
   assign snap_ctrl_write = write_ok & hit_snap_ctrl;
   assign snap_addr_write = write_ok & hit_snap_addr;

@@ -2,7 +2,9 @@
 // other units and falls back on any loss, with a timeout in every acquisition
 // state. Advances wait for a short hold after each state change, so that a
 // flag left over from the last state is not taken for progress, while
-// fall-backs act at once. The timeout and dwell compares are registered.
+// fall-backs act at once. The entries into EQ_DD and LOCKED also need good
+// decisions, and a long run of bad ones in EQ_DD or LOCKED falls back to
+// EQ_RDE. The timeout, dwell and run compares are registered.
 module dvk_ctl_seq #(
     parameter integer CDC_EN = 1,
     parameter integer TIME_W = 20
@@ -27,10 +29,14 @@ module dvk_ctl_seq #(
     input  wire                fo_done,
     input  wire                frm_sync,
     input  wire                frm_loss,
+    input  wire                dq_ok,
+    input  wire                dq_bad,
+    input  wire [  TIME_W-1:0] dq_win,
     output wire [         3:0] state,
     output wire [         3:0] cause,
     output wire                force_erase,
     output reg                 timeout_fire,
+    output reg                 quality_fire,
     output wire                lock_enter,
     output wire                lock_leave
 );
@@ -53,12 +59,15 @@ module dvk_ctl_seq #(
   reg advance;
   reg [DVK_ST_W-1:0] advance_to;
   reg [TIME_W-1:0] timeout_sel;
+  reg [TIME_W-1:0] run_reg;
+  reg collapse_reg;
 
   // state groups
   wire past_signal = (state_reg >= DVK_ST_CD_SCAN) && (state_reg <= DVK_ST_LOCKED);
   wire past_timing = (state_reg >= DVK_ST_EQ_CMA) && (state_reg <= DVK_ST_LOCKED);
   wire past_frame = (state_reg == DVK_ST_EQ_DD) || (state_reg == DVK_ST_LOCKED);
   wire acquiring = (state_reg >= DVK_ST_SIGNAL) && (state_reg <= DVK_ST_EQ_DD);
+  wire decision_directed = past_frame;
 
   // hold: d >= 4
   wire hold_done = |dwell_reg[TIME_W-1:HOLD_BITS];
@@ -110,11 +119,11 @@ module dvk_ctl_seq #(
         advance_to = DVK_ST_FRAME;
       end
       DVK_ST_FRAME: begin
-        advance = frm_sync;
+        advance = frm_sync & dq_ok;
         advance_to = DVK_ST_EQ_DD;
       end
       DVK_ST_EQ_DD: begin
-        advance = dwell_done_reg;
+        advance = dwell_done_reg & dq_ok;
         advance_to = DVK_ST_LOCKED;
       end
       default: begin
@@ -130,6 +139,7 @@ module dvk_ctl_seq #(
     cause_next = cause_reg;
     enter = 1'b0;
     timeout_fire = 1'b0;
+    quality_fire = 1'b0;
     if (acq_start) begin
       state_next = DVK_ST_SIGNAL;
       cause_next = DVK_CAUSE_NONE;
@@ -154,6 +164,11 @@ module dvk_ctl_seq #(
       state_next = DVK_ST_FRAME;
       cause_next = DVK_CAUSE_FRAME;
       enter = 1'b1;
+    end else if (decision_directed && collapse_reg) begin
+      state_next = DVK_ST_EQ_RDE;
+      cause_next = DVK_CAUSE_QUALITY;
+      enter = 1'b1;
+      quality_fire = 1'b1;
     end else if (hold_done && (state_reg == DVK_ST_CD_SCAN) && cd_fail) begin
       state_next = DVK_ST_SIGNAL;
       cause_next = DVK_CAUSE_CD_FAIL;
@@ -176,6 +191,21 @@ module dvk_ctl_seq #(
       dwell_next = DWELL_MAX;
     end else begin
       dwell_next = dwell_reg + 1'b1;
+    end
+  end
+
+  // run of bad decisions in EQ_DD and LOCKED, a window of 0 acting as 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= {TIME_W{1'b0}};
+      collapse_reg <= 1'b0;
+    end else begin
+      if (decision_directed && dq_bad) begin
+        run_reg <= (run_reg == DWELL_MAX) ? DWELL_MAX : run_reg + 1'b1;
+      end else begin
+        run_reg <= {TIME_W{1'b0}};
+      end
+      collapse_reg <= decision_directed && (run_reg >= dq_win) && (run_reg != {TIME_W{1'b0}});
     end
   end
 

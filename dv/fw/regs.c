@@ -30,7 +30,7 @@ static int spc, nfft, has_cdc, has_qam64, has_snap;
 
 static const struct reg regs[] = {
     {"BUILD", DVK_BUILD, RO, 0x0FFFFFFFu, 0},
-    {"STATUS", DVK_STATUS, RO, 0x001F7F7Fu, 0},
+    {"STATUS", DVK_STATUS, RO, 0x031FFF7Fu, 0},
     {"ACQ_CTRL", DVK_ACQ_CTRL, WO, 0, 0},
     {"INT_STATUS", DVK_INT_STATUS, W1C, DVK_INT_ALL, 0},
     {"INT_ENABLE", DVK_INT_ENABLE, RW, DVK_INT_ALL, 0},
@@ -45,6 +45,9 @@ static const struct reg regs[] = {
     {"RDE_DWELL", DVK_RDE_DWELL, RW, 0xFFFFFu, 0},
     {"DD_DWELL", DVK_DD_DWELL, RW, 0xFFFFFu, 0},
     {"EQ_CTRL", DVK_EQ_CTRL, RW, 0x3u, 0},
+    {"DQ_THR", DVK_DQ_THR, RW, 0xFFFFFFFFu, 0},
+    {"DQ_WIN", DVK_DQ_WIN, RW, 0xFFFFFu, 0},
+    {"CPR_CTRL", DVK_CPR_CTRL, RW, 0x1F01u, 0},
     {"TIMEOUT_SIGNAL", DVK_TIMEOUT_SIGNAL, RW, 0xFFFFFu, 0},
     {"TIMEOUT_CD_SCAN", DVK_TIMEOUT_CD_SCAN, RW, 0xFFFFFu, 1},
     {"TIMEOUT_TIMING", DVK_TIMEOUT_TIMING, RW, 0xFFFFFu, 0},
@@ -60,6 +63,7 @@ static const struct reg regs[] = {
     {"SLIP_CNT", DVK_SLIP_CNT, RC, 0xFFFFFFFFu, 0},
     {"RETRY_CNT", DVK_RETRY_CNT, RC, 0xFFFFFFFFu, 0},
     {"RESEED_CNT", DVK_RESEED_CNT, RC, 0xFFFFFFFFu, 0},
+    {"DQ_CNT", DVK_DQ_CNT, RC, 0xFFFFFFFFu, 0},
     {"CLIP_CNT_XI", DVK_CLIP_CNT_XI, RC, 0xFFFFFFFFu, 0},
     {"CLIP_CNT_XQ", DVK_CLIP_CNT_XQ, RC, 0xFFFFFFFFu, 0},
     {"CLIP_CNT_YI", DVK_CLIP_CNT_YI, RC, 0xFFFFFFFFu, 0},
@@ -95,6 +99,9 @@ static uint32_t reset_value(const struct reg *r) {
     case DVK_PA_LEN: return 8;
     case DVK_RDE_DWELL: return 256 * scale;
     case DVK_DD_DWELL: return 256 * scale;
+    case DVK_DQ_THR: return DVK_DQ_THR_FIELD(1229, 1843);
+    case DVK_DQ_WIN: return 256 * scale;
+    case DVK_CPR_CTRL: return DVK_CPR_WJ_THR(6);
     case DVK_TIMEOUT_SIGNAL: return 256 * scale;
     case DVK_TIMEOUT_CD_SCAN: return 6000 * scale;
     case DVK_TIMEOUT_TIMING: return 1024 * scale;

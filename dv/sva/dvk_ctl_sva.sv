@@ -22,13 +22,16 @@ module dvk_ctl_sva (
     input logic         gb_overflow,
     input logic         tim_loss,
     input logic         frm_loss,
+    input logic         dq_ok,
+    input logic         collapse,
+    input logic         quality_fire,
     input logic [ 76:0] shadow,
     input logic [ 76:0] active,
-    input logic [199:0] shadow_time,
-    input logic [199:0] active_time,
-    input logic         commit_mode,
-    input logic [  9:0] int_status,
-    input logic [  9:0] int_enable,
+    input logic [257:0] shadow_time,
+    input logic [257:0] active_time,
+    input logic [  8:0] commit_mode,
+    input logic [ 11:0] int_status,
+    input logic [ 11:0] int_enable,
     input logic [ 63:0] latched
 );
 
@@ -46,6 +49,7 @@ module dvk_ctl_sva (
   localparam logic [3:0] CD_SCAN = 4'd2;
   localparam logic [3:0] TIMING = 4'd3;
   localparam logic [3:0] EQ_CMA = 4'd4;
+  localparam logic [3:0] EQ_RDE = 4'd6;
   localparam logic [3:0] FRAME = 4'd7;
   localparam logic [3:0] EQ_DD = 4'd8;
   localparam logic [3:0] LOCKED = 4'd9;
@@ -95,7 +99,7 @@ module dvk_ctl_sva (
   a_error_keeps_interrupts :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) pready && pslverr |-> ($past(
       int_status
-  ) & ~int_status) == 10'd0 && latched == $past(
+  ) & ~int_status) == 12'd0 && latched == $past(
       latched
   ));
 
@@ -137,6 +141,28 @@ module dvk_ctl_sva (
       !override && !los && !gb_overflow && !tim_loss && frm_loss && state >= EQ_DD |=>
       state == FRAME && cause == 4'd5);
 
+  // decision quality: the entries into EQ_DD and LOCKED need a good measure,
+  // and a collapse run falls back to EQ_RDE unless a loss or a write comes first
+  a_quality_to_rde :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
+      !override && !los && !gb_overflow && !tim_loss && !frm_loss && collapse && state >= EQ_DD |=>
+      state == EQ_RDE && cause == 4'd8);
+
+  a_quality_only_from_collapse :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
+      quality_fire |-> collapse && state >= EQ_DD);
+
+  a_quality_interrupt :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) quality_fire |=> int_status[11]);
+
+  a_eq_dd_needs_quality :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
+      !override && state == FRAME && !dq_ok |=> state != EQ_DD);
+
+  a_locked_needs_quality :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
+      !override && state == EQ_DD && !dq_ok |=> state != LOCKED);
+
   a_timeout_acts :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg)
       timeout_pending && state >= SIGNAL && state <= EQ_DD |=> dwell == 20'd0);
@@ -158,7 +184,7 @@ module dvk_ctl_sva (
       state
   ) == EQ_DD);
 
-  // MODE and CD_CTRL reach the units only through ACQ_START
+  // MODE, CD_CTRL and PA_LEN reach the units only through ACQ_START
   a_mode_only_on_start :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !acq_start |=> $stable(
       commit_mode
@@ -189,6 +215,9 @@ bind dvk_ctl dvk_ctl_sva u_ctl_sva (
     .gb_overflow(gb_overflow_reg),
     .tim_loss(tim_loss_reg),
     .frm_loss(frm_loss_reg),
+    .dq_ok(dq_ok_reg),
+    .collapse(u_seq.collapse_reg),
+    .quality_fire(quality_fire),
     .shadow({
       u_regs.shd_mod_reg,
       u_regs.shd_pilots_reg,
@@ -211,9 +240,27 @@ bind dvk_ctl dvk_ctl_sva u_ctl_sva (
       u_regs.act_foe_len_reg,
       u_regs.act_pa_len_reg
     }),
-    .shadow_time({u_regs.shd_rde_dwell_reg, u_regs.shd_dd_dwell_reg, u_regs.shd_timeout_reg}),
-    .active_time({u_regs.act_rde_dwell_reg, u_regs.act_dd_dwell_reg, u_regs.act_timeout_reg}),
-    .commit_mode({cfg_mod, cfg_pilots, cfg_cd_mode}),
+    .shadow_time({
+      u_regs.shd_rde_dwell_reg,
+      u_regs.shd_dd_dwell_reg,
+      u_regs.shd_timeout_reg,
+      u_regs.shd_dq_enter_reg,
+      u_regs.shd_dq_collapse_reg,
+      u_regs.shd_dq_win_reg,
+      u_regs.shd_wj_en_reg,
+      u_regs.shd_wj_thr_reg
+    }),
+    .active_time({
+      u_regs.act_rde_dwell_reg,
+      u_regs.act_dd_dwell_reg,
+      u_regs.act_timeout_reg,
+      u_regs.act_dq_enter_reg,
+      u_regs.act_dq_collapse_reg,
+      u_regs.act_dq_win_reg,
+      u_regs.act_wj_en_reg,
+      u_regs.act_wj_thr_reg
+    }),
+    .commit_mode({cfg_mod, cfg_pilots, cfg_cd_mode, cfg_pa_len}),
     .int_status(u_regs.int_status_reg),
     .int_enable(u_regs.int_enable_reg),
     .latched({u_regs.snr_latch_reg, u_regs.fo_latch_reg, u_regs.cd_latch_reg})

@@ -73,6 +73,8 @@ int main(int argc, char** argv) {
     long long fo, cd;
     fields >> rst_n >> psel >> penable >> pwrite >> paddr >> pwdata >> mask >> fo >> cd >> mon_valid >> sig >> noise;
     for (auto& v : clip) fields >> v;
+    int dq_valid, dq_level, pa_mode;
+    fields >> dq_valid >> dq_level >> pa_mode;
     if (!fields) {
       std::fprintf(stderr, "ctl_step: bad input field at clock %ld\n", clock);
       return 1;
@@ -93,6 +95,9 @@ int main(int argc, char** argv) {
     c.sig_pow = uint32_t(sig);
     c.noise_var = uint32_t(noise);
     for (int i = 0; i < 4; ++i) c.clip_cnt[i] = uint32_t(clip[i]);
+    c.dq_valid = dq_valid;
+    c.dq_level = dq_level;
+    c.pa_mode = pa_mode;
 
     // tap bus, held between changes
     std::vector<Cplx<int>> bus;
@@ -107,6 +112,7 @@ int main(int argc, char** argv) {
       c.tap_data[t] = &stream[t];
     }
 
+    const int flags_before = ctl.sequencer_flags();
     auto r = ctl.step(c);
     int clear = 0;
     for (int i = 0; i < 4; ++i) clear |= int(r.clip_clear[i]) << i;
@@ -114,7 +120,7 @@ int main(int argc, char** argv) {
         << int(r.force_erase) << ' ' << int(r.acq_restart) << ' ' << clear << ' ' << (r.mode & 3) << ' '
         << ((r.mode >> 4) & 1) << ' ' << r.cd_ctrl << ' ' << r.cd_span << ' ' << r.cd_range << ' ' << r.skew << ' '
         << r.los_level << ' ' << r.tone_thr << ' ' << r.foe_len << ' ' << r.pa_len << ' ' << int(r.recentre_en) << ' '
-        << int(r.reseed_en) << '\n';
+        << int(r.reseed_en) << ' ' << int(r.wj_en) << ' ' << r.wj_thr << ' ' << flags_before << '\n';
     ++clock;
   }
   return 0;

@@ -25,8 +25,10 @@ module ctl_unit_tb;
   localparam bit [11:0] A_SKEW = 12'h02C, A_LOS_LEVEL = 12'h030, A_TONE_THR = 12'h034;
   localparam bit [11:0] A_FOE_LEN = 12'h038, A_PA_LEN = 12'h03C;
   localparam bit [11:0] A_RDE_DWELL = 12'h040, A_DD_DWELL = 12'h044, A_EQ_CTRL = 12'h048;
+  localparam bit [11:0] A_DQ_THR = 12'h04C, A_DQ_WIN = 12'h050, A_CPR_CTRL = 12'h054;
   localparam bit [11:0] A_SNR = 12'h100, A_FO = 12'h104, A_CD_EST = 12'h108, A_DGD = 12'h10C;
-  localparam bit [11:0] A_SLIP = 12'h110, A_RETRY = 12'h114, A_RESEED = 12'h118, A_CLIP = 12'h120;
+  localparam bit [11:0] A_SLIP = 12'h110, A_RETRY = 12'h114, A_RESEED = 12'h118, A_DQ_CNT = 12'h11C;
+  localparam bit [11:0] A_CLIP = 12'h120;
   localparam bit [11:0] A_SNAP_CTRL = 12'h200, A_SNAP_ADDR = 12'h204, A_SNAP_DATA = 12'h208;
 
   // ACQ_CTRL bits
@@ -64,6 +66,9 @@ module ctl_unit_tb;
   logic [19:0] fo_est = 0;
   logic [31:0] sig_pow = 0, noise_var = 0;
   logic [3:0] clip_inc = 0;
+  logic dq_valid = 0;
+  logic [15:0] dq_level = 0;
+  logic [1:0] pa_mode = 0;
   logic [TAP_BITS-1:0] tap_data = '0;
   logic fe_valid = 0, meq_valid = 0, cpr_valid = 0;
   logic [FE_ENTRIES*20-1:0] fe_data = '0;
@@ -73,7 +78,8 @@ module ctl_unit_tb;
 
   wire [31:0] prdata;
   wire pready, pslverr, irq, acq_restart, cfg_pilots, force_erase;
-  wire cfg_recentre_en, cfg_reseed_en;
+  wire cfg_recentre_en, cfg_reseed_en, cfg_wj_en;
+  wire [4:0] cfg_wj_thr;
   wire [3:0] seq_state, clip_clear, cfg_foe_len, cfg_pa_len;
   wire [1:0] cfg_mod, cfg_cd_mode;
   wire [19:0] cfg_skew;
@@ -128,6 +134,8 @@ module ctl_unit_tb;
       .cfg_pa_len     (cfg_pa_len),
       .cfg_recentre_en(cfg_recentre_en),
       .cfg_reseed_en  (cfg_reseed_en),
+      .cfg_wj_en      (cfg_wj_en),
+      .cfg_wj_thr     (cfg_wj_thr),
       .force_erase    (force_erase),
       .los            (los),
       .fe_settled     (fe_settled),
@@ -141,6 +149,9 @@ module ctl_unit_tb;
       .eq_conv        (eq_conv),
       .tap_limit      (tap_limit),
       .reseed_event   (reseed_event),
+      .dq_valid       (dq_valid),
+      .dq_level       (dq_level),
+      .pa_mode        (pa_mode),
       .fo_est         (fo_est),
       .fo_done        (fo_done),
       .frm_sync       (frm_sync),
@@ -199,12 +210,13 @@ module ctl_unit_tb;
   endfunction
 
   always @(posedge clk) begin
-    $fwrite(trace_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d |", rst_n,
+    $fwrite(trace_fd,
+            "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d |", rst_n,
             psel, penable, pwrite, paddr, pwdata, {
             reseed_event, tap_limit, frm_slip[1], gb_overflow, frm_slip[0], frm_degen, frm_loss,
             frm_sync, fo_done, eq_conv, tim_loss, tim_lock, cd_fail, cd_done, fe_settled, los},
             $signed(fo_est), $signed(cd_est), mon_valid, sig_pow, noise_var, fe_clip[0],
-            fe_clip[1], fe_clip[2], fe_clip[3]);
+            fe_clip[1], fe_clip[2], fe_clip[3], dq_valid, dq_level, pa_mode);
     if (!taps_traced || tap_data != traced_taps) begin
       for (int k = 0; k < 60; k++)
       $fwrite(trace_fd, " %0d %0d", tap_part(tap_data[k*24+:12]), tap_part(tap_data[k*24+12+:12]));
@@ -228,10 +240,11 @@ module ctl_unit_tb;
     else $fwrite(trace_fd, " -");
     $fwrite(
         trace_fd,
-        " | %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d | %0d %0d\n",
+        " | %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d | %0d %0d\n",
         prdata, pready, pslverr, irq, seq_state, force_erase, acq_restart, clip_clear, cfg_mod,
         cfg_pilots, cfg_cd_mode, cfg_cd_span, cfg_cd_range, cfg_skew, cfg_los_level, cfg_tone_thr,
-        cfg_foe_len, cfg_pa_len, cfg_recentre_en, cfg_reseed_en, cov_snap_start, cov_snap_busy);
+        cfg_foe_len, cfg_pa_len, cfg_recentre_en, cfg_reseed_en, cfg_wj_en, cfg_wj_thr,
+        cov_snap_start, cov_snap_busy);
   end
 
   final begin
@@ -346,8 +359,10 @@ module ctl_unit_tb;
     wr(A_RDE_DWELL, 8);
     wr(A_DD_DWELL, 10);
     for (int s = 1; s <= 8; s++) wr(a_timeout(s), 60);
+    wr(A_DQ_THR, {16'd1843, 16'd1229});
+    wr(A_DQ_WIN, 32);
     wr(A_ACQ, COMMIT);
-    wr(A_INT_ENABLE, 32'h7FF);
+    wr(A_INT_ENABLE, 32'hFFF);
     wr(A_INT_STATUS, 32'hFFFF_FFFF);
   endtask
 
@@ -426,6 +441,8 @@ module ctl_unit_tb;
     eq_conv = target > EQ_CMA;
     fo_done = target > FO_COARSE;
     frm_sync = target > FRAME;
+    dq_valid = target > FRAME;
+    dq_level = 0;
   endtask
 
   task automatic all_quiet();
@@ -452,7 +469,7 @@ module ctl_unit_tb;
         start_to(LOCKED, 2'(m), 2'(c));
         rd(A_STATUS);
         rd(A_INT_STATUS);
-        wr(A_INT_STATUS, 32'h7FF);
+        wr(A_INT_STATUS, 32'hFFF);
       end
     end
     // the loss fall-backs in every state in which they act, and a pulse in each other state
@@ -584,7 +601,7 @@ module ctl_unit_tb;
 
   // every interrupt source, the W1C clear at the event's edge, and the counters
   task automatic test_interrupts();
-    wr(A_INT_ENABLE, 32'h7FF);
+    wr(A_INT_ENABLE, 32'hFFF);
     wr(A_INT_STATUS, 32'hFFFF_FFFF);
     pulse(los);
     pulse(gb_overflow);
@@ -612,15 +629,15 @@ module ctl_unit_tb;
     rd(A_SLIP);
     rd(A_RESEED);
     // each bit alone through INT_ENABLE
-    for (int b = 0; b < 11; b++) begin
+    for (int b = 0; b < 12; b++) begin
       wr(A_INT_ENABLE, 32'h1 << b);
       clocks(2);
     end
-    wr(A_INT_ENABLE, 32'h7FF);
+    wr(A_INT_ENABLE, 32'hFFF);
     // a clear at the edge of the event, before and after it
     for (int d = 0; d < 5; d++) begin
       fork
-        wr(A_INT_STATUS, 32'h7FF);
+        wr(A_INT_STATUS, 32'hFFF);
         begin
           clocks(d);
           frm_slip = 2'b01;
@@ -630,7 +647,7 @@ module ctl_unit_tb;
       join
       rd(A_INT_STATUS);
       fork
-        wr(A_INT_STATUS, 32'h7FF);
+        wr(A_INT_STATUS, 32'hFFF);
         begin
           clocks(d);
           pulse(los);
@@ -687,7 +704,231 @@ module ctl_unit_tb;
       rd(A_STATUS);
     end
     wr(A_ACQ, STOP);
-    wr(A_INT_STATUS, 32'h7FF);
+    wr(A_INT_STATUS, 32'hFFF);
+  endtask
+
+  // decision-quality rules
+  task automatic set_quality(int enter, int collapse, int window);
+    wr(A_DQ_THR, {16'(collapse), 16'(enter)});
+    wr(A_DQ_WIN, 32'(window));
+    wr(A_ACQ, COMMIT);
+  endtask
+
+  task automatic set_times(int dd_dwell, int dd_timeout);
+    wr(A_DD_DWELL, 32'(dd_dwell));
+    wr(a_timeout(EQ_DD), 32'(dd_timeout));
+    wr(A_ACQ, COMMIT);
+  endtask
+
+  // a bad measure from the next clock on, for the given number of clocks (0 for ever)
+  task automatic bad_run(int level, int length);
+    dq_valid = 1;
+    dq_level = 16'(level);
+    if (length > 0) begin
+      clocks(length);
+      dq_level = 0;
+    end
+  endtask
+
+  task automatic test_quality();
+    restore_defaults();
+    set_quality(1000, 2000, 6);
+
+    // FRAME held by an invalid or high measure, the boundary value passing
+    for (int k = 0; k < 5; k++) begin
+      start_to(FRAME, 2'(k % 2), 0);
+      frm_sync = 1;
+      dq_valid = k != 0;
+      dq_level = (k == 1) ? 16'd1001 : (k == 2 ? 16'd1000 : (k == 3 ? 16'd0 : 16'hFFFF));
+      clocks(12);
+      rd(A_STATUS);
+      wait_state(SIGNAL, 100);
+      rd(A_STATUS);
+    end
+
+    // EQ_DD held after its dwell, then released or timed out
+    for (int k = 0; k < 4; k++) begin
+      start_to(EQ_DD, 0, 0);
+      if (k < 2) dq_level = 16'd1001;
+      else dq_valid = 0;
+      clocks(20);
+      rd(A_STATUS);
+      if (k % 2 == 0) begin
+        dq_valid = 1;
+        dq_level = 16'd1000;
+        wait_state(LOCKED, 20);
+      end else begin
+        wait_state(SIGNAL, 100);
+      end
+      rd(A_STATUS);
+    end
+
+    // the measure turning good in the clocks around the end of the dwell
+    for (int d = 6; d < 14; d++) begin
+      flags_for(EQ_DD);
+      dq_level = 16'd1500;
+      wr(A_ACQ, START);
+      wait_state(EQ_DD, 60);
+      clocks(d);
+      dq_level = 0;
+      wait_state(LOCKED, 60);
+      rd(A_STATUS);
+    end
+
+    // collapse in EQ_DD and in LOCKED, with the boundary value, broken runs
+    // and windows of 0 and 1
+    set_times(300, 400);
+    for (int k = 0; k < 10; k++) begin
+      case (k)
+        0, 1, 2, 3, 4, 5: set_quality(1000, 2000, 6);
+        6: set_quality(1000, 2000, 0);
+        7: set_quality(1000, 2000, 1);
+        default: set_quality(1000, 2000, 3);
+      endcase
+      start_to(EQ_DD, 0, 0);
+      clocks(5);
+      case (k)
+        0: bad_run(2001, 0);
+        1: bad_run(2000, 20);
+        2: begin
+          bad_run(2500, 5);
+          clocks(1);
+          bad_run(2500, 5);
+          clocks(1);
+          bad_run(2500, 0);
+        end
+        3: begin
+          bad_run(2500, 5);
+          dq_valid = 0;
+          clocks(1);
+          bad_run(2500, 0);
+        end
+        4: bad_run(16'hFFFF, 0);
+        5: bad_run(2001, 7);
+        default: bad_run(2001, 0);
+      endcase
+      clocks(20);
+      rd(A_STATUS);
+      rd(A_INT_STATUS);
+      rd(A_DQ_CNT);
+      dq_level = 0;
+      wait_state(EQ_DD, 100);
+      rd(A_STATUS);
+    end
+    set_quality(1000, 2000, 6);
+    set_times(10, 60);
+    for (int k = 0; k < 3; k++) begin
+      start_to(LOCKED, 2'(k % 2), 0);
+      clocks(3);
+      bad_run(2001 + 1000 * k, 0);
+      wait_state(EQ_RDE, 40);
+      rd(A_STATUS);
+      rd(A_INT_STATUS);
+      wr(A_INT_STATUS, 32'hFFF);
+      rd(A_DQ_CNT);
+      dq_level = 0;
+      wait_state(LOCKED, 200);
+    end
+
+    // a run that carries from EQ_DD into LOCKED, DQ_ENTER above DQ_COLLAPSE,
+    // with the fall-back in the clocks around the end of the dwell
+    set_times(10, 60);
+    for (int w = 6; w < 18; w++) begin
+      set_quality(3000, 2000, w);
+      flags_for(FRAME);
+      wr(A_ACQ, START);
+      wait_state(FRAME, 60);
+      frm_sync = 1;
+      dq_valid = 1;
+      dq_level = 16'd2500;
+      wait_state(EQ_RDE, 80);
+      rd(A_STATUS);
+      dq_level = 0;
+    end
+
+    // the fall-back at the clock of the EQ_DD timeout
+    set_times(300, 14);
+    for (int w = 8; w < 18; w++) begin
+      set_quality(1000, 2000, w);
+      start_to(EQ_DD, 0, 0);
+      bad_run(2500, 0);
+      wait_state(SIGNAL, 60);
+      rd(A_STATUS);
+      rd(A_RETRY);
+      rd(A_DQ_CNT);
+      dq_level = 0;
+    end
+    set_times(300, 400);
+
+    // the fall-back in the same clock as a loss, an ACQ_START or ACQ_STOP,
+    // an INT_STATUS clear and a DQ_CNT read
+    set_quality(1000, 2000, 6);
+    for (int kind = 0; kind < 8; kind++) begin
+      for (int d = 3; d < 12; d++) begin
+        start_to(EQ_DD, 0, 0);
+        clocks(4);
+        fork
+          bad_run(2500, 0);
+          begin
+            clocks(d);
+            case (kind)
+              0: pulse(los);
+              1: pulse(gb_overflow);
+              2: pulse(tim_loss);
+              3: pulse(frm_loss);
+              4: wr(A_ACQ, START);
+              5: wr(A_ACQ, STOP);
+              6: wr(A_INT_STATUS, 32'hFFF);
+              default: rd(A_DQ_CNT);
+            endcase
+          end
+        join
+        clocks(12);
+        rd(A_STATUS);
+        rd(A_INT_STATUS);
+        rd(A_DQ_CNT);
+        dq_level = 0;
+        los = 0;
+      end
+    end
+    all_quiet();
+
+    // a COMMIT that moves the thresholds in mid-state
+    start_to(LOCKED, 0, 0);
+    dq_level = 16'd1500;
+    clocks(30);
+    set_quality(1000, 1400, 6);
+    wait_state(EQ_RDE, 40);
+    rd(A_STATUS);
+    set_quality(1600, 2000, 6);
+    wait_state(LOCKED, 100);
+    rd(A_STATUS);
+    dq_level = 0;
+
+    // PA_LEN reaches the units only through ACQ_START, CPR_CTRL through COMMIT
+    wr(A_PA_LEN, 5);
+    wr(A_CPR_CTRL, 32'h0000_1F01);
+    wr(A_ACQ, COMMIT);
+    clocks(3);
+    wr(A_PA_LEN, 12);
+    wr(A_CPR_CTRL, 32'h0000_0300);
+    wr(A_ACQ, START);
+    rd(A_PA_LEN);
+    rd(A_CPR_CTRL);
+
+    // PA_X and PA_Y
+    for (int k = 0; k < 4; k++) begin
+      pa_mode = 2'(k);
+      clocks(1);
+      rd(A_STATUS);
+      pa_mode = 2'(3 - k);
+      rd(A_STATUS);
+    end
+    pa_mode = 0;
+    set_quality(1229, 1843, 32);
+    set_times(10, 60);
+    wr(A_ACQ, STOP);
+    all_quiet();
   endtask
 
   task automatic snr_report(bit [31:0] sig, bit [31:0] noise);
@@ -919,7 +1160,7 @@ module ctl_unit_tb;
     fo_est = 20'h0ABCD;
     cd_est = 12'h123;
     for (int n = 1; n <= 4; n++) begin
-      wr(A_INT_ENABLE, 32'h7FF);
+      wr(A_INT_ENABLE, 32'hFFF);
       wr(A_TONE_THR, 32'h777);
       wr(A_ACQ, START | COMMIT);
       do_reset(n);
@@ -1020,6 +1261,9 @@ module ctl_unit_tb;
       if ($urandom_range(199) == 0)
         for (int b = 0; b < TAP_BITS; b += 32) tap_data[b+:32] = $urandom >> $urandom_range(20);
       clip_inc = 4'($urandom) & 4'($urandom);
+      if ($urandom_range(99) < 3) dq_valid = $urandom_range(99) < 80;
+      if ($urandom_range(99) < 10) dq_level = 16'($urandom_range(2600));
+      if ($urandom_range(99) < 2) pa_mode = 2'($urandom);
     end
     all_quiet();
     clip_inc = 0;
@@ -1043,6 +1287,9 @@ module ctl_unit_tb;
         A_RDE_DWELL,
         A_DD_DWELL,
         A_EQ_CTRL,
+        A_DQ_THR,
+        A_DQ_WIN,
+        A_CPR_CTRL,
         12'h084,
         12'h088,
         12'h08C,
@@ -1058,6 +1305,7 @@ module ctl_unit_tb;
         A_SLIP,
         A_RETRY,
         A_RESEED,
+        A_DQ_CNT,
         12'h120,
         12'h124,
         12'h128,
@@ -1094,6 +1342,8 @@ module ctl_unit_tb;
       default: begin
         if (a >= 12'h084 && a <= 12'h0A0) return 32'($urandom_range(300));
         if (a == A_RDE_DWELL || a == A_DD_DWELL) return 32'($urandom_range(60));
+        if (a == A_DQ_WIN) return 32'($urandom_range(40));
+        if (a == A_DQ_THR) return {16'($urandom_range(2600)), 16'($urandom_range(2600))};
         return $urandom;
       end
     endcase
@@ -1142,7 +1392,7 @@ module ctl_unit_tb;
     rd(A_FO);
     rd(A_CD_EST);
     rd(A_SLIP);
-    wr(A_INT_STATUS, 32'h7FF);
+    wr(A_INT_STATUS, 32'hFFF);
     wr(A_ACQ, START);
     rd(A_INT_STATUS);
     wait_state(LOCKED, 200);
@@ -1159,6 +1409,7 @@ module ctl_unit_tb;
     test_shadow();
     test_sequencer();
     test_interrupts();
+    test_quality();
     test_monitors();
     test_dgd();
     if (SNAP_EN != 0) test_snapshot();

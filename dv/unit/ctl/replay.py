@@ -7,29 +7,32 @@ import sys
 
 OUTPUTS = ("prdata", "pready", "pslverr", "irq", "seq_state", "force_erase", "acq_restart", "clip_clear", "cfg_mod",
            "cfg_pilots", "cfg_cd_mode", "cfg_cd_span", "cfg_cd_range", "cfg_skew", "cfg_los_level", "cfg_tone_thr",
-           "cfg_foe_len", "cfg_pa_len", "cfg_recentre_en", "cfg_reseed_en")
+           "cfg_foe_len", "cfg_pa_len", "cfg_recentre_en", "cfg_reseed_en", "cfg_wj_en", "cfg_wj_thr")
 INPUTS = ("rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "flags", "fo_est", "cd_est", "mon_valid",
-          "sig_pow", "noise_var", "clip0", "clip1", "clip2", "clip3")
+          "sig_pow", "noise_var", "clip0", "clip1", "clip2", "clip3", "dq_valid", "dq_level", "pa_mode")
 FLAG_BITS = ("los", "fe_settled", "cd_done", "cd_fail", "tim_lock", "tim_loss", "eq_conv", "fo_done", "frm_sync",
              "frm_loss", "frm_degen", "slip_x", "gb_overflow", "slip_y", "tap_limit", "reseed_event")
 
 IDLE, SIGNAL, CD_SCAN, TIMING, EQ_CMA, FO_COARSE, EQ_RDE, FRAME, EQ_DD, LOCKED = range(10)
 NAMES = ("IDLE", "SIGNAL", "CD_SCAN", "TIMING", "EQ_CMA", "FO_COARSE", "EQ_RDE", "FRAME", "EQ_DD", "LOCKED")
-CAUSES = ("NONE", "TIMEOUT", "LOS", "TIMING", "OVERFLOW", "FRAME", "CD_FAIL", "STOP")
+CAUSES = ("NONE", "TIMEOUT", "LOS", "TIMING", "OVERFLOW", "FRAME", "CD_FAIL", "STOP", "QUALITY")
+# sequencer flags that the model reports for the coming edge (coverage only)
+F_QUALITY, F_TIMEOUT, F_HELD, F_READY = 1, 2, 4, 8
 
 A_BUILD, A_STATUS, A_ACQ, A_INT_STATUS, A_INT_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
 A_MODE, A_CD_CTRL, A_CD_SPAN, A_SKEW = 0x020, 0x024, 0x028, 0x02C
 A_SNR, A_FO, A_CD_EST, A_DGD, A_SLIP, A_RETRY, A_RESEED = 0x100, 0x104, 0x108, 0x10C, 0x110, 0x114, 0x118
+A_DQ_THR, A_DQ_WIN, A_CPR_CTRL, A_DQ_CNT, A_PA_LEN = 0x04C, 0x050, 0x054, 0x11C, 0x03C
 A_CLIP = (0x120, 0x124, 0x128, 0x12C)
 A_SNAP_CTRL, A_SNAP_ADDR, A_SNAP_DATA = 0x200, 0x204, 0x208
-SHADOWED = (0x020, 0x024, 0x028, 0x02C, 0x030, 0x034, 0x038, 0x03C, 0x040, 0x044, 0x048)
+SHADOWED = (0x020, 0x024, 0x028, 0x02C, 0x030, 0x034, 0x038, 0x03C, 0x040, 0x044, 0x048, 0x04C, 0x050, 0x054)
 TIMEOUTS = tuple(0x080 + 4 * s for s in range(SIGNAL, LOCKED))
 
 
 def register_map(cdc, snap):
     """Readable and writable registers of the build, and the read-only ones."""
     writable = {A_ACQ, A_INT_STATUS, A_INT_ENABLE, *SHADOWED, *TIMEOUTS}
-    readonly = {A_BUILD, A_STATUS, A_SNR, A_FO, A_CD_EST, A_DGD, A_SLIP, A_RETRY, A_RESEED, *A_CLIP}
+    readonly = {A_BUILD, A_STATUS, A_SNR, A_FO, A_CD_EST, A_DGD, A_SLIP, A_RETRY, A_RESEED, A_DQ_CNT, *A_CLIP}
     if snap:
         writable |= {A_SNAP_CTRL, A_SNAP_ADDR}
         readonly |= {A_SNAP_DATA}
@@ -65,8 +68,16 @@ def step_model(stepper, trace, spc, nfft, options, work):
     result = subprocess.run([stepper, trace, out, str(spc), str(nfft), *options], capture_output=True, text=True)
     if result.returncode != 0:
         raise SystemExit(f"FAIL ctl replay: reference model stopped: {result.stderr.strip()}")
+    model = []
     with open(out) as handle:
-        return [dict(zip(OUTPUTS, (int(v) for v in line.split()))) for line in handle]
+        for line in handle:
+            values = [int(v) for v in line.split()]
+            if len(values) != len(OUTPUTS) + 1:
+                raise SystemExit(f"FAIL ctl replay: model line {len(model)} has {len(values)} fields")
+            entry = dict(zip(OUTPUTS, values))
+            entry["seq_flags"] = values[-1]
+            model.append(entry)
+    return model
 
 
 def compare(rows, model):
@@ -145,7 +156,8 @@ def coverage(rows, model, cdc, qam64, snap):
         if a != b:
             moves.add((a, b))
     need = {(IDLE, SIGNAL), (SIGNAL, TIMING), (TIMING, EQ_CMA), (EQ_CMA, FO_COARSE), (FO_COARSE, EQ_RDE),
-            (FO_COARSE, FRAME), (EQ_RDE, FRAME), (FRAME, EQ_DD), (EQ_DD, LOCKED), (EQ_DD, FRAME), (LOCKED, FRAME)}
+            (FO_COARSE, FRAME), (EQ_RDE, FRAME), (FRAME, EQ_DD), (EQ_DD, LOCKED), (EQ_DD, FRAME), (LOCKED, FRAME),
+            (EQ_DD, EQ_RDE), (LOCKED, EQ_RDE)}
     states = [SIGNAL, TIMING, EQ_CMA, FO_COARSE, EQ_RDE, FRAME, EQ_DD, LOCKED]
     if cdc:
         need |= {(SIGNAL, CD_SCAN), (CD_SCAN, TIMING), (CD_SCAN, SIGNAL)}
@@ -158,8 +170,9 @@ def coverage(rows, model, cdc, qam64, snap):
             need.add((s, TIMING))
     for a, b in sorted(need - moves):
         missed.append(f"sequencer {NAMES[a]} to {NAMES[b]}")
-    causes = {(d >> 12) & 7 for _, _, a, w, _, e, d in transfers if a == A_STATUS and not w and not e}
-    for c in range(8):
+    status_reads = [d for _, _, a, w, _, e, d in transfers if a == A_STATUS and not w and not e]
+    causes = {(d >> 12) & 15 for d in status_reads}
+    for c in range(len(CAUSES)):
         if c != 6 or cdc:
             seen(f"STATUS with cause {CAUSES[c]}", c in causes)
 
@@ -199,6 +212,61 @@ def coverage(rows, model, cdc, qam64, snap):
     shadow_writes = {c for c, _, a, w, _, e, _ in transfers if a in SHADOWED + TIMEOUTS and w and not e}
     seen("COMMIT right after a shadow write", any(c - 3 in shadow_writes for c in commits))
     seen("shadow write right after COMMIT", any(c + 3 in shadow_writes for c in commits))
+
+    # decision-quality rules, from the model's flags of each clock
+    seq_flags = [out["seq_flags"] for out in model]
+    state = [out["seq_state"] for out in model]
+
+    def flagged(bit, where):
+        return [c for c in range(len(model) - 1) if seq_flags[c] & bit and state[c] in where]
+
+    quality = flagged(F_QUALITY, (EQ_DD, LOCKED))
+    fired = [c for c in quality if state[c + 1] == EQ_RDE]
+    for st in (FRAME, EQ_DD):
+        held = flagged(F_HELD, (st,))
+        seen(f"{NAMES[st]} advance held by the decision-quality measure", held)
+        seen(f"{NAMES[st]} timeout while held by the measure",
+             any(seq_flags[c] & F_TIMEOUT and state[c + 1] == SIGNAL for c in held))
+        seen(f"{NAMES[st]} advance let pass by the measure",
+             any(state[c + 1] == st + 1 for c in flagged(F_READY, (st,))))
+    seen("decision-quality fall-back from EQ_DD", any(state[c] == EQ_DD for c in fired))
+    seen("decision-quality fall-back from LOCKED", any(state[c] == LOCKED for c in fired))
+    # a run that starts in LOCKED fires at the third clock of LOCKED at the earliest
+    seen("decision-quality run carried from EQ_DD into LOCKED",
+         any(state[c] == LOCKED and EQ_DD in (state[c - 1], state[c - 2]) for c in fired if c >= 2))
+    seen("decision-quality fall-back at the clock of the EQ_DD advance",
+         any(seq_flags[c] & F_READY and state[c] == EQ_DD for c in fired))
+    seen("decision-quality fall-back at the clock of the EQ_DD timeout",
+         any(seq_flags[c] & F_TIMEOUT for c in fired))
+    for name, target in (("los", SIGNAL), ("gb_overflow", TIMING), ("tim_loss", TIMING), ("frm_loss", FRAME)):
+        seen(f"decision-quality fall-back in the clock of {name}",
+             any(flags[c - 1][name] and state[c + 1] == target for c in quality if c >= 1))
+    seen("decision-quality fall-back at the action edge of ACQ_START",
+         action_with(A_ACQ, 1, lambda act, d: d & 1 and act in quality))
+    seen("decision-quality fall-back at the action edge of ACQ_STOP",
+         action_with(A_ACQ, 1, lambda act, d: d & 2 and act in quality))
+    seen("INT_STATUS clear at the edge of a decision-quality fall-back",
+         action_with(A_INT_STATUS, 1, lambda act, d: d & 0x800 and act in fired))
+    seen("DQ_CNT read at the edge of a decision-quality fall-back",
+         action_with(A_DQ_CNT, 0, lambda act, d: act in fired))
+    seen("INT_STATUS read with QUALITY set",
+         any(a == A_INT_STATUS and not w and not e and d & 0x800 for _, _, a, w, _, e, d in transfers))
+    seen("DQ_CNT read nonzero", any(a == A_DQ_CNT and not w and not e and d for _, _, a, w, _, e, d in transfers))
+    for bit, name in ((24, "PA_X"), (25, "PA_Y")):
+        seen(f"STATUS with {name} set", any(d >> bit & 1 for d in status_reads))
+    pa_writes = [(act, d & 15) for _, act, a, w, d, e, _ in transfers if a == A_PA_LEN and w and not e]
+
+    def pa_len_shadow(act):
+        before = [d for c, d in pa_writes if c < act]
+        return before[-1] if before else None
+
+    seen("PA_LEN held through a COMMIT that would change it",
+         action_with(A_ACQ, 1, lambda act, d: d & 4 and not d & 1 and act + 1 < len(model)
+                     and pa_len_shadow(act) not in (None, model[act + 1]["cfg_pa_len"])))
+    seen("PA_LEN taken at ACQ_START",
+         any(model[c]["acq_restart"] and model[c]["cfg_pa_len"] != model[c - 1]["cfg_pa_len"]
+             for c in range(1, len(model))))
+    seen("CPR_CTRL through COMMIT", any(model[c]["cfg_wj_en"] for c in range(len(model))))
 
     # accesses around the release of reset: the setup clock relative to the first clock with rst_n high
     releases = [c for c in range(1, len(rows)) if rows[c][0]["rst_n"] and not rows[c - 1][0]["rst_n"]]

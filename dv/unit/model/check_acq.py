@@ -47,7 +47,7 @@ def scan_without_tone(checker):
     cause = None
     if left is not None:
         read = next((r for r in rows[left:] if r[10] != 0), None)
-        cause = None if read is None else (read[10] >> 12) & 7
+        cause = None if read is None else (read[10] >> 12) & 15
     checker.check("scan without tone", left is not None and states[left] == ST_SIGNAL and cause == CAUSE_CD_FAIL,
                   f"CD_SCAN left at clock {rows[left][0] if left else None} to state "
                   f"{states[left] if left else None}, STATUS cause {cause}")
