@@ -162,6 +162,7 @@ written says so.
    * - ``ctl_unit``
      - unit
      - Registers, PSLVERR, meeting cases, sequencer transitions and timeouts,
+       the decision-quality entries, collapse runs and their meeting cases,
        snapshot capture at each tap point, with every read, PREADY, irq and
        output replayed through the model clock by clock.
      - see README
@@ -258,6 +259,17 @@ written says so.
        magnitude than the floating-point model gives with the mode on.
      - see README. The CPR's own part (swap, conjugation, offsets and sync
        changes of the timebase) runs in ``cpr``.
+   * - ``quality``
+     - top
+     - The sequencer's decision-quality rules on a 16QAM channel, one run per
+       rule with the model alongside: DQ_ENTER at 0 holds FRAME, with
+       FRM_SYNC set, until it times out to SIGNAL with cause TIMEOUT and
+       never reaches EQ_DD. DQ_ENTER lowered to 0 in EQ_DD holds it until it
+       times out and never reaches LOCKED. DQ_COLLAPSE lowered to 0 in EQ_DD
+       and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1,
+       INT_STATUS.QUALITY (and LOCK_LOST from LOCKED) and ``irq``, and
+       EQ_RDE then hands on to FRAME.
+     - written, needs the MUP's measure (see README)
    * - ``robust``
      - top (long, by name)
      - The robustness target at P = 8: 16QAM at the SNR of the BER target,

@@ -2,6 +2,7 @@
 
 TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
 TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain pilot_aided robust
+TOP_TESTS += quality
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
@@ -355,6 +356,27 @@ case-pa_swap_conj:
 	$(call case_test,pa_swap_conj,$(TOP_FULL),$(NFFT),+pilots=1 +lock_by=$(lock_budget),,,\
 	  python3 dv/top/cpr_pols.py --cpr $(call case_run,pa_swap_conj)/float/cpr.txt \
 	    --vec $(call case_vec,pa_swap_conj) --spc $(SPC) --expect 'Y$(comma)X*')
+
+# The sequencer's decision-quality rules on 12 superframes of the chain
+# channel, one run per rule with the model alongside: DQ_ENTER at 0 from the
+# start holds FRAME until it times out, DQ_ENTER lowered to 0 in EQ_DD holds
+# EQ_DD until it times out, and DQ_COLLAPSE lowered to 0 in EQ_DD and in
+# LOCKED falls back to EQ_RDE with cause QUALITY. The thresholds sit at 0
+# because no real measure reaches 0.
+QUALITY_VEC := $(BUILD)/vec_quality_p$(SPC)
+QUALITY_CASES := 0 1 2 3
+.PHONY: test-quality
+
+$(QUALITY_VEC)/header.json: $(CASES)/chain.chan model/chan.py
+	$(CHAN) $(CHAIN_CHAN_ARGS) --seed 5 --symbols 98304 --spc $(SPC) --out $(dir $@)
+
+test-quality:
+	$(call top_make,$(QUALITY_VEC)/header.json $(MODEL_SO) $(BUILD)/fw/quality.so $(TOP_FULL))
+	@fail=0; for c in $(QUALITY_CASES); do \
+	  $(TOP_FULL) +fw=$(BUILD)/fw/quality.so $(TOP_ARGS_full) +model=$(MODEL_SO) +vec=$(QUALITY_VEC)/adc.txt \
+	    +mod=$(call vec_mod,$(QUALITY_VEC)) +tone_thr=$(CHAIN_TONE_THR) +case=$$c $(SB_ARGS) \
+	    +max_clocks=$$(( $(call vec_clocks,$(QUALITY_VEC)) + 2000 )) || fail=1; \
+	done; [ $$fail = 0 ] && echo "PASS quality (cases $(QUALITY_CASES))" || { echo "FAIL quality"; exit 1; }
 
 # Robustness at the SNR of the BER target: 2^22 symbols after a lock within
 # the first 16 superframes, SOP rotating at 1e-5 rad per symbol, 1% clipping.

@@ -164,6 +164,7 @@ NFFT=128.
 | `min_chain` | The build without CDC, 64QAM and snapshot, with the scoreboard's model opened for the same build: QPSK and 16QAM without dispersion (1 GHz offset, +100 ppm, 1% clipping, 5% idle ADC clocks, 12 superframes), LOCKED within the 2^19-symbol budget, and the LLR check on each polarization. |
 | `pilot_aided` | Pilot-aided phase recovery in QPSK, with MODE.PILOTS on (`+pilots=1`) and PA_LEN at its reset value. `pa_shift_qpsk` (12 superframes) gains a symbol at 4,000 of superframe 7 in LOCKED (required by ADC beat 7,168), so that payload symbols move onto pilot positions. `pa_swap_conj` (10 superframes) sets the polarization state at 90 degrees, which the equalizer's identity start leaves on swapped outputs, and inverts Y's Q in the receiver (`--iq-phase 0 180`), which conjugates it. That channel has no frequency offset, because the conjugated polarization would carry it with the opposite sign. `cpr_pols.py` then requires the floating-point model's CPR output 0 to carry Y and output 1 to carry X conjugated, found by correlating the last 2,048 symbols of each output with the transmitted ones, so that the case cannot quietly lose its point. The scoreboard, then the LLR check on each polarization, with the floating-point model run with `--pilots`. The tests cannot yet see whether a beat was pilot-aided, because the CPR's mode tag reaches neither a port nor a register. |
 | `robust` | The robustness target on 16QAM at the SNR of the BER target (no margin), 2 GHz offset, 200 kHz linewidth, 500 ppm, polarization rotating at 1e-5 rad per symbol and 1% clipping, 528 superframes, so at least 2^22 symbols follow a lock within the first 16 superframes (required by ADC beat 16,384). The scoreboard is left out, because the model alongside takes 2.6 times the CPU time of the design alone (measured on 16 superframes), and `ROBUST_SB_ARGS=+sb_all` puts it back. The LLR check must find no unerased slipped or misaligned symbol with a wrong-sign LLR, no unerased symbol outside a known frame alignment and no more wrong LLRs at full magnitude than the floating-point model, and it prints the BER without a limit. `ROBUST_SUPERFRAMES=<n>` runs the first n superframes of the same channel in its own directory. A long test. |
+| `quality` | The sequencer's decision-quality rules on 12 superframes of the `top_chain` channel (16QAM, 98,304 symbols), four runs of `dv/fw/quality.c` with the scoreboard, one per rule (`+case=0` to 3). Case 0 writes DQ_ENTER 0 and TIMEOUT_FRAME 3,000 before ACQ_START: FRAME, polled without a gap so that no state of five clocks is missed, must show FRM_SYNC and then time out to SIGNAL with cause TIMEOUT, RETRY_CNT 1 and no EQ_DD. Case 1 sets TIMEOUT_EQ_DD 3,000 and lowers DQ_ENTER to 0 with COMMIT once EQ_DD is seen: EQ_DD must time out to SIGNAL and LOCKED must never show. Cases 2 and 3 set DQ_WIN 64 and lower DQ_COLLAPSE to 0 with COMMIT once EQ_DD or LOCKED is seen: the state must fall back to EQ_RDE with cause QUALITY, `irq` high, INT_STATUS.QUALITY (with LOCK_LOST from LOCKED, never TIMEOUT), DQ_CNT 1 and then 0, and after DQ_THR is restored EQ_RDE must hand on to FRAME with the cause kept. The thresholds sit at 0 because no real measure reaches 0, so the test needs no figure from the MUP. |
 | `scan_noise` | The blind scan (CD_CTRL = CD_SCAN) on ADC noise, which has no clock tone, with the scoreboard: CD_SCAN must end in SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and start again, with every LLR erased. |
 
 ## Channel cases
