@@ -23,6 +23,9 @@ constexpr int MUP_MEASURE_DELAY = 11;
 constexpr int MUP_RESEED_CLOCKS = 5;
 constexpr int MUP_RESEED_RUN = 256;
 constexpr int MUP_OFFSET_MAX = 2;
+constexpr int MUP_GAIN_DELAY = 7;   // gain estimate at the end of q + 7
+constexpr int MUP_LEVEL_DELAY = 10;  // quality average at the end of q + 10
+constexpr int MUP_LEVEL_RUN = 64;
 
 inline int mup_algorithm(int seq_state, int mod) {
   const bool qpsk = mod == MOD_QPSK || mod == 3;
@@ -90,6 +93,14 @@ class Mup {
     reseed_point_ = 2 * (MEQ_TAPS / 2);
     reseed_event_clock_ = -1;
     last_event_ = INT64_MIN / 2;
+    clear_quality();
+  }
+
+  void clear_quality() {
+    gains_.clear();
+    levels_.clear();
+    gain_ = level_ = 0;
+    level_count_ = 0;
   }
 
   Out step(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart) {
@@ -117,6 +128,8 @@ class Mup {
     out.dropped = dropped_;
     out.tap_limit = limit_;
     out.reseed_event = reseed_event_clock_ == c;
+    out.dq_level = int(std::min<int64_t>(65535, level_ >> 6));
+    out.dq_valid = level_count_ == MUP_LEVEL_RUN;
     return out;
   }
 
@@ -126,6 +139,7 @@ class Mup {
     const int64_t c = clock_;
     const int algorithm = mup_algorithm(seq_state, mod);
     const bool changed = seq_state != previous_state_ || algorithm != previous_algorithm_;
+    const bool quality_clear = algorithm == EQ_HOLD || algorithm != previous_algorithm_;
     const bool signal_entry = seq_state == ST_SIGNAL && previous_state_ != ST_SIGNAL;
     previous_state_ = seq_state;
     previous_algorithm_ = algorithm;
@@ -151,13 +165,17 @@ class Mup {
 
     {
       bool dd_read = false;
-      if (dec.valid && algorithm == EQ_DD) {
+      if (dec.valid && algorithm != EQ_HOLD) {
         const Entry& entry = store_[dec.beat % MUP_STORE];
-        if (entry.valid && entry.beat == dec.beat) {
-          dd_read = true;
-          dd_error(entry, dec, c, mod);
-        } else if (dropped_ < 65535) {
-          ++dropped_;
+        const bool hit = entry.valid && entry.beat == dec.beat;
+        if (hit) quality(entry, dec, c, mod);
+        if (algorithm == EQ_DD) {
+          if (hit) {
+            dd_read = true;
+            dd_error(entry, dec, c, mod);
+          } else if (dropped_ < 65535) {
+            ++dropped_;
+          }
         }
       }
 
@@ -253,6 +271,19 @@ class Mup {
       last_event_ = c;
     }
 
+    // gain estimate and quality average; hold and a change of algorithm restart them
+    while (!gains_.empty() && gains_.front().clock <= c) {
+      const int weight = gains_.front().mod == MOD_64QAM ? 1 : 2;
+      gain_ = sat_signed(gain_ + floor_shift(gains_.front().value, lg_ + 1 + weight) - floor_shift(gain_, 4), 22);
+      gains_.pop_front();
+    }
+    while (!levels_.empty() && levels_.front().clock <= c) {
+      level_ = level_count_ == 0 ? levels_.front().value << 6 : level_ + levels_.front().value - (level_ >> 6);
+      level_count_ = std::min(MUP_LEVEL_RUN, level_count_ + 1);
+      levels_.pop_front();
+    }
+    if (quality_clear) clear_quality();
+
     // a change of state or algorithm clears F and the count at the end of this clock
     if (conv_clear) {
       metric_ = count_ = 0;
@@ -284,6 +315,7 @@ class Mup {
     std::vector<int64_t> dispersion;
     int algorithm;
     int mod;
+    std::vector<Cplx<int64_t>> plain;  // DD error without the gain term, for the flag
   };
 
   struct Result {
@@ -297,6 +329,16 @@ class Mup {
     int threshold;
     bool load;
   };
+
+  // one decision beat's gain sum, or its mean error power in units of D^2 / 4096
+  struct Sample {
+    int64_t clock;
+    int64_t value;
+    int mod;
+  };
+
+  // 2^22 / D^2, so that (mean |e|^2 * scale) >> 10 is in units of D^2 / 4096
+  static int64_t level_scale(int mod) { return mod == MOD_64QAM ? 5350 : (mod == MOD_16QAM ? 1291 : 256); }
 
   static int64_t radius(int mod) { return mod == MOD_64QAM ? 45472 : (mod == MOD_16QAM ? 42887 : 32768); }
 
@@ -332,10 +374,12 @@ class Mup {
         int64_t r = sat_signed(floor_shift(target + 32 - s, 6), 14);
         dispersion[p * grad_ + n] = std::min<int64_t>(2047, r < 0 ? -r - 1 : r);
 
-        // the ring error alone has a false gain at 0.4 of the scale, so a quarter of the CMA error anchors it
+        // the ring error alone has a false gain at 0.4 of the scale, so a quarter of the CMA error anchors it,
+        // and the gain term from the decisions takes the rest of the way to the constellation scale
         if (algorithm == EQ_RDE && !ring.empty()) {
           const int64_t cma = radius(mod == 3 ? MOD_QPSK : mod);
-          r = sat_signed(floor_shift(target + floor_shift(cma, 2) - s - floor_shift(s, 2) + 32, 6), 14);
+          r = sat_signed(floor_shift(target + floor_shift(cma, 2) + sat_signed(floor_shift(gain_, 1), 18) - s -
+                                   floor_shift(s, 2) + 32, 6), 14);
         }
         error[p * grad_ + n] = {Fixed::rnd_sat(yi * r, 8, 12), Fixed::rnd_sat(yq * r, 8, 12)};
       }
@@ -344,7 +388,7 @@ class Mup {
   }
 
   void dd_error(const Entry& entry, const DecisionBeat<V>& dec, int64_t c, int mod) {
-    std::vector<Cplx<int64_t>> error(2 * grad_);
+    std::vector<Cplx<int64_t>> error(2 * grad_), plain(2 * grad_);
     for (int p = 0; p < 2; ++p) {
       for (int n = 0; n < grad_; ++n) {
         const int i = p * grad_ + n;
@@ -353,16 +397,44 @@ class Mup {
         int64_t ui = floor_shift(di * ci + dq * cq + 512, 10);
         int64_t uq = floor_shift(dq * ci - di * cq + 512, 10);
         const auto& y = entry.sym[p * config_.spc + n];
-        error[i] = {sat_signed(ui - std::llround(A::real(y.re)), 12), sat_signed(uq - std::llround(A::real(y.im)), 12)};
+        const int64_t yi = std::llround(A::real(y.re)), yq = std::llround(A::real(y.im));
+        const int64_t g = sat_signed(floor_shift(gain_, 5), 12);
+        error[i] = {sat_signed(ui - yi + floor_shift(yi * g + 2048, 12), 12),
+                    sat_signed(uq - yq + floor_shift(yq * g + 2048, 12), 12)};
+        plain[i] = {sat_signed(ui - yi, 12), sat_signed(uq - yq, 12)};
       }
     }
-    schedule(entry, error, {}, EQ_DD, mod, c + 2);
+    schedule(entry, error, {}, EQ_DD, mod, c + 2, plain);
+  }
+
+  // G = sum of Re(u conj(e)) with e = u - y, and the mean |e|^2 in units of D^2 / 4096, over the
+  // gradient lanes of one decision beat
+  void quality(const Entry& entry, const DecisionBeat<V>& dec, int64_t c, int mod) {
+    const int m = mod == 3 ? MOD_QPSK : mod;
+    int64_t gain = 0, power = 0;
+    for (int p = 0; p < 2; ++p) {
+      for (int n = 0; n < grad_; ++n) {
+        const int i = p * grad_ + n;
+        int64_t di = std::llround(A::real(dec.decision[i].re)), dq = std::llround(A::real(dec.decision[i].im));
+        int64_t ci = std::llround(A::real(dec.phasor[i].re)), cq = std::llround(A::real(dec.phasor[i].im));
+        int64_t ui = floor_shift(di * ci + dq * cq + 512, 10);
+        int64_t uq = floor_shift(dq * ci - di * cq + 512, 10);
+        const auto& y = entry.sym[p * config_.spc + n];
+        const int64_t ei = sat_signed(ui - std::llround(A::real(y.re)), 12);
+        const int64_t eq = sat_signed(uq - std::llround(A::real(y.im)), 12);
+        gain += ui * ei + uq * eq;
+        power += ei * ei + eq * eq;
+      }
+    }
+    const int64_t mean = std::min<int64_t>(65535, power >> (lg_ + 1));
+    if (m != MOD_QPSK) gains_.push_back({c + MUP_GAIN_DELAY, gain, m});
+    levels_.push_back({c + MUP_LEVEL_DELAY, std::min<int64_t>(65535, (mean * level_scale(m)) >> 10), m});
   }
 
   // E is the clock whose end holds the error; M follows at the end of E + 4
   void schedule(const Entry& entry, const std::vector<Cplx<int64_t>>& error, const std::vector<int64_t>& dispersion,
-                int algorithm, int mod, int64_t e) {
-    pending_.emplace(e + 4, Update{entry, error, dispersion, algorithm, mod});
+                int algorithm, int mod, int64_t e, const std::vector<Cplx<int64_t>>& plain = {}) {
+    pending_.emplace(e + 4, Update{entry, error, dispersion, algorithm, mod, plain});
   }
 
   void apply(const Update& update) {
@@ -393,7 +465,7 @@ class Mup {
     static const int thresholds[3][3] = {{3580, 5030, 5500}, {0, 1440, 600}, {830, 370, 185}};
     int64_t sum = 0;
     if (update.algorithm == EQ_DD) {
-      for (const auto& e : update.error) sum += (e.re < 0 ? -e.re - 1 : e.re) + (e.im < 0 ? -e.im - 1 : e.im);
+      for (const auto& e : update.plain) sum += (e.re < 0 ? -e.re - 1 : e.re) + (e.im < 0 ? -e.im - 1 : e.im);
     } else {
       for (int64_t d : update.dispersion) sum += 2 * d;
     }
@@ -528,6 +600,10 @@ class Mup {
   int reseed_point_ = 2 * (MEQ_TAPS / 2);
   int64_t reseed_event_clock_ = -1;
   int64_t last_event_ = INT64_MIN / 2;
+
+  std::deque<Sample> gains_, levels_;
+  int64_t gain_ = 0, level_ = 0;
+  int level_count_ = 0;
 };
 
 }  // namespace dvk

@@ -5,6 +5,8 @@
 // meet at one error register in front of the gradient and update pipeline.
 // Every tap set sent is also measured, so that the taps can be shifted back
 // to the centre and a Y row that duplicates the X row can be re-seeded.
+// Every decision beat also feeds a gain estimate, which holds the RDE and DD
+// outputs at the constellation scale, and the decision-quality average.
 module dvk_mup #(
     parameter integer SPC = 8
 ) (
@@ -102,6 +104,19 @@ module dvk_mup #(
   localparam integer M_W = 24;
   localparam integer M_CPX = 2 * M_W;
   localparam integer OFS_W = 3;
+  localparam integer GAIN_W = 22;
+  localparam integer GTERM_W = 18;
+  localparam integer GDD_W = 12;
+  localparam integer YG_W = DVK_SYM_W + GDD_W + 1;
+  localparam integer QP_W = U_W + ERR_W;
+  localparam integer QG_W = QP_W + LOG_S + 2;
+  localparam integer QQ_W = 2 * ERR_W - 1 + LOG_S + 2;
+  localparam integer GNEXT_W = QG_W - LOG_S + 1;
+  localparam integer LEVEL_W = 22;
+  localparam integer SCALE_W = 13;
+  localparam integer VPROD_W = DVK_DQ_W + SCALE_W;
+  localparam integer LCNT_W = 7;
+  localparam [LCNT_W-1:0] LEVEL_RUN = 7'd64;
 
   // reset copy
   reg rst_n_reg;
@@ -134,6 +149,37 @@ module dvk_mup #(
   wire sym_in = s_sym_valid && s_win_valid && !clear;
   wire blind_in = sym_in && ((algorithm == DVK_EQ_CMA) || (algorithm == DVK_EQ_RDE));
   wire dd_in = s_dec_valid && (algorithm == DVK_EQ_DD) && !clear;
+  wire dec_in = s_dec_valid && (algorithm != DVK_EQ_HOLD) && !clear;
+
+  // The gain estimate and the quality average restart in hold and whenever
+  // the algorithm changes, together with every beat still in their pipeline.
+  reg [1:0] alg_prev_reg;
+  always @(posedge clk) begin
+    alg_prev_reg <= algorithm;
+  end
+
+  wire quality_clear = clear || (algorithm == DVK_EQ_HOLD) || (algorithm != alg_prev_reg);
+  reg signed [GAIN_W-1:0] gain_reg;
+
+  // gain terms, A/2 for RDE and A/32 for DD, saturated
+  wire [GTERM_W-1:0] gain_rde;
+  wire [GDD_W-1:0] gain_dd;
+
+  dvk_sat #(
+      .IN_W (GAIN_W - 1),
+      .OUT_W(GTERM_W)
+  ) u_gain_rde (
+      .din (gain_reg[GAIN_W-1:1]),
+      .dout(gain_rde)
+  );
+
+  dvk_sat #(
+      .IN_W (GAIN_W - 5),
+      .OUT_W(GDD_W)
+  ) u_gain_dd (
+      .din (gain_reg[GAIN_W-1:5]),
+      .dout(gain_dd)
+  );
 
   // gradient lanes of the MEQ output
   wire [YS_W-1:0] sym_grad;
@@ -172,6 +218,7 @@ module dvk_mup #(
   reg [IDX_W-1:0] blind_idx_reg[0:2];
   reg [2:0] blind_rde_reg;
   reg [1:0] blind_mod_reg[0:2];
+  reg [GTERM_W-1:0] blind_gain_reg[0:1];
   wire [2*S*ERR_CPX-1:0] blind_err;
   wire [2*S*(ERR_W-1)-1:0] blind_disp;
 
@@ -190,6 +237,8 @@ module dvk_mup #(
     blind_idx_reg[0] <= write_idx;
     blind_rde_reg <= {blind_rde_reg[1:0], algorithm == DVK_EQ_RDE};
     blind_mod_reg[0] <= cfg_mod;
+    blind_gain_reg[0] <= gain_rde;
+    blind_gain_reg[1] <= blind_gain_reg[0];
     for (stage = 1; stage < 3; stage = stage + 1) begin
       blind_idx_reg[stage] <= blind_idx_reg[stage-1];
       blind_mod_reg[stage] <= blind_mod_reg[stage-1];
@@ -199,13 +248,15 @@ module dvk_mup #(
   generate
     for (n = 0; n < 2 * S; n = n + 1) begin : g_blind
       dvk_mup_err #(
-          .SYM_W(DVK_SYM_W),
-          .ERR_W(ERR_W)
+          .SYM_W (DVK_SYM_W),
+          .ERR_W (ERR_W),
+          .GAIN_W(GTERM_W)
       ) u_err (
           .clk       (clk),
           .sym       (sym_grad[n*SYM_CPX+:SYM_CPX]),
           .rde       (blind_rde_reg[1]),
           .modulation(blind_mod_reg[1]),
+          .gain      (blind_gain_reg[1]),
           .err       (blind_err[n*ERR_CPX+:ERR_CPX]),
           .disp      (blind_disp[n*(ERR_W-1)+:ERR_W-1])
       );
@@ -240,15 +291,30 @@ module dvk_mup #(
 
   dvk_ram_1r1w #(
       .ADDR_W(IDX_W),
-      .DATA_W(OFS_W + YS_W + WIN_W)
+      .DATA_W(OFS_W + WIN_W)
   ) u_store (
       .clk  (clk),
       .we   (sym_in),
       .waddr(write_idx),
-      .wdata({s_win_offset, sym_grad, s_win_data}),
+      .wdata({s_win_offset, s_win_data}),
       .re   (dd_in || blind_valid_reg[2]),
       .raddr(read_idx),
-      .rdata({read_offset, read_sym, read_win})
+      .rdata({read_offset, read_win})
+  );
+
+  // Outputs sit in a RAM of their own, so that decisions reach them in every
+  // algorithm while the window RAM serves the CMA and RDE reads.
+  dvk_ram_1r1w #(
+      .ADDR_W(IDX_W),
+      .DATA_W(YS_W)
+  ) u_out_store (
+      .clk  (clk),
+      .we   (sym_in),
+      .waddr(write_idx),
+      .wdata(sym_grad),
+      .re   (dec_in),
+      .raddr(dec_idx),
+      .rdata(read_sym)
   );
 
   always @(posedge clk) begin
@@ -313,9 +379,14 @@ module dvk_mup #(
   // DD errors
   reg [YS_W-1:0] dd_sym_reg;
   reg [2*S*ERR_CPX-1:0] dd_err_reg;
+  wire [2*S*ERR_CPX-1:0] dd_plain;
+  reg signed [GDD_W-1:0] gain_dd_reg;
+  wire [4*S*QG_W-1:0] quality_gain_terms;
+  wire [4*S*QQ_W-1:0] quality_power_terms;
 
   always @(posedge clk) begin
-    dd_sym_reg <= read_sym;
+    dd_sym_reg  <= read_sym;
+    gain_dd_reg <= gain_dd;
   end
 
   generate
@@ -353,35 +424,235 @@ module dvk_mup #(
         u_q_reg <= rot_q[USUM_W-1:10];
       end
 
-      // error against the stored output
+      // gain term y*A/2^17, the rounding constant folded into the product
+      localparam signed [YG_W-1:0] GAIN_HALF = 2048;
+      wire signed [DVK_SYM_W-1:0] r_i = read_sym[n*SYM_CPX+:DVK_SYM_W];
+      wire signed [DVK_SYM_W-1:0] r_q = read_sym[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
+      reg signed [YG_W-1:0] yg_i_reg;
+      reg signed [YG_W-1:0] yg_q_reg;
+
+      always @(posedge clk) begin
+        yg_i_reg <= r_i * gain_dd_reg + GAIN_HALF;
+        yg_q_reg <= r_q * gain_dd_reg + GAIN_HALF;
+      end
+
+      // the low twelve bits fall off the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [YG_W-1:0] yg_i = yg_i_reg;
+      wire signed [YG_W-1:0] yg_q = yg_q_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [U_W+1:0] term_i = {{(U_W + 2 - (YG_W - 12)) {yg_i[YG_W-1]}}, yg_i[YG_W-1:12]};
+      wire signed [U_W+1:0] term_q = {{(U_W + 2 - (YG_W - 12)) {yg_q[YG_W-1]}}, yg_q[YG_W-1:12]};
+
+      // error against the stored output, with and without the gain term
       wire signed [DVK_SYM_W-1:0] y_i = dd_sym_reg[n*SYM_CPX+:DVK_SYM_W];
       wire signed [DVK_SYM_W-1:0] y_q = dd_sym_reg[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
       wire signed [U_W:0] diff_i = {u_i_reg[U_W-1], u_i_reg} - {{(U_W + 1 - DVK_SYM_W) {y_i[DVK_SYM_W-1]}}, y_i};
       wire signed [U_W:0] diff_q = {u_q_reg[U_W-1], u_q_reg} - {{(U_W + 1 - DVK_SYM_W) {y_q[DVK_SYM_W-1]}}, y_q};
+      wire signed [U_W+1:0] full_i = {diff_i[U_W], diff_i} + term_i;
+      wire signed [U_W+1:0] full_q = {diff_q[U_W], diff_q} + term_q;
       wire [ERR_W-1:0] e_i;
       wire [ERR_W-1:0] e_q;
+      wire [ERR_W-1:0] e0_i;
+      wire [ERR_W-1:0] e0_q;
 
       dvk_sat #(
-          .IN_W (U_W + 1),
+          .IN_W (U_W + 2),
           .OUT_W(ERR_W)
       ) u_sat_i (
-          .din (diff_i),
+          .din (full_i),
           .dout(e_i)
+      );
+
+      dvk_sat #(
+          .IN_W (U_W + 2),
+          .OUT_W(ERR_W)
+      ) u_sat_q (
+          .din (full_q),
+          .dout(e_q)
       );
 
       dvk_sat #(
           .IN_W (U_W + 1),
           .OUT_W(ERR_W)
-      ) u_sat_q (
+      ) u_sat0_i (
+          .din (diff_i),
+          .dout(e0_i)
+      );
+
+      dvk_sat #(
+          .IN_W (U_W + 1),
+          .OUT_W(ERR_W)
+      ) u_sat0_q (
           .din (diff_q),
-          .dout(e_q)
+          .dout(e0_q)
       );
 
       always @(posedge clk) begin
         dd_err_reg[n*ERR_CPX+:ERR_CPX] <= {e_q, e_i};
       end
+
+      // gain and power products of the quality measure
+      reg signed [U_W-1:0] u2_i_reg;
+      reg signed [U_W-1:0] u2_q_reg;
+      reg signed [ERR_W-1:0] e0_i_reg;
+      reg signed [ERR_W-1:0] e0_q_reg;
+      reg signed [QP_W-1:0] ue_i_reg;
+      reg signed [QP_W-1:0] ue_q_reg;
+      reg [2*ERR_W-2:0] ee_i_reg;
+      reg [2*ERR_W-2:0] ee_q_reg;
+
+      always @(posedge clk) begin
+        u2_i_reg <= u_i_reg;
+        u2_q_reg <= u_q_reg;
+        e0_i_reg <= e0_i;
+        e0_q_reg <= e0_q;
+      end
+
+      /* verilator lint_off WIDTHTRUNC */
+      // a square of a 12-bit part is at most 2^22
+      always @(posedge clk) begin
+        ue_i_reg <= u2_i_reg * e0_i_reg;
+        ue_q_reg <= u2_q_reg * e0_q_reg;
+        ee_i_reg <= e0_i_reg * e0_i_reg;
+        ee_q_reg <= e0_q_reg * e0_q_reg;
+      end
+      /* verilator lint_on WIDTHTRUNC */
+
+      assign dd_plain[n*ERR_CPX+:ERR_CPX] = {e0_q_reg, e0_i_reg};
+      assign quality_gain_terms[(2*n)*QG_W+:QG_W] = {{(QG_W - QP_W) {ue_i_reg[QP_W-1]}}, ue_i_reg};
+      assign quality_gain_terms[(2*n+1)*QG_W+:QG_W] = {
+        {(QG_W - QP_W) {ue_q_reg[QP_W-1]}}, ue_q_reg
+      };
+      assign quality_power_terms[(2*n)*QQ_W+:QQ_W] = {{(QQ_W - 2 * ERR_W + 1) {1'b0}}, ee_i_reg};
+      assign quality_power_terms[(2*n+1)*QQ_W+:QQ_W] = {{(QQ_W - 2 * ERR_W + 1) {1'b0}}, ee_q_reg};
     end
   endgenerate
+
+  // quality pipeline: decision beat in q, products in q+3, sums in q+6
+  wire [QG_W-1:0] quality_gain_sum;
+  wire [QQ_W-1:0] quality_power_sum;
+  reg [9:0] quality_valid_reg;
+  reg [1:0] quality_mod_reg[0:9];
+  integer quality_stage;
+
+  always @(posedge clk) begin
+    if (quality_clear) begin
+      quality_valid_reg <= 10'd0;
+    end else begin
+      quality_valid_reg <= {quality_valid_reg[8:0], dec_in && dec_hit};
+    end
+  end
+
+  always @(posedge clk) begin
+    quality_mod_reg[0] <= cfg_mod;
+    for (quality_stage = 1; quality_stage < 10; quality_stage = quality_stage + 1) begin
+      quality_mod_reg[quality_stage] <= quality_mod_reg[quality_stage-1];
+    end
+  end
+
+  dvk_meq_tree #(
+      .N       (4 * S),
+      .W       (QG_W),
+      .CUT_MASK((1 << 3) | (1 << 6))
+  ) u_gain_tree (
+      .clk (clk),
+      .din (quality_gain_terms),
+      .dout(quality_gain_sum)
+  );
+
+  dvk_meq_tree #(
+      .N       (4 * S),
+      .W       (QQ_W),
+      .CUT_MASK((1 << 3) | (1 << 6))
+  ) u_power_tree (
+      .clk (clk),
+      .din (quality_power_terms),
+      .dout(quality_power_sum)
+  );
+
+  // gain estimate A, 8 (64QAM) or 4 (16QAM) times the smoothed mean of Re(u conj(u - y))
+  wire quality_qam = (quality_mod_reg[6] == DVK_MOD_16QAM) || (quality_mod_reg[6] == DVK_MOD_64QAM);
+  // the low bits fall off the mean
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [QG_W-1:0] gain_sum = quality_gain_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // 64QAM adds half and 16QAM a quarter of the mean, the most each gain loop takes without ringing
+  wire quality_64qam = (quality_mod_reg[6] == DVK_MOD_64QAM);
+  wire signed [GNEXT_W-1:0] gain_mean = $signed(
+      quality_64qam ? {{(GNEXT_W - QG_W + LOG_S + 2) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+2]}
+                    : {{(GNEXT_W - QG_W + LOG_S + 3) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+3]}
+  );
+  wire signed [GNEXT_W-1:0] gain_wide = $signed(
+      {{(GNEXT_W - GAIN_W) {gain_reg[GAIN_W-1]}}, gain_reg}
+  );
+  wire signed [GNEXT_W-1:0] gain_next = gain_wide + gain_mean - (gain_wide >>> 4);
+  wire [GAIN_W-1:0] gain_sat;
+
+  dvk_sat #(
+      .IN_W (GNEXT_W),
+      .OUT_W(GAIN_W)
+  ) u_gain_sat (
+      .din (gain_next),
+      .dout(gain_sat)
+  );
+
+  always @(posedge clk) begin
+    if (quality_clear) begin
+      gain_reg <= {GAIN_W{1'b0}};
+    end else if (quality_valid_reg[6] && quality_qam) begin
+      gain_reg <= gain_sat;
+    end
+  end
+
+  // error power per beat in units of D^2 / 4096
+  // the low bits fall off the mean
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QQ_W-1:0] power_sum = quality_power_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire power_over = |power_sum[QQ_W-1:LOG_S+1+DVK_DQ_W];
+  reg [DVK_DQ_W-1:0] power_mean_reg;
+  reg [VPROD_W-1:0] power_prod_reg;
+  reg [DVK_DQ_W-1:0] level_step_reg;
+  reg [SCALE_W-1:0] level_scale;
+
+  always @(*) begin
+    case (quality_mod_reg[7])
+      DVK_MOD_64QAM: level_scale = 13'd5350;
+      DVK_MOD_16QAM: level_scale = 13'd1291;
+      default: level_scale = 13'd256;
+    endcase
+  end
+
+  // the low ten bits fall off the scale
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VPROD_W-1:0] power_prod = power_prod_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire level_over = |power_prod[VPROD_W-1:10+DVK_DQ_W];
+
+  always @(posedge clk) begin
+    power_mean_reg <= power_over ? {DVK_DQ_W{1'b1}} : power_sum[LOG_S+1+:DVK_DQ_W];
+    power_prod_reg <= power_mean_reg * level_scale;
+    level_step_reg <= level_over ? {DVK_DQ_W{1'b1}} : power_prod[10+:DVK_DQ_W];
+  end
+
+  // quality average, 64 times dq_level, loaded by the first beat after a restart
+  reg  [LEVEL_W-1:0] level_reg;
+  reg  [ LCNT_W-1:0] level_count_reg;
+  wire [LEVEL_W-1:0] level_step = {{(LEVEL_W - DVK_DQ_W) {1'b0}}, level_step_reg};
+
+  always @(posedge clk) begin
+    if (quality_clear) begin
+      level_reg <= {LEVEL_W{1'b0}};
+      level_count_reg <= {LCNT_W{1'b0}};
+    end else if (quality_valid_reg[9]) begin
+      level_reg <= (level_count_reg == {LCNT_W{1'b0}}) ? {level_step_reg, 6'd0} :
+          level_reg + level_step - (level_reg >> 6);
+      if (level_count_reg != LEVEL_RUN) begin
+        level_count_reg <= level_count_reg + 1'b1;
+      end
+    end
+  end
 
   // error register, both paths
   wire upd_valid = win_valid_reg[1];
@@ -573,7 +844,8 @@ module dvk_mup #(
 
   generate
     for (n = 0; n < 4 * S; n = n + 1) begin : g_mag
-      wire [ERR_W-1:0] part = err_now[n*ERR_W+:ERR_W];
+      // the DD flag measures the error without its gain term
+      wire [ERR_W-1:0] part = dd_plain[n*ERR_W+:ERR_W];
       wire [MAG_W-1:0] ones = part[MAG_W-1:0] ^ {MAG_W{part[ERR_W-1]}};
       always @(posedge clk) begin
         mag_reg[n*MAG_W+:MAG_W] <= win_dd_reg[1] ? ones : blind_disp[(n/2)*MAG_W+:MAG_W];
@@ -681,7 +953,7 @@ module dvk_mup #(
   assign eq_conv = (conv_cnt_reg == CONV_COUNT);
 
   // decision quality
-  assign dq_valid = 1'b0;
-  assign dq_level = {DVK_DQ_W{1'b0}};
+  assign dq_valid = (level_count_reg == LEVEL_RUN);
+  assign dq_level = level_reg[LEVEL_W-1:6];
 
 endmodule

@@ -3,13 +3,15 @@
 // midpoints between neighbouring rings. The radius error is also given as the
 // lane's dispersion for the convergence flag.
 module dvk_mup_err #(
-    parameter integer SYM_W = 10,
-    parameter integer ERR_W = 12
+    parameter integer SYM_W  = 10,
+    parameter integer ERR_W  = 12,
+    parameter integer GAIN_W = 18
 ) (
     input  wire               clk,
     input  wire [2*SYM_W-1:0] sym,
     input  wire               rde,
     input  wire [        1:0] modulation,
+    input  wire [ GAIN_W-1:0] gain,
     output wire [2*ERR_W-1:0] err,
     output wire [  ERR_W-2:0] disp
 );
@@ -113,6 +115,7 @@ module dvk_mup_err #(
 
   // A quarter of the CMA term anchors the RDE error to the constellation
   // scale, because the ring term alone also holds still at about 0.4 of it.
+  // The gain term from the decisions then takes out what the anchor leaves.
   reg [RAD_W-1:0] anchor;
   always @(*) begin
     case (modulation)
@@ -127,7 +130,10 @@ module dvk_mup_err #(
   reg [POW_W-1:0] pow2_reg;
   reg [RAD_W-1:0] radius_reg;
   reg [POW_W-1:0] pow_err_reg;
-  reg [RAD_W-1:0] radius_err_reg;
+  reg signed [DIFF_W-1:0] radius_err_reg;
+  wire signed [DIFF_W-1:0] gain_ext = {{(DIFF_W - GAIN_W) {gain[GAIN_W-1]}}, gain};
+  wire signed [DIFF_W-1:0] radius_ext = {{(DIFF_W - RAD_W) {1'b0}}, radius + RAD_ROUND};
+  wire signed [DIFF_W-1:0] radius_rde = {{(DIFF_W - RAD_W) {1'b0}}, radius + RAD_ROUND + anchor};
 
   always @(posedge clk) begin
     y2_i_reg <= y1_i_reg;
@@ -135,7 +141,7 @@ module dvk_mup_err #(
     pow2_reg <= pow1_reg;
     radius_reg <= radius + RAD_ROUND;
     pow_err_reg <= rde ? pow1_reg + (pow1_reg >> 2) : pow1_reg;
-    radius_err_reg <= rde ? radius + RAD_ROUND + anchor : radius + RAD_ROUND;
+    radius_err_reg <= rde ? radius_rde + gain_ext : radius_ext;
   end
 
   // radius error, rounded to 14 bits
@@ -148,11 +154,7 @@ module dvk_mup_err #(
   );
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DIFF_W-1:0] diff_err = $signed(
-      {{(DIFF_W - RAD_W) {1'b0}}, radius_err_reg}
-  ) - $signed(
-      {1'b0, pow_err_reg}
-  );
+  wire signed [DIFF_W-1:0] diff_err = radius_err_reg - $signed({1'b0, pow_err_reg});
   /* verilator lint_on UNUSEDSIGNAL */
   wire [R_W-1:0] diff_sat;
   wire [R_W-1:0] diff_err_sat;

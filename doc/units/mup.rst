@@ -11,6 +11,11 @@ phase search's decision, which arrives later and by beat number, so the MUP
 stores the last 32 beats of MEQ output and input window and pairs each
 decision with its own beat.
 
+Every decision beat also feeds two running measures. A scalar gain estimate
+adds a term to the RDE and DD errors that holds the output at the
+constellation scale, and the decision-quality level ``dq_level`` tells the
+sequencer how far the outputs lie from their decisions.
+
 The MUP also keeps the taps centred. When the tap energy drifts more than a
 symbol off the centre, it shifts every tap by two positions and moves the MEQ
 window offset one symbol the other way. When both outputs have converged to
@@ -41,6 +46,8 @@ cfg_recentre_en    in   allows the tap shift
 cfg_reseed_en      in   allows the re-seed
 tap_limit          out  level, a shift was due with the offset at its limit
 reseed_event       out  one clock per re-seed
+dq_valid           out  level, ``dq_level`` holds a full average
+dq_level           out  mean squared decision error, 4096 = D², 16 bits
 =================  ===  ======================================================
 
 Algorithm
@@ -94,9 +101,10 @@ For each gradient lane n < S and polarization p, with y the MEQ output:
 2. R is the CMA radius of the modulation, or for RDE the ring whose index is
    the number of thresholds t with s >= t.
 3. r = sat14((R + 32 - s) >>> 6), saturated to -8192..8191. For RDE the
-   error takes r' = sat14((R + (C >>> 2) - s - (s >>> 2) + 32) >>> 6)
-   instead, with C the CMA radius, which adds a quarter of the CMA term to the
-   ring term. The dispersion of the convergence flag keeps r.
+   error takes r' = sat14((R + (C >>> 2) + W_R - s - (s >>> 2) + 32) >>> 6)
+   instead, with C the CMA radius, which adds a quarter of the CMA term and
+   the gain term W_R (section Gain estimate) to the ring term. The
+   dispersion of the convergence flag keeps r.
 4. e = rnd_sat(y·r, 8 bits, 12 bits) per part (y·r' for RDE).
 
 =========  ======  ============================================================
@@ -117,12 +125,13 @@ mean pull on a common gain g, E[(R - s)·s], is small and changes sign several
 times, because every ring decision moves with g. For 16QAM it has a second
 stable point near g = 0.4, and once noise and ISI take g below about 0.75 the
 updates carry it there. For 64QAM it is slightly negative for every g from
-0.3 to 1.0 at the SNR the receiver targets, so the gain drifts down. On the
-example channel the output fell to a fraction of the scale in EQ_RDE and
-FRAME. The CMA term pulls towards the scale from every g below it, and a
-quarter of it leaves a single stable point, between g = 0.85 and 0.97 for
-both modulations from the target SNR down to 6 dB below it, while the ring
-term still sets the shape of the constellation.
+0.3 to 1.0 at the SNR the receiver targets, so the gain drifts down. The CMA
+term pulls towards the scale from every g below it, and a quarter of it
+leaves a single stable point, but only between g = 0.85 and 0.97 for both
+modulations from the target SNR down to 6 dB below it. A 64QAM output 10 %
+low puts half of its decisions on the wrong level, and DD-LMS then pulls it
+further down. The gain term W_R moves the stable point towards g = 1, and
+because it is zero for QPSK, CMA for QPSK is unchanged.
 
 DD error
 --------
@@ -135,8 +144,15 @@ phasor and y the stored MEQ output of the same beat:
     u_I = (d_I c_I + d_Q c_Q + 512) \gg 10, \qquad
     u_Q = (d_Q c_I - d_I c_Q + 512) \gg 10
 
-and e = sat12(u - y) per part, with an arithmetic shift. This is
-d·conj(c)/1024 - y rounded half up.
+and, per part with arithmetic shifts,
+
+.. math::
+
+    e = \mathrm{sat}_{12}\left(u - y + ((y\, W_D + 2048) \gg 12)\right)
+
+with W_D the DD gain term (section Gain estimate). Without it this is
+d·conj(c)/1024 - y rounded half up, whose stable gain is the MMSE gain
+Es/(Es + σ²) at best, and lower where decisions are wrong.
 
 Pairing by beat number
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -153,12 +169,16 @@ counted in an internal saturating 16-bit counter (``dec_drop_reg``, not on a
 port). Reset and ``acq_restart``
 invalidate every entry.
 
-The outputs and windows of the store sit in a one-read, one-write RAM
-(``dvk_ram_1r1w``), 2483 bits per entry with the beat's window offset and
-79,456 bits in all at S=16. It is
+The windows of the store sit in a one-read, one-write RAM
+(``dvk_ram_1r1w``), 1843 bits per entry with the beat's window offset and
+58,976 bits in all at S=16. It is
 written at the end of the clock of its beat and read with the address of clock
 q (or c+3 for CMA and RDE), and its read data is registered at the end of that
-clock, which is where the store's output register was before. A read of the
+clock. The outputs sit in a second RAM of the same kind, 640 bits per entry
+and 20,480 bits at S=16, written in the same clock and read with the address
+of every decision beat that arrives while the decoded algorithm is not hold,
+so the gain estimate and ``dq_level`` see decisions while the first RAM serves
+the CMA and RDE reads. A read of the
 entry that is being written in the same clock returns the old entry, so a
 decision 32 clocks after its beat is still served. Beat numbers and valid bits
 (14 bits per entry) stay in flops beside the RAM, because a decision is
@@ -215,8 +235,8 @@ c+2           R
 c+3           r, window read from the store
 c+4           y·r
 c+5           e (= E)
-q             the four phasor products, store lookup, y and window read
-q+1           u
+q             the four phasor products, store lookup, y and window read, W_D
+q+1           u, y·W_D + 2048
 q+2           e (= E)
 E+1           gradient products, 12x11 bits
 E+2           carry-save levels 1 to 5 of the 2S terms (all four at S=4)
@@ -229,6 +249,97 @@ The new taps are on ``m_tap_*`` in clock E+6, and the MEQ multiplies the first
 beat with them in clock E+7. The store has one read port. If a DD lookup and
 a CMA/RDE window read fall in the same clock (only around an algorithm
 change), the DD decision is served and the CMA/RDE beat is discarded.
+
+Gain estimate
+-------------
+
+Each decision beat that finds its entry while the decoded algorithm is not
+hold gives, per gradient lane n and polarization p, u as in the DD error and
+e0 = sat12(u - y) per part, the DD error without its gain term. Its two sums
+over the 2S lanes are
+
+.. math::
+
+    G = \sum (u_I e0_I + u_Q e0_Q), \qquad P = \sum (e0_I^2 + e0_Q^2)
+
+G is the sum of \|u\|² - Re(u conj(y)). With correct decisions and
+y = g·a + noise, its mean per lane is (1 - g)·Es, positive while the output
+is too small, zero at the constellation scale and negative above it
+(Es = 32490 for 16QAM and 32928 for 64QAM in the units of s).
+
+A 22-bit register A keeps a smoothed G. Every beat of 16QAM or 64QAM sets
+
+.. math::
+
+    A \leftarrow \mathrm{sat}_{22}\left(A + (G \gg (\log_2 S + 1 + w))
+    - (A \gg 4)\right)
+
+with w = 1 for 64QAM and w = 2 for 16QAM, so A settles at 8 times the mean
+of G per lane (4 times for 16QAM) with a time constant of 16 beats. For QPSK
+A stays zero. The two gain terms are
+
+.. math::
+
+    W_R = \mathrm{sat}_{18}(A \gg 1), \qquad W_D = \mathrm{sat}_{12}(A \gg 5)
+
+W_R is added to the RDE radius error, in units of s, and W_D scales the
+output in the DD error, so y·W_D/4096 is y·A/2^17. A beat on ``s_sym`` in
+clock c uses A as it is in clock c, and a decision in clock q uses A as it is
+in clock q. Referred to the normalized error, both terms add k·(G/Es)·y with
+k = 4 for RDE and 2 for DD for 64QAM, and 2 and 1 for 16QAM. These are the
+strongest settings whose gain loops do not ring. With twice the 64QAM
+strength a 64QAM output at 26 dB settles 8 dB below its bound in the
+equalizer test, and with the 64QAM strength 16QAM loses 5 dB of output SNR
+on the example channel. The strength is also the limit of what the term can
+hold: on the example channel at the SNR of the BER target without the
+margin, a 64QAM output still collapses in DD (section Measured figures).
+
+For example, a 64QAM output 5 % low with correct decisions gives G = 1646
+per lane, A = 13,168, W_R = 6584 and W_D = 411. A lane at y = 196 + 196j
+then has r' raised by about 103 and its DD error raised by 20 per part.
+
+The term cannot reach g = 1 exactly. In RDE it balances the ring term, in DD
+the MMSE bias, and where decisions are wrong G itself is biased low: its zero
+lies near g = 0.985 for 64QAM 6 dB below the target SNR, and near 0.97 for
+16QAM there. The measured gains are in the table of section Measured figures.
+
+The estimate and ``dq_level`` restart at reset, at ``acq_restart``, at the
+entry to SIGNAL, in every clock in which the decoded algorithm is hold, and
+in every clock in which it differs from the clock before. A restart clears A,
+the average and its count at the end of that clock and drops every beat in
+their pipelines, including the beat of that clock. So RDE starts with
+W_R = 0, and a change from RDE to DD starts the DD term from zero.
+
+Decision quality
+----------------
+
+From P of the same beat, m = min(65535, P >> (log2(S) + 1)) is the mean error
+power per lane and v = min(65535, (m·K) >> 10) is that power in units of
+D²/4096, with K = round(2^22/D²): 256 for QPSK, 1291 for 16QAM and 5350 for
+64QAM (D = 128, 57 and 28, the grid step of the modulation of the beat's clock
+q). A 22-bit average L is set to 64·v by the first beat after a restart and
+then follows
+
+.. math::
+
+    L \leftarrow L + v - (L \gg 6)
+
+so it settles at 64 times the mean of v with a time constant of 64 beats.
+``dq_level`` is L >> 6, which never exceeds 65535, and ``dq_valid`` is high
+once 64 beats have entered L since the restart. It runs for QPSK as well.
+
+Both measures come from the clock of the decision beat q: e0 at the end of
+q+2, the four products per lane at q+3, G and P after the carry-save trees at
+q+6, A at q+7, m at q+7, m·K at q+8, v at q+9 and L at the end of q+10. The
+new ``dq_level`` is on the port in q+11. The DD error path keeps its timing,
+so the DD loop latency is unchanged.
+
+A decision-directed error cannot grow without bound, because each part of
+e0 is at most D from its decision unless the output leaves the constellation.
+An output of random phase or of the wrong scale gives about 0.67 D² (2731),
+and an output at the right scale with Gaussian noise gives the noise power
+until decision errors take over. The defaults of DQ_ENTER and DQ_COLLAPSE in
+the control chapter follow from the figures below.
 
 Loop latency
 ------------
@@ -277,7 +388,8 @@ Convergence flag
 ``eq_conv`` tells the sequencer that the current algorithm has settled. Every
 update gives a magnitude sum a over 4S terms. For a DD update the terms are
 the ones' complement magnitudes (v XOR sign, which is \|v\| - 1 for negative
-v) of its 4S error parts. For a CMA or RDE update we use the dispersion of
+v) of the 4S parts of e0, its error without the gain term (section Gain
+estimate), so that the noise of the gain term does not hold the flag low. For a CMA or RDE update we use the dispersion of
 each lane instead, the ones' complement magnitude of r from step 3 of the
 error, saturated to 2047, and count it twice so that a again has 4S terms.
 The dispersion is the distance of s from the CMA radius (or from the nearest

@@ -85,6 +85,12 @@ def slicer(v, mod):
     return (2 * idx - (levels - 1)) * grid
 
 
+def split_quality(f):
+    """The model line without its trailing decision-quality fields, and those fields."""
+    at = f.index("q")
+    return f[:at], (int(f[at + 1]), int(f[at + 2]))
+
+
 def check_loop(inp, out, trace, mod, spc, tag, work):
     """MEQ and MUP of the C++ model in closed loop over the traced clocks, fed with the testbench's
     pairs, states, restarts and decisions. Every output beat and eq_conv must match clock by clock."""
@@ -115,6 +121,7 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
     rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(work, tag))
     flag_bad, beat_bad = [], []
     for row, f in zip(trace[first:], rows):
+        f, _ = split_quality(f)
         cycle, conv = row[0], row[7]
         if int(f[3]) != conv:
             flag_bad.append(cycle)
@@ -165,9 +172,15 @@ def model_loop(args, inp, out, trace, mod, tag):
     rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(args.work, tag + "_model"))
 
     bad = {name: [] for name in ("beat", "win_offset", "strobe", "taps", "offset", "eq_conv", "tap_limit",
-                                 "reseed_event")}
+                                 "reseed_event", "dq")}
+    levels = []
     for row, f in zip(trace[first:], rows):
+        f, quality = split_quality(f)
         cycle = row[0]
+        if list(quality) != row[-2:]:
+            bad["dq"].append(cycle)
+        if quality[0]:
+            levels.append(quality[1])
         if int(f[3]) != row[7]:
             bad["eq_conv"].append(cycle)
         if int(f[5]) != row[10]:
@@ -199,6 +212,9 @@ def model_loop(args, inp, out, trace, mod, tag):
                        for name, v in bad.items())
     print("model %s: %d clocks, %d output beats, %d tap sets compared; differ: %s" % (
         tag, len(rows), compared, strobes, differ))
+    if levels:
+        print("model %s: dq_level valid in %d clocks, last %d, range %d to %d" % (
+            tag, len(levels), levels[-1], min(levels), max(levels)))
     return not any(bad.values()), bad
 
 

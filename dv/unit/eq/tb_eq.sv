@@ -52,6 +52,8 @@ module tb_eq #(
   wire [2:0] win_offset;
   wire tap_limit;
   wire reseed_event;
+  wire dq_valid;
+  wire [DVK_DQ_W-1:0] dq_level;
 
   reg recentre_en = 1'b0;
   reg reseed_en = 1'b0;
@@ -110,7 +112,9 @@ module tb_eq #(
       .cfg_recentre_en(recentre_en),
       .cfg_reseed_en  (reseed_en),
       .tap_limit      (tap_limit),
-      .reseed_event   (reseed_event)
+      .reseed_event   (reseed_event),
+      .dq_valid       (dq_valid),
+      .dq_level       (dq_level)
   );
 
   function automatic integer sext(input [DVK_SYM_W-1:0] v);
@@ -238,7 +242,7 @@ module tb_eq #(
                   mup_tap_data[t*2*DVK_TAP_W+DVK_TAP_W+:DVK_TAP_W]));
         end
       end
-      $fwrite(ftrace, "\n");
+      $fwrite(ftrace, " %0d %0d\n", dq_valid, dq_level);
     end
   end
 

@@ -68,7 +68,7 @@ def main():
     rows += [line(0, EQ_DD, 0)] * 3
     rows.append(line(0, EQ_DD, 0, dec=(missing, phasor)))
     rows += [line(0, EQ_DD, 0)] * 12
-    out = run_unit("mup", 0, rows, "mup")
+    out = [r[:r.index("q")] for r in run_unit("mup", 0, rows, "mup")]
 
     sym_rows = [(c, r) for c, r in enumerate(out) if r[0] == "1"]
     tap_rows = [(c, r) for c, r in enumerate(out) if r[2] == "1"]

@@ -558,6 +558,7 @@ static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
       out << " t";
       for (auto& t : result.taps.tap) out << ' ' << A::real(t.re) << ' ' << A::real(t.im);
     }
+    out << " q " << int(result.dq_valid) << ' ' << result.dq_level;
     end_line(out);
   }
   return 0;
