@@ -2,6 +2,7 @@
 #pragma once
 #include <array>
 #include <cmath>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <vector>
@@ -42,7 +43,8 @@ class Cpr {
   struct Out {
     SymbolBeat<V> beat;
     int mode = 0;  // 1 for a pilot-aided main beat
-    int pa_mode = 0;  // bit p: mode tag of the last valid beat on output p
+    int pa_mode = 0;  // bit p: mode tag of the last valid main beat, one clock late
+    std::vector<int> winners;  // blind main beat, pol * P + lane
     bool res_valid = false;
     int res_phase = 0;
     DecisionBeat<V> dec;
@@ -74,6 +76,8 @@ class Cpr {
 
   void reset() {
     clock_ = 0;
+    jump_en_ = jump_next_en_ = false;
+    jump_thr_ = jump_next_thr_ = 0;
     restart();
   }
 
@@ -93,14 +97,16 @@ class Cpr {
     blind_ready_.clear();
     sync_run_ = 0;
     fresh_ = false;
+    pa_mode_ = 0;
   }
 
-  // MODE.PILOTS and PA_LEN of the clock of the next step(); PILOTS changes only with acq_restart
+  // MODE.PILOTS, PA_LEN and CPR_CTRL of the clock of the next step(). The control unit changes
+  // MODE only in the clock of acq_restart. CPR_CTRL is registered and acts from the clock after.
   void configure(bool pilots, int pa_len, bool wj_en = false, int wj_thr = 6) {
     pilots_ = pilots;
     pa_len_ = pa_len & 15;
-    wj_en_ = wj_en;
-    wj_thr_ = wj_thr & 31;
+    jump_next_en_ = wj_en;
+    jump_next_thr_ = wj_thr & 31;
   }
 
   // s_tb_* of the clock of the last step(), taken by the beat presented in that clock
@@ -133,6 +139,7 @@ class Cpr {
     Out out;
     while (!main_queue_.empty() && main_queue_.front().clock <= c) {
       out.beat = main_queue_.front().beat;
+      out.winners = main_queue_.front().winners;
       main_queue_.pop_front();
     }
     while (!pa_queue_.empty() && pa_queue_.front().clock <= c) {
@@ -148,6 +155,10 @@ class Cpr {
       out.dec = dec_queue_.front().dec;
       dec_queue_.pop_front();
     }
+    out.pa_mode = pa_mode_;
+    if (out.beat.valid) pa_mode_ = out.mode ? 3 : 0;
+    jump_en_ = jump_next_en_;
+    jump_thr_ = jump_next_thr_;
     ++clock_;
     return out;
   }
@@ -184,6 +195,7 @@ class Cpr {
     int64_t clock;
     SymbolBeat<V> beat;
     int res;
+    std::vector<int> winners;
   };
 
   struct DecOut {
@@ -314,12 +326,14 @@ class Cpr {
     pending_beats_.pop_front();
     const SymbolBeat<V> source = beat;
     beat.turn = applied_[0] | applied_[1] << 2;
+    beat.jump.assign(2 * spc_, 0);
     int res = 0;
     for (int p = 0; p < 2; ++p) {
       for (int j = 0; j < spc_; ++j) {
         int b = u.winners[p * spc_ + j];
         int delta = b - last_winner_[p];
         int step = delta < -phases_ / 2 ? 1 : (delta > phases_ / 2 ? -1 : 0);
+        beat.jump[p * spc_ + j] = jump_en_ && std::abs(delta + phases_ * step) >= jump_thr_;
         carry_[p] = (carry_[p] + step + 4) % 4;
         last_winner_[p] = b;
         int q = carry_[p];
@@ -345,7 +359,7 @@ class Cpr {
     if (pilots_)
       blind_ready_[u.index] = beat;
     else
-      main_queue_.push_back({u.clock + 5, beat, res});
+      main_queue_.push_back({u.clock + 5, beat, res, u.winners});
   }
 
   // Pilot-aided mode. Every beat leaves K_PA beats late; it is pilot-aided when the
@@ -390,6 +404,7 @@ class Cpr {
     if (o.pilot) {
       beat.sym = o.sym;
       beat.suspect = o.suspect;
+      beat.jump.assign(2 * spc_, 0);
     }
     out.beat = beat;
     out.mode = o.pilot ? 1 : 0;
@@ -482,8 +497,9 @@ class Cpr {
   int look_pa_, pa_latency_, sync_beats_, keep_;
   bool pilots_ = false;
   int pa_len_ = 8;
-  bool wj_en_ = false;  // winner-jump flag, not built yet
-  int wj_thr_ = 6;
+  bool jump_en_ = false, jump_next_en_ = false;  // CPR_CTRL as registered, and at the ports
+  int jump_thr_ = 6, jump_next_thr_ = 6;
+  int pa_mode_ = 0;
   bool fresh_ = false;  // a beat was taken in the last step() and waits for its timebase
   int64_t sync_run_ = 0;
   std::vector<std::array<int, 2>> train_[2], pilot_[2];

@@ -27,6 +27,7 @@ struct SymbolBeat {
   int turn = 0;                 // CPR slip tag A_p, 2 bits per polarization, X low
   int offset = 0;               // clamped window offset the beat was filtered with
   std::vector<Cplx<V>> sym;     // pol * P + lane
+  std::vector<uint8_t> jump;    // CPR winner-jump flag per symbol, empty for none
   std::vector<Cplx<V>> window;  // pol * (2S + 14) + element
 };
 

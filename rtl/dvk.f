@@ -47,6 +47,7 @@ rtl/dvk_cpr_window.v
 rtl/dvk_cpr_window_tap.v
 rtl/dvk_cpr_min.v
 rtl/dvk_cpr_unwrap.v
+rtl/dvk_cpr_product.v
 rtl/dvk_cpr_rot.v
 rtl/dvk_cpr_cand.v
 rtl/dvk_cpr_delay.v
@@ -56,7 +57,6 @@ rtl/dvk_cpr_pa_sum.v
 rtl/dvk_cpr_pa_slot.v
 rtl/dvk_cpr_pa_angle.v
 rtl/dvk_cpr_pa_interp.v
-rtl/dvk_cpr_pa_rot.v
 rtl/dvk_cpr_pa.v
 rtl/dvk_cpr.v
 rtl/dvk_frm_popcount.v

@@ -35,6 +35,7 @@ module dvk_cpr #(
     m_sym_suspect,
     m_sym_mode,
     m_sym_turn,
+    m_sym_jump,
     m_dec_valid,
     m_dec_beat,
     m_dec_data,
@@ -58,11 +59,8 @@ module dvk_cpr #(
   input wire [2-1:0] cfg_mod;
   input wire cfg_pilots;
   input wire [4-1:0] cfg_pa_len;
-  // winner-jump flag, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire cfg_wj_en;
   input wire [5-1:0] cfg_wj_thr;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_sym_valid;
   input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_sym_data;
   input wire [DVK_BEAT_W-1:0] s_sym_beat;
@@ -81,6 +79,7 @@ module dvk_cpr #(
   output wire m_sym_suspect;
   output wire m_sym_mode;
   output wire [2*2-1:0] m_sym_turn;
+  output wire [2*SPC-1:0] m_sym_jump;
   output wire m_dec_valid;
   output wire [DVK_BEAT_W-1:0] m_dec_beat;
   output wire [2 * GRAD_LANES * 2 * DVK_SYM_W-1:0] m_dec_data;
@@ -121,6 +120,8 @@ module dvk_cpr #(
   reg [1:0] mod_reg;
   reg pilots_reg;
   reg [3:0] pa_len_reg;
+  reg wj_en_reg;
+  reg [4:0] wj_thr_reg;
   reg [2*DVK_SF_W+5-1:0] tb_reg;
 
   always @(posedge clk) begin
@@ -133,10 +134,14 @@ module dvk_cpr #(
       mod_reg <= DVK_MOD_QPSK;
       pilots_reg <= 1'b0;
       pa_len_reg <= 4'd0;
+      wj_en_reg <= 1'b0;
+      wj_thr_reg <= 5'd0;
     end else begin
       mod_reg <= cfg_mod;
       pilots_reg <= cfg_pilots;
       pa_len_reg <= cfg_pa_len;
+      wj_en_reg <= cfg_wj_en;
+      wj_thr_reg <= cfg_wj_thr;
     end
   end
 
@@ -594,6 +599,7 @@ module dvk_cpr #(
   wire main_valid_min;
   wire [2*SPC*IDX_W-1:0] unwrap_index;
   wire [2*SPC*2-1:0] unwrap_quad;
+  wire [2*SPC-1:0] unwrap_jump;
   wire [2*2-1:0] unwrap_tag;
 
   dvk_cpr_vpipe #(
@@ -617,8 +623,11 @@ module dvk_cpr #(
           .index_in  (best_index[pol*SPC*IDX_W+:SPC*IDX_W]),
           .turn_valid(slip_valid_reg && (slip_pol_reg == (pol != 0))),
           .turn      (slip_turn_reg),
+          .jump_en   (wj_en_reg),
+          .jump_thr  (wj_thr_reg),
           .index_out (unwrap_index[pol*SPC*IDX_W+:SPC*IDX_W]),
           .quad_out  (unwrap_quad[pol*SPC*2+:SPC*2]),
+          .jump_out  (unwrap_jump[pol*SPC+:SPC]),
           .tag_out   (unwrap_tag[pol*2+:2])
       );
     end
@@ -661,14 +670,15 @@ module dvk_cpr #(
   wire [DVK_RES_W-1:0] res_out;
 
   wire [2*2-1:0] blind_turn;
+  wire [2*SPC-1:0] blind_jump;
 
   dvk_cpr_delay #(
-      .WIDTH(DVK_RES_W + 2 * 2),
+      .WIDTH(2 * SPC + DVK_RES_W + 2 * 2),
       .DEPTH(ROT_LAT)
   ) u_res_delay (
       .clk (clk),
-      .din ({unwrap_tag, res_phase}),
-      .dout({blind_turn, res_out})
+      .din ({unwrap_jump, unwrap_tag, res_phase}),
+      .dout({blind_jump, blind_turn, res_out})
   );
 
   // side channels to the output
@@ -699,8 +709,9 @@ module dvk_cpr #(
   wire [2*SPC*SYM2_W-1:0] pa_data;
   wire [DVK_BEAT_W-1:0] pa_beat;
   wire pa_suspect;
-  wire pa_main_mode;
+  wire pa_tag;
   wire [2*2-1:0] pa_turn;
+  wire [2*SPC-1:0] pa_jump;
 
   dvk_cpr_pa #(
       .SPC   (SPC),
@@ -725,12 +736,14 @@ module dvk_cpr #(
       .blind_beat   (out_side[DVK_BEAT_W-1:0]),
       .blind_suspect(out_side[DVK_BEAT_W]),
       .blind_turn   (blind_turn),
+      .blind_jump   (blind_jump),
       .m_valid      (pa_valid),
       .m_data       (pa_data),
       .m_beat       (pa_beat),
       .m_suspect    (pa_suspect),
-      .m_mode       (pa_main_mode),
-      .m_turn       (pa_turn)
+      .m_mode       (pa_tag),
+      .m_turn       (pa_turn),
+      .m_jump       (pa_jump)
   );
 
   // main output by configuration, residual always from the blind path
@@ -738,12 +751,22 @@ module dvk_cpr #(
   assign m_sym_data = pilots_reg ? pa_data : blind_data;
   assign m_sym_beat = pilots_reg ? pa_beat : out_side[DVK_BEAT_W-1:0];
   assign m_sym_suspect = pilots_reg ? pa_suspect : out_side[DVK_BEAT_W];
-  assign m_sym_mode = pilots_reg ? pa_main_mode : DVK_CPR_BLIND;
-
-  // mode tag per output
-  assign pa_mode = 2'b00;
+  assign m_sym_mode = pilots_reg ? pa_tag : DVK_CPR_BLIND;
   assign m_sym_turn = pilots_reg ? pa_turn : blind_turn;
+  assign m_sym_jump = pilots_reg ? pa_jump : blind_jump;
   assign m_res_valid = out_valid;
   assign m_res_phase = res_out;
+
+  // mode tag of the last main beat, the same for both outputs
+  reg [1:0] pa_mode_reg;
+  always @(posedge clk) begin
+    if (init) begin
+      pa_mode_reg <= 2'b00;
+    end else if (m_sym_valid) begin
+      pa_mode_reg <= {2{m_sym_mode}};
+    end
+  end
+
+  assign pa_mode = pa_mode_reg;
 
 endmodule

@@ -29,12 +29,14 @@ module dvk_cpr_pa #(
     input  wire [       BEAT_W-1:0] blind_beat,
     input  wire                     blind_suspect,
     input  wire [              3:0] blind_turn,
+    input  wire [        2*SPC-1:0] blind_jump,
     output wire                     m_valid,
     output wire [2*SPC*2*SYM_W-1:0] m_data,
     output wire [       BEAT_W-1:0] m_beat,
     output wire                     m_suspect,
     output wire                     m_mode,
-    output wire [              3:0] m_turn
+    output wire [              3:0] m_turn,
+    output wire [        2*SPC-1:0] m_jump
 );
 
   localparam integer LOG_P = $clog2(SPC);
@@ -233,7 +235,7 @@ module dvk_cpr_pa #(
   );
 
   // blind output beats
-  localparam integer BLIND_W = 2 * POL_W + BEAT_W + 1 + 4;
+  localparam integer BLIND_W = 2 * SPC + 2 * POL_W + BEAT_W + 1 + 4;
   reg  [ ADDR_W-1:0] blind_addr_reg;
   wire [BLIND_W-1:0] blind_read;
 
@@ -252,7 +254,7 @@ module dvk_cpr_pa #(
       .clk  (clk),
       .we   (blind_valid && pilots),
       .waddr(blind_addr_reg),
-      .wdata({blind_turn, blind_suspect, blind_beat, blind_data}),
+      .wdata({blind_jump, blind_turn, blind_suspect, blind_beat, blind_data}),
       .re   (start_pipe[ST_OUT-2]),
       .raddr(side_pipe[ST_OUT-2][ADDR_W-1:0]),
       .rdata(blind_read)
@@ -265,11 +267,14 @@ module dvk_cpr_pa #(
     for (pol = 0; pol < 2; pol = pol + 1) begin : g_rpol
       for (lane = 0; lane < SPC; lane = lane + 1) begin : g_rlane
         localparam integer IDX = pol * SPC + lane;
-        dvk_cpr_pa_rot #(
+        wire [SYM_W-1:0] read_i = sym_read[IDX*SYM2_W+:SYM_W];
+        wire [SYM_W-1:0] read_q = sym_read[IDX*SYM2_W+SYM_W+:SYM_W];
+
+        dvk_cpr_product #(
             .SYM_W(SYM_W)
         ) u_rot (
             .clk    (clk),
-            .sym_in (sym_read[IDX*SYM2_W+:SYM2_W]),
+            .sym_in ({read_q[SYM_W-1], read_q, read_i[SYM_W-1], read_i}),
             .address(address[IDX*10+:10]),
             .pass   (!mode_last),
             .pass_in(blind_read[IDX*SYM2_W+:SYM2_W]),
@@ -283,11 +288,13 @@ module dvk_cpr_pa #(
   reg [BEAT_W-1:0] beat_out_reg;
   reg suspect_out_reg;
   reg [3:0] turn_out_reg;
+  reg [2*SPC-1:0] jump_out_reg;
 
   always @(posedge clk) begin
     beat_out_reg <= blind_read[2*POL_W+:BEAT_W];
     suspect_out_reg <= mode_last ? side_pipe[ST_OUT-1][SIDE_W-2] : blind_read[2*POL_W+BEAT_W];
-    turn_out_reg <= blind_read[BLIND_W-1-:4];
+    turn_out_reg <= blind_read[2*POL_W+BEAT_W+1+:4];
+    jump_out_reg <= mode_last ? {(2 * SPC) {1'b0}} : blind_read[BLIND_W-1-:2*SPC];
   end
 
   assign m_valid   = start_pipe[ST_OUT];
@@ -295,5 +302,6 @@ module dvk_cpr_pa #(
   assign m_suspect = suspect_out_reg;
   assign m_mode    = side_pipe[ST_OUT][SIDE_W-1];
   assign m_turn    = turn_out_reg;
+  assign m_jump    = jump_out_reg;
 
 endmodule

@@ -10,10 +10,7 @@ module dvk_cpr_rot #(
     output wire [2*SYM_W-1:0] sym_out
 );
 
-  localparam integer PHS_W = 12;
   localparam integer QS_W = SYM_W + 1;
-  localparam integer PROD_W = QS_W + PHS_W;
-  localparam integer SUM_W = PROD_W + 1;
   localparam integer ADDR_SHIFT = 8 - IDX_W;
   localparam [IDX_W-1:0] MID = 1 << (IDX_W - 1);
 
@@ -21,87 +18,40 @@ module dvk_cpr_rot #(
   wire signed [QS_W-1:0] sym_q = {sym_in[2*SYM_W-1], sym_in[2*SYM_W-1:SYM_W]};
   wire [IDX_W-1:0] offset = index - MID;
   wire [9:0] address = {{(10 - IDX_W) {offset[IDX_W-1]}}, offset} << ADDR_SHIFT;
-  wire [PHS_W-1:0] tc;
-  wire [PHS_W-1:0] ts;
+  reg signed [QS_W-1:0] qi;
+  reg signed [QS_W-1:0] qq;
 
-  reg signed [QS_W-1:0] qi_reg;
-  reg signed [QS_W-1:0] qq_reg;
-  reg signed [PHS_W-1:0] tc_reg;
-  reg signed [PHS_W-1:0] ts_reg;
-  reg signed [PROD_W-1:0] ic_reg;
-  reg signed [PROD_W-1:0] qs_reg;
-  reg signed [PROD_W-1:0] qc_reg;
-  reg signed [PROD_W-1:0] is_reg;
-  reg signed [SUM_W-1:0] re_reg;
-  reg signed [SUM_W-1:0] im_reg;
-  reg [2*SYM_W-1:0] out_reg;
-  wire [SYM_W-1:0] re_rnd;
-  wire [SYM_W-1:0] im_rnd;
-
-  dvk_cpr_cossin #(
-      .PHS_W(PHS_W)
-  ) u_phase (
-      .address(address),
-      .cos_val(tc),
-      .sin_val(ts)
-  );
-
-  // quadrant and test phase
-  always @(posedge clk) begin
-    tc_reg <= tc;
-    ts_reg <= ts;
+  // quadrant step
+  always @(*) begin
     case (quad)
       2'd0: begin
-        qi_reg <= sym_i;
-        qq_reg <= sym_q;
+        qi = sym_i;
+        qq = sym_q;
       end
       2'd1: begin
-        qi_reg <= sym_q;
-        qq_reg <= -sym_i;
+        qi = sym_q;
+        qq = -sym_i;
       end
       2'd2: begin
-        qi_reg <= -sym_i;
-        qq_reg <= -sym_q;
+        qi = -sym_i;
+        qq = -sym_q;
       end
       default: begin
-        qi_reg <= -sym_q;
-        qq_reg <= sym_i;
+        qi = -sym_q;
+        qq = sym_i;
       end
     endcase
   end
 
-  // products and sums
-  always @(posedge clk) begin
-    ic_reg <= qi_reg * tc_reg;
-    qs_reg <= qq_reg * ts_reg;
-    qc_reg <= qq_reg * tc_reg;
-    is_reg <= qi_reg * ts_reg;
-    re_reg <= {ic_reg[PROD_W-1], ic_reg} + {qs_reg[PROD_W-1], qs_reg};
-    im_reg <= {qc_reg[PROD_W-1], qc_reg} - {is_reg[PROD_W-1], is_reg};
-  end
-
-  dvk_rnd_sat #(
-      .IN_W (SUM_W),
-      .SHIFT(10),
-      .OUT_W(SYM_W)
-  ) u_rnd_re (
-      .din (re_reg),
-      .dout(re_rnd)
+  dvk_cpr_product #(
+      .SYM_W(SYM_W)
+  ) u_product (
+      .clk    (clk),
+      .sym_in ({qq, qi}),
+      .address(address),
+      .pass   (1'b0),
+      .pass_in({(2 * SYM_W) {1'b0}}),
+      .sym_out(sym_out)
   );
-
-  dvk_rnd_sat #(
-      .IN_W (SUM_W),
-      .SHIFT(10),
-      .OUT_W(SYM_W)
-  ) u_rnd_im (
-      .din (im_reg),
-      .dout(im_rnd)
-  );
-
-  always @(posedge clk) begin
-    out_reg <= {im_rnd, re_rnd};
-  end
-
-  assign sym_out = out_reg;
 
 endmodule

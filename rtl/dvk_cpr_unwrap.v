@@ -2,7 +2,8 @@
 // left neighbour gives a correction of -1, 0 or +1 quadrant, and a parallel
 // prefix modulo 4 with the carry of the previous beat gives the quadrant.
 // A slip turn from the frame unit is added to the carry, and the sum of the
-// turns applied so far leaves as a tag with each beat.
+// turns applied so far leaves as a tag with each beat. A step whose size
+// after unwrapping reaches the jump threshold flags its lane.
 module dvk_cpr_unwrap #(
     parameter integer LANES = 8,
     parameter integer IDX_W = 5
@@ -13,8 +14,11 @@ module dvk_cpr_unwrap #(
     input  wire [LANES*IDX_W-1:0] index_in,
     input  wire                   turn_valid,
     input  wire [            1:0] turn,
+    input  wire                   jump_en,
+    input  wire [            4:0] jump_thr,
     output wire [LANES*IDX_W-1:0] index_out,
     output wire [    LANES*2-1:0] quad_out,
+    output wire [      LANES-1:0] jump_out,
     output wire [            1:0] tag_out
 );
 
@@ -29,6 +33,7 @@ module dvk_cpr_unwrap #(
   // steps against the left neighbour
   reg [IDX_W-1:0] prev_reg;
   reg [LANES*2-1:0] corr_reg;
+  reg [LANES*STEP_W-1:0] step_reg;
   reg [LANES*IDX_W-1:0] index_reg[0:STAGES];
   reg [STAGES-1:0] valid_pipe_reg;
   reg [1:0] carry_reg;
@@ -50,6 +55,7 @@ module dvk_cpr_unwrap #(
       );
       wire signed [STEP_W-1:0] half = HALF_V;
       always @(posedge clk) begin
+        step_reg[j*STEP_W+:STEP_W] <= step;
         if (step < -half) begin
           corr_reg[j*2+:2] <= 2'd1;
         end else if (step > half) begin
@@ -142,8 +148,41 @@ module dvk_cpr_unwrap #(
     tag_reg <= applied_reg;
   end
 
+  // size of each step after unwrapping, compared in the last unwrap clock
+  localparam integer MAG_W = IDX_W;
+  reg [LANES*MAG_W-1:0] mag_reg[0:STAGES-2];
+  reg [LANES-1:0] jump_reg;
+  integer delay;
+
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_jump
+      // Adding the correction of B is a flip of the step's top bit, because the step
+      // and its unwrapped size both fit in STEP_W bits.
+      wire [STEP_W-1:0] unwrapped = step_reg[j*STEP_W+:STEP_W] ^
+          {corr_reg[j*2+:2] != 2'd0, {(STEP_W - 1) {1'b0}}};
+      // the size is at most B/2, so its top bit is 0
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [STEP_W-1:0] size = unwrapped[STEP_W-1] ? -unwrapped : unwrapped;
+      /* verilator lint_on UNUSEDSIGNAL */
+      always @(posedge clk) begin
+        mag_reg[0][j*MAG_W+:MAG_W] <= size[MAG_W-1:0];
+      end
+      wire [MAG_W-1:0] mag = mag_reg[STAGES-2][j*MAG_W+:MAG_W];
+      always @(posedge clk) begin
+        jump_reg[j] <= jump_en && ({{(6 - MAG_W) {1'b0}}, mag} >= {1'b0, jump_thr});
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (delay = 1; delay <= STAGES - 2; delay = delay + 1) begin
+      mag_reg[delay] <= mag_reg[delay-1];
+    end
+  end
+
   assign index_out = index_reg[STAGES];
   assign quad_out  = level_w[LEVELS];
+  assign jump_out  = jump_reg;
   assign tag_out   = tag_reg;
 
 endmodule

@@ -12,6 +12,8 @@ module dvk_cpr_sva #(
     input wire m_sym_valid,
     input wire [12:0] m_sym_beat,
     input wire m_sym_mode,
+    input wire [2*SPC-1:0] m_sym_jump,
+    input wire [1:0] pa_mode,
     input wire m_dec_valid,
     input wire [12:0] m_dec_beat,
     input wire m_res_valid
@@ -97,6 +99,16 @@ module dvk_cpr_sva #(
   a_mode_sync :
   assert property (@(posedge clk) disable iff (!reset_applied)
       (m_sym_valid && m_sym_mode) |-> sync_window_pipe[PA_LAT-1]);
+
+  // a pilot-aided beat has no winner jump, and pa_mode follows the tag
+  a_jump_blind_only :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      (m_sym_valid && m_sym_mode) |-> (m_sym_jump == '0));
+  a_pa_mode :
+  assert property (@(posedge clk) disable iff (!reset_applied || clear)
+      m_sym_valid |=> (pa_mode == {2{$past(
+      m_sym_mode
+  )}}));
 
   // nothing valid right after reset
   a_reset_quiet :

@@ -113,10 +113,12 @@ def scenario(rng, mod):
 
 def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=None):
     """One line per clock. side gives MODE.PILOTS, PA_LEN, the timebase each beat presents
-    (held through the idle clocks after it) and the chance of a slip request per clock."""
+    (held through the idle clocks after it), the chance of a slip request per clock, CPR_CTRL
+    as (WJ_EN, WJ_THR), and MODE.PILOTS and PA_LEN from the restart clock on ("after")."""
     side = side or {}
     pilots = int(side.get("pilots", 0))
     pa_len = int(side.get("pa_len", 0))
+    wj_en, wj_thr = side.get("wj", (0, 6))
     timebase = side.get("tb")
     slip_rate = side.get("slip_rate", 0.0)
     beats = rx.shape[0]
@@ -133,7 +135,7 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=Non
         off0, off1, swap, conj, sync = port
         ports.append(port)
         return (f" {slip[0]} {slip[1]} {slip[2]} {pilots} {pa_len:x} {(off1 << 13) | off0:x}"
-                f" {swap} {conj} {sync}")
+                f" {swap} {conj} {sync} {wj_en} {wj_thr:x}")
 
     for _ in range(4):
         lines.append(f"1 0 {mod} 0 0 0 0 0" + extra(True))
@@ -143,6 +145,8 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=Non
     while beat < beats:
         if beat == restart and restart_clock is None:
             restart_clock = clock
+            # MODE reaches the unit in the clock of acq_restart, as ACQ_START sends it
+            pilots, pa_len = side.get("after", (pilots, pa_len))
             lines.append(f"0 1 {mod} 1 0 0 0 0" + extra())
         elif rng.random() < 0.25:
             lines.append(f"0 0 {mod} 0 0 0 0 0" + extra())
@@ -190,7 +194,7 @@ def model_lines(stim):
         for text in handle:
             f = text.split()
             restart, valid, suspect, beat, data, phasor = (f[1], f[3], f[4], f[5], f[6], f[7])
-            slip_valid, slip_pol, slip_turn, pilots, pa_len, offset, swap, conj, sync = f[8:17]
+            slip_valid, slip_pol, slip_turn, pilots, pa_len, offset, swap, conj, sync, wj_en, wj_thr = f[8:19]
             sym = unpack(int(data, 16), 4 * SPC, 10)
             ph = unpack(int(phasor, 16), 2 * GRAD, 12)
             offset = int(offset, 16)
@@ -198,23 +202,35 @@ def model_lines(stim):
                          + " ".join(str(v) for v in sym + ph)
                          + f" {int(slip_valid, 16)} {int(slip_pol, 16)} {int(slip_turn, 16)}"
                          + f" {int(pilots, 16)} {int(pa_len, 16)} {offset & 0x1FFF} {offset >> 13}"
-                         + f" {int(swap, 16)} {int(conj, 16)} {int(sync, 16)}")
+                         + f" {int(swap, 16)} {int(conj, 16)} {int(sync, 16)} {int(wj_en, 16)} {int(wj_thr, 16)}")
     return lines
 
 
+def sections(values):
+    """Fields of a model line split at its markers: symbols, then d, j and w when present."""
+    marks = [k for k, v in enumerate(values) if v in ("d", "j", "w")] + [len(values)]
+    parts = {"sym": values[9:marks[0]]}
+    for at, stop in zip(marks[:-1], marks[1:]):
+        parts[values[at]] = values[at + 1:stop]
+    return parts
+
+
 def parse_model(rows):
-    """Main, decision and residual outputs of the model keyed by clock."""
+    """Main, decision and residual outputs of the model keyed by clock. A main beat is
+    (beat number, suspect, mode, turn tag, symbols, jump flags, winners or None)."""
     main, dec, res = {}, {}, {}
     for cycle, values in enumerate(rows):
+        parts = sections(values)
         if values[8] == "1":
             res[cycle] = int(values[3]) & 0xFFFF
         if values[0] == "1":
-            d_at = values.index("d") if "d" in values else len(values)
-            sym = [int(v) for v in values[9:d_at]]
+            sym = [int(v) for v in parts["sym"]]
             out = np.array([sym[2 * k] + 1j * sym[2 * k + 1] for k in range(2 * SPC)]).reshape(2, SPC)
-            main[cycle] = (int(values[1]), int(values[2]), int(values[6]), int(values[7]), out)
+            jump = np.array([int(v) for v in parts["j"]]).reshape(2, SPC)
+            winners = np.array([int(v) for v in parts["w"]]).reshape(2, SPC) if "w" in parts else None
+            main[cycle] = (int(values[1]), int(values[2]), int(values[6]), int(values[7]), out, jump, winners)
         if values[4] == "1":
-            d = [int(v) for v in values[values.index("d") + 1:]]
+            d = [int(v) for v in parts["d"]]
             dd = np.array([d[4 * k] + 1j * d[4 * k + 1] for k in range(2 * GRAD)]).reshape(2, GRAD)
             ph = np.array([d[4 * k + 2] + 1j * d[4 * k + 3] for k in range(2 * GRAD)]).reshape(2, GRAD)
             dec[cycle] = (int(values[5]), dd, ph)
@@ -246,8 +262,10 @@ def rtl_outputs(resp):
             f = line.split()
             cycle = int(f[0])
             if f[1] == "1":
+                jump = int(f[13], 16)
                 main[cycle] = (int(f[2], 16), int(f[3]), int(f[4]), int(f[12], 16),
-                               complex_words(int(f[5], 16), 2 * SPC, 10).reshape(2, SPC))
+                               complex_words(int(f[5], 16), 2 * SPC, 10).reshape(2, SPC),
+                               np.array([(jump >> k) & 1 for k in range(2 * SPC)]).reshape(2, SPC))
             if f[6] == "1":
                 dec[cycle] = (int(f[7], 16), complex_words(int(f[8], 16), 2 * GRAD, 10).reshape(2, GRAD),
                               complex_words(int(f[9], 16), 2 * GRAD, 12).reshape(2, GRAD))
@@ -278,11 +296,15 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
     ahead_dec = (GRAD + 15) // SPC
     ahead_pa = -(-319 // SPC)
 
-    def away(table, k, latency):
+    def away(table, k, latency, after=False):
         return [m for m, (cycle, _) in table.items()
-                if (restart is None or m < restart) and cycle != arrival[m + k] + latency]
+                if (restart is None or (m >= restart) == after) and cycle != arrival[m + k] + latency]
     late = away(main, ahead_pa, PA_LATENCY) if pilots else away(main, ahead, lat_main)
     late += away(dec, ahead_dec, lat_dec) + away(res, ahead, lat_main)
+    if restart is not None:
+        pilots_after = bool((side or {}).get("after", (pilots, 0))[0])
+        late += (away(main, ahead_pa, PA_LATENCY, True) if pilots_after else away(main, ahead, lat_main, True))
+        late += away(dec, ahead_dec, lat_dec, True) + away(res, ahead, lat_main, True)
     if late:
         print(f"{name}: {len(late)} model outputs away from the chapter's latency, first beat {late[0]}")
         fails += 1
@@ -296,7 +318,7 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
               f" res {len(got_res)}/{len(res)}")
         fails += 1
     outputs = {}
-    for m, (cycle, (bnum, susp, mode, turn, out)) in main.items():
+    for m, (cycle, (bnum, susp, mode, turn, out, jump, _)) in main.items():
         g = got_main.get(cycle)
         if g is None:
             if fails < 5:
@@ -304,11 +326,11 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
             fails += 1
             continue
         outputs[m] = g[4]
-        if g[:4] != (bnum, susp, mode, turn) or not np.array_equal(g[4], out):
+        if g[:4] != (bnum, susp, mode, turn) or not np.array_equal(g[4], out) or not np.array_equal(g[5], jump):
             if fails < 5:
                 print(f"{name}: main beat {m} at clock {cycle} differs: beat {g[0]}/{bnum} suspect "
                       f"{g[1]}/{susp} mode {g[2]}/{mode} turn {g[3]:x}/{turn:x}"
-                      f" data equal {np.array_equal(g[4], out)}")
+                      f" data equal {np.array_equal(g[4], out)} jump equal {np.array_equal(g[5], jump)}")
             fails += 1
     for m, (cycle, value) in res.items():
         if got_res.get(cycle) != value:
@@ -333,7 +355,8 @@ def check_mod(binary, mod, rng):
     name = NAMES[mod]
     tx, li, lq, rx, phasors, suspects, sigma = scenario(rng, mod)
     fails, outputs, main, dec, context = simulate(binary, name, mod, rx, phasors, suspects, rng,
-                                                  RESTART, TESTS)
+                                                  RESTART, TESTS, {"wj": (1, 4)})
+    fails += check_jumps(name, main, 4, TESTS, require=False)
     res = context["res"]
 
     # decision errors against the transmitted symbols, best fixed quadrant
@@ -437,28 +460,32 @@ def check_directed(binary, tests, rng):
     addr = rng.integers(0, 1024, size=(beats, GRAD))
     phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
     suspects = np.zeros(beats, dtype=int)
-    fails, _, main, dec, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, None, tests)
-    if GRAD != SPC:
-        print(f"{name}: the winners are read from the decision lanes, which cover every lane only up to P=16")
-        return fails + 1
+    # the jump flag at B/2 sits between the steps of B/2 - 1 and B/2 after unwrapping
+    side = {"wj": (1, half)}
+    fails, _, main, dec, _ = simulate(binary, name, 0, rx, phasors, suspects, rng, None, tests, side)
 
-    # the model's winners, read back from its decision phasors, must show every step at every lane
+    # The model's winners must show every step at every lane. The first S lanes are
+    # also read back from its decision phasors, which must name the same test phase.
     wanted = (-half - 1, -half, -half + 1, half - 1, half, half + 1)
     seen = {}
     tc, ts = cpr_stim.test_phases(tests)
     rot_re = cpr_stim.rnd_sat(np.real(phasors)[..., None] * tc + np.imag(phasors)[..., None] * ts, 10, 12)
     rot_im = cpr_stim.rnd_sat(np.imag(phasors)[..., None] * tc - np.real(phasors)[..., None] * ts, 10, 12)
     wraps = 0
+    fails += check_jumps(name, main, half, tests)
     for pol in range(2):
         best = []
         for m in range(min(len(main), len(dec))):
             ph = dec[m][1][2][pol]
+            winners = main[m][1][6][pol]
             for j in range(SPC):
+                best.append(int(winners[j]))
+                if j >= GRAD:
+                    continue
                 match = np.nonzero((rot_re[m, j] == ph[j].real) & (rot_im[m, j] == ph[j].imag))[0]
-                best.append(int(match[0]) if len(match) == 1 else -1)
-        if min(best) < 0:
-            print(f"{name}: a decision phasor of the model matches no single test phase")
-            fails += 1
+                if len(match) != 1 or match[0] != winners[j]:
+                    print(f"{name}: decision phasor of beat {m} lane {j} does not name the winner {winners[j]}")
+                    fails += 1
         steps = np.diff(np.concatenate([[half], best]))
         wraps += int(np.sum(np.abs(steps) > half))
         for j, step in enumerate(steps):
@@ -474,6 +501,30 @@ def check_directed(binary, tests, rng):
           f"{sum(seen.values())} steps within one of B/2, quadrant changes {wraps}, "
           f"mismatches {fails}")
     return fails
+
+
+def check_jumps(name, main, threshold, tests, enable=True, require=True):
+    """The model's jump flags against the chapter's rule applied to its own winners: a lane is
+    flagged when its step from the lane before, unwrapped, is at least the threshold."""
+    bad = flagged = 0
+    blind = [m for m in sorted(main) if main[m][1][6] is not None]
+    for pol in range(2):
+        last = tests // 2
+        for m in blind:
+            if m - 1 not in main and m != blind[0]:
+                last = tests // 2
+            winners, jump = main[m][1][6][pol], main[m][1][5][pol]
+            for j in range(SPC):
+                step = (int(winners[j]) - last + tests // 2) % tests - tests // 2
+                want = int(enable and abs(step) >= threshold)
+                bad += int(jump[j]) != want
+                flagged += want
+                last = int(winners[j])
+    if bad or (enable and require and flagged == 0):
+        print(f"{name}: {bad} jump flags of the model against the rule, {flagged} flagged")
+        return 1
+    print(f"{name}: jump flags follow the rule at threshold {threshold} on {len(blind)} beats, {flagged} flagged")
+    return 0
 
 
 def check_restart(binary, tests, rng, restart):
@@ -579,7 +630,7 @@ def expected_modes(context, beats, restart):
             run = 0
         run = run + 1 if ports[arrival[b]][4] == 3 else 0
         runs.append(run)
-    return {m: int(runs[m + k_pa] >= g) for m in range(beats - k_pa)}
+    return {m: int(m + k_pa < beats and runs[m + k_pa] >= g) for m in range(beats)}
 
 
 def genie(rx, expect, offsets, pa_len, beats):
@@ -614,23 +665,34 @@ def symbol_errors(values, want, mod):
     return int(np.sum((di != wi) | (dq != wq)))
 
 
-def check_pilot(binary, name, mod, pa_len, offsets, swap, conj, plan, beats, rng, restart=None):
+def check_pilot(binary, name, mod, pa_len, offsets, swap, conj, plan, beats, rng, restart=None, switch=None,
+                wj=(0, 6)):
+    """switch = (PILOTS, PA_LEN before the restart, PILOTS, PA_LEN from its clock on); pa_len is
+    that of the pilot-aided side."""
     snr_db = target_snr_db(mod)
     rx, expect, known, timebase, phasors, sigma = frame_case(rng, mod, beats, offsets, swap, conj, plan,
                                                              restart, snr_db)
     suspects = (rng.random(beats) < 0.005).astype(int)
-    side = {"pilots": 1, "pa_len": pa_len, "tb": timebase}
+    switch = switch or (1, pa_len, 1, pa_len)
+    side = {"pilots": switch[0], "pa_len": switch[1], "after": switch[2:], "tb": timebase, "wj": wj}
     fails, outputs, main, _, context = simulate(binary, name, mod, rx, phasors, suspects, rng, restart,
                                                 TESTS, side)
 
-    # mode tag against the chapter's rule
-    modes = expected_modes(context, beats, restart)
+    # mode tag against the chapter's rule, blind wherever MODE.PILOTS is 0
+    def pilots_of(m):
+        return switch[0] if restart is None or m < restart else switch[2]
+
+    def ahead_of(m):
+        return -(-319 // SPC) if pilots_of(m) else -(-16 // SPC)
+
+    modes = {m: v * pilots_of(m) for m, v in expected_modes(context, beats, restart).items()
+             if m + ahead_of(m) < beats}
     if restart is not None:
-        # the last K_PA beats before a restart never leave, and those in flight are dropped
-        k_pa = -(-319 // SPC)
+        # the last K beats before a restart never leave, and those in flight are dropped
+        latency = PA_LATENCY if switch[0] else latencies()[1]
         arrival, restart_clock = context["arrival"], context["restart_clock"]
         modes = {m: v for m, v in modes.items()
-                 if m >= restart or (m + k_pa < restart and arrival[m + k_pa] + PA_LATENCY <= restart_clock)}
+                 if m >= restart or (m + ahead_of(m) < restart and arrival[m + ahead_of(m)] + latency <= restart_clock)}
     got_modes = {m: v[1][2] for m, v in main.items()}
     wrong = [m for m in modes if got_modes.get(m) != modes[m]]
     if wrong or set(got_modes) != set(modes):
@@ -716,7 +778,7 @@ def pilot_cases(binary, rng):
     # 16QAM, PA_LEN 15, swapped, output 0 conjugated, one output leaves sync
     fails += check_pilot(binary, "pa_16qam_len15", 1, 15, (5000, 4992), 1, 1,
                          [(0, "verify"), (at(320), "sync"), (at(9000), "half"), (at(10200), "sync")],
-                         2 * per_sf, rng)
+                         2 * per_sf, rng, wj=(1, 6))
     # QPSK, PA_LEN 1, output 1 conjugated, and an acq_restart in sync
     fails += check_pilot(binary, "pa_qpsk_len1", 0, 1, (8100, 8104), 0, 2,
                          [(0, "verify"), (at(240), "sync"), (per_sf, "search"), (per_sf + at(1600), "verify"),
@@ -724,6 +786,13 @@ def pilot_cases(binary, rng):
     # 16QAM, PA_LEN 0 (acts as 1), swapped, both outputs conjugated
     fails += check_pilot(binary, "pa_16qam_len0", 1, 0, (77, 70), 1, 3,
                          [(0, "search"), (at(240), "sync")], per_sf + per_sf // 2, rng)
+    # MODE.PILOTS and PA_LEN changed with acq_restart in traffic, both ways, the jump flag on
+    fails += check_pilot(binary, "pa_switch_on", 0, 8, (40, 44), 0, 0,
+                         [(0, "verify"), (at(240), "sync")], 2 * per_sf, rng, restart=per_sf // 2,
+                         switch=(0, 3, 1, 8), wj=(1, 6))
+    fails += check_pilot(binary, "pa_switch_off", 1, 15, (6000, 6004), 1, 0,
+                         [(0, "verify"), (at(240), "sync")], 2 * per_sf, rng, restart=3 * per_sf // 2,
+                         switch=(1, 15, 0, 2), wj=(1, 6))
     return fails
 
 

@@ -32,6 +32,8 @@ module tb_cpr;
   reg slip_valid = 1'b0;
   reg slip_pol = 1'b0;
   reg [1:0] slip_turn = 2'd0;
+  reg wj_en = 1'b0;
+  reg [4:0] wj_thr = 5'd0;
 
   wire m_valid;
   wire [SYM_BUS-1:0] m_data;
@@ -45,6 +47,8 @@ module tb_cpr;
   wire r_valid;
   wire [15:0] r_phase;
   wire [3:0] m_turn;
+  wire [2*SPC-1:0] m_jump;
+  wire [1:0] pa_mode;
 
   dvk_cpr #(
       .SPC(SPC),
@@ -57,6 +61,8 @@ module tb_cpr;
       .cfg_mod      (cfg_mod),
       .cfg_pilots   (cfg_pilots),
       .cfg_pa_len   (cfg_pa_len),
+      .cfg_wj_en    (wj_en),
+      .cfg_wj_thr   (wj_thr),
       .s_sym_valid  (s_valid),
       .s_sym_data   (s_data),
       .s_sym_beat   (s_beat),
@@ -75,12 +81,14 @@ module tb_cpr;
       .m_sym_suspect(m_suspect),
       .m_sym_mode   (m_mode),
       .m_sym_turn   (m_turn),
+      .m_sym_jump   (m_jump),
       .m_dec_valid  (d_valid),
       .m_dec_beat   (d_beat),
       .m_dec_data   (d_data),
       .m_dec_phasor (d_phasor),
       .m_res_valid  (r_valid),
-      .m_res_phase  (r_phase)
+      .m_res_phase  (r_phase),
+      .pa_mode      (pa_mode)
   );
 
   bind dvk_cpr dvk_cpr_sva #(.SPC(SPC)) u_sva (.*);
@@ -107,6 +115,8 @@ module tb_cpr;
   reg line_swap;
   reg [1:0] line_conj;
   reg [1:0] line_sync;
+  reg line_wj_en;
+  reg [4:0] line_wj_thr;
   string in_name;
   string out_name;
 
@@ -125,7 +135,7 @@ module tb_cpr;
     )) begin
       code = $fscanf(
           fin,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           line_rst,
           line_restart,
           line_mod,
@@ -142,9 +152,11 @@ module tb_cpr;
           line_offset,
           line_swap,
           line_conj,
-          line_sync
+          line_sync,
+          line_wj_en,
+          line_wj_thr
       );
-      if (code != 17) $fatal(1, "bad stimulus line at cycle %0d", cycle);
+      if (code != 19) $fatal(1, "bad stimulus line at cycle %0d", cycle);
       rst_n <= !line_rst;
       acq_restart <= line_restart;
       cfg_mod <= line_mod;
@@ -162,6 +174,8 @@ module tb_cpr;
       tb_swap <= line_swap;
       tb_conj <= line_conj;
       tb_sync <= line_sync;
+      wj_en <= line_wj_en;
+      wj_thr <= line_wj_thr;
       @(posedge clk);
       cycle = cycle + 1;
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -176,9 +190,9 @@ module tb_cpr;
   always @(posedge clk) begin
     out_cycle <= out_cycle + 1;
     if (m_valid || d_valid || r_valid) begin
-      $fwrite(fout, "%0d %0d %h %0d %0d %h %0d %h %h %h %h %0d %h\n", out_cycle, m_valid, m_beat,
-              m_suspect, m_mode, m_data, d_valid, d_beat, d_data, d_phasor, r_phase, r_valid,
-              m_turn);
+      $fwrite(fout, "%0d %0d %h %0d %0d %h %0d %h %h %h %h %0d %h %h\n", out_cycle, m_valid,
+              m_beat, m_suspect, m_mode, m_data, d_valid, d_beat, d_data, d_phasor, r_phase,
+              r_valid, m_turn, m_jump);
     end
   end
 

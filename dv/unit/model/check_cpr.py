@@ -168,16 +168,16 @@ def pilot_checks(checker):
     quiet = []
     for b in range(beats):
         if rng.random() < 0.2:
-            rows.append("0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0")
+            rows.append("0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0 0 6")
             quiet.append(rows[-1])
         fields = [1, b % (8192 // SPC), 0]
         for p in range(2):
             fields += [int(v) for z in rx[b, p] for v in (z.real, z.imag)]
         fields += [int(v) for z in phasors[b] for v in (z.real, z.imag)]
         off0, off1, swap, conj, sync = (int(v) for v in timebase[b])
-        rows.append(" ".join(str(v) for v in fields) + f" 0 0 0 1 8 {off0} {off1} {swap} {conj} {sync}")
+        rows.append(" ".join(str(v) for v in fields) + f" 0 0 0 1 8 {off0} {off1} {swap} {conj} {sync} 0 6")
         arrivals.append(len(rows) - 1)
-    rows += ["0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0"] * (40 + CPR_PA_LATENCY)
+    rows += ["0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0 0 6"] * (40 + CPR_PA_LATENCY)
     fixed = run_unit("cpr", 0, rows, "cpr_pa", extra=["tb"])
     floating = run_unit("cpr", 0, rows, "cpr_pa_float", use_float=True, extra=["tb"])
     mains = [(c, r) for c, r in enumerate(fixed) if r[0] == "1"]

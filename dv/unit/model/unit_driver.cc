@@ -475,20 +475,20 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
       s.re = re;
       s.im = im;
     }
-    // "tb": slip request, MODE.PILOTS, PA_LEN and the s_tb_* ports of the clock follow the phasors
-    int slip_valid = 0, slip_pol = 0, slip_turn = 0, pilots = 0, pa_len = 8;
+    // "tb": slip request, MODE.PILOTS, PA_LEN, the s_tb_* ports of the clock and CPR_CTRL follow the phasors
+    int slip_valid = 0, slip_pol = 0, slip_turn = 0, pilots = 0, pa_len = 8, jump_en = 0, jump_thr = 6;
     Timebase tb;
     if (g_timebase) {
       int swap;
       fields >> slip_valid >> slip_pol >> slip_turn >> pilots >> pa_len >> tb.offset[0] >> tb.offset[1] >> swap >>
-          tb.conj >> tb.sync;
+          tb.conj >> tb.sync >> jump_en >> jump_thr;
       tb.swap = swap;
     }
     if (!fields) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
-    cpr.configure(pilots, pa_len);
+    cpr.configure(pilots, pa_len, jump_en, jump_thr);
     auto r = cpr.step(beat, phasor, config.mod);
     cpr.request_slip(slip_valid, slip_pol, slip_turn);
     cpr.timebase(tb);
@@ -503,6 +503,15 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
       for (size_t i = 0; i < r.dec.decision.size(); ++i)
         out << ' ' << A::real(r.dec.decision[i].re) << ' ' << A::real(r.dec.decision[i].im) << ' '
             << A::real(r.dec.phasor[i].re) << ' ' << A::real(r.dec.phasor[i].im);
+    }
+    // jump flags of the main beat, and the winners of a blind one
+    if (g_timebase && r.beat.valid) {
+      out << " j";
+      for (int i = 0; i < lanes; ++i) out << ' ' << int(r.beat.jump.empty() ? 0 : r.beat.jump[i]);
+      if (!r.winners.empty()) {
+        out << " w";
+        for (int b : r.winners) out << ' ' << b;
+      }
     }
     end_line(out);
   }

@@ -1,15 +1,18 @@
-// Rotation of one symbol by a table phase for the pilot-aided mode. A blind
-// beat passes its own symbol through the last register instead.
-module dvk_cpr_pa_rot #(
+// Rotation of one symbol by a table phase: table entry, four products, sums
+// and rounding to the symbol width. The blind path puts its quadrant step in
+// front, and the pilot-aided path passes its blind beats through the last
+// register.
+module dvk_cpr_product #(
     parameter integer SYM_W = 10
 ) (
-    input  wire               clk,
-    input  wire [2*SYM_W-1:0] sym_in,
-    input  wire [        9:0] address,
+    input  wire                   clk,
+    // both parts one bit wider than the output, so that a negation never wraps
+    input  wire [2*(SYM_W+1)-1:0] sym_in,
+    input  wire [            9:0] address,
     // three clocks after sym_in
-    input  wire               pass,
-    input  wire [2*SYM_W-1:0] pass_in,
-    output wire [2*SYM_W-1:0] sym_out
+    input  wire                   pass,
+    input  wire [    2*SYM_W-1:0] pass_in,
+    output wire [    2*SYM_W-1:0] sym_out
 );
 
   localparam integer PHS_W = 12;
@@ -46,8 +49,8 @@ module dvk_cpr_pa_rot #(
   always @(posedge clk) begin
     tc_reg <= tc;
     ts_reg <= ts;
-    xi_reg <= {sym_in[SYM_W-1], sym_in[SYM_W-1:0]};
-    xq_reg <= {sym_in[2*SYM_W-1], sym_in[2*SYM_W-1:SYM_W]};
+    xi_reg <= sym_in[QS_W-1:0];
+    xq_reg <= sym_in[2*QS_W-1:QS_W];
   end
 
   // products and sums
