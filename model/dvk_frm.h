@@ -154,6 +154,7 @@ class Frm {
   struct CheckCounts {
     int64_t result[4] = {0, 0, 0, 0};  // none, good, turn, bad
     int64_t hard = 0, decided = 0, released = 0, failed = 0, misaligned = 0, slip = 0, confirmed = 0;
+    int64_t jump = 0;  // slots erased by the CPR's winner-jump flag alone
   };
   const CheckCounts& check_counts() const { return counts_; }
 
@@ -427,7 +428,7 @@ class Frm {
     bool conj[2] = {false, false};
     std::vector<Cplx<V>> raw;
     std::vector<int> mode, tag;
-    std::vector<uint8_t> suspect;
+    std::vector<uint8_t> suspect, jump;
     std::vector<int64_t> slot;
   };
 
@@ -468,6 +469,7 @@ class Frm {
       entry->mode.assign(2 * spc_, 0);
       entry->tag.assign(2 * spc_, 0);
       entry->suspect.assign(2 * spc_, 1);
+      entry->jump.assign(2 * spc_, 0);
       entry->slot.assign(2 * spc_, -1);
     }
 
@@ -498,6 +500,7 @@ class Frm {
           entry->mode[idx] = source->mode;
           entry->tag[idx] = (source->beat.turn >> (2 * p)) & 3;
           entry->suspect[idx] = source->beat.suspect ? 1 : 0;
+          entry->jump[idx] = source->beat.jump.empty() ? 0 : source->beat.jump[p * spc_ + source_lane];
         }
         if (source->mode == 0)
           for (int r = 0; r < f.rot; ++r) s = {s.im, A::sat(-s.re, 10)};
@@ -517,6 +520,7 @@ class Frm {
     int check = CHECK_NONE;
     bool hard = false;
     bool slip_erase = false;
+    bool jump = false;  // a symbol of the slot carries the CPR's winner-jump flag
   };
 
   struct Decision {
@@ -536,6 +540,7 @@ class Frm {
     int64_t pending_slot = 0, last_good = -1;
     bool misaligned = false, training_good = false;
     bool released = false;  // a slot released since the checks started
+    bool jump = false, jump_before = false;  // flag in the current slot, and in the slot decided last
     std::deque<Slot> slots;
   };
 
@@ -596,7 +601,9 @@ class Frm {
           for (auto& n : t.turns) n = 0;
           t.pilot = CHECK_NONE;
           t.pilot_turn = 0;
+          t.jump = false;
         }
+        if (entry.jump[idx]) t.jump = true;
         const bool last = pos % FRM_SLOT == FRM_SLOT - 1;
         if (!entry.beat.known[idx]) {
           // a pilot slot is checked with the beat that holds its last symbol
@@ -648,7 +655,7 @@ class Frm {
     event.active = true;
     event.slot = int(slot % FRM_SLOTS);
     event.result = result;
-    t.slots.push_back(Slot{slot, result, false, false});
+    t.slots.push_back(Slot{slot, result, false, false, t.jump});
     ++counts_.result[result];
 
     // pending suspect from the slot before
@@ -708,7 +715,10 @@ class Frm {
     if (!t.slots.empty() && t.slots.front().index == decided) {
       const int before_failed = failed;
       Decision d;
-      d.erase = before_failed > allowed_ || t.misaligned || t.slots.front().slip_erase;
+      const bool jump = t.slots.front().jump || t.jump_before;
+      d.erase = before_failed > allowed_ || t.misaligned || t.slots.front().slip_erase || jump;
+      counts_.jump += jump && !(before_failed > allowed_ || t.misaligned || t.slots.front().slip_erase);
+      t.jump_before = t.slots.front().jump;
       ++counts_.decided;
       counts_.released += !d.erase;
       counts_.failed += before_failed > allowed_;
@@ -726,6 +736,7 @@ class Frm {
       // a slot that began before sync is decided by the same rule; its beats are erased anyway
       Decision d;
       d.erase = failed > allowed_ || t.misaligned;
+      t.jump_before = false;
       t.released = t.released || !d.erase;
       d.turn = turn_of(p, decided, false);
       decisions_[o][key(t.period, decided)] = d;

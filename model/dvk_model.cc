@@ -18,7 +18,7 @@ static int usage() {
   std::fprintf(stderr,
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
                "                 [--los-level L] [--cd-span EIGHTHS] [--cd-mode M] [--cd-range R] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
-               "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--pilots] [--pa-len N] [--float]\n"
+               "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--pilots] [--pa-len N] [--cpr-ctrl V] [--float]\n"
                "                 [--monitors FILE]\n");
   return 2;
 }
@@ -67,8 +67,11 @@ struct FirmwareOptions {
   int foe_len = -1;
   int eq_ctrl = -1;
   int pa_len = -1;
+  int cpr_ctrl = -1;
   bool pilots = false;
 };
+
+constexpr uint32_t CPR_CTRL_ADDRESS = 0x054;
 
 // The customer's bring-up: configuration, ACQ_START, then STATUS polled every 256 clocks.
 class Firmware {
@@ -86,6 +89,7 @@ class Firmware {
     if (config.tone_thr >= 0) queue_.push_back({true, REG_TONE_THR, uint32_t(config.tone_thr)});
     if (options.foe_len >= 0) queue_.push_back({true, REG_FOE_LEN, uint32_t(options.foe_len)});
     if (options.pa_len >= 0) queue_.push_back({true, REG_PA_LEN, uint32_t(options.pa_len)});
+    if (options.cpr_ctrl >= 0) queue_.push_back({true, CPR_CTRL_ADDRESS, uint32_t(options.cpr_ctrl)});
     if (options.eq_ctrl >= 0) queue_.push_back({true, REG_EQ_CTRL, uint32_t(options.eq_ctrl)});
     queue_.push_back({true, REG_ACQ_CTRL, 1});
   }
@@ -198,10 +202,10 @@ static int run(const Config& config, const std::string& vec, const std::string& 
   if (config.frm_checks) {
     const auto& n = top.frm_checks();
     std::printf("dvk_model: frm checks none %lld good %lld turn %lld bad %lld, hard failures %lld; slots decided %lld, "
-                "released %lld, erased by release %lld, misaligned %lld, slip %lld; slips confirmed %lld\n",
+                "released %lld, erased by release %lld, misaligned %lld, slip %lld, winner jump %lld; slips confirmed %lld\n",
                 (long long)n.result[0], (long long)n.result[1], (long long)n.result[2], (long long)n.result[3],
                 (long long)n.hard, (long long)n.decided, (long long)n.released, (long long)n.failed,
-                (long long)n.misaligned, (long long)n.slip, (long long)n.confirmed);
+                (long long)n.misaligned, (long long)n.slip, (long long)n.jump, (long long)n.confirmed);
   }
   return 0;
 }
@@ -233,6 +237,7 @@ int main(int argc, char** argv) {
     else if (arg == "--eq-ctrl" && i + 1 < argc) options.eq_ctrl = std::atoi(argv[++i]);
     else if (arg == "--pilots") options.pilots = true;
     else if (arg == "--pa-len" && i + 1 < argc) options.pa_len = std::atoi(argv[++i]);
+    else if (arg == "--cpr-ctrl" && i + 1 < argc) options.cpr_ctrl = int(std::strtol(argv[++i], nullptr, 0));
     else if (arg == "--monitors" && i + 1 < argc) monitors = argv[++i];
     else return usage();
   }

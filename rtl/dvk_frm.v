@@ -17,6 +17,7 @@ module dvk_frm #(
     s_sym_suspect,
     s_sym_mode,
     s_sym_turn,
+    s_sym_jump,
     m_frm_valid,
     m_frm_data,
     m_frm_erase,
@@ -51,6 +52,7 @@ module dvk_frm #(
   input wire s_sym_suspect;
   input wire s_sym_mode;
   input wire [2*2-1:0] s_sym_turn;
+  input wire [2*SPC-1:0] s_sym_jump;
   output wire m_frm_valid;
   output wire [2 * SPC * 2 * DVK_SYM_W-1:0] m_frm_data;
   output wire [2 * SPC-1:0] m_frm_erase;
@@ -114,6 +116,7 @@ module dvk_frm #(
   reg in_suspect_reg;
   reg in_mode_reg;
   reg [3:0] in_turn_reg;
+  reg [2*SPC-1:0] in_jump_reg;
 
   always @(posedge clk) begin
     if (~rst_n_reg) begin
@@ -126,6 +129,7 @@ module dvk_frm #(
     in_suspect_reg <= s_sym_suspect;
     in_mode_reg <= s_sym_mode;
     in_turn_reg <= s_sym_turn;
+    in_jump_reg <= s_sym_jump;
   end
 
   // the beat number never exceeds 8192/P - 1, so its top bits stay zero
@@ -183,6 +187,7 @@ module dvk_frm #(
   reg pipe_suspect_reg[2:PIPE];
   reg pipe_mode_reg[2:PIPE];
   reg [3:0] pipe_turn_reg[2:PIPE];
+  reg [2*SPC-1:0] pipe_jump_reg[2:PIPE];
 
   always @(posedge clk) begin : beat_pipe
     integer s;
@@ -196,12 +201,14 @@ module dvk_frm #(
     pipe_suspect_reg[2] <= in_suspect_reg;
     pipe_mode_reg[2] <= in_mode_reg;
     pipe_turn_reg[2] <= in_turn_reg;
+    pipe_jump_reg[2] <= in_jump_reg;
     for (s = 3; s <= PIPE; s = s + 1) begin
       pipe_data_reg[s] <= pipe_data_reg[s-1];
       pipe_beat_reg[s] <= pipe_beat_reg[s-1];
       pipe_suspect_reg[s] <= pipe_suspect_reg[s-1];
       pipe_mode_reg[s] <= pipe_mode_reg[s-1];
       pipe_turn_reg[s] <= pipe_turn_reg[s-1];
+      pipe_jump_reg[s] <= pipe_jump_reg[s-1];
     end
   end
 
@@ -363,6 +370,7 @@ module dvk_frm #(
   wire align_sync;
   wire [2*SPC-1:0] align_blind;
   wire [4*SPC-1:0] align_tag;
+  wire [2*SPC-1:0] align_jump;
   wire align_swap;
   wire [1:0] align_conj;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -384,6 +392,7 @@ module dvk_frm #(
       .s_suspect(pipe_suspect_reg[PIPE]),
       .s_mode   (pipe_mode_reg[PIPE]),
       .s_turn   (pipe_turn_reg[PIPE]),
+      .s_jump   (pipe_jump_reg[PIPE]),
       .cfg_sync (cfg_sync_reg),
       .cfg_swap (cfg_swap_reg),
       .cfg_newer(cfg_newer_reg),
@@ -405,6 +414,7 @@ module dvk_frm #(
       .m_sync   (align_sync),
       .m_blind  (align_blind),
       .m_tag    (align_tag),
+      .m_jump   (align_jump),
       .m_swap   (align_swap),
       .m_conj   (align_conj)
   );
@@ -447,6 +457,7 @@ module dvk_frm #(
           .s_ref         (align_ref),
           .s_blind       (align_blind),
           .s_tag         (align_tag),
+          .s_jump        (align_jump),
           .dec_re        (dec_re),
           .dec_raddr     (dec_raddr),
           .dec_rdata     (dec_rdata),

@@ -20,6 +20,7 @@ module dvk_frm_align #(
     input  wire                   s_suspect,
     input  wire                   s_mode,
     input  wire [            3:0] s_turn,
+    input  wire [      2*SPC-1:0] s_jump,
     input  wire                   cfg_sync,
     input  wire                   cfg_swap,
     input  wire [    2*DLY_W-1:0] cfg_newer,
@@ -41,6 +42,7 @@ module dvk_frm_align #(
     output reg                    m_sync,
     output reg  [      2*SPC-1:0] m_blind,
     output reg  [      4*SPC-1:0] m_tag,
+    output reg  [      2*SPC-1:0] m_jump,
     output reg                    m_swap,
     output reg  [            1:0] m_conj
 );
@@ -56,6 +58,7 @@ module dvk_frm_align #(
   reg line_suspect_reg[0:DEPTH-1];
   reg line_mode_reg[0:DEPTH-1];
   reg [3:0] line_turn_reg[0:DEPTH-1];
+  reg [2*SPC-1:0] line_jump_reg[0:DEPTH-1];
   reg [BEAT_W-1:0] line_beat_reg;
   reg push_reg;
 
@@ -66,11 +69,13 @@ module dvk_frm_align #(
       line_suspect_reg[0] <= s_suspect;
       line_mode_reg[0] <= s_mode;
       line_turn_reg[0] <= s_turn;
+      line_jump_reg[0] <= s_jump;
       for (d = 1; d < DEPTH; d = d + 1) begin
         line_data_reg[d] <= line_data_reg[d-1];
         line_suspect_reg[d] <= line_suspect_reg[d-1];
         line_mode_reg[d] <= line_mode_reg[d-1];
         line_turn_reg[d] <= line_turn_reg[d-1];
+        line_jump_reg[d] <= line_jump_reg[d-1];
       end
       line_beat_reg <= s_beat;
     end
@@ -83,6 +88,7 @@ module dvk_frm_align #(
   reg [1:0] newer_flags1_reg[0:1];
   reg [1:0] older_flags1_reg[0:1];
   reg [3:0] turns1_reg[0:1];
+  reg [2*SPC-1:0] jumps1_reg[0:1];
   reg [LANE_W-1:0] shift1_reg[0:1];
   reg [1:0] rot1_reg[0:1];
   reg conj1_reg[0:1];
@@ -102,6 +108,9 @@ module dvk_frm_align #(
       newer_flags1_reg[o] <= {line_mode_reg[newer], line_suspect_reg[newer]};
       older_flags1_reg[o] <= {line_mode_reg[newer+1'b1], line_suspect_reg[newer+1'b1]};
       turns1_reg[o] <= {line_turn_reg[newer][src*2+:2], line_turn_reg[newer+1'b1][src*2+:2]};
+      jumps1_reg[o] <= {
+        line_jump_reg[newer][src*SPC+:SPC], line_jump_reg[newer+1'b1][src*SPC+:SPC]
+      };
       shift1_reg[o] <= cfg_shift[src*LANE_W+:LANE_W];
       rot1_reg[o] <= cfg_rot[src*2+:2];
       conj1_reg[o] <= cfg_conj[src];
@@ -117,6 +126,7 @@ module dvk_frm_align #(
   reg [2*SPC-1:0] suspect2_reg;
   reg blind2_reg[0:1][0:SPC-1];
   reg [1:0] tag2_reg[0:1][0:SPC-1];
+  reg [2*SPC-1:0] jump2_reg;
   reg [1:0] rot2_reg[0:1];
   reg conj2_reg[0:1];
   reg [BEAT_W-1:0] beat2_reg;
@@ -138,6 +148,7 @@ module dvk_frm_align #(
         suspect2_reg[o*SPC+j] <= pair_flags[{index[LANE_W], 1'b0}];
         blind2_reg[o][j] <= (pair_flags[{index[LANE_W], 1'b1}] == 1'b0);
         tag2_reg[o][j] <= turns1_reg[o][{index[LANE_W], 1'b0}+:2];
+        jump2_reg[o*SPC+j] <= jumps1_reg[o][index];
       end
       rot2_reg[o]  <= rot1_reg[o];
       conj2_reg[o] <= conj1_reg[o];
@@ -178,6 +189,7 @@ module dvk_frm_align #(
         m_ref[(o*SPC+j)*2+:2] <= is_known ? ~seq_bits : 2'b00;
         m_erase[o*SPC+j] <= !sync2_reg || suspect2_reg[o*SPC+j];
         m_blind[o*SPC+j] <= blind2_reg[o][j];
+        m_jump[o*SPC+j] <= sync2_reg && jump2_reg[o*SPC+j];
         m_tag[(o*SPC+j)*2+:2] <= conj2_reg[o] ? (2'd0 - tag2_reg[o][j]) : tag2_reg[o][j];
       end
     end

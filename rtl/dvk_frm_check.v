@@ -5,7 +5,7 @@
 // window and a misalignment flag. One decision per slot (erase and quadrant
 // correction) is written to a table that the hold output reads, and each
 // confirmation becomes a turn request for the CPR output that feeds the
-// polarization.
+// polarization. A slot with a CPR winner jump is erased with the slot after it.
 module dvk_frm_check #(
     parameter integer SPC    = 8,
     parameter integer SYM_W  = 10,
@@ -26,6 +26,7 @@ module dvk_frm_check #(
     s_ref,
     s_blind,
     s_tag,
+    s_jump,
     dec_re,
     dec_raddr,
     dec_rdata,
@@ -61,6 +62,7 @@ module dvk_frm_check #(
   input wire [4*SPC-1:0] s_ref;
   input wire [2*SPC-1:0] s_blind;
   input wire [4*SPC-1:0] s_tag;
+  input wire [2*SPC-1:0] s_jump;
   input wire dec_re;
   input wire [DEC_A_W-1:0] dec_raddr;
   output wire [6*GROUPS-1:0] dec_rdata;
@@ -124,6 +126,19 @@ module dvk_frm_check #(
         bucket_reg[3*2*SPC+j] <= usable && s_blind[j] && (turn_tag == 2'd3);
         bucket_reg[4*2*SPC+j] <= usable && !s_blind[j] && (turn_raw == 2'd0);
         bucket_reg[5*2*SPC+j] <= s_known[j] && s_erase[j];
+      end
+    end
+  endgenerate
+
+  // winner jumps per polarization and group
+  reg [2*GROUPS-1:0] jump_reg;
+
+  generate
+    for (o = 0; o < 2; o = o + 1) begin : g_jpol
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_jgroup
+        always @(posedge clk) begin
+          jump_reg[o*GROUPS+g] <= |s_jump[o*SPC+g*GROUP_LANES+:GROUP_LANES];
+        end
       end
     end
   endgenerate
@@ -210,6 +225,7 @@ module dvk_frm_check #(
   reg [COUNT_LAT-1:0] cnt_first_pipe_reg;
   reg [COUNT_LAT-1:0] cnt_last_pipe_reg;
   reg [GROUPS*SLOT_W-1:0] cnt_slot_pipe_reg[0:COUNT_LAT-1];
+  reg [2*GROUPS-1:0] cnt_jump_pipe_reg[0:COUNT_LAT-1];
 
   always @(posedge clk) begin : count_side
     integer s;
@@ -224,8 +240,10 @@ module dvk_frm_check #(
     cnt_first_pipe_reg <= {cnt_first_pipe_reg[COUNT_LAT-2:0], first_reg};
     cnt_last_pipe_reg <= {cnt_last_pipe_reg[COUNT_LAT-2:0], last_reg};
     cnt_slot_pipe_reg[0] <= slot_reg;
+    cnt_jump_pipe_reg[0] <= jump_reg;
     for (s = 1; s < COUNT_LAT; s = s + 1) begin
       cnt_slot_pipe_reg[s] <= cnt_slot_pipe_reg[s-1];
+      cnt_jump_pipe_reg[s] <= cnt_jump_pipe_reg[s-1];
     end
   end
 
@@ -236,6 +254,7 @@ module dvk_frm_check #(
   wire cnt_first = cnt_first_pipe_reg[COUNT_LAT-1];
   wire cnt_last = cnt_last_pipe_reg[COUNT_LAT-1];
   wire [GROUPS*SLOT_W-1:0] cnt_slot = cnt_slot_pipe_reg[COUNT_LAT-1];
+  wire [2*GROUPS-1:0] cnt_jump = cnt_jump_pipe_reg[COUNT_LAT-1];
 
   // slot totals over the beats of a slot
   reg [2*GROUPS*BUCKETS*COUNT_W-1:0] acc_reg;
@@ -266,6 +285,22 @@ module dvk_frm_check #(
 
   // a slot that began before sync has no check
   wire whole = (cnt_first || acc_whole_reg) && cnt_sync;
+
+  // winner jumps over the beats of a slot
+  reg [2*GROUPS-1:0] acc_jump_reg;
+  reg [2*GROUPS-1:0] tot_jump_reg;
+  reg [2*GROUPS-1:0] cls_jump_reg;
+  wire [2*GROUPS-1:0] jump_sum = (cnt_first ? {(2 * GROUPS) {1'b0}} : acc_jump_reg) | cnt_jump;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      acc_jump_reg <= {(2 * GROUPS) {1'b0}};
+    end else if (cnt_valid) begin
+      acc_jump_reg <= jump_sum;
+    end
+    tot_jump_reg <= jump_sum;
+    cls_jump_reg <= tot_jump_reg;
+  end
 
   always @(posedge clk) begin
     if (clear) begin
@@ -400,6 +435,7 @@ module dvk_frm_check #(
       reg [CNT_W-1:0] fail_cnt_reg;
       reg [CNT_W-1:0] hard_cnt_reg;
       reg [WIN_MAX:0] slip_erase_reg;
+      reg [WIN_MAX+1:0] jump_hist_reg;
       reg [2*(WIN_MAX+1)-1:0] slot_corr_reg;
       reg misaligned_reg;
       reg train0_good_reg;
@@ -420,6 +456,7 @@ module dvk_frm_check #(
         reg [CNT_W-1:0] fail_cnt;
         reg [CNT_W-1:0] hard_cnt;
         reg [WIN_MAX:0] slip_erase;
+        reg [WIN_MAX+1:0] jump_hist;
         reg [2*(WIN_MAX+1)-1:0] slot_corr;
         reg misaligned;
         reg train0_good;
@@ -452,6 +489,7 @@ module dvk_frm_check #(
         fail_cnt = fail_cnt_reg;
         hard_cnt = hard_cnt_reg;
         slip_erase = slip_erase_reg;
+        jump_hist = jump_hist_reg;
         slot_corr = fresh_reg ? {(WIN_MAX + 1) {start_corr}} : slot_corr_reg;
         released = released_reg;
         misaligned = misaligned_reg;
@@ -505,6 +543,7 @@ module dvk_frm_check #(
           fail_cnt = fail_cnt + {{(CNT_W - 1) {1'b0}}, !good} - {{(CNT_W - 1) {1'b0}}, leave_fail};
           hard_cnt = hard_cnt + {{(CNT_W - 1) {1'b0}}, bad} - {{(CNT_W - 1) {1'b0}}, leave_hard};
           slip_erase = {slip_erase[WIN_MAX-1:0], 1'b0};
+          jump_hist = {jump_hist[WIN_MAX:0], cls_jump_reg[o*GROUPS+n]};
           slot_corr = {slot_corr[2*WIN_MAX-1:0], corr};
           if (good) begin
             since_good = {CNT_W{1'b0}};
@@ -523,7 +562,8 @@ module dvk_frm_check #(
           end
 
           // decision for slot k - W
-          erase_out[n] = (fail_cnt > allowed) || slip_erase[window_len] || misaligned;
+          erase_out[n] = (fail_cnt > allowed) || slip_erase[window_len] || misaligned ||
+              jump_hist[window_len] || jump_hist[window_len+1'b1];
           corr_out[2*n+:2] = slot_corr[2*window_len+:2];
           released = released || !erase_out[n];
         end
@@ -544,6 +584,7 @@ module dvk_frm_check #(
           fail_cnt_reg <= window_len;
           hard_cnt_reg <= {CNT_W{1'b0}};
           slip_erase_reg <= {(WIN_MAX + 1) {1'b0}};
+          jump_hist_reg <= {(WIN_MAX + 2) {1'b0}};
           misaligned_reg <= 1'b0;
           train0_good_reg <= 1'b0;
           since_good_reg <= WIN_MAX[CNT_W-1:0];
@@ -560,6 +601,7 @@ module dvk_frm_check #(
           fail_cnt_reg <= fail_cnt;
           hard_cnt_reg <= hard_cnt;
           slip_erase_reg <= slip_erase;
+          jump_hist_reg <= jump_hist;
           slot_corr_reg <= slot_corr;
           misaligned_reg <= misaligned;
           train0_good_reg <= train0_good;

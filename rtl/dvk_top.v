@@ -173,6 +173,7 @@ module dvk_top #(
   wire cpr_res_valid;
   wire [DVK_RES_W-1:0] cpr_res_phase;
   wire [1:0] cpr_pa_mode;
+  wire [2*SPC-1:0] cpr_sym_jump;
   wire cfg_wj_en;
   wire [4:0] cfg_wj_thr;
 
@@ -402,6 +403,7 @@ module dvk_top #(
       .m_sym_suspect(cpr_sym_suspect),
       .m_sym_mode   (cpr_sym_mode),
       .m_sym_turn   (cpr_sym_turn),
+      .m_sym_jump   (cpr_sym_jump),
       .m_dec_valid  (cpr_dec_valid),
       .m_dec_beat   (cpr_dec_beat),
       .m_dec_data   (cpr_dec_data),
@@ -425,6 +427,7 @@ module dvk_top #(
       .s_sym_suspect(cpr_sym_suspect),
       .s_sym_mode   (cpr_sym_mode),
       .s_sym_turn   (cpr_sym_turn),
+      .s_sym_jump   (cpr_sym_jump),
       .m_frm_valid  (frm_frm_valid),
       .m_frm_data   (frm_frm_data),
       .m_frm_erase  (frm_frm_erase),

@@ -47,9 +47,17 @@ int main(int argc, char** argv) {
     std::istringstream fields(line);
     SymbolBeat<int64_t> beat;
     int valid, suspect, mode, state, mod;
-    fields >> valid >> beat.beat >> suspect >> mode >> state >> mod;
+    std::string jump;
+    fields >> valid >> beat.beat >> suspect >> mode >> state >> mod >> jump;
     beat.valid = valid;
     beat.suspect = suspect;
+    // CPR winner-jump flags, lane pol * P + j at bit pol * P + j of the hex word
+    beat.jump.assign(lanes, 0);
+    for (int i = 0; i < lanes && i / 4 < int(jump.size()); ++i) {
+      const char c = jump[jump.size() - 1 - i / 4];
+      const int nibble = c <= '9' ? c - '0' : (c | 0x20) - 'a' + 10;
+      beat.jump[i] = (nibble >> (i % 4)) & 1;
+    }
     beat.sym.resize(lanes);
     for (auto& s : beat.sym) fields >> s.re >> s.im;
     if (!fields) {

@@ -320,14 +320,16 @@ def checks_main(args):
     idle_lanes = " ".join(["0 0"] * (2 * spc))
 
     def scenario(name, mod, swap, conj, rot, offsets, superframes=3.4, seq=ST_FRAME, slips=(), shifts=(),
-                 suspect_spans=(), chance=None, no_training=(), changes=(), leave=(), pilot_runs=(), turns=()):
+                 suspect_spans=(), chance=None, no_training=(), changes=(), leave=(), pilot_runs=(), turns=(),
+                 jumps=()):
         """slips: (p, n, pos, turn) turn CPR output p from superframe n, position pos on (counted from
         the offset of the channel in force there); shifts: (p, n, pos, +1 gained or -1 lost);
         suspect_spans: (p, n, first, last) positions whose beats are suspect; chance: (p, n, first_slot,
         count) payload before those pilots made to match them; changes: (beat, swap, conj, rot, offsets)
         channel from that input beat on; leave: (beat, count, state) beats presented in another
         sequencer state; pilot_runs: (first, last) input beats tagged pilot-aided; turns: (p, n, pos,
-        turn, mode) known symbols turned on a beat of that mode."""
+        turn, mode) known symbols turned on a beat of that mode; jumps: (p, n, pos) symbols of CPR
+        output p that carry the CPR's winner-jump flag."""
         tx = [superframe_mod(0, rng, mod), superframe_mod(1, rng, mod)]
         total = int(superframes * bpf) * spc
         beats = total // spc
@@ -336,11 +338,11 @@ def checks_main(args):
         # reset first, so that the model's fresh start lines up with it; the
         # design's outputs settle within three clocks of its release
         for _ in range(4):
-            stim_lines.append((1, 0, seq, mod, 0, 0, 0))
-            model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+            stim_lines.append((1, 0, seq, mod, 0, 0, 0, 0))
+            model_lines.append(f"0 0 0 0 {seq} {mod} 0 {idle_lanes}")
         for _ in range(8):
-            stim_lines.append((0, 0, seq, mod, 0, 0, 0))
-            model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+            stim_lines.append((0, 0, seq, mod, 0, 0, 0, 0))
+            model_lines.append(f"0 0 0 0 {seq} {mod} 0 {idle_lanes}")
         settle = 7
 
         def phase_of(beat):
@@ -362,6 +364,9 @@ def checks_main(args):
         g = np.arange(total)
         phase_at = np.array([phase_of(b) for b in range(beats)]).repeat(spc)
         source, streams, suspect_at = [], [], np.zeros(beats, dtype=bool)
+        jump_at = np.zeros((2, total), dtype=bool)
+        for q, n, pos in jumps:
+            jump_at[q, n * SF + pos + offsets[q]] = True
         turned_truth = [dict(), dict()]
         for p in range(2):
             blind = np.zeros(total, dtype=complex)
@@ -430,16 +435,17 @@ def checks_main(args):
                     state = other
             if rng.random() < 0.08:
                 for _ in range(int(rng.integers(1, 3))):
-                    stim_lines.append((0, 0, state, mod, 0, 0, 0))
-                    model_lines.append(f"0 0 0 0 {state} {mod} {idle_lanes}")
+                    stim_lines.append((0, 0, state, mod, 0, 0, 0, 0))
+                    model_lines.append(f"0 0 0 0 {state} {mod} 0 {idle_lanes}")
             lanes = " ".join(f"{streams[idx // spc][0][b * spc + idx % spc]} {streams[idx // spc][1][b * spc + idx % spc]}"
                              for idx in range(2 * spc))
+            jump = pack([int(jump_at[idx // spc, b * spc + idx % spc]) for idx in range(2 * spc)], 1)
             beat_line.append(len(stim_lines))
-            stim_lines.append((0, 1, state, mod, b % bpf, int(suspect_at[b]), int(mode_at[b])))
-            model_lines.append(f"1 {b % bpf} {int(suspect_at[b])} {int(mode_at[b])} {state} {mod} {lanes}")
+            stim_lines.append((0, 1, state, mod, b % bpf, int(suspect_at[b]), int(mode_at[b]), jump))
+            model_lines.append(f"1 {b % bpf} {int(suspect_at[b])} {int(mode_at[b])} {state} {mod} {jump:x} {lanes}")
         for _ in range(24):
-            stim_lines.append((0, 0, seq, mod, 0, 0, 0))
-            model_lines.append(f"0 0 0 0 {seq} {mod} {idle_lanes}")
+            stim_lines.append((0, 0, seq, mod, 0, 0, 0, 0))
+            model_lines.append(f"0 0 0 0 {seq} {mod} 0 {idle_lanes}")
 
         rows = run_checks_model(driver, spc, model_lines, os.path.join(args.out, name))
 
@@ -455,14 +461,19 @@ def checks_main(args):
         lost = False
         after_loss = 0
         misaligned = 0
+        jump_erased = jump_kept = 0
+        # slots of each output polarization that hold a flag, with the channel of the first phase
+        flagged = [set(), set()]
+        for q, n, pos in jumps:
+            flagged[q ^ swap].add((n * SF + pos) // 32)
         window = WINDOW[mod if mod != 3 else 0]
-        for line, ((rst, valid, sq, md, beat, suspect, mode), row) in enumerate(zip(stim_lines, rows)):
+        for line, ((rst, valid, sq, md, beat, suspect, mode, jump), row) in enumerate(zip(stim_lines, rows)):
             compare = int(line >= settle)
             fed_valid, tag = row[0], row[1]
             fed = row[36:36 + 4 * spc] if fed_valid else [0] * (4 * spc)
             rest_row = row[36 + 4 * spc if fed_valid else 36:]
             data = pack([v for v in fed], 10)
-            stim.append(f"{rst} {valid} {sq} {md} {beat} {suspect} {mode} {tag} {data:x} 0")
+            stim.append(f"{rst} {valid} {sq} {md} {beat} {suspect} {mode} {tag} {data:x} 0 {jump:x}")
             out_valid = row[2]
             counted += bin(row[17]).count("1")
             requests += row[14]
@@ -505,6 +516,11 @@ def checks_main(args):
                         shifted.append(int(src != a))
                         value = tx[o][a % SF] * (1j ** turned_truth[o].get(a, 0))
                         txvals += [int(np.rint(value.real)), int(np.rint(value.imag))]
+                        # a flag erases its slot and the slot after it (FRM chapter, Winner jumps)
+                        near_jump = a // 32 in flagged[o] or a // 32 - 1 in flagged[o]
+                        if outputs and near_jump:
+                            jump_erased += int(lanes[o * spc + j, 2])
+                            jump_kept += int(not lanes[o * spc + j, 2])
                         if outputs and not lanes[o * spc + j, 2]:
                             unerased += 1
                             unerased_in[number] += 1
@@ -528,6 +544,8 @@ def checks_main(args):
         totals["outputs"] += outputs
         outcome.append((name, counted, requests, misaligned_seen, unerased, wrong))
         return dict(counted=counted, requests=requests, misaligned=misaligned_seen, unerased=unerased,
+                    jump_erased=jump_erased, jump_kept=jump_kept,
+                    jump_slots=sum(len(f | {k + 1 for k in f}) for f in flagged),
                     after_loss=after_loss, misaligned_requests=misaligned_requests, results=results,
                     request_lines=request_lines, beat_line=beat_line, unerased_in=unerased_in,
                     turned_aided=sum(int(mode_at[at // spc]) for _, _, at, _, _, _ in turned))
@@ -567,6 +585,11 @@ def checks_main(args):
                                       pilot_runs=[(int(1.3 * bpf), int(2.45 * bpf))],
                                       turns=[(0, 2, 32 * 100, 1, 1), (0, 2, 32 * 101, 1, 1), (1, 2, 32 * 151, 3, 0),
                                              (1, 2, 32 * 152, 3, 1)])
+    # Winner jumps of the CPR: at the last symbol of a slot, on a pilot, two in neighbouring
+    # slots, and at the end of a superframe, where the next slot is the training word.
+    results["jumps"] = scenario("jumps", 1, 1, (0, 1), (1, 2), [base + 1, base + 6],
+                                jumps=[(0, 2, 32 * 40 + 31), (0, 2, 32 * 90), (1, 2, 32 * 120 + 17),
+                                       (1, 2, 32 * 121 + 5), (0, 2, 32 * 255 + 31)])
 
     with open(os.path.join(args.out, "frm_stim.txt"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
@@ -587,6 +610,9 @@ def checks_main(args):
           f"unerased symbols per channel {swapped['unerased_in']}")
     aided = results["pilot_aided"]
     print(f"frm_checks pilot_aided: slot checks none/good/turn/bad {aided['results']}")
+    jumped = results["jumps"]
+    print(f"frm_checks jumps: {jumped['jump_erased']} symbols erased in the flagged slots and the slots after them, "
+          f"{jumped['jump_kept']} left unerased there, {jumped['jump_slots']} slots")
     for line in examples:
         print(f"frm_checks wrong unerased symbol: {line}")
     failures = []
@@ -617,6 +643,9 @@ def checks_main(args):
     if aided["results"][3] != aided["turned_aided"] or aided["counted"] or aided["requests"]:
         failures.append(f"pilot_aided: {aided['results'][3]} bad checks for {aided['turned_aided']} turned known "
                         f"symbols on pilot-aided beats, {aided['counted']} slips, {aided['requests']} requests")
+    if jumped["jump_kept"] or jumped["jump_erased"] != 32 * jumped["jump_slots"]:
+        failures.append(f"jumps: {jumped['jump_kept']} symbols unerased in a flagged slot or the slot after it, "
+                        f"{jumped['jump_erased']} erased in {jumped['jump_slots']} slots")
     if totals["wrong"]:
         failures.append(f"{totals['wrong']} unerased symbols on slipped or shifted stretches in the model")
     if failures:

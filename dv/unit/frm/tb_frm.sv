@@ -51,6 +51,7 @@ module tb_frm;
       .s_sym_suspect(s_suspect),
       .s_sym_mode   (s_mode),
       .s_sym_turn   (4'd0),
+      .s_sym_jump   ('0),
       .m_frm_valid  (m_frm_valid),
       .m_frm_data   (m_frm_data),
       .m_frm_erase  (m_frm_erase),

@@ -19,6 +19,7 @@ module tb_frm_checks;
   reg s_suspect = 1'b0;
   reg s_mode = 1'b0;
   reg [3:0] s_turn = 4'd0;
+  reg [2*SPC-1:0] s_jump = '0;
   wire m_frm_valid;
   wire [DATA_W-1:0] m_frm_data;
   wire [2*SPC-1:0] m_frm_erase;
@@ -54,6 +55,7 @@ module tb_frm_checks;
       .s_sym_suspect(s_suspect),
       .s_sym_mode   (s_mode),
       .s_sym_turn   (s_turn),
+      .s_sym_jump   (s_jump),
       .m_frm_valid  (m_frm_valid),
       .m_frm_data   (m_frm_data),
       .m_frm_erase  (m_frm_erase),
@@ -381,6 +383,7 @@ module tb_frm_checks;
     integer f_turn;
     integer f_acq;
     reg [DATA_W-1:0] f_data;
+    reg [2*SPC-1:0] f_jump;
     stim_fd   = $fopen("frm_stim.txt", "r");
     expect_fd = $fopen("frm_expect.txt", "r");
     truth_fd  = $fopen("frm_truth.txt", "r");
@@ -394,7 +397,7 @@ module tb_frm_checks;
     )) begin
       code = $fscanf(
           stim_fd,
-          "%d %d %d %d %d %d %d %d %h %d\n",
+          "%d %d %d %d %d %d %d %d %h %d %h\n",
           f_rst,
           f_valid,
           f_seq,
@@ -404,9 +407,10 @@ module tb_frm_checks;
           f_mode,
           f_turn,
           f_data,
-          f_acq
+          f_acq,
+          f_jump
       );
-      if (code == 10) begin
+      if (code == 11) begin
         if (lines_in == 0) begin
           start_cycle = cycle + 1;
         end
@@ -420,6 +424,7 @@ module tb_frm_checks;
         s_turn <= f_turn[3:0];
         s_data <= f_data;
         acq_restart <= (f_acq != 0);
+        s_jump <= f_jump;
         lines_in = lines_in + 1;
         @(posedge clk);
       end else if (code > 0) begin
