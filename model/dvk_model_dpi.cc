@@ -116,6 +116,11 @@ extern "C" int dvk_model_pull(const char* stream, uint32_t* data, int words) {
     const auto& s = name == "meq" ? last.meq : (name == "foe" ? last.foe : last.cpr);
     valid = s.valid;
     bus = pack_words(valid, s.sym, 2 * spc, 10);
+  } else if (name == "cpr_jump") {
+    valid = last.cpr.valid;
+    std::vector<uint8_t> jump = last.cpr.jump;
+    if (jump.empty()) jump.assign(2 * spc, 0);
+    bus = pack_flags(valid ? jump : std::vector<uint8_t>(), 2 * spc, 1);
   } else if (name == "frm") {
     valid = last.frm.valid;
     bus = pack_words(valid, last.frm.sym, 2 * spc, 10);

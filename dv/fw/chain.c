@@ -65,6 +65,9 @@ void fw_main(void) {
   uint32_t slips_min = tb_plusarg("slips_min", 0);
   // snapshot tap to capture at the first LOCKED, none without +snap_src
   const char *snap_src = tb_plusarg_str("snap_src");
+  // +pa_status: STATUS.PA_X and PA_Y follow the CPR's mode tag (blind before FRAME, pilot-aided in LOCKED)
+  uint32_t pa_status = tb_plusarg("pa_status", 0);
+  uint32_t pa_early = 0, pa_locked = 0, pa_apart = 0, framed = 0, locked_reads = 0;
   uint32_t snapped = 0;
   uint32_t build, status, last_state = DVK_ST_IDLE, polls = 0, locked_at = 0;
 
@@ -80,6 +83,7 @@ void fw_main(void) {
   }
   if (tb_plusarg_str("tone_thr")) fw_wr_ok(DVK_TONE_THR, tb_plusarg("tone_thr", 0));
   if (tb_plusarg_str("eq_ctrl")) fw_wr_ok(DVK_EQ_CTRL, tb_plusarg("eq_ctrl", 0));
+  if (tb_plusarg_str("wj_thr")) fw_wr_ok(DVK_CPR_CTRL, DVK_CPR_WJ_EN | DVK_CPR_WJ_THR(tb_plusarg("wj_thr", 6)));
   fw_wr_ok(DVK_INT_ENABLE, DVK_INT_ALL);
   fw_wr_ok(DVK_ACQ_CTRL, DVK_ACQ_START);
   tb_wait(tb_plusarg("adc_delay", 0));
@@ -94,6 +98,13 @@ void fw_main(void) {
       last_state = DVK_STATUS_STATE(status);
     }
     if (!locked_at && (status & DVK_STATUS_LOCKED)) locked_at = tb_query(TB_Q_ADC_BEATS);
+    if (DVK_STATUS_STATE(status) >= DVK_ST_FRAME) framed = 1;
+    if (!framed && (status & (DVK_STATUS_PA_X | DVK_STATUS_PA_Y))) pa_early++;
+    if (!(status & DVK_STATUS_PA_X) != !(status & DVK_STATUS_PA_Y)) pa_apart++;
+    if (DVK_STATUS_STATE(status) == DVK_ST_LOCKED) {
+      locked_reads++;
+      if ((status & DVK_STATUS_PA_X) && (status & DVK_STATUS_PA_Y)) pa_locked++;
+    }
     if (locked_at && snap_src && !snapped) {
       TB_EXPECT(build & DVK_BUILD_SNAP, "+snap_src on a build without the snapshot buffer");
       if (build & DVK_BUILD_SNAP) snapshot_check(tb_plusarg("snap_src", 0));
@@ -113,6 +124,13 @@ void fw_main(void) {
               lock_by);
   }
   TB_EXPECT(!snap_src || snapped, "no snapshot taken, because LOCKED was never seen");
+  if (pa_status) {
+    tb_note("STATUS.PA_X and PA_Y: set in %u of %u reads in LOCKED, %u reads before FRAME with a bit set, %u reads "
+            "with the two bits apart", pa_locked, locked_reads, pa_early, pa_apart);
+    TB_EXPECT(pa_locked > 0 && pa_early == 0 && pa_apart == 0,
+              "STATUS.PA_X/PA_Y: %u of %u LOCKED reads pilot-aided, %u set before FRAME, %u apart", pa_locked,
+              locked_reads, pa_early, pa_apart);
+  }
   TB_EXPECT(slips >= slips_min, "SLIP_CNT summed to %u over the run, at least %u slips were injected", slips,
             slips_min);
 }

@@ -82,6 +82,7 @@ module tb_score #(
     input logic [SPC*40-1:0] cpr_sym_data,
     input logic [12:0] cpr_sym_beat,
     input logic cpr_sym_suspect,
+    input logic [2*SPC-1:0] cpr_sym_jump,
     input logic cpr_dec_valid,
     input logic [12:0] cpr_dec_beat,
     input logic [Grad*40-1:0] cpr_dec_data,
@@ -421,6 +422,9 @@ module tb_score #(
       compare_field("cpr", "suspect", tb_model_status("cpr_suspect"), cpr_sym_suspect, 1);
     end
     count("cpr", both);
+    got = '0;
+    got[2*SPC-1:0] = cpr_sym_jump;
+    count("cpr_jump", compare_bus("cpr_jump", "cpr_jump", cpr_sym_valid, got, 1, 2 * SPC, 0));
     got = '0;
     got[Grad*40-1:0] = cpr_dec_data;
     both = compare_bus("dec", "dec", cpr_dec_valid, got, 10, 2 * Grad, 1);

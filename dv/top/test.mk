@@ -264,14 +264,15 @@ CASE_16QAM_MODEL := --tone-thr $(CHAIN_TONE_THR)
 # Quarter turns of the carrier one symbol after a pilot and at symbol 8,170,
 # both after LOCKED. The firmware sums SLIP_CNT and wants both slips counted.
 # The pilot-aided mode takes the quadrant from the pilots and leaves the FRM
-# no slip to correct, so this case runs the blind search (MODE.PILOTS off).
+# no slip to correct, so this case runs the blind search (MODE.PILOTS off),
+# with the winner-jump flag on at 6 test phases in the design and in both models.
 test-slip:
 	$(call run_cases,slip)
 
 case-slip: FLOAT_MODE :=
 case-slip:
-	$(call case_test,slip,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +pilots=0 +lock_by=$(call lock_before,11) +slips_min=2,\
-	  $(CASE_16QAM_MODEL),)
+	$(call case_test,slip,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +pilots=0 +wj_thr=6 +lock_by=$(call lock_before,11) \
+	  +slips_min=2,$(CASE_16QAM_MODEL) --cpr-ctrl 0x601,)
 
 # A symbol gained in superframe 9 and one lost in superframe 16, in LOCKED
 # (superframes 11 and 17 for 16QAM, which locks later). The 16QAM case runs
@@ -349,10 +350,10 @@ test-pilot_aided:
 	$(call run_cases,pa_shift_qpsk pa_swap_conj)
 
 case-pa_shift_qpsk:
-	$(call case_test,pa_shift_qpsk,$(TOP_FULL),$(NFFT),+pilots=1 +lock_by=$(call lock_before,7),,)
+	$(call case_test,pa_shift_qpsk,$(TOP_FULL),$(NFFT),+pilots=1 +pa_status=1 +lock_by=$(call lock_before,7),,)
 
 case-pa_swap_conj:
-	$(call case_test,pa_swap_conj,$(TOP_FULL),$(NFFT),+pilots=1 +lock_by=$(lock_budget),,,\
+	$(call case_test,pa_swap_conj,$(TOP_FULL),$(NFFT),+pilots=1 +pa_status=1 +lock_by=$(lock_budget),,,\
 	  python3 dv/top/cpr_pols.py --cpr $(call case_run,pa_swap_conj)/float/cpr.txt \
 	    --vec $(call case_vec,pa_swap_conj) --spc $(SPC) --expect 'Y$(comma)X*')
 

@@ -121,12 +121,14 @@ def cpr_slips(vec, run, grid):
     return result
 
 
-def model_options(frm_checks, pilots=False, pa_len=None):
+def model_options(frm_checks, pilots=False, pa_len=None, cpr_ctrl=None):
     options = ["--frm-checks"] if frm_checks else ["--no-frm-checks"]
     if pilots:
         options.append("--pilots")
     if pa_len is not None:
         options += ["--pa-len", str(pa_len)]
+    if cpr_ctrl is not None:
+        options += ["--cpr-ctrl", hex(cpr_ctrl)]
     return options
 
 

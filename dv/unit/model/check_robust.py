@@ -18,7 +18,7 @@ LOCK_SUPERFRAMES = 16
 
 
 
-def run_one(checker, mod, superframes, pilots, keep, reuse, margin):
+def run_one(checker, mod, superframes, pilots, keep, reuse, margin, cpr_ctrl=None):
     # the example channel at the SNR of the BER target itself, unless a margin is asked for
     channel = list(CHANNEL)
     channel[channel.index("--margin") + 1] = str(margin)
@@ -32,7 +32,7 @@ def run_one(checker, mod, superframes, pilots, keep, reuse, margin):
         subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py"), "--mod", mod] + channel +
                        ["--superframes", str(superframes), "--spc", str(SPC), "--out", vec],
                        check=True, stdout=subprocess.DEVNULL)
-        model = run_model(vec, run, mod, model_options(True, pilots))
+        model = run_model(vec, run, mod, model_options(True, pilots, cpr_ctrl=cpr_ctrl))
         with open(os.path.join(run, "summary.txt"), "w") as handle:
             handle.write(model)
     print(f"{mod} model: {model.strip()}")
@@ -94,6 +94,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the vector and the model's dumps")
     parser.add_argument("--reuse", action="store_true", help="score the kept vector and dumps of an earlier run")
     parser.add_argument("--name", default="model_robust")
+    parser.add_argument("--cpr-ctrl", type=lambda v: int(v, 0), default=None,
+                        help="CPR_CTRL written before ACQ_START, for example 0x601 for the winner-jump flag at 6")
     args = parser.parse_args()
     checker = Checker(args.name)
     for mod in args.mods.split(","):
@@ -101,7 +103,7 @@ def main():
             raise SystemExit(f"FAIL unknown modulation {mod}")
         try:
             run_one(checker, mod, args.superframes, mod in args.pilots.split(","), args.keep, args.reuse,
-                    args.margin)
+                    args.margin, args.cpr_ctrl)
         finally:
             # the vector and the dumps of 2^22 symbols take about 1 GB
             if not args.keep:
