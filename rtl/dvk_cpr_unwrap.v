@@ -150,9 +150,7 @@ module dvk_cpr_unwrap #(
 
   // size of each step after unwrapping, compared in the last unwrap clock
   localparam integer MAG_W = IDX_W;
-  reg [LANES*MAG_W-1:0] mag_reg[0:STAGES-2];
   reg [LANES-1:0] jump_reg;
-  integer delay;
 
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_jump
@@ -164,21 +162,17 @@ module dvk_cpr_unwrap #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [STEP_W-1:0] size = unwrapped[STEP_W-1] ? -unwrapped : unwrapped;
       /* verilator lint_on UNUSEDSIGNAL */
+      reg [MAG_W-1:0] mag_reg[0:STAGES-2];
+      integer delay;
       always @(posedge clk) begin
-        mag_reg[0][j*MAG_W+:MAG_W] <= size[MAG_W-1:0];
-      end
-      wire [MAG_W-1:0] mag = mag_reg[STAGES-2][j*MAG_W+:MAG_W];
-      always @(posedge clk) begin
-        jump_reg[j] <= jump_en && ({{(6 - MAG_W) {1'b0}}, mag} >= {1'b0, jump_thr});
+        mag_reg[0] <= size[MAG_W-1:0];
+        for (delay = 1; delay <= STAGES - 2; delay = delay + 1) begin
+          mag_reg[delay] <= mag_reg[delay-1];
+        end
+        jump_reg[j] <= jump_en && ({{(6 - MAG_W) {1'b0}}, mag_reg[STAGES-2]} >= {1'b0, jump_thr});
       end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    for (delay = 1; delay <= STAGES - 2; delay = delay + 1) begin
-      mag_reg[delay] <= mag_reg[delay-1];
-    end
-  end
 
   assign index_out = index_reg[STAGES];
   assign quad_out  = level_w[LEVELS];
