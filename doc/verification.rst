@@ -133,7 +133,14 @@ written says so.
        The pilot-aided symbol error rate, taken against the transmitted
        symbols with no quadrant search, may exceed a floating-point
        estimate from the channel's own pilots by at most 10% and three
-       standard deviations.
+       standard deviations. MODE.PILOTS and PA_LEN changed with
+       acq_restart in traffic, from blind to pilot-aided and back. The
+       winner-jump flag on in the random channels, in the directed unwrap
+       steps at a threshold of B/2 (a step of B/2 flagged, B/2 - 1 not) and
+       in the pilot-aided cases, compared with the model, whose flags are
+       checked against the chapter's rule on its own winners. The directed
+       case reads the winners of every lane from the model, so it runs at
+       every P.
      - see README
    * - ``foe``
      - unit
@@ -152,7 +159,10 @@ written says so.
        CPR's turns emulated in the loop: slips next to a pilot and at 8170,
        a gained and a lost symbol in LOCKED, a slip under erased pilots,
        16QAM chance matches, a 64QAM slip and a resync. No unerased symbol
-       may be off the transmitted frame (DR-5, DR-6, R-2).
+       may be off the transmitted frame (DR-5, DR-6, R-2). CPR winner-jump
+       flags at the end of a slot, on a pilot, in neighbouring slots and at
+       the end of a superframe: exactly the flagged slots and the slots
+       after them must be erased there.
      - see README
    * - ``dmp``
      - unit
@@ -221,8 +231,11 @@ written says so.
    * - ``slip``
      - top
      - Quarter-turn carrier jumps one symbol after a pilot and at symbol 8170
-       of a superframe, in LOCKED (DR-5). SLIP_CNT must count both, and no
-       unerased LLR of a slipped symbol may have the wrong sign.
+       of a superframe, in LOCKED (DR-5), blind, with the winner-jump flag
+       on at 6 test phases. SLIP_CNT must count both, no unerased LLR of a
+       slipped symbol may have the wrong sign, and there may be no more
+       wrong LLRs at full magnitude than the floating-point model gives with
+       the flag on.
      - written, fails, listed as a known issue
    * - ``shift``
      - top
@@ -256,6 +269,8 @@ written says so.
        conjugated (DR-3). No unerased LLR of a slipped or misaligned symbol
        may have the wrong sign, and there may be no more wrong LLRs at full
        magnitude than the floating-point model gives with the mode on.
+       STATUS.PA_X and PA_Y, compared with the model at every read, must be
+       0 before FRAME, set in LOCKED and equal to each other.
      - see README. The CPR's own part (swap, conjugation, offsets and sync
        changes of the timebase) runs in ``cpr``.
    * - ``robust``

@@ -26,6 +26,8 @@ Port             Dir  Meaning
 cfg_mod          in   active modulation (slicer and distance scale)
 cfg_pilots       in   pilot-aided main output
 cfg_pa_len       in   N, slots in the pilot-aided estimate (0 acts as 1)
+cfg_wj_en        in   winner-jump flag on (CPR_CTRL.WJ_EN)
+cfg_wj_thr       in   winner-jump threshold in test phases (CPR_CTRL.WJ_THR)
 s_sym_*          in   derotated symbols from the FOE
 s_sym_phasor     in   FOE phasor of gradient lanes 0 to S-1
 s_tb_*           in   frame timebase from the FRM, for the pilot-aided mode
@@ -35,9 +37,11 @@ s_slip_turn      in   turn to add to its quadrant carry, in quarter turns
 m_sym_*          out  phase-corrected symbols, beat number, suspect bit
 m_sym_mode       out  0 for a blind beat, 1 for a pilot-aided one
 m_sym_turn       out  applied slip turns A_p, 2 bits per polarization
+m_sym_jump       out  winner-jump flag per symbol, index pol·P + lane
 m_dec_*          out  decisions and total phasors of the gradient lanes
 m_res_valid      out  one residual phase word per blind output beat
 m_res_phase      out  unwrapped phase of polarization X lane 0, 2π/2^16
+pa_mode          out  bit p: mode tag of the last main output beat, for output p
 ===============  ===  =========================================================
 
 Test phases
@@ -180,7 +184,8 @@ prefix             log2(P) levels of 12-bit adds         ceil(log2(P)/2)
 window             add base, subtract, history select    1
 minimum            log2(B) compare levels                ceil(log2(B)/2)
 step               δ_j and c_j                           1
-unwrap             log2(P) + 1 levels of 2-bit adds      ceil((log2(P)+1)/2)
+unwrap             log2(P) + 1 levels of 2-bit adds,     ceil((log2(P)+1)/2)
+                   jump size and threshold
 output             quadrant, products, sums, round       4
 =================  ====================================  ======================
 
@@ -232,6 +237,63 @@ to correct from those the CPR has already fixed. Reset and ``acq_restart``
 clear A_p, and a request in the clock of ``acq_restart`` or in the clock
 before it is dropped.
 
+Winner-jump flag
+----------------
+
+A slip that the phase search undoes before the next known symbol is never
+seen by the FRM's checks (FRM chapter, Slip correction), so its symbols would
+leave a quadrant off and unerased. Such an excursion begins and ends with a
+large step of the winner between two neighbouring symbols, and the unwrap
+stage has that step already. With ``cfg_wj_en`` at 1 the CPR flags lane j of
+a blind main beat when
+
+.. math::
+
+    \left| \delta_j + B \cdot c_j \right| \ge \mathrm{WJ\_THR}
+
+with δ_j and c_j of Unwrapping, so lane 0 is measured against b̂_(-1). The
+left side is the step of the unwrapped index and is at most B/2. WJ_THR
+(``cfg_wj_thr``, 0 to 31) counts test phases of the build, so the same value
+means twice the angle when B = 16. With B = 32 and WJ_THR = 6, for example,
+the winners 10, 11, 17 flag the third symbol (a step of 6), and 30, 31, 1
+flag nothing (steps of 1 and 2, the second with c = +1). A threshold above
+B/2 never flags, and 0 flags every lane.
+
+The flag leaves with its symbol on ``m_sym_jump``, bit p·P + j, and the FRM
+erases the slot of a flagged symbol and the slot after it (FRM chapter,
+Winner jumps). A pilot-aided beat carries no flag, because its phase does not
+come from the search. The blind beats of the pilot-aided configuration keep
+theirs.
+
+``cfg_wj_en`` and ``cfg_wj_thr`` are registered like ``cfg_mod``. CPR_CTRL is
+a shadowed register that COMMIT can change in traffic, so the rule above uses
+the registered values of one clock for the whole beat: the clock of its last
+unwrap level, which is also the clock whose q_carry and A_p the beat takes.
+The step size is taken one clock after the step and the comparison sits
+beside the carry, so the latencies do not change. Reset clears both
+registers, and ``acq_restart`` leaves them alone.
+
+CPR_CTRL resets to WJ_EN = 1 and WJ_THR = 6. The requirements ask for every
+symbol inside a suspected slip to be erased, and without the flag the blind
+search lets confident wrong LLRs through between two pilots. The cost falls
+on blind beats only, so the pilot-aided mode, which is the one to use near
+the SNR of the BER target, pays nothing. The threshold of 6 is for B = 32.
+With QAM64_EN = 0 the same angle is 3, which the firmware has to write. The
+table gives the slots that the flag alone erases, as a share of all slot
+decisions, in the blind search with the FRM checks on:
+
+==================================================  ==================  =======================  ============
+Run                                                 Erased by the flag  Released from LOCKED on  Wrong LLRs at full magnitude (floating point)
+==================================================  ==================  =======================  ============
+``model_lock_long_checks``, example channel, QPSK   1.1 %               98.9 %                   0 (0)
+``model_lock_long_checks``, example channel, 16QAM  1.3 %               84.5 %                   0 (0)
+``model_robust``, SNR of the BER target, 16QAM      12.7 %              28.7 %                   0
+==================================================  ==================  =======================  ============
+
+At the SNR of the BER target the flag erases about 31 % of the slots that the
+checks alone would release, and no slipped symbol is left unerased in the
+2^22 symbols of ``model_robust``.
+
 Pilot-aided mode
 ----------------
 
@@ -240,12 +302,14 @@ known symbols. It is meant for QPSK and for low SNR, where the blind search
 slips, but it runs for any modulation. The decision path and the residual
 phase word keep the blind search in both configurations, so the equalizer
 loop and the FOE loop do not change. ``cfg_pilots`` and ``cfg_pa_len`` are
-registered like ``cfg_mod`` and change only with ``acq_restart``.
+registered like ``cfg_mod`` (see Changing the mode below).
 
 The mode is built in ``dvk_cpr_pa`` with one slot unit (``dvk_cpr_pa_slot``),
 one angle unit (``dvk_cpr_pa_angle``) and one interpolator
-(``dvk_cpr_pa_interp``) per CPR output, and a rotator per symbol
-(``dvk_cpr_pa_rot``).
+(``dvk_cpr_pa_interp``) per CPR output, and a rotator per symbol. The
+rotators of both paths are the same product-and-round module
+(``dvk_cpr_product``), with the quadrant step in front of it in the blind
+path (``dvk_cpr_rot``).
 
 Frame positions
 ~~~~~~~~~~~~~~~
@@ -329,6 +393,15 @@ A beat reads the angles of the slots it touches and of the slot after them
 (three at P <= 32, four at P = 64). These lie well within 32 slots of the
 newest angle, so the table never overwrites an angle that is still needed.
 
+The table stays in flip-flops instead of behind ``dvk_ram_1r1w``. It holds
+only 512 bits, and each clock it takes up to two writes and three or four
+reads of neighbouring entries. Behind a one-read one-write wrapper that
+would need a copy per read port, and at P = 64 two banks per copy for the two
+writes, so eight 16-entry macros whose fixed overhead is larger than the 512
+flops. The table is not reset. A pilot-aided beat waits for G beats in sync
+(Mode tag and latency), so it reads only angles written since the last
+restart.
+
 Mode tag and latency
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -356,6 +429,12 @@ bit is the OR of the valid beats m - K_PA to m + K_PA since reset or
 Reset and ``acq_restart`` drop the pilot-aided beats in flight like the
 blind ones, so the beats whose beat m + K_PA arrived in the last clocks
 before the restart, or in its clock, never leave.
+
+``pa_mode`` shows the mode tag of the last main output beat, one clock after
+it leaves, on both bits. The tag belongs to the whole beat, because a beat is
+pilot-aided only when both sync bits were set, so the two bits are always
+equal. Reset and ``acq_restart`` clear it, and it stays 0 with ``cfg_pilots``
+at 0. The control unit shows it as STATUS.PA_X and PA_Y.
 
 The pipeline counts from the clock in which beat m + K_PA is presented.
 
@@ -392,6 +471,23 @@ P          K_PA    main (clocks)
 8          40      37
 4          80      36
 =========  ======  =================
+
+Changing the mode
+~~~~~~~~~~~~~~~~~
+
+MODE.PILOTS and PA_LEN take effect only through ACQ_START, so the control
+unit changes ``cfg_pilots`` and ``cfg_pa_len`` in the clock of
+``acq_restart`` and at no other time. The restart drops every beat in
+flight, and the registered settings act from the next clock, so no beat is
+made with a mix of the two. The beats that leave before the restart or in
+its clock belong to the old setting. From the restart on the CPR starts as
+after reset in the new setting: beat 0 of the new count leaves once beat K
+(blind) or beat K_PA (pilot-aided) has arrived, a pilot-aided output is blind
+until G beats have arrived in sync, and the slot sums, the running sum R and
+the sync count start from zero, so no phasor or angle of the old PA_LEN
+reaches an estimate. The blind search, the unwrap and the slip turns restart
+as in History, reset and restart. A change of ``cfg_pilots`` or
+``cfg_pa_len`` at any other time is outside this specification.
 
 Rules from the frame unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~

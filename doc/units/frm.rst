@@ -43,6 +43,8 @@ Port                Dir    Meaning
 ``frm_degen``       out    Level, both CPR outputs carry the same word
 ``s_sym_turn``      in     Slip turns applied by the CPR, A_p, 2 bits per
                            CPR output
+``s_sym_jump``      in     CPR winner-jump flag per symbol, index
+                           ``pol*P + lane``
 ``m_slip_valid``    out    One-clock slip turn request to the CPR
 ``m_slip_pol``      out    CPR output that takes the turn
 ``m_slip_turn``     out    Turn to add to its quadrant carry
@@ -184,7 +186,8 @@ ceil(8/P) + 2 valid beats in a delay line. On every valid beat it emits
 superframe beat m = b - 1 - A_late, where b is the number of the newest beat
 and A_late is the later of A_0 and A_1 (the two are at most ceil(8/P) beats
 apart when frm_sync is 1). Every symbol carries the suspect bit and mode tag
-of the input beat it came from.
+of the input beat it came from, and its own winner-jump flag, which is 0 in
+the beats that leave out of sync.
 
 Output X is taken from CPR output ``m_tb_swap`` and output Y from the other.
 Each symbol of CPR output p is then, in this order:
@@ -444,6 +447,29 @@ so the window is full when the sequencer reaches LOCKED, the only state
 whose LLRs are not erased. At the SNR of the accuracy target a QPSK
 training slot is bad by noise in 8e-3 of the superframes, which are then
 erased from there to the next training word.
+
+Winner jumps
+------------
+
+The checks see a slip only at the known symbols, so a slip that the CPR's
+phase search undoes between two pilots passes them. The CPR flags the large
+steps of its winner that begin and end such an excursion (CPR chapter,
+Winner-jump flag), and the flag travels with its symbol through the output
+stage. A slot that holds a flagged symbol is erased, and so is the slot after
+it, which covers an excursion that starts in one slot and returns in the
+next. A longer one meets a pilot and is left to the checks.
+
+The erasure is part of the slot decision. The decision of slot j, taken at
+the check of slot j + W, also erases when slot j or slot j - 1 holds a flag.
+Each output polarization gathers the flags of a slot over its beats (an OR of
+the slot's lanes) and keeps them for the last W + 1 slots, beside the slip
+erasures. A slot that began before ``frm_sync`` rose counts only the flags of
+its beats in sync, and the slot before the first one of a sync counts as
+unflagged. A flag is not a failed check, so it never erases more than its two
+slots, never confirms a slip and never makes a polarization misaligned. For
+example, at W = 20 a flag on superframe symbol 1,311 of X (slot 40) erases X
+symbols 1,280 to 1,343, and the release rule decides the other slots as
+before. With CHECKS = 0 the flags are ignored.
 
 Hold delay line
 ---------------

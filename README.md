@@ -27,8 +27,8 @@ specification is in `doc/`.
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
 | `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, beat store behind a one-read one-write RAM wrapper, tap-centroid recentering and the singular-row re-seed (both off by default, EQ_CTRL) |
 | `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop with a trend term, parallel derotation, ±Rs/4 correction |
-| `dvk_cpr` | Blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM; pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
-| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction kept per CPR output, turn requests only from a trusted polarization, release rule and hold delay line (parameter `CHECKS`, 1 by default) |
+| `dvk_cpr` | Blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM, winner-jump flag per symbol (CPR_CTRL); pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
+| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction kept per CPR output, turn requests only from a trusted polarization, release rule, erasure of the two slots at a CPR winner jump and hold delay line (parameter `CHECKS`, 1 by default) |
 | `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots, reciprocal by table, AXI4-Stream output |
 | `dvk_ctl` | APB3 with shadowed registers, sequencer with timeouts and fall-backs, interrupts, SNR, offset, dispersion, DGD, slip, retry, re-seed and clip monitors, 4,096-symbol snapshot buffer from the FE, MEQ or CPR tap |
 
@@ -83,9 +83,9 @@ of the requirements have not been met (see known issues).
 |---|---|
 | `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 32,550 clocks through LOCKED (16QAM with MODE.PILOTS, N=32). LLR bit error rate 1.12e-2 on the 26 % of symbols left unerased (floating-point model 1.05e-2), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): LOCKED 41,160, 57,552 and 57,552 symbols after LOS clears for QPSK, 16QAM and 64QAM, against the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.24 and 0.50 for 16QAM and 64QAM (fails) |
-| `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search: LLR bit error rate 3.72e-3 for QPSK on 2.11 million and 1.07e-2 for 16QAM on 3.51 million unerased payload bits, 0 and 57 wrong LLRs at full magnitude (the floating-point model gives 1 and 31, counted by hand with `check_lock.py --float-bound`), 100 % and 85.7 % of the symbols from LOCKED on released; 64QAM releases 558 payload bits (fails) |
+| `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` on a copy whose control model held CPR_CTRL at WJ_EN 1, WJ_THR 6, because the register is added on another branch. 64QAM releases 558 payload bits, not rerun with the flag (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set: LOCKED 41,632, 58,024 and 58,024 symbols after LOS clears; LLR bit error rate 4.22e-3 for QPSK on 2.10 million and 1.15e-2 for 16QAM on 4.08 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased, every symbol from LOCKED on released. 64QAM leaves LOCKED 5 times and releases 1.2 % of its symbols at 6.9e-2 (fails) |
-| `make test TEST=model_robust` | Robustness target on the reference model (P=8, N=128, example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 528 superframes): pilot-aided QPSK reaches LOCKED only at clock 321,902 after nine EQ_CMA timeouts, leaves it 3 times, and 82 slipped or misaligned symbols leave unerased (50 wrong-sign LLRs). Blind 16QAM holds LOCKED for 4.25 million symbols, but 414 of its slipped symbols leave unerased (721 wrong-sign LLRs). Pilot-aided 16QAM on the same channel has no slip and nothing uncorrected, bit error rate 4.27e-2 on 99.9 % released (that run with `check_robust.py --pilots qpsk,16qam`). The figures come from the script's steps run one at a time on the final model, not from one run of the target (fails) |
+| `make test TEST=model_robust` | Robustness target on the reference model (P=8, N=128, example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 528 superframes): pilot-aided QPSK reaches LOCKED only at clock 321,902 after nine EQ_CMA timeouts, leaves it 3 times, and 82 slipped or misaligned symbols leave unerased (50 wrong-sign LLRs). Blind 16QAM holds LOCKED for 4.25 million symbols. With the winner-jump flag at WJ_THR 6 none of its slipped symbols leaves unerased and no LLR is wrong at full magnitude, at a bit error rate of 3.85e-2 on the 28.7 % of the symbols from LOCKED on that are released, and the flag alone erases 12.7 % of the slots (about 31 % of those the checks would release). Without the flag 414 slipped symbols left unerased (721 wrong-sign LLRs). The flag's run was `check_robust.py --mods 16qam --pilots none` on a copy whose control model held CPR_CTRL at WJ_EN 1, WJ_THR 6. Pilot-aided 16QAM on the same channel has no slip and nothing uncorrected, bit error rate 4.27e-2 on 99.9 % released (that run with `check_robust.py --pilots qpsk,16qam`). The figures come from the script's steps run one at a time on the final model, not from one run of the target (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |
@@ -99,16 +99,16 @@ of the requirements have not been met (see known issues).
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
-| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2 |
+| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back |
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
 | `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
-| `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 46,364 over 10 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols); none of 302,018 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. P=4 and P=64 passed when run by hand |
+| `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 50,278 over 11 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them); none of 337,202 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. P=4 and P=64 passed when run by hand before the winner-jump scenario was added |
 | `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64, with every register, PSLVERR case, sequencer transition, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on seven channels: FO_EST -33 to +169 LSB from the offset at the first latch in LOCKED (limit 600 LSB); SNR_EST within 0.05 dB of its formula; DGD_EST 0.47 and 0.45 symbols for 0.5 and 1 symbol of DGD at 30 degrees, 0.35 and 0.00 with the axes on X and Y |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
-| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search: every stream equal to the model over 18,077 clocks, both slips counted, no slipped symbol unerased, LLR bit error rate 9.77e-3 on the 46 % of symbols left unerased, but 11 wrong LLRs at full magnitude against the floating-point model's 6 (fails) |
-| `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,133 and 10,949 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0) |
+| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,087 clocks, both slips counted, no slipped symbol unerased, LLR bit error rate 9.04e-3 on the 45 % of symbols left unerased, no wrong LLR at full magnitude (floating-point model 0; 11 against 6 without the flag). Run on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6; on this branch alone the firmware's CPR_CTRL write meets no register (fails) |
+| `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,143 and 10,959 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (19 of 19 and 7 of 7), never before FRAME, equal to the model at every read. Run on a copy with the two STATUS bits wired as the interface chapter gives them; on this branch alone they read 0 (fails) |
 | `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED with every stream equal to the model over 13,649 clocks each; LLR bit error rate 9.94e-3 and 3.71e-3, no wrong LLR at full magnitude |
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan |
@@ -153,7 +153,7 @@ Each failing test below stays in the suite and is listed in
 | Issue | Reason |
 |---|---|
 | Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`) | From EQ_DD on the TED loop runs at a quarter of its gains (TED chapter, Gear shift), and QPSK and 16QAM now meet the bit error rate on the example channel in the model and at the top level (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`). Against the model without the gear, 16QAM in the blind search has more LLRs wrong at full magnitude (41 against 35 with the FRM checks on) and 64QAM leaves LOCKED 5 times instead of once; the sample-phase jitter and the equalizer SNR have not been measured with the gear at EQ_DD. 64QAM misses the target: the blind stage leaves its equalizer output at about 16 dB on the example channel (21.4 dB), half of the phase search's decisions are then wrong at the entry into EQ_DD, and DD-LMS on them takes the output below 2 dB within 10,000 clocks (shown with a probed copy of the model). With ideal decisions on the eq test's channel the equalizer gives 19.0 dB with DD and 17.6 dB with RDE at 21.4 dB in. So 64QAM LLRs are mostly erased or above the bit error rate target (`dr4` 4.43e-2, `shift` 6.4e-2), and `fw_customer` reads SNR_EST 0x80008000 and an FO_EST 836 LSB off (600 allowed). `pdl45` misses at 6 dB of PDL (7.02e-2) and just at 3 dB (2.36e-2 against the floating-point model's 2.28e-2). |
-| Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the blind phase search also slips, or lets its winner wander, between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. With MODE.PILOTS set the pilot-aided mode removes them on the example channel for QPSK and 16QAM (`model_lock_long_pilots`, `pilot_aided`); the top-level `robust` run still has 1 wrong LLR at full magnitude against the floating-point model's 0, and pilot-aided QPSK at the SNR of the BER target leaves 82 slipped or misaligned symbols unerased in `model_robust`. In a private copy of the model, a flag on a winner jump of 6 or more test phases between neighbouring symbols, erasing that slot and the next, caught every such LLR in six blind vectors at 1.1 to 1.7 % of the payload at the example's margin, but about 31 % at the SNR of the BER target. It is not built. Most of those jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. The block therefore keeps its promise of no confident wrong LLR in LOCKED only in the pilot-aided mode, and not at the SNR of the BER target. |
+| Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM in `model_robust` leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6, because the register is added on another branch. Most flagged jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. Pilot-aided beats carry no flag: pilot-aided QPSK at the SNR of the BER target still leaves 82 slipped or misaligned symbols unerased in `model_robust`, and `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). At the top level `acq` equals the model over 74,509 clocks and reaches LOCKED after 444,256 symbols, but the customer's vector ends too soon after it for any unerased 64QAM payload LLR to be checked. `los_relock` has not been rerun since these two changes; the model alone relocks 74,040 symbols after LOS clears on its vector with the scan's retry. At the product's N=256 the range holds no alias. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. No mutant row covers the gear shift. |
@@ -161,7 +161,7 @@ Each failing test below stays in the suite and is listed in
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
 | Recentering and re-seed (`eq_reseed_delay`, `pdl45`) | Compared with the model only in the `eq` unit test, and off by default. With the signal 0.7 symbols late the re-seed leaves Y one symbol from X. The hysteresis block is exercised by no test. `pdl45` runs with EQ_CTRL = 3 but no re-seed fired. |
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. |
-| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits with several read ports) is a register array, not behind the RAM wrapper; the K_PA delay and the other two stores are. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The mode tag reaches no port or register, so the top-level tests cannot see which beats were pilot-aided, and a change of PILOTS or PA_LEN without `acq_restart` is not tested (the chapter leaves it undefined). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. `make test TEST=cpr SPC=64` reports a failure by the test's own rule (its directed case cannot read every lane above P=16), although every compared case is equal there. |
+| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). A change of PILOTS or PA_LEN outside `acq_restart` is outside the CPR chapter and is not tested; PA_LEN is still copied by COMMIT in the control unit of this branch. The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
 | Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. The pilot-aided path of the CPR was timed in three slices (all pass); the path as a whole was stopped after 35 minutes in ABC, so its rotators have no figure. No layout (`make pnr`), gate-level run from X or coverage has been run. |
 | CI time | `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes; the CPR test now builds its testbench twice with the pilot-aided path (about 210 s), and the top-level tests added in this release (`pilot_aided`, the 16QAM case of `shift`, the snapshot read-back) add about 3 minutes of CPU. |
