@@ -88,6 +88,8 @@ inline TedDetect ted_detect(const BinBeat& beat, int n) {
   return out;
 }
 
+constexpr int TED_FREQ_SHIFT = 16;
+
 class Ted {
  public:
   struct Out {
@@ -234,13 +236,13 @@ class Ted {
     int64_t source;
   };
 
-  // from EQ_DD on every gain is a quarter of the TIMING gear's
+  // from EQ_DD on every gain is a quarter of the TIMING gear's; the frequency gain does not fall with P
   void filter(int64_t e, bool slow) {
     const int gear = slow ? 2 : 0;
     int64_t d = (e - last_error_) & 0xFFFF;
     if (d >= 32768) d -= 65536;
     last_error_ = e;
-    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, l_ + 12 + gear),
+    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
                    -step_max_ * 256, step_max_ * 256);
     step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5 + gear), -step_max_, step_max_);
   }

@@ -81,7 +81,7 @@ module dvk_ted #(
   localparam [COUNT_W-1:0] LOCK_LAST = LOCK_LAST_INT[COUNT_W-1:0];
   localparam integer MU_FRAC = 15;
   localparam integer KI_SHIFT = 13;
-  localparam integer KF_SHIFT = 12;
+  localparam integer KF_SHIFT = 16;
   localparam integer KP_SHIFT = 5;
   localparam integer GEAR_SHIFT = 2;
   localparam integer TONE_SHIFT = 8;
@@ -466,8 +466,10 @@ module dvk_ted #(
   wire signed [INT_W-1:0] int_slow = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT + GEAR_SHIFT);
   wire signed [INT_W-1:0] prop_fast = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT);
   wire signed [INT_W-1:0] prop_slow = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT + GEAR_SHIFT);
-  wire signed [INT_W-1:0] freq_fast = (diff_wide <<< 13) >>> (LOG2_LANES + KF_SHIFT);
-  wire signed [INT_W-1:0] freq_slow = (diff_wide <<< 13) >>> (LOG2_LANES + KF_SHIFT + GEAR_SHIFT);
+  // The frequency gain does not fall with P, so a step error decays over the
+  // same number of symbols at every P.
+  wire signed [INT_W-1:0] freq_fast = (diff_wide <<< 13) >>> KF_SHIFT;
+  wire signed [INT_W-1:0] freq_slow = (diff_wide <<< 13) >>> (KF_SHIFT + GEAR_SHIFT);
   wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
       {lf_freq_reg[INT_W-1], lf_freq_reg};
   wire signed [INT_W:0] integ_limit = {1'b0, INTEG_LIMIT};

@@ -129,7 +129,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--nfft", type=int, required=True)
-    parser.add_argument("--beats", type=int, default=3000)
+    parser.add_argument("--beats", type=int, default=None, help="3,000 up to P=8, else 6,000")
     parser.add_argument("--ppm", type=float, default=500.0)
     parser.add_argument("--tau", type=float, default=0.3)
     parser.add_argument("--dgd", type=float, default=0.0)
@@ -139,6 +139,9 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     lanes = 2 * args.spc
+    # At P=64 the step takes about 1,300 beats to pull in from 0, and the restart halfway starts it again.
+    if args.beats is None:
+        args.beats = 3000 if args.spc <= 8 else 6000
     received = make_signal(rng, (args.beats + 2) * lanes + args.nfft, args.ppm, args.tau, args.dgd, args.angle)
     bins = make_bins(args.spc, args.nfft, received, args.beats)
 
@@ -155,7 +158,8 @@ def main():
     ratio = abs(plain) / math.sqrt(abs(det) * len(still))
     os.makedirs(args.out, exist_ok=True)
     tones = tone_metrics(args.spc, args.nfft, bins[:200], args.out)
-    thr = int(np.median(tones) * 0.4)
+    # a quarter of the median, as TONE_THR's reset value is of a clean metric
+    thr = int(np.median(tones) * 0.25)
 
     # stimulus: TIMING after 100 beats, one restart later
     clocks = []
