@@ -89,10 +89,33 @@ written says so.
      - The whole model with the blind scan on the example channel, 20 seeds
        at P = 8 and N = 128: LOCKED within 2^19 symbols on every seed.
      - see README
+   * - ``model_acq_p64``
+     - model (long, by name)
+     - The same at P = 64 and N = 256 for QPSK, 16QAM and 64QAM.
+     - see README
    * - ``ted``
      - unit
      - Timing lock with an offset and +500 ppm, and at DGD = T/2 (R-1),
-       through the gear shift and gearbox overflows.
+       through the gear shift and gearbox overflows. ``TED_SPC=64
+       TED_SIZES=256`` runs it at the product size (by hand).
+     - see README
+   * - ``model_ppm_p64``
+     - model (long, by name)
+     - The model at P = 64 and N = 256 with the span set, on the example
+       channel at 0, +500 and +1,000 ppm (seeds 1 to 3) and on the
+       acquisition target's channel (64QAM at the BER target's SNR plus
+       3 dB, clock offset alone) at +500 and +1,000 ppm (seeds 11 and 12):
+       LOCKED within 2^19 symbols of LOS clearing on every run.
+     - see README
+   * - ``model_ted_jitter``
+     - model (long, by name)
+     - Sample-phase error of the timing loop in LOCKED on the example
+       channel at +500 ppm, P = 64 with N = 256 and P = 8 with N = 128,
+       16QAM and 64QAM, against the channel's own ADC clock: RMS error, the
+       part above 4,096 symbols, walk and drift, and the SNR penalty that
+       this error gives on a raised-cosine signal. The run fails only when
+       a run has less than 65,536 symbols in LOCKED or a mean step more than
+       10 % off the channel's. The figures are printed without a limit.
      - see README
    * - ``farrow``
      - unit

@@ -19,7 +19,7 @@ static int usage() {
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
                "                 [--los-level L] [--cd-span EIGHTHS] [--cd-mode M] [--cd-range R] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
                "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--pilots] [--pa-len N] [--float]\n"
-               "                 [--monitors FILE]\n");
+               "                 [--monitors FILE] [--timing FILE]\n");
   return 2;
 }
 
@@ -124,7 +124,7 @@ class Firmware {
 
 template <class A>
 static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware,
-               const FirmwareOptions& options, const std::string& monitors) {
+               const FirmwareOptions& options, const std::string& monitors, const std::string& timing) {
   std::ifstream adc(vec + "/adc.txt");
   if (!adc) {
     std::fprintf(stderr, "dvk_model: cannot read %s/adc.txt\n", vec.c_str());
@@ -148,6 +148,11 @@ static int run(const Config& config, const std::string& vec, const std::string& 
     monitor_file.open(monitors);
     monitor_file << "# R clock seq_state address prdata, for every register read\n"
                  << "# F clock start symbols (pol*P+lane, I Q), for every framer output beat\n";
+  }
+  std::ofstream timing_file;
+  if (!timing.empty()) {
+    timing_file.open(timing);
+    timing_file << "# clock seq_state mu step gb_overflow, for every timing word\n";
   }
   const int lanes = 2 * config.spc;
   std::string line;
@@ -175,6 +180,9 @@ static int run(const Config& config, const std::string& vec, const std::string& 
       for (auto v : out.llr.llr) llr << ' ' << A::real(v);
       llr << '\n';
     }
+    if (timing_file.is_open() && out.tim.valid)
+      timing_file << clock << ' ' << out.ctl.seq_state << ' ' << out.tim.mu << ' ' << out.tim.step << ' '
+                  << int(out.gb_overflow) << '\n';
     if (monitor_file.is_open()) {
       if (out.ctl.pready && !apb.pwrite)
         monitor_file << "R " << clock << ' ' << out.ctl.seq_state << ' ' << apb.paddr << ' ' << out.ctl.prdata << '\n';
@@ -211,7 +219,7 @@ int main(int argc, char** argv) {
   Config config;
   bool use_float = false, use_firmware = true;
   FirmwareOptions options;
-  std::string monitors;
+  std::string monitors, timing;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg == "--vec" && i + 1 < argc) vec = argv[++i];
@@ -234,6 +242,7 @@ int main(int argc, char** argv) {
     else if (arg == "--pilots") options.pilots = true;
     else if (arg == "--pa-len" && i + 1 < argc) options.pa_len = std::atoi(argv[++i]);
     else if (arg == "--monitors" && i + 1 < argc) monitors = argv[++i];
+    else if (arg == "--timing" && i + 1 < argc) timing = argv[++i];
     else return usage();
   }
   if (vec.empty() || out_dir.empty()) return usage();
@@ -245,6 +254,6 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "dvk_model: no spc in %s/header.json\n", vec.c_str());
     return 1;
   }
-  return use_float ? run<Float>(config, vec, out_dir, use_firmware, options, monitors)
-                   : run<Fixed>(config, vec, out_dir, use_firmware, options, monitors);
+  return use_float ? run<Float>(config, vec, out_dir, use_firmware, options, monitors, timing)
+                   : run<Fixed>(config, vec, out_dir, use_firmware, options, monitors, timing);
 }

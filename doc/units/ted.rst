@@ -208,8 +208,11 @@ path can correct per beat at most, so the phase path slips all the time and
 only the difference term can pull the step in. With a difference gain of
 1/4,096 at every P that took longer than the 4,096 clocks of EQ_CMA, and the
 model stayed in EQ_CMA on the example channel. With a gain that keeps the
-time constant at 2^15 symbols, the step of the model at P=64, N=256 is within
-about 5 % of the channel's after about 1,300 beats at +500 and +1,000 ppm.
+time constant at 2^15 symbols, the mean step over 64 words of the model at
+P=64, N=256 stays within 5 % of the channel's from 1,512 to 1,650 words
+after TIMING begins at +500 ppm, and from 1,728 to 1,899 words at +1,000 ppm
+(``model_ppm_p64``), and every run of that test reaches LOCKED within 2^19
+symbols.
 The noise that the difference term passes to the step is larger at P=64 by
 the same factor, and its effect in LOCKED is given under Gear shift.
 
@@ -257,6 +260,31 @@ equalizer output collapses. A quarter of the gains narrows the loop, so far
 less of the beat noise reaches the step and the integrator. With the slow
 gear, QPSK in ``model_lock_long`` stays in LOCKED to the end and its LLR bit
 error rate falls from 8.6e-2 to 3.7e-3.
+
+``model_ted_jitter`` measures the sample phase of the words in LOCKED
+against the channel's own ADC clock, on the example channel at +500 ppm
+(seed 1, 80 superframes, MODE.PILOTS). The mean of each LOCKED stretch is
+removed, because the loop settles at any fixed offset. The error that the
+equalizer cannot follow lies between the whole error and its part above
+4,096 symbols, so the SNR penalty is given for both, on a raised-cosine
+signal (roll-off 0.2) at the BER target's SNR. It is computed from the
+error, not measured at the equalizer output.
+
+========  ==========  =========  ============  =========  ===============
+P, N      Modulation  RMS error  Above 4,096   Walk       Penalty (dB)
+                      (sample)   (symbol RMS)  (sample)   whole / above
+========  ==========  =========  ============  =========  ===============
+64, 256   16QAM       0.037      0.0006        0.18       0.094 / 0.000
+64, 256   64QAM       0.016      0.0005        0.09       0.062 / 0.000
+8, 128    16QAM       0.065      0.0116        0.30       0.281 / 0.036
+8, 128    64QAM       0.061      0.0117        0.25       0.858 / 0.137
+========  ==========  =========  ============  =========  ===============
+
+The walk is the peak-to-peak of the error's mean over 4,096 symbols. At P=8
+the loop's bandwidth in symbols is eight times that at P=64, so more of the
+beat noise falls above 4,096 symbols there. The 64QAM runs leave LOCKED for
+FRAME several times, and each stretch is measured alone, which takes part
+of the slow walk out of their figures.
 
 The shift waits for EQ_DD because ``tim_lock`` rests on the tone alone, so
 the sequencer leaves TIMING 64 metrics after the tone appears, whether or not

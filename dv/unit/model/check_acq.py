@@ -112,24 +112,28 @@ def scan_sweep(checker, spc, nfft):
                   f"and the {share}-clock share, longest scan {longest} clocks ({longest * spc} symbols)")
 
 
-def lock_example(spc, nfft, seed, offset):
+MOD_CODE = {"qpsk": "0", "16qam": "1", "64qam": "2"}
+
+
+def lock_example(spc, nfft, seed, offset, mod="64qam"):
     """Whole acquisition on the example channel with the blind scan: LOCKED clock after LOS clears."""
-    vec = os.path.join(BUILD, "model_test", f"lock_vec_p{spc}_s{seed}")
+    vec = os.path.join(BUILD, "model_test", f"lock_vec_p{spc}_{mod}_s{seed}")
     args = [a if a != "2e9" else str(offset) for a in EXAMPLE_ARGS]
+    args[args.index("--mod") + 1] = mod
     subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py")] + args +
                    ["--symbols", str(BUDGET + 16384), "--spc", str(spc), "--seed", str(seed), "--out", vec],
                    check=True, stdout=subprocess.DEVNULL)
     run = vec + "_model"
     subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(nfft),
-                    "--mod", "2", "--cd-mode", str(CD_SCAN)], check=True, stdout=subprocess.DEVNULL)
+                    "--mod", MOD_CODE[mod], "--cd-mode", str(CD_SCAN)], check=True, stdout=subprocess.DEVNULL)
     clear, locked, states = read_status(run)
     spans = [r[9] for r in read_rows(run) if r[1] == 3]
     return seed, offset, clear, locked, states.count(ST_CD_SCAN), spans
 
 
-def lock_sweep(checker, spc, nfft):
-    with multiprocessing.Pool(4) as pool:
-        results = pool.starmap(lock_example, [(spc, nfft, seed, offset) for seed, offset in SCAN_SEEDS])
+def lock_sweep(checker, spc, nfft, mod="64qam", jobs=4):
+    with multiprocessing.Pool(jobs) as pool:
+        results = pool.starmap(lock_example, [(spc, nfft, seed, offset, mod) for seed, offset in SCAN_SEEDS])
     within = 0
     times = []
     for seed, offset, clear, locked, scans, spans in results:
@@ -140,18 +144,79 @@ def lock_sweep(checker, spc, nfft):
             times.append(took)
         tried = " ".join(f"{s / 8:+.3f}" for s in dict.fromkeys(spans))
         detail = "no LOCKED in the vector" if took is None else f"LOCKED {took} symbols after LOS clears"
-        print(f"{'ok  ' if ok else 'miss'} P={spc} N={nfft} seed {seed} offset {offset / 1e9:+.1f} GHz: {detail}, "
-              f"{scans} entries to CD_SCAN, spans left with {tried}")
-    checker.check(f"lock P={spc} N={nfft}", within == len(results),
+        print(f"{'ok  ' if ok else 'miss'} P={spc} N={nfft} {mod} seed {seed} offset {offset / 1e9:+.1f} GHz: "
+              f"{detail}, {scans} entries to CD_SCAN, spans left with {tried}")
+    checker.check(f"lock P={spc} N={nfft} {mod}", within == len(results),
                   f"{within} of {len(results)} seeds LOCKED within {BUDGET} symbols, {len(results) - len(times)} "
                   f"never, latest of the others {max(times, default=0)} symbols")
+
+
+# ADC clock offsets at the product size, on the example channel with its span set and on the acquisition
+# target's channel (the BER target's SNR plus 3 dB and the clock offset alone)
+TARGET_ARGS = ["--mod", "64qam", "--snr-at-ber", "2e-2", "--margin", "3"]
+PPM_RUNS = [("example", ppm, seed) for ppm in (0, 500, 1000) for seed in (1, 2, 3)] + \
+    [("target", ppm, seed) for ppm in (500, 1000) for seed in (11, 12)]
+
+
+def ppm_example(channel, ppm, seed):
+    vec = os.path.join(BUILD, "model_test", f"ppm_vec_{channel}_{ppm}_s{seed}")
+    args = list(EXAMPLE_ARGS) if channel == "example" else TARGET_ARGS + ["--ppm", "0"]
+    args[args.index("--ppm") + 1] = str(ppm)
+    subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py")] + args +
+                   ["--symbols", str(BUDGET + 16384), "--spc", "64", "--seed", str(seed), "--out", vec],
+                   check=True, stdout=subprocess.DEVNULL)
+    run = vec + "_model"
+    span = 8 * EXAMPLE_SPAN if channel == "example" else 0
+    trace = run + ".timing"
+    subprocess.run([os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", "256",
+                    "--mod", "2", "--cd-span", str(span), "--pilots", "--timing", trace], check=True,
+                   stdout=subprocess.DEVNULL)
+    clear, locked, states = read_status(run)
+    return channel, ppm, seed, clear, locked, states, pull_in(trace, ppm)
+
+
+def pull_in(trace, ppm):
+    """Words from the first in TIMING until the mean step of 64 words stays within 5 % of the channel's, up to
+    the first return to a state before TIMING."""
+    rows = np.loadtxt(trace, comments="#", dtype=np.int64, ndmin=2)
+    start = int(np.argmax(rows[:, 1] == 3))
+    stopped = np.flatnonzero(rows[start:, 1] < 3)
+    end = start + int(stopped[0]) if len(stopped) else len(rows)
+    expected = ppm * 1e-6 * (1 << 21)
+    mean = np.convolve(rows[start:end, 3], np.ones(64) / 64, mode="valid")
+    off = np.flatnonzero(np.abs(mean - expected) > 0.05 * max(expected, 500e-6 * (1 << 21)))
+    return 63 if len(off) == 0 else int(off[-1]) + 64
+
+
+def ppm_sweep(checker):
+    with multiprocessing.Pool(2) as pool:
+        results = pool.starmap(ppm_example, PPM_RUNS)
+    for channel, ppm, seed, clear, locked, states, words in results:
+        took = None if clear is None or locked is None else (locked - clear) * 64
+        ok = took is not None and took <= BUDGET
+        detail = "no LOCKED in the vector" if took is None else f"LOCKED {took} symbols after LOS clears"
+        checker.check(f"P=64 N=256 {channel} +{ppm} ppm seed {seed}", ok,
+                      f"{detail}, step within 5 % from word {words} after TIMING, states visited "
+                      f"{' '.join(str(s) for s in states[:12])}")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--scan", action="store_true", help="the blind scan on the example channel only")
     parser.add_argument("--lock", action="store_true", help="acquisition with the blind scan on the example channel")
+    parser.add_argument("--product", action="store_true",
+                        help="with --lock: P=64, N=256 for QPSK, 16QAM and 64QAM, two runs at a time")
+    parser.add_argument("--ppm", action="store_true", help="ADC clock offsets at P=64, N=256, span set")
     args = parser.parse_args()
+    if args.ppm:
+        checker = Checker("model_ppm_p64")
+        ppm_sweep(checker)
+        return checker.finish()
+    if args.lock and args.product:
+        checker = Checker("model_acq_p64")
+        for mod in ("qpsk", "16qam", "64qam"):
+            lock_sweep(checker, 64, 256, mod, jobs=2)
+        return checker.finish()
     if args.lock:
         checker = Checker("model_acq_scan")
         lock_sweep(checker, 8, 128)

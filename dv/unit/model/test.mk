@@ -117,3 +117,21 @@ LONG_TESTS += model_robust
 test-model_robust:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_robust.py --mods qpsk,16qam --pilots qpsk
+
+TOP_TESTS += model_ted_jitter
+LONG_TESTS += model_ted_jitter
+
+test-model_ted_jitter:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_jitter.py
+
+TOP_TESTS += model_ppm_p64 model_acq_p64
+LONG_TESTS += model_ppm_p64 model_acq_p64
+
+test-model_ppm_p64:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_acq.py --ppm
+
+test-model_acq_p64:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_acq.py --lock --product

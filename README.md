@@ -91,11 +91,13 @@ of the requirements have not been met (see known issues).
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |
 | `make test TEST=cdc_scan_n128` | Equal to the model in every clock of three runs at N=128 (17,000, 18,600 and 18,600 clocks): the sweep finds +47 symbols for the example's +48, and after a walk back to CD_SCAN the alias retry and the reuse of a span that got past EQ_CMA load what the CDC chapter gives |
 | `make test TEST=model_acq_scan` | Reference model, blind scan on the example channel, 20 seeds at P=8, N=128: LOCKED within 2^19 symbols on 20 of 20. 11 seeds whose sweep found the span lock in 172,296 to 188,688 symbols, 9 that picked the alias lock after the alias retry in 434,568 to 450,960 |
+| `make test TEST=model_ppm_p64` | Reference model at P=64, N=256 with the span set: LOCKED 76,608 to 207,808 symbols after LOS clears on the example channel at 0, +500 and +1,000 ppm (seeds 1 to 3), and 158,528 to 183,232 on the acquisition target's channel at +500 and +1,000 ppm (seeds 11 and 12), against the 2^19 budget. The 64-word mean step stays within 5 % of the channel's from 1,512 to 1,650 words after TIMING begins at +500 ppm and 1,728 to 1,899 at +1,000 ppm |
+| `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.037 and 0.016 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.065 and 0.061 at P=8, N=128; walk 0.18, 0.09, 0.30 and 0.25 sample peak to peak. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.094 dB at P=64, and between 0.036 and 0.281 dB (16QAM) and 0.137 and 0.858 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift) |
 | `make test TEST=acq` | The customer's vector at N=128 with the blind scan (64QAM): LOCKED after 444,256 symbols, within the 2^19 budget, every stream equal to the model over 74,509 clocks, but the vector ends too soon after LOCKED for any unerased payload LLR to be checked (fails) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); -18.3 to -19.2 dB at N=128 and 56 symbols, against the -20 dB limit (fails) |
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
-| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5 |
+| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
@@ -152,7 +154,7 @@ Each failing test below stays in the suite and is listed in
 
 | Issue | Reason |
 |---|---|
-| Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`) | From EQ_DD on the TED loop runs at a quarter of its gains (TED chapter, Gear shift), and QPSK and 16QAM now meet the bit error rate on the example channel in the model and at the top level (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`). Against the model without the gear, 16QAM in the blind search has more LLRs wrong at full magnitude (41 against 35 with the FRM checks on) and 64QAM leaves LOCKED 5 times instead of once; the sample-phase jitter and the equalizer SNR have not been measured with the gear at EQ_DD. 64QAM misses the target: the blind stage leaves its equalizer output at about 16 dB on the example channel (21.4 dB), half of the phase search's decisions are then wrong at the entry into EQ_DD, and DD-LMS on them takes the output below 2 dB within 10,000 clocks (shown with a probed copy of the model). With ideal decisions on the eq test's channel the equalizer gives 19.0 dB with DD and 17.6 dB with RDE at 21.4 dB in. So 64QAM LLRs are mostly erased or above the bit error rate target (`dr4` 4.43e-2, `shift` 6.4e-2), and `fw_customer` reads SNR_EST 0x80008000 and an FO_EST 836 LSB off (600 allowed). `pdl45` misses at 6 dB of PDL (7.02e-2) and just at 3 dB (2.36e-2 against the floating-point model's 2.28e-2). |
+| Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`) | From EQ_DD on the TED loop runs at a quarter of its gains (TED chapter, Gear shift), and QPSK and 16QAM now meet the bit error rate on the example channel in the model and at the top level (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`). Against the model without the gear, 16QAM in the blind search has more LLRs wrong at full magnitude (41 against 35 with the FRM checks on) and 64QAM leaves LOCKED 5 times instead of once. With the gear, the sample-phase error in LOCKED gives an estimated penalty of at most 0.094 dB at P=64 and 0.858 dB (64QAM) at P=8 at the BER target's SNR (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. 64QAM misses the target: the blind stage leaves its equalizer output at about 16 dB on the example channel (21.4 dB), half of the phase search's decisions are then wrong at the entry into EQ_DD, and DD-LMS on them takes the output below 2 dB within 10,000 clocks (shown with a probed copy of the model). With ideal decisions on the eq test's channel the equalizer gives 19.0 dB with DD and 17.6 dB with RDE at 21.4 dB in. So 64QAM LLRs are mostly erased or above the bit error rate target (`dr4` 4.43e-2, `shift` 6.4e-2), and `fw_customer` reads SNR_EST 0x80008000 and an FO_EST 836 LSB off (600 allowed). `pdl45` misses at 6 dB of PDL (7.02e-2) and just at 3 dB (2.36e-2 against the floating-point model's 2.28e-2). |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the blind phase search also slips, or lets its winner wander, between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. With MODE.PILOTS set the pilot-aided mode removes them on the example channel for QPSK and 16QAM (`model_lock_long_pilots`, `pilot_aided`); the top-level `robust` run still has 1 wrong LLR at full magnitude against the floating-point model's 0, and pilot-aided QPSK at the SNR of the BER target leaves 82 slipped or misaligned symbols unerased in `model_robust`. In a private copy of the model, a flag on a winner jump of 6 or more test phases between neighbouring symbols, erasing that slot and the next, caught every such LLR in six blind vectors at 1.1 to 1.7 % of the payload at the example's margin, but about 31 % at the SNR of the BER target. It is not built. Most of those jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. The block therefore keeps its promise of no confident wrong LLR in LOCKED only in the pilot-aided mode, and not at the SNR of the BER target. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). At the top level `acq` equals the model over 74,509 clocks and reaches LOCKED after 444,256 symbols, but the customer's vector ends too soon after it for any unerased 64QAM payload LLR to be checked. `los_relock` has not been rerun since these two changes; the model alone relocks 74,040 symbols after LOS clears on its vector with the scan's retry. At the product's N=256 the range holds no alias. |
@@ -162,6 +164,6 @@ Each failing test below stays in the suite and is listed in
 | Recentering and re-seed (`eq_reseed_delay`, `pdl45`) | Compared with the model only in the `eq` unit test, and off by default. With the signal 0.7 symbols late the re-seed leaves Y one symbol from X. The hysteresis block is exercised by no test. `pdl45` runs with EQ_CTRL = 3 but no re-seed fired. |
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits with several read ports) is a register array, not behind the RAM wrapper; the K_PA delay and the other two stores are. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The mode tag reaches no port or register, so the top-level tests cannot see which beats were pilot-aided, and a change of PILOTS or PA_LEN without `acq_restart` is not tested (the chapter leaves it undefined). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. `make test TEST=cpr SPC=64` reports a failure by the test's own rule (its directed case cannot read every lane above P=16), although every compared case is equal there. |
-| TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
+| TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
 | Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. The pilot-aided path of the CPR was timed in three slices (all pass); the path as a whole was stopped after 35 minutes in ABC, so its rotators have no figure. No layout (`make pnr`), gate-level run from X or coverage has been run. |
 | CI time | `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes; the CPR test now builds its testbench twice with the pilot-aided path (about 210 s), and the top-level tests added in this release (`pilot_aided`, the 16QAM case of `shift`, the snapshot read-back) add about 3 minutes of CPU. |
