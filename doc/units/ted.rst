@@ -205,9 +205,9 @@ clock offset grows as 2P·ppm samples per beat, while the timeouts of the
 control unit chapter shrink as 64/P clocks. At P=64 the ramp of +500 ppm is
 0.064 sample per beat, four times the 0.5/32 sample that the proportional
 path can correct per beat at most, so the phase path slips all the time and
-only the difference term can pull the step in. With a difference gain of
-1/4,096 at every P that took longer than the 4,096 clocks of EQ_CMA, and the
-model stayed in EQ_CMA on the example channel. With a gain that keeps the
+only the difference term can pull the step in. When its gain was 1/4,096 at
+every P, that took longer than the 4,096 clocks of EQ_CMA, and the model
+stayed in EQ_CMA on the example channel. With a gain that keeps the
 time constant at 2^15 symbols, the mean step over 64 words of the model at
 P=64, N=256 stays within 5 % of the channel's from 1,512 to 1,650 words
 after TIMING begins at +500 ppm, and from 1,728 to 1,899 words at +1,000 ppm
