@@ -205,7 +205,9 @@ def main():
     parser.add_argument("--scan", action="store_true", help="the blind scan on the example channel only")
     parser.add_argument("--lock", action="store_true", help="acquisition with the blind scan on the example channel")
     parser.add_argument("--product", action="store_true",
-                        help="with --lock: P=64, N=256 for QPSK, 16QAM and 64QAM, two runs at a time")
+                        help="with --lock: P=64, N=256")
+    parser.add_argument("--mods", default="qpsk,16qam,64qam", help="with --product")
+    parser.add_argument("--jobs", type=int, default=2, help="with --product, runs at a time")
     parser.add_argument("--ppm", action="store_true", help="ADC clock offsets at P=64, N=256, span set")
     args = parser.parse_args()
     if args.ppm:
@@ -214,8 +216,8 @@ def main():
         return checker.finish()
     if args.lock and args.product:
         checker = Checker("model_acq_p64")
-        for mod in ("qpsk", "16qam", "64qam"):
-            lock_sweep(checker, 64, 256, mod, jobs=2)
+        for mod in args.mods.split(","):
+            lock_sweep(checker, 64, 256, mod, jobs=args.jobs)
         return checker.finish()
     if args.lock:
         checker = Checker("model_acq_scan")
