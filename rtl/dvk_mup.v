@@ -235,8 +235,9 @@ module dvk_mup #(
   wire [OFS_W-1:0] read_offset;
 
   dvk_ram_1r1w #(
-      .ADDR_W(IDX_W),
-      .DATA_W(OFS_W + YS_W + WIN_W)
+      .ADDR_W   (IDX_W),
+      .DATA_W   (OFS_W + YS_W + WIN_W),
+      .INPUT_REG(1)
   ) u_store (
       .clk  (clk),
       .we   (sym_in),
@@ -266,9 +267,7 @@ module dvk_mup #(
   reg [1:0] win_dd_reg;
   reg [1:0] win_alg_reg[0:1];
   reg [1:0] win_mod_reg[0:1];
-  reg [OFS_W-1:0] win_ofs_reg[0:1];
-  reg [WIN_W-1:0] win1_reg;
-  reg [2*GWIN_N*NQ_W-1:0] nq1_reg;
+  reg [OFS_W-1:0] win_ofs_reg;
   // the last element of each window only fills the word
   /* verilator lint_off UNUSEDSIGNAL */
   reg [WIN_W-1:0] win2_reg;
@@ -298,21 +297,13 @@ module dvk_mup #(
     win_alg_reg[1] <= win_alg_reg[0];
     win_mod_reg[0] <= read_mod_reg;
     win_mod_reg[1] <= win_mod_reg[0];
-    win_ofs_reg[0] <= read_offset;
-    win_ofs_reg[1] <= win_ofs_reg[0];
-    win1_reg <= read_win;
-    win2_reg <= win1_reg;
-    nq1_reg <= nq_next;
-    nq2_reg <= nq1_reg;
+    win_ofs_reg <= read_offset;
+    win2_reg <= read_win;
+    nq2_reg <= nq_next;
   end
 
   // DD errors
-  reg [YS_W-1:0] dd_sym_reg;
   reg [2*S*ERR_CPX-1:0] dd_err_reg;
-
-  always @(posedge clk) begin
-    dd_sym_reg <= read_sym;
-  end
 
   generate
     for (n = 0; n < 2 * S; n = n + 1) begin : g_dd
@@ -350,8 +341,8 @@ module dvk_mup #(
       end
 
       // error against the stored output
-      wire signed [DVK_SYM_W-1:0] y_i = dd_sym_reg[n*SYM_CPX+:DVK_SYM_W];
-      wire signed [DVK_SYM_W-1:0] y_q = dd_sym_reg[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
+      wire signed [DVK_SYM_W-1:0] y_i = read_sym[n*SYM_CPX+:DVK_SYM_W];
+      wire signed [DVK_SYM_W-1:0] y_q = read_sym[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
       wire signed [U_W:0] diff_i = {u_i_reg[U_W-1], u_i_reg} - {{(U_W + 1 - DVK_SYM_W) {y_i[DVK_SYM_W-1]}}, y_i};
       wire signed [U_W:0] diff_q = {u_q_reg[U_W-1], u_q_reg} - {{(U_W + 1 - DVK_SYM_W) {y_q[DVK_SYM_W-1]}}, y_q};
       wire [ERR_W-1:0] e_i;
@@ -397,7 +388,7 @@ module dvk_mup #(
 
   always @(posedge clk) begin
     upd_dd_reg <= {upd_dd_reg[1:0], win_dd_reg[1]};
-    upd_ofs_reg[0] <= win_ofs_reg[1];
+    upd_ofs_reg[0] <= win_ofs_reg;
     upd_ofs_reg[1] <= upd_ofs_reg[0];
     upd_ofs_reg[2] <= upd_ofs_reg[1];
   end

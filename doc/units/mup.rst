@@ -155,12 +155,16 @@ invalidate every entry.
 
 The outputs and windows of the store sit in a one-read, one-write RAM
 (``dvk_ram_1r1w``), 2483 bits per entry with the beat's window offset and
-79,456 bits in all at S=16. It is
-written at the end of the clock of its beat and read with the address of clock
-q (or c+3 for CMA and RDE), and its read data is registered at the end of that
-clock, which is where the store's output register was before. A read of the
-entry that is being written in the same clock returns the old entry, so a
-decision 32 clocks after its beat is still served. Beat numbers and valid bits
+79,456 bits in all at S=16. The wrapper registers both of its ports once at
+the input, with one copy of the address and enables for every six macros,
+because a single net to all 54 macros is too slow at 600 MHz. A beat is
+therefore written at the end of the clock after its beat, and the word read
+with the address of clock q (or c+3 for CMA and RDE) is registered at the end
+of the next clock. The error and window paths use that word directly, where
+they used to delay it by one register, so the clocks below are unchanged.
+Both ports are delayed alike, so a read of the entry that is being written in
+the same clock still returns the old entry, and a decision 32 clocks after its
+beat is still served. Beat numbers and valid bits
 (14 bits per entry) stay in flops beside the RAM, because a decision is
 matched against them in the clock it arrives.
 
@@ -209,14 +213,14 @@ E = q + 2:
 ============  ==============================================================
 End of clock  Result
 ============  ==============================================================
-c             squares of y, store write
-c+1           s
+c             squares of y, store write address
+c+1           s, store write
 c+2           R
-c+3           r, window read from the store
-c+4           y·r
+c+3           r, window address to the store
+c+4           y·r, window read from the store
 c+5           e (= E)
-q             the four phasor products, store lookup, y and window read
-q+1           u
+q             the four phasor products, store lookup, read address
+q+1           u, y and window read
 q+2           e (= E)
 E+1           gradient products, 12x11 bits
 E+2           carry-save levels 1 to 5 of the 2S terms (all four at S=4)
