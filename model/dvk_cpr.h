@@ -77,6 +77,8 @@ class Cpr {
   }
 
   void restart() {
+    held_ = SymbolBeat<V>{};
+    held_phasor_.clear();
     history_.clear();
     count_ = 0;
     last_winner_[0] = last_winner_[1] = phases_ / 2;
@@ -100,7 +102,7 @@ class Cpr {
     pa_len_ = pa_len & 15;
   }
 
-  // s_tb_* of the clock of the last step(), taken by the beat presented in that clock
+  // s_tb_* of the clock of the last step(), taken by the beat presented in the clock before
   void timebase(const Timebase& tb) {
     if (!fresh_) return;
     fresh_ = false;
@@ -111,10 +113,13 @@ class Cpr {
     if (pilots_ && s.index - look_pa_ >= 0) pilot_output(s.index - look_pa_, clock_ - 1);
   }
 
+  // a beat is taken one step after it is presented, from the input register
   Out step(const SymbolBeat<V>& in, const std::vector<Cplx<V>>& foe_phasor, int mod) {
     const int64_t c = clock_;
     fresh_ = false;
-    if (in.valid) accept(in, foe_phasor, mod, c);
+    if (held_.valid) accept(held_, held_phasor_, mod, c);
+    held_ = in;
+    held_phasor_ = foe_phasor;
 
     // unwrap in its last clock, then the slip turn registered in the clock before
     while (!unwrap_queue_.empty() && unwrap_queue_.front().clock <= c) {
@@ -479,6 +484,8 @@ class Cpr {
   int look_pa_, pa_latency_, sync_beats_, keep_;
   bool pilots_ = false;
   int pa_len_ = 8;
+  SymbolBeat<V> held_;
+  std::vector<Cplx<V>> held_phasor_;
   bool fresh_ = false;  // a beat was taken in the last step() and waits for its timebase
   int64_t sync_run_ = 0;
   std::vector<std::array<int, 2>> train_[2], pilot_[2];

@@ -10,7 +10,7 @@
 
 namespace dvk {
 
-constexpr int FOE_LATENCY = 3;
+constexpr int FOE_LATENCY = 2;
 constexpr int FOE_RAMP = 4;
 
 // cosine and sine of 2 pi a / 1024, 1024 for 1.0

@@ -119,6 +119,30 @@ module dvk_cpr #(
   end
   wire init = !rst_n_reg || acq_restart;
 
+  // symbol input register
+  // The symbols are registered before the phase search, because the rotation
+  // by every test phase takes most of a clock. The FOE gave up a clock for it.
+  reg sym_valid_reg;
+  reg [2*SPC*SYM2_W-1:0] sym_data_reg;
+  reg [DVK_BEAT_W-1:0] sym_beat_reg;
+  reg sym_suspect_reg;
+  reg [GRAD_LANES*PHS2_W-1:0] sym_phasor_reg;
+
+  always @(posedge clk) begin
+    if (init) begin
+      sym_valid_reg <= 1'b0;
+    end else begin
+      sym_valid_reg <= s_sym_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sym_data_reg <= s_sym_data;
+    sym_beat_reg <= s_sym_beat;
+    sym_suspect_reg <= s_sym_suspect;
+    sym_phasor_reg <= s_sym_phasor;
+  end
+
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       mod_reg <= DVK_MOD_QPSK;
@@ -156,7 +180,7 @@ module dvk_cpr #(
     if (init) begin
       win_valid_pipe_reg <= {TO_WIN{1'b0}};
     end else begin
-      win_valid_pipe_reg <= {win_valid_pipe_reg[TO_WIN-2:0], s_sym_valid};
+      win_valid_pipe_reg <= {win_valid_pipe_reg[TO_WIN-2:0], sym_valid_reg};
     end
   end
   wire win_valid = win_valid_pipe_reg[TO_WIN-1];
@@ -194,7 +218,7 @@ module dvk_cpr #(
         ) u_metric (
             .clk     (clk),
             .mode    (mod_reg),
-            .sym_in  (s_sym_data[IDX*SYM2_W+:SYM2_W]),
+            .sym_in  (sym_data_reg[IDX*SYM2_W+:SYM2_W]),
             .code_out(code_w[IDX*TESTS*CODE_W+:TESTS*CODE_W]),
             .dist_out(dist_w[IDX*TESTS*DIST_W+:TESTS*DIST_W])
         );
@@ -222,7 +246,7 @@ module dvk_cpr #(
           .PHS_W(DVK_PHS_W)
       ) u_cand (
           .clk      (clk),
-          .phasor_in(s_sym_phasor[lane*PHS2_W+:PHS2_W]),
+          .phasor_in(sym_phasor_reg[lane*PHS2_W+:PHS2_W]),
           .cand_out (cand_w[lane*TESTS*PHS2_W+:TESTS*PHS2_W])
       );
     end
@@ -247,7 +271,7 @@ module dvk_cpr #(
   // The first register is shared with the pilot-aided path.
   reg [SIDE_W-1:0] side_in_reg;
   always @(posedge clk) begin
-    side_in_reg <= {s_sym_suspect, s_sym_beat, s_sym_data};
+    side_in_reg <= {sym_suspect_reg, sym_beat_reg, sym_data_reg};
   end
 
   dvk_cpr_delay #(

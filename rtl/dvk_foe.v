@@ -57,7 +57,7 @@ module dvk_foe #(
   localparam integer PHASE_W = DVK_FO_W;
   localparam integer LOOP_W = 32;
   localparam integer LOOP_FRAC = LOOP_W - DVK_FO_W;
-  localparam integer LAT = 3;
+  localparam integer LAT = 2;
   localparam integer PHS_BUS_W = GRAD_LANES * 2 * DVK_PHS_W;
   localparam [LOOP_W-1:0] QUARTER_RS = 1 << (LOOP_W - 2);
   localparam integer TREND_SHIFT = 10;

@@ -29,3 +29,4 @@ slice_ted_isqrt = dvk_ted_isqrt dvk_ted dvk_ted.u_isqrt
 slice_fft_bfly_context = dvk_cdc_bfly_context dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly
 slice_cdc_cmul_context = dvk_cdc_cmul_context dvk_cdc dvk_cdc.g_comp.g_pol_comp[0].g_bin[0].u_cmul
 slice_mup_tap_context = dvk_mup_tap_context dvk_mup dvk_mup.g_filter[0].g_tap[0].u_tap
+slice_cpr_metric_context = dvk_cpr_metric_context dvk_cpr dvk_cpr.g_mpol[0].g_mlane[0].u_metric

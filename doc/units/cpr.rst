@@ -173,6 +173,7 @@ the decisions).
 =================  ====================================  ======================
 Stage              Work                                  Clocks
 =================  ====================================  ======================
+input register     symbols, beat number, phasors         1
 rotate             product-sum per test phase            1
 slice              compare and subtract                  1
 distance           squares by table, add, clamp          1
@@ -190,15 +191,16 @@ product-sum. The decisions leave at the end of the minimum stage, so
 =========  ===========  =============
 P (B=32)   decisions    main, residual
 =========  ===========  =============
-64         10           19
-32         10           18
-16         9            17
-8          9            16
-4          8            15
+64         11           20
+32         11           19
+16         10           18
+8          10           17
+4          9            16
 =========  ===========  =============
 
-At P = 64 the decision path is 10 clocks from the FOE output, within the
-equalizer loop's 11. At P < 32 the loop is longer by the time until beat
+At P = 64 the decision path is 11 clocks from the FOE output. Together with
+the FOE's 2 clocks this is the 13 clocks that the equalizer loop allows
+between the MEQ output and the decisions (MUP chapter, Loop latency). At P < 32 the loop is longer by the time until beat
 m + K_dec arrives. The running base, q_carry and b̂_(-1) each close in one
 clock, so back-to-back beats need no stall.
 
@@ -250,8 +252,8 @@ one angle unit (``dvk_cpr_pa_angle``) and one interpolator
 Frame positions
 ~~~~~~~~~~~~~~~
 
-A beat takes the timebase that is present at the ports in the clock in which
-the beat is presented. For CPR output p, lane j of a beat with beat number n
+A beat takes the timebase that is present at the ports in the clock after the
+one in which the beat is presented, when it leaves the input register. For CPR output p, lane j of a beat with beat number n
 has the superframe position pos = (n·P + j - off_p) mod 8192. Output p
 carries the X sequences when p equals ``s_tb_swap`` and the Y sequences
 otherwise, and it is conjugated when bit p of ``s_tb_conj`` is 1. A known
@@ -362,7 +364,8 @@ The pipeline counts from the clock in which beat m + K_PA is presented.
 =======================  ==========================================  ==================
 Stage                    Work                                        Clocks
 =======================  ==========================================  ==================
-input                    register, lane 0 position per output        2
+input                    symbol register, register, lane 0 position  3
+                         per output
 position                 position per lane                           1
 signs                    sequence bits in two 16-way selects         2
 products                 u per lane                                  1
@@ -379,18 +382,18 @@ output                   table, products, sums, round                4
 =======================  ==========================================  ==================
 
 The stages hold at most two adds of up to 17 bits or one product-sum. The
-main output of beat m leaves 35 + ceil(log2(P)/2) clocks after beat
-m + K_PA is presented, against 15 to 19 clocks after beat m + K for the
+main output of beat m leaves 36 + ceil(log2(P)/2) clocks after beat
+m + K_PA is presented, against 16 to 20 clocks after beat m + K for the
 blind configuration:
 
 =========  ======  =================
 P          K_PA    main (clocks)
 =========  ======  =================
-64         5       38
-32         10      38
-16         20      37
-8          40      37
-4          80      36
+64         5       39
+32         10      39
+16         20      38
+8          40      38
+4          80      37
 =========  ======  =================
 
 Rules from the frame unit

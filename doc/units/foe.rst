@@ -87,10 +87,12 @@ its lane, and both polarizations of a lane share one phasor:
 
     y_I = \mathrm{rs}(I c - Q s), \qquad y_Q = \mathrm{rs}(I s + Q c)
 
-where rs() rounds half up by 10 bits and saturates to 10 bits (``dvk_rnd_sat``).
-The products are registered in the first clock, the two sums in the second
-and the rounded results in the third, so every output of the FOE has a
-latency of 3 clocks. Beat number and suspect bit travel with the beat
+where rs() rounds half up by 10 bits and saturates to 10 bits. The products
+are registered in the first clock, with the rounding half added into I c and
+I s. In the second clock the two sums are formed, shifted and saturated, and
+the results are registered, so every output of the FOE has a latency of 2
+clocks. The CPR registers the symbols once more at its input, because its
+rotation by the test phases needs the whole clock. Beat number and suspect bit travel with the beat
 unchanged. ``m_sym_phasor`` carries the phasors that derotated lanes 0 to S-1
 of the output beat, lane k in bits [24k+23:24k] as {imaginary part, real part}.
 
@@ -213,7 +215,7 @@ Latency and reset
 ==========================  ==================================================
 Path                        Latency
 ==========================  ==================================================
-s_sym to m_sym              3 clocks
+s_sym to m_sym              2 clocks
 F or phase_ofs to data      4 valid beats (see Frequency word and phase ramp)
 N-th taken beat to fo_est   44 + log2(2P) clocks (48 at P = 8)
 ==========================  ==================================================

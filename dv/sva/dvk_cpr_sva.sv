@@ -49,7 +49,12 @@ module dvk_cpr_sva #(
 
   // valid beats in a row that arrived with both sync bits set
   integer sync_run;
-  wire sync_beat = s_sym_valid && (s_tb_sync == 2'b11);
+  // a beat takes the timebase of the clock after it is presented
+  reg sym_valid_q;
+  always @(posedge clk) begin
+    sym_valid_q <= !clear && s_sym_valid;
+  end
+  wire sync_beat = sym_valid_q && (s_tb_sync == 2'b11);
   wire sync_window = sync_beat && (sync_run + 1 >= SYNC_RUN);
 
   reg [PA_LAT-1:0] sync_window_pipe;
@@ -57,7 +62,7 @@ module dvk_cpr_sva #(
   always @(posedge clk) begin
     if (clear) begin
       sync_run <= 0;
-    end else if (s_sym_valid) begin
+    end else if (sym_valid_q) begin
       sync_run <= sync_beat ? sync_run + 1 : 0;
     end
     sync_window_pipe <= {sync_window_pipe[PA_LAT-2:0], sync_window};

@@ -45,15 +45,15 @@ module dvk_foe_sva #(
     end
   end
 
-  // fixed latency of three clocks, in both directions
+  // fixed latency of two clocks, in both directions
   a_latency :
-  assert property (@(posedge clk) disable iff (!reset_applied || clear) s_sym_valid |-> ##3 m_sym_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) s_sym_valid |-> ##2 m_sym_valid);
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!reset_applied || clear) !s_sym_valid |-> ##3 !m_sym_valid);
+  assert property (@(posedge clk) disable iff (!reset_applied || clear) !s_sym_valid |-> ##2 !m_sym_valid);
   a_beat_kept :
   assert property (@(posedge clk) disable iff (!reset_applied || clear)
-      s_sym_valid ##3 m_sym_valid |-> (m_sym_beat == $past(
-      s_sym_beat, 3
+      s_sym_valid ##2 m_sym_valid |-> (m_sym_beat == $past(
+      s_sym_beat, 2
   )));
 
   // nothing valid right after reset
