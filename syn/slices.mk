@@ -24,6 +24,14 @@ slice_mup_store = dvk_ram_1r1w dvk_mup dvk_mup.u_store
 slice_cdc_coef_lane = dvk_cdc_coef_lane dvk_cdc dvk_cdc.g_comp.u_coef.g_lane[0].u_lane
 slice_ted_cordic = dvk_ted_cordic dvk_ted dvk_ted.u_cordic
 slice_ted_isqrt = dvk_ted_isqrt dvk_ted dvk_ted.u_isqrt
+slice_cpr_pa_rot = dvk_cpr_pa_rot dvk_cpr dvk_cpr.u_pa.g_rpol[0].g_rlane[0].u_rot
+slice_frm_align = dvk_frm_align dvk_frm dvk_frm.u_align
+slice_frm_hold = dvk_frm_hold dvk_frm dvk_frm.g_checks.u_hold
+slice_rsm_farrow = dvk_rsm_farrow dvk_rsm dvk_rsm.g_lane[0].g_part[0].u_farrow
+slice_mup_centre = dvk_mup_centre dvk_mup dvk_mup.u_centre
+slice_cdc_bank = dvk_cdc_bank dvk_cdc dvk_cdc.g_comp.u_bank
+slice_dmp_meas = dvk_dmp_meas dvk_dmp dvk_dmp.g_pol[0].u_meas
+slice_foe_coarse = dvk_foe_coarse dvk_foe dvk_foe.u_coarse
 
 # Context wrappers (syn/context) around a slice instance, with its parameters
 slice_fft_bfly_context = dvk_cdc_bfly_context dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly
