@@ -135,17 +135,22 @@ or not finished, is in `syn/README.rst`.
 | MEQ lane | 218,828 | +345.9 | +1,064.0 |
 | MUP tap, alone and in context | 60,273, 62,392 | -11.8 (from an input), +226.4 | +419.8, +226.4 |
 | MUP track | 83,407 | +334.0 | +658.8 |
+| MUP beat store (54 RAM macros, registered ports) | 2,647 | +947.5 | +1,463.9 |
+| MUP recentering and re-seed with the track (area script) | 85,610 | +339.2 | +668.4 |
 | CDC bank multiply, alone and in context | 6,958, 7,020 | -57.8 (from an input), +332.6 | +441.0, +332.6 |
 | FFT butterfly, alone and in context | 7,888, 4,567 | -79.6 (from the twiddle input), +330.3 | +322.5, +330.3 |
 | CDC coefficient lane | 7,068 | +110.7 | +502.2 |
 | TED (whole unit, area script) | 503,367 | +655.5 | +655.5 |
 | FRM correlator (popcounts as timing models) | 226,781 | +621.0 | +961.1 |
 | DMP dimension, scale | 4,758, 5,514 | +69.7, +276.9 | +463.0, +574.8 |
-| FOE lane, FOE ramp lane | 3,602, 1,767 | +194.7, +554.9 | +630.2, +709.0 |
-| CPR metric | 45,401 | -69.4 (from the unit's symbol input) | +726.2 |
+| FOE lane (two clocks), FOE ramp lane | 3,588, 1,767 | +154.3, +554.9 | +687.2, +709.0 |
+| CPR metric, alone and behind the CPR's symbol input register | 45,401, 44,229 | -69.4 (from an input), +275.1 | +726.2, +275.1 |
 | CPR pilot-aided slot, interpolation, angle | 91,966, 49,238, 19,504 | +501.4, +507.8, +670.3 | +501.4, +507.8, +797.9 |
 | CPR minimum, prefix, window, unwrap | 3,246 to 15,243 | +406.3 to +887.2 | +753.5 to +1,274.0 |
 | Control unit (112 RAM macros) | 70,096 | +131.7 | +131.7 |
+| CPR pilot-aided rotator (one of 128) | 4,749 | +394.4 | +573.4 |
+| FRM hold (76 RAM macros) | 28,402 | +451.7 | +488.4 |
+| RSM Farrow lane (one of 516) | 7,287 | +430.1 | +430.1 |
 
 ## Known issues
 
@@ -163,7 +168,7 @@ Each failing test below stays in the suite and is listed in
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
 | Recentering and re-seed (`eq_reseed_delay`, `pdl45`) | Compared with the model only in the `eq` unit test, and off by default. With the signal 0.7 symbols late the re-seed leaves Y one symbol from X. The hysteresis block is exercised by no test. `pdl45` runs with EQ_CTRL = 3 but no re-seed fired. |
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. |
-| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). A change of PILOTS or PA_LEN outside `acq_restart` is outside the CPR chapter and is not tested; PA_LEN is still copied by COMMIT in the control unit of this branch. The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
+| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). A change of PILOTS or PA_LEN outside `acq_restart` is outside the CPR chapter and is not tested; PA_LEN is still copied by COMMIT in the control unit of this branch. The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
-| Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. The pilot-aided path of the CPR was timed in three slices (all pass); the path as a whole was stopped after 35 minutes in ABC, so its rotators have no figure. No layout (`make pnr`), gate-level run from X or coverage has been run. |
+| Synthesis | Every run passes register to register, and every run in its unit's context passes. The two failures were fixed by pipelining: the MUP beat store registers its RAM ports per group of six macros (was -231.8 ps on the 54-load address and enable nets), and the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks (the metric was -69.4 ps at the input budget). Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the FRM's alignment, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. No layout (`make pnr`), gate-level run from X or coverage has been run. |
 | CI time | `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes; the CPR test now builds its testbench twice with the pilot-aided path (about 210 s), and the top-level tests added in this release (`pilot_aided`, the 16QAM case of `shift`, the snapshot read-back) add about 3 minutes of CPU. |
