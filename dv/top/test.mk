@@ -388,3 +388,39 @@ test-robust:
 	  python3 dv/top/acq_check.py --vec $(ROBUST_VEC) --llr $(ROBUST_RUN)/llr.txt \
 	    --float-llr $(ROBUST_RUN)/float/llr.txt --spc $(SPC) --both-pols --no-ber-limit || code=1; \
 	  exit $$code
+
+# The product size, P=64 and N=256 (TOP_P64_SPC and TOP_P64_NFFT for another
+# size), on the example channel through LOCKED with the scoreboard and the
+# LLR check. Verilator needs most of this machine's memory at that size, so
+# the build takes TOP_P64_JOBS jobs and the test runs by name only.
+# TOP_P64_CHAN appends chan.py options, for example --ppm 0.
+TOP_P64_SPC ?= 64
+TOP_P64_NFFT ?= 256
+TOP_P64_JOBS ?= 2
+TOP_P64_SUPERFRAMES ?= 48
+TOP_P64_CHAN ?=
+TOP_P64_BIN := $(call top_bin,$(TOP_P64_SPC),$(TOP_P64_NFFT),full)
+TOP_P64_VEC := $(BUILD)/vec_top_p$(TOP_P64_SPC)
+TOP_P64_RUN := $(BUILD)/run_top_p$(TOP_P64_SPC)
+TOP_TESTS += top_p64
+LONG_TESTS += top_p64
+.PHONY: test-top_p64
+
+$(if $(filter $(TOP_P64_SPC):$(TOP_P64_NFFT),$(TOP_SIZES)),,\
+  $(eval $(call TOP_BUILD_RULE,$(TOP_P64_SPC),$(TOP_P64_NFFT),full)))
+TOP_P64_FLAGS = $(subst -j 0,-j $(TOP_P64_JOBS),$(TOP_VERILATOR_FLAGS))
+
+test-top_p64:
+	$(call top_make,$(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/chain.so)
+	flock $(call top_lock,$(TOP_P64_BIN)) $(MAKE) -s $(TOP_P64_BIN) TOP_VERILATOR_FLAGS='$(TOP_P64_FLAGS)'
+	@mkdir -p $(TOP_P64_RUN)
+	$(CHAN) $(call case_args,example) --seed 11 --superframes $(TOP_P64_SUPERFRAMES) --spc $(TOP_P64_SPC) \
+	  $(TOP_P64_CHAN) --out $(TOP_P64_VEC)
+	$(TOP_P64_BIN) +fw=$(BUILD)/fw/chain.so +spc=$(TOP_P64_SPC) +nfft=$(TOP_P64_NFFT) +cdc=1 +qam64=1 +snap=1 \
+	  +model=$(MODEL_SO) +vec=$(TOP_P64_VEC)/adc.txt +mod=$(call vec_mod,$(TOP_P64_VEC)) +cd_span=384 \
+	  +lock_by=$$(( 524288 / $(TOP_P64_SPC) )) +llr_dump=$(TOP_P64_RUN)/llr.txt $(SB_ARGS) \
+	  +max_clocks=$$(( $(call vec_clocks,$(TOP_P64_VEC)) + 2000 ))
+	$(MODEL_TOOL) --vec $(TOP_P64_VEC) --out $(TOP_P64_RUN)/float --nfft $(TOP_P64_NFFT) \
+	  --mod $(call vec_mod,$(TOP_P64_VEC)) --float $(FLOAT_MODE) --cd-span 384 > $(TOP_P64_RUN)/float.log
+	python3 dv/top/acq_check.py --vec $(TOP_P64_VEC) --llr $(TOP_P64_RUN)/llr.txt \
+	  --float-llr $(TOP_P64_RUN)/float/llr.txt --spc $(TOP_P64_SPC)

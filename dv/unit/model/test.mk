@@ -117,3 +117,21 @@ LONG_TESTS += model_robust
 test-model_robust:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_robust.py --mods qpsk,16qam --pilots qpsk
+
+# Accuracy target at P=64 and N=256 on the reference model. ACC_SPC and
+# ACC_NFFT run another size, and ACC_ARGS and BUDGET_ARGS pass options to the
+# scripts (for example --without ppm, or --rows awgn,clip for the budget).
+ACC_SPC ?= 64
+ACC_NFFT ?= 256
+ACC_ARGS ?=
+BUDGET_ARGS ?=
+TOP_TESTS += accuracy accuracy_budget
+LONG_TESTS += accuracy accuracy_budget
+
+test-accuracy:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_accuracy.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(ACC_ARGS)
+
+test-accuracy_budget:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_budget.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(BUDGET_ARGS)

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Penalty budget: the example channel's impairments added one at a time, on both models."""
+import argparse
+import concurrent.futures
+import json
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+from common import BUILD, Checker, main_guard, read_status
+from check_accuracy import (IMPAIRMENTS, LOCKED, MODS, TARGET_BER, channel, esn0_for_ber, llr_count, make_vector,
+                            run_model)
+from check_lock import summary_field
+import stream_snr
+
+# rows of the table, each adding impairments to the one before
+ROWS = [
+    ("awgn", "AWGN alone"),
+    ("clip", "ADC quantization and 1 % clipping"),
+    ("cd", "dispersion"),
+    ("dgd", "DGD with the rotating state"),
+    ("phase", "phase noise and frequency offset"),
+    ("ppm", "ADC clock offset"),
+]
+# blocks of the least-squares fit: the MEQ output still carries the carrier, the CPR output should not
+MEQ_FIT = 64
+CPR_FIT = 1024
+
+
+def measure(job):
+    """One row and modulation: the vector, then the fixed and the floating-point model with MODE.PILOTS set."""
+    mod, row, margin, superframes, spc, nfft, folder, keep = job
+    added = [name for name, _ in ROWS[1:row + 1]]
+    without = [name for name in IMPAIRMENTS if name not in added]
+    vec = os.path.join(folder, f"{mod}_{ROWS[row][0]}")
+    began = time.time()
+    make_vector(vec, channel(mod, margin, superframes, spc, without))
+    with open(os.path.join(vec, "header.json")) as handle:
+        header = json.load(handle)
+    slot_bits = 2 * header["bits_per_dim"]
+    side = 1 << header["bits_per_dim"]
+    energy = 2 * (side * side - 1) / 3
+    sent = stream_snr.read_sent(vec)
+    span = round(8 * header["params"]["cd"])
+    # quantization noise of the ADC against the signal, both per complex sample
+    quantization = 10 * np.log10(header["signal_power_per_level2"] / (header["adc_lsb_per_level"] ** 2 / 6))
+    results = {"esn0": header["esn0_db"], "clipped": header["clipped_fraction"], "quantization": quantization}
+    for use_float in (False, True):
+        name = "float" if use_float else "fixed"
+        run = f"{vec}_{name}"
+        result = {}
+        try:
+            summary = run_model(vec, run, mod, nfft, True, use_float, span=span)
+            if summary_field(summary, "slips confirmed ") is None:
+                raise RuntimeError(f"no check counts in the model's summary: {summary.strip()}")
+            _, locked, states = read_status(run)
+            result["locked"] = locked
+            result["exits"] = sum(1 for a, b in zip(states, states[1:]) if a == LOCKED and b != LOCKED)
+            if locked is not None:
+                result.update(llr_count(vec, run, spc, locked, slot_bits))
+                for unit, fit, derotate in (("meq", MEQ_FIT, True), ("cpr", CPR_FIT, False)):
+                    clocks, symbols = stream_snr.read_stream(os.path.join(run, unit + ".txt"), spc, use_float)
+                    symbols = symbols[:, np.repeat(clocks >= locked, spc)]
+                    pieces = stream_snr.align(symbols, sent)
+                    value, used = stream_snr.snr(symbols, sent, pieces, fit, energy, derotate)
+                    result[unit] = value
+                    result[unit + "_share"] = used / symbols.size if symbols.size else 0.0
+        except (OSError, RuntimeError, SystemExit, subprocess.CalledProcessError, ValueError) as error:
+            result["error"] = f"{type(error).__name__}: {error}"
+        finally:
+            if not keep:
+                shutil.rmtree(run, ignore_errors=True)
+        results[name] = result
+    if not keep:
+        shutil.rmtree(vec, ignore_errors=True)
+    return mod, row, results, time.time() - began
+
+
+def cells(result, esn0, mod):
+    if "error" in result:
+        return "run failed", None
+    if result.get("locked") is None:
+        return "no LOCKED", None
+    needed = esn0_for_ber(min(max(result["ber"], 1e-9), 0.25), mod) if result["ber"] > 0 else float("-inf")
+    text = (f"{result['meq']:6.2f} {result['cpr']:6.2f} {esn0 - needed:6.2f}  "
+            f"(BER {result['ber']:.2e}, erased {result['erased']:.1%}, aligned {result['meq_share']:.0%}/"
+            f"{result['cpr_share']:.0%})")
+    return text, esn0 - needed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--mods", default="16qam,64qam")
+    parser.add_argument("--spc", type=int, default=64)
+    parser.add_argument("--nfft", type=int, default=256)
+    parser.add_argument("--margin", type=float, default=1.0, help="dB above the SNR of the BER target")
+    parser.add_argument("--superframes", type=int, default=24)
+    parser.add_argument("--rows", default=",".join(name for name, _ in ROWS))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--keep", action="store_true", help="keep the vectors and the model's dumps")
+    parser.add_argument("--name", default="accuracy_budget")
+    args = parser.parse_args()
+    mods = args.mods.split(",")
+    names = [name for name, _ in ROWS]
+    rows = [names.index(name) for name in args.rows.split(",") if name in names]
+    if len(rows) != len(args.rows.split(",")) or any(mod not in MODS or mod == "qpsk" for mod in mods):
+        raise SystemExit("FAIL unknown row or modulation")
+    os.nice(5)
+    checker = Checker(args.name)
+    folder = os.path.join(BUILD, "model_test", args.name)
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    print(f"{args.name}: P={args.spc}, N={args.nfft}, {args.superframes} superframes, {args.margin:g} dB above the "
+          f"SNR of BER {TARGET_BER:g}, MODE.PILOTS set, FRM checks on, counted from the first LOCKED on; least-squares "
+          f"gain and phase per {MEQ_FIT} symbols (MEQ, after a carrier fit) and {CPR_FIT} symbols (CPR)")
+
+    jobs = [(mod, row, args.margin, args.superframes, args.spc, args.nfft, folder, args.keep)
+            for mod in mods for row in rows]
+    table = {}
+    began = time.time()
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for mod, row, results, took in pool.map(measure, jobs):
+            table[(mod, row)] = results
+            print(f"{mod} {ROWS[row][0]}: {took:.0f} s")
+            sys.stdout.flush()
+    if not args.keep:
+        shutil.rmtree(folder, ignore_errors=True)
+
+    print(f"\n{args.name} summary ({(time.time() - began) / 60:.0f} minutes on {args.jobs} processes): "
+          f"MEQ output SNR, SNR after the CPR and required-SNR penalty in dB, fixed then floating-point model")
+    for mod in mods:
+        print(f"{mod}, theory {esn0_for_ber(TARGET_BER, mod):.2f} dB for {TARGET_BER:g}")
+        for row in rows:
+            results = table[(mod, row)]
+            label = ROWS[row][1] if row == 0 else "+ " + ROWS[row][1]
+            text = []
+            for name in ("fixed", "float"):
+                cell, _ = cells(results[name], results["esn0"], mod)
+                text.append(cell)
+                result = results[name]
+                if "error" in result:
+                    checker.check(f"{mod} {ROWS[row][0]} {name} run", False, result["error"])
+                elif result.get("locked") is None:
+                    checker.check(f"{mod} {ROWS[row][0]} {name} locked", False, "the model never reached LOCKED")
+            print(f"  {label:36s} Es/N0 {results['esn0']:6.2f}  clipped {results['clipped']:.2%}  "
+                  f"quantization {results['quantization']:.1f} dB  fixed {text[0]}  float {text[1]}")
+    return checker.finish()
+
+
+if __name__ == "__main__":
+    sys.exit(main_guard(main))
