@@ -308,3 +308,273 @@ written says so.
        LLRs equal to the model and checked against the transmitted bits
        (DR-7).
      - written, fails, listed as a known issue
+   * - ``accuracy``
+     - model (long, by name)
+     - The accuracy target on the reference model at P = 64 and N = 256
+       (see Accuracy below): the SNR of a payload bit error rate of 2e-2 on
+       the example channel within 1.0 dB of theory and within 0.3 dB of the
+       floating-point model, for 16QAM and 64QAM with MODE.PILOTS set. The
+       blind search is reported beside it.
+     - written, fails, listed as a known issue
+   * - ``accuracy_budget``
+     - model (long, by name)
+     - The penalty budget of the example channel, one impairment added at a
+       time, on both models (see Penalty budget below). It fails only when a
+       run does not reach LOCKED or a dump is missing, because the budget
+       has no limit of its own.
+     - written, fails, listed as a known issue
+   * - ``top_p64``
+     - top (long, by name)
+     - The design at the product size, P = 64 and N = 256, on the example
+       channel through LOCKED and about 3,000 clocks of payload, with the
+       scoreboard and the LLR check of the other top-level tests.
+     - written, not yet built at P = 64 (see README)
+
+Accuracy
+--------
+
+The accuracy target is judged on the reference model at P = 64 and N = 256
+with ``make test TEST=accuracy``. The example channel of the requirements
+runs with only its SNR changed, for 16QAM and 64QAM, on a grid of 0.25 dB
+above the SNR at which AWGN theory gives a pre-FEC bit error rate of 2e-2
+(the exact bit error rate of Gray-coded square QAM, which ``chan.py
+--snr-at-ber`` also uses). Theory needs 12.71 dB for 16QAM and 18.43 dB for
+64QAM. Every point is one ``chan.py`` vector with the example's seed, long
+enough for 2^22 payload bits after a lock within 32 superframes (99
+superframes for 16QAM, 77 for 64QAM). The model runs with MODE.PILOTS set,
+as the customer's firmware sets it, with the FRM checks on and the span set
+by hand (CD_SPAN 384), so that the scan plays no part. The floating-point
+model then runs on the same vector, and so does the bit-exact model with
+MODE.PILOTS clear. The blind search is reported, but the target is judged on
+the pilot-aided mode.
+
+Every payload bit of the LLR output from the first LOCKED clock on is
+counted, whether the FRM released it or not. An erased bit, and a bit of a
+symbol that cannot be aligned with a transmitted superframe, counts as half
+an error, because the FEC sees an LLR of 0 for it. The erased share is
+printed beside each point. The SNR for 2e-2 is found by linear interpolation
+of log BER between the two neighbouring grid points that bracket it. A point
+at which the model leaves LOCKED can lie above 2e-2 between two points below
+it, so the highest such pair that was measured is taken. The
+sweep takes its next points from the theory curve shifted by the penalty
+measured so far, and jumps to the top of its range (6 dB above theory) after
+a point that has no LOCKED or a bit error rate above 0.1, where the slope
+tells nothing. A point without LOCKED, a failed run, a missing or unparsed
+dump or a point with fewer than 2^22 bits fails the test, and so does a
+curve that does not cross 2e-2 between -0.5 and +6 dB.
+
+The test runs its points two at a time, each point's vector and runs in one
+process. On the shared machine a sweep took 33 minutes at P = 8 and 16
+minutes at P = 64, most of whose 64QAM points were short because the output
+had collapsed. A sweep in which every curve crosses 2e-2 will take longer.
+
+The figures below come from today's model, which misses the target. At
+P = 64 the example channel never leaves EQ_CMA, because of the ADC clock
+offset alone, so the target itself has not been measured. The table gives
+the sweep at P = 64 without the clock offset (``ACC_ARGS='--without ppm'``)
+and at P = 8 and N = 128 on the whole example channel (``ACC_SPC=8
+ACC_NFFT=128``). Neither is the target's measurement.
+
+.. list-table:: SNR for a payload bit error rate of 2e-2, in dB above theory
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run
+     - 16QAM, MODE.PILOTS set
+     - 16QAM, floating-point model
+     - 16QAM, blind search
+     - 64QAM
+   * - P = 64, N = 256, without the clock offset
+     - 16.37 dB (+3.66)
+     - 16.85 dB (+4.14)
+     - 16.87 dB (+4.16)
+     - none up to +6 dB, where 98.5 % of the payload is erased
+   * - P = 8, N = 128
+     - 15.14 dB (+2.43)
+     - 14.69 dB (+1.98)
+     - 18.28 dB (+5.57)
+     - none up to +6 dB, where the bit error rate is 0.22 with 39.8 %
+       erased (floating-point model 0.12)
+
+Most of the 16QAM penalty is the equalizer's (see the budget below), and the
+rest of the curve is rough. At some points up to 4 dB above theory at
+P = 64, and at +1.75 and +2.25 dB at P = 8, a model leaves LOCKED once in
+the vector, and such a point lies far above its neighbours (0.12 at
++1.75 dB between 2.1e-2 and 1.7e-2 for the floating-point model at P = 8).
+Which model loses the lock decides the gap between them, so the gap changes
+sign between the two sizes.
+At P = 64 the 16QAM points at +0.5 dB reached LOCKED only after 27
+superframes and fell 2 to 4 % short of 2^22 bits, so the vector now leaves
+32 superframes for the lock.
+
+Penalty budget
+~~~~~~~~~~~~~~
+
+``make test TEST=accuracy_budget`` adds the example's impairments one at a
+time, 1 dB above the SNR of the target, for 16QAM and 64QAM on both models
+with MODE.PILOTS set. Each run is 24 superframes long and is measured from
+its first LOCKED clock on. The rows add, in this order, AWGN, 1 % clipping,
+the dispersion, the DGD with the rotating state, the phase noise with the
+frequency offset, and the ADC clock offset. The channel model always
+quantizes to 8 bits. In the first row the full scale is the largest sample,
+which leaves the quantization noise about 39 dB below the signal, and from
+the second row on the full scale clips 1 % of the samples. Each row gives
+three figures:
+
+* the equalizer output SNR, from the MEQ stream dump,
+* the SNR after phase recovery, from the CPR stream dump,
+* the required-SNR penalty, which is the channel's SNR less the SNR that
+  theory needs for the bit error rate measured on the LLRs (counted as in
+  the accuracy test).
+
+Both SNRs are Es/N0 with Es the mean energy of the payload grid, as in the
+channel model. A stream is aligned with the transmitted symbols in blocks of
+4,096 symbols by correlating the products of neighbouring symbols, which a
+carrier offset and phase noise leave intact. Either output may follow either
+transmitted polarization, conjugated or not. Gain and phase are then fitted
+by least squares over blocks of 64 symbols at the MEQ output and 1,024
+symbols at the CPR output. The residual counts as noise, scaled by
+B/(B - 1) for the one complex gain fitted per block of B symbols, and the
+signal is the fitted gain squared times Es. The MEQ output still carries the
+carrier, so we take out a frequency fitted to each 4,096-symbol block first,
+and the short blocks follow the laser phase, which is not the equalizer's to
+remove. The CPR output should carry no carrier phase, so its long blocks take
+out only the gain and the quadrant, and the phase error left by the CPR
+counts as noise. Crosstalk from the other polarization counts as noise at
+both points.
+
+The SNR estimate itself is checked first, on a synthetic stream with the
+polarizations swapped, one output conjugated, a 2 GHz offset, 200 kHz of
+laser phase noise and AWGN at 12 and 18 dB. It must come within 0.15 dB
+(11.98 and 17.90 dB).
+
+Today's figures are in the tables below, the bit-exact model first and the
+floating-point model in parentheses. The channel's SNR is 13.71 dB for
+16QAM and 19.43 dB for 64QAM. A bit error rate of 0.1 or more is given
+instead of a penalty, because the output has then collapsed. At P = 64 the
+row with the ADC clock offset never reaches LOCKED, so the target fails.
+
+.. list-table:: Penalty budget at P = 64, N = 256, 1 dB above the target's SNR (dB)
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Impairments
+     - 16QAM MEQ
+     - 16QAM CPR
+     - 16QAM penalty
+     - 64QAM MEQ
+     - 64QAM CPR
+     - 64QAM penalty
+   * - AWGN alone
+     - 12.30 (12.30)
+     - 12.15 (12.15)
+     - 2.08 (1.96)
+     - 16.18 (16.16)
+     - 16.06 (16.04)
+     - BER 0.18 (0.16)
+   * - + 1 % clipping
+     - 12.29 (12.30)
+     - 12.14 (12.15)
+     - 2.11 (1.98)
+     - 15.95 (16.02)
+     - 15.83 (15.90)
+     - BER 0.19 (0.17)
+   * - + dispersion
+     - 12.28 (12.27)
+     - 12.13 (12.11)
+     - 2.10 (2.01)
+     - 15.50 (15.53)
+     - 15.38 (15.40)
+     - BER 0.29 (0.28)
+   * - + DGD and rotation
+     - 3.74 (3.90)
+     - -0.38 (0.07)
+     - BER 0.42 (0.43)
+     - 4.63 (4.73)
+     - 1.73 (1.60)
+     - BER 0.50 (0.50)
+   * - + phase noise and offset
+     - 4.68 (4.54)
+     - 4.81 (4.66)
+     - BER 0.34 (0.35)
+     - 3.77 (3.47)
+     - -12.92 (-12.84)
+     - BER 0.50 (0.50)
+   * - + ADC clock offset
+     - no LOCKED
+     - no LOCKED
+     - no LOCKED
+     - no LOCKED
+     - no LOCKED
+     - no LOCKED
+
+.. list-table:: Penalty budget at P = 8, N = 128, 1 dB above the target's SNR (dB)
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Impairments
+     - 16QAM MEQ
+     - 16QAM CPR
+     - 16QAM penalty
+     - 64QAM MEQ
+     - 64QAM CPR
+     - 64QAM penalty
+   * - AWGN alone
+     - 13.01 (13.01)
+     - 12.78 (12.77)
+     - 1.19 (1.12)
+     - 10.84 (10.10)
+     - 6.04 (1.88)
+     - BER 0.50 (0.50)
+   * - + 1 % clipping
+     - 12.45 (13.01)
+     - 4.98 (12.72)
+     - BER 0.19 (1.17)
+     - 10.45 (9.81)
+     - 2.39 (-2.83)
+     - BER 0.50 (0.50)
+   * - + dispersion
+     - 12.75 (12.75)
+     - 12.51 (12.52)
+     - 1.50 (1.39)
+     - 11.42 (9.83)
+     - -4.50 (4.89)
+     - BER 0.50 (0.50)
+   * - + DGD and rotation
+     - 12.61 (12.62)
+     - 12.37 (12.37)
+     - 1.68 (1.58)
+     - 7.64 (8.36)
+     - 2.99 (2.14)
+     - BER 0.50 (0.50)
+   * - + phase noise and offset
+     - 5.75 (12.66)
+     - -0.32 (12.37)
+     - BER 0.45 (1.60)
+     - 5.82 (7.91)
+     - -1.12 (-2.33)
+     - BER 0.50 (0.50)
+   * - + ADC clock offset
+     - 12.61 (12.64)
+     - 12.31 (12.32)
+     - 1.76 (1.65)
+     - 7.41 (8.52)
+     - -0.24 (2.39)
+     - BER 0.50 (0.50)
+
+Most of the penalty lies in the equalizer, and the floating-point model
+shows it as well, so it is the algorithm and not its rounding. With AWGN
+alone the 16QAM equalizer output is 0.7 dB (P = 8) and 1.4 dB (P = 64)
+below the channel, and the 64QAM output 3.3 dB (P = 64) and 8.6 dB (P = 8)
+below it, before any other impairment. The CPR then costs 0.15 to 0.3 dB.
+The bit error rate is worse again than the SNR after the CPR gives in
+theory, by about 0.25 dB at P = 8 and 0.5 dB at P = 64, where 0.4 % of the
+payload is erased and counts at half an error. Clipping 1 % of the samples
+costs 0.03 dB on 16QAM at P = 64, and the dispersion about as little. At
+P = 64 the DGD of two symbols with the rotating state takes the equalizer
+output to about 4 dB for both modulations, while at P = 8 it costs 0.18 dB
+on 16QAM. The phase noise and offset row at P = 8 is dominated by one lock
+loss of the bit-exact model (the floating-point model lost 0.02 dB there),
+and so is the clipping row, so a single 24-superframe run per row is too
+short to separate these small penalties from such events. The ADC clock
+offset costs 0.16 dB on 16QAM at P = 8.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Accuracy target: the SNR of a pre-FEC BER of 2e-2 on the example channel, against the floating-point model and theory."""
+"""SNR of a pre-FEC BER of 2e-2 on the example channel, against the floating-point model and theory."""
 import argparse
 import concurrent.futures
 import json
@@ -23,8 +23,8 @@ TARGET_BER = 2e-2
 MIN_BITS = 1 << 22
 SPAN_EIGHTHS = 8 * 48
 LOCKED = 9
-# room for the lock ahead of the counted bits (about 7 superframes at P=8 with a 3 dB margin)
-LOCK_SUPERFRAMES = 16
+# room for the lock ahead of the counted bits (17 to 27 superframes at P=64, 8 to 11 at P=8)
+LOCK_SUPERFRAMES = 32
 # a BER from which the sweep learns nothing of the curve's slope
 COLLAPSED = 0.1
 PAYLOAD_PER_SUPERFRAME = int(np.sum(frame_kinds() == 0))
@@ -38,7 +38,7 @@ IMPAIRMENTS = {
     "ppm": ["--ppm"],
 }
 
-# the four runs of every point: fixed or floating-point model, pilot-aided or blind phase recovery
+# runs a point can take: fixed or floating-point model, pilot-aided or blind phase recovery
 RUNS = {
     "fixed_pilots": (False, True),
     "float_pilots": (True, True),
@@ -155,7 +155,8 @@ class Curve:
         return result.get("ber", 0.5) if result.get("locked") is not None else 0.5
 
     def bracket(self):
-        for k in sorted(self.points):
+        # the highest crossing, because a lock lost at one point can cross 2e-2 twice
+        for k in sorted(self.points, reverse=True):
             if k + 1 in self.points and self.ber(k) > TARGET_BER >= self.ber(k + 1):
                 return k
         return None
@@ -314,6 +315,8 @@ def main():
                 print(f"note {mod} {name}: no crossing of 2e-2 between {args.low:+.2f} and {args.high:+.2f} dB")
     if without:
         checker.check("example channel", False, f"run without {','.join(without)}, so no measurement of the target")
+    if (args.spc, args.nfft) != (64, 256):
+        checker.check("size", False, f"P={args.spc}, N={args.nfft}, but the target is judged at P=64, N=256")
     return checker.finish()
 
 

@@ -12,8 +12,8 @@ import time
 import numpy as np
 
 from common import BUILD, Checker, main_guard, read_status
-from check_accuracy import (IMPAIRMENTS, LOCKED, MODS, TARGET_BER, channel, esn0_for_ber, llr_count, make_vector,
-                            run_model)
+from check_accuracy import (COLLAPSED, IMPAIRMENTS, LOCKED, MODS, TARGET_BER, channel, esn0_for_ber, llr_count,
+                            make_vector, run_model)
 from check_lock import summary_field
 import stream_snr
 
@@ -80,16 +80,41 @@ def measure(job):
     return mod, row, results, time.time() - began
 
 
+def estimator_check(checker):
+    """The SNR estimate on a synthetic stream: swapped, one output conjugated, offset, phase noise and AWGN."""
+    rng = np.random.default_rng(1)
+    count = 1 << 18
+    levels = 2 * rng.integers(0, 4, (2, 2, count)) - 3
+    sent = levels[:, 0] + 1j * levels[:, 1]
+    energy = 10.0
+    for wanted in (12.0, 18.0):
+        phase = 0.327 * np.arange(count) + np.cumsum(rng.normal(0.0, np.sqrt(3.27e-5), count))
+        clean = np.stack([0.7 * sent[1], 1.3 * np.conj(sent[0])])
+        noise = np.sqrt(energy / 10 ** (wanted / 10) / 2) * (rng.normal(size=clean.shape) +
+                                                              1j * rng.normal(size=clean.shape))
+        received = (clean + noise * np.array([[0.7], [1.3]])) * np.exp(1j * phase)
+        received = received[:, 37:]
+        pieces = stream_snr.align(received, sent)
+        measured, used = stream_snr.snr(received, sent, pieces, MEQ_FIT, energy, derotate=True)
+        checker.check(f"estimator at {wanted:g} dB", abs(measured - wanted) <= 0.15 and used >= 0.9 * received.size,
+                      f"{measured:.2f} dB on {used} of {received.size} symbols (0.15 dB allowed)")
+
+
 def cells(result, esn0, mod):
     if "error" in result:
         return "run failed", None
     if result.get("locked") is None:
         return "no LOCKED", None
-    needed = esn0_for_ber(min(max(result["ber"], 1e-9), 0.25), mod) if result["ber"] > 0 else float("-inf")
-    text = (f"{result['meq']:6.2f} {result['cpr']:6.2f} {esn0 - needed:6.2f}  "
+    # theory gives no SNR for a bit error rate near 0.5
+    if result["ber"] >= COLLAPSED:
+        needed, penalty = None, "    --"
+    else:
+        needed = esn0_for_ber(max(result["ber"], 1e-12), mod)
+        penalty = f"{esn0 - needed:6.2f}"
+    text = (f"{result['meq']:6.2f} {result['cpr']:6.2f} {penalty}  "
             f"(BER {result['ber']:.2e}, erased {result['erased']:.1%}, aligned {result['meq_share']:.0%}/"
             f"{result['cpr_share']:.0%})")
-    return text, esn0 - needed
+    return text, None if needed is None else esn0 - needed
 
 
 def main():
@@ -118,6 +143,7 @@ def main():
           f"SNR of BER {TARGET_BER:g}, MODE.PILOTS set, FRM checks on, counted from the first LOCKED on; least-squares "
           f"gain and phase per {MEQ_FIT} symbols (MEQ, after a carrier fit) and {CPR_FIT} symbols (CPR)")
 
+    estimator_check(checker)
     jobs = [(mod, row, args.margin, args.superframes, args.spc, args.nfft, folder, args.keep)
             for mod in mods for row in rows]
     table = {}
@@ -125,7 +151,11 @@ def main():
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for mod, row, results, took in pool.map(measure, jobs):
             table[(mod, row)] = results
-            print(f"{mod} {ROWS[row][0]}: {took:.0f} s")
+            details = "; ".join(f"{name} " + (results[name].get("error") or
+                                               f"LOCKED at clock {results[name].get('locked')}, left "
+                                               f"{results[name].get('exits')} times")
+                                for name in ("fixed", "float"))
+            print(f"{mod} {ROWS[row][0]}: {details} ({took:.0f} s)")
             sys.stdout.flush()
     if not args.keep:
         shutil.rmtree(folder, ignore_errors=True)

@@ -86,6 +86,8 @@ of the requirements have not been met (see known issues).
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search: LLR bit error rate 3.72e-3 for QPSK on 2.11 million and 1.07e-2 for 16QAM on 3.51 million unerased payload bits, 0 and 57 wrong LLRs at full magnitude (the floating-point model gives 1 and 31, counted by hand with `check_lock.py --float-bound`), 100 % and 85.7 % of the symbols from LOCKED on released; 64QAM releases 558 payload bits (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set: LOCKED 41,632, 58,024 and 58,024 symbols after LOS clears; LLR bit error rate 4.22e-3 for QPSK on 2.10 million and 1.15e-2 for 16QAM on 4.08 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased, every symbol from LOCKED on released. 64QAM leaves LOCKED 5 times and releases 1.2 % of its symbols at 6.9e-2 (fails) |
 | `make test TEST=model_robust` | Robustness target on the reference model (P=8, N=128, example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 528 superframes): pilot-aided QPSK reaches LOCKED only at clock 321,902 after nine EQ_CMA timeouts, leaves it 3 times, and 82 slipped or misaligned symbols leave unerased (50 wrong-sign LLRs). Blind 16QAM holds LOCKED for 4.25 million symbols, but 414 of its slipped symbols leave unerased (721 wrong-sign LLRs). Pilot-aided 16QAM on the same channel has no slip and nothing uncorrected, bit error rate 4.27e-2 on 99.9 % released (that run with `check_robust.py --pilots qpsk,16qam`). The figures come from the script's steps run one at a time on the final model, not from one run of the target (fails) |
+| `make test TEST=accuracy` | Accuracy target on the reference model (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, 2^22 bits a point from the first LOCKED on, an erased bit at half an error, MODE.PILOTS set). At P=64, N=256 the example channel never reaches LOCKED (ADC clock offset), so the target is not measured. Without the clock offset (`ACC_ARGS='--without ppm'`) 16QAM needs 16.37 dB, 3.66 dB above theory and 0.48 dB below the floating-point model's 16.85 dB (blind search 16.87 dB), and 64QAM does not reach 2e-2 up to 6 dB above theory; 16 minutes on two processes. At P=8, N=128 (`ACC_SPC=8 ACC_NFFT=128`): 16QAM 15.14 dB (+2.43 dB), floating-point model 14.69 dB (gap +0.45 dB), blind 18.28 dB; 64QAM none up to +6 dB; 33 minutes (fails) |
+| `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR (table in the verification chapter). With AWGN alone the equalizer output is 1.4 dB (16QAM) and 3.3 dB (64QAM) below the channel at P=64, 0.7 and 8.6 dB at P=8, in both models; the CPR costs 0.15 to 0.3 dB more. At P=64 the DGD with the rotating state takes the equalizer output to about 4 dB and the clock offset stops the lock. 5 minutes at P=64 and 8 minutes at P=8 on two processes (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |
@@ -153,6 +155,7 @@ Each failing test below stays in the suite and is listed in
 | Issue | Reason |
 |---|---|
 | Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`) | From EQ_DD on the TED loop runs at a quarter of its gains (TED chapter, Gear shift), and QPSK and 16QAM now meet the bit error rate on the example channel in the model and at the top level (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`). Against the model without the gear, 16QAM in the blind search has more LLRs wrong at full magnitude (41 against 35 with the FRM checks on) and 64QAM leaves LOCKED 5 times instead of once; the sample-phase jitter and the equalizer SNR have not been measured with the gear at EQ_DD. 64QAM misses the target: the blind stage leaves its equalizer output at about 16 dB on the example channel (21.4 dB), half of the phase search's decisions are then wrong at the entry into EQ_DD, and DD-LMS on them takes the output below 2 dB within 10,000 clocks (shown with a probed copy of the model). With ideal decisions on the eq test's channel the equalizer gives 19.0 dB with DD and 17.6 dB with RDE at 21.4 dB in. So 64QAM LLRs are mostly erased or above the bit error rate target (`dr4` 4.43e-2, `shift` 6.4e-2), and `fw_customer` reads SNR_EST 0x80008000 and an FO_EST 836 LSB off (600 allowed). `pdl45` misses at 6 dB of PDL (7.02e-2) and just at 3 dB (2.36e-2 against the floating-point model's 2.28e-2). |
+| Accuracy target not measured (`accuracy`, `accuracy_budget`) | At P=64, N=256 the example channel never leaves EQ_CMA because of the ADC clock offset, so the target has not been measured at its size. Without the offset, and at P=8, the equalizer output lies 0.7 to 1.4 dB (16QAM) and 3.3 to 8.6 dB (64QAM) below the channel with AWGN alone in both models, so 16QAM misses theory by 2.4 to 3.7 dB and 64QAM does not reach 2e-2 up to 6 dB above theory. At P=64 the DGD of two symbols with the rotating state collapses the equalizer output. Points near the threshold where a model leaves LOCKED decide the fixed against floating-point gap (+0.45 dB at P=8, -0.48 dB at P=64). |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the blind phase search also slips, or lets its winner wander, between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. With MODE.PILOTS set the pilot-aided mode removes them on the example channel for QPSK and 16QAM (`model_lock_long_pilots`, `pilot_aided`); the top-level `robust` run still has 1 wrong LLR at full magnitude against the floating-point model's 0, and pilot-aided QPSK at the SNR of the BER target leaves 82 slipped or misaligned symbols unerased in `model_robust`. In a private copy of the model, a flag on a winner jump of 6 or more test phases between neighbouring symbols, erasing that slot and the next, caught every such LLR in six blind vectors at 1.1 to 1.7 % of the payload at the example's margin, but about 31 % at the SNR of the BER target. It is not built. Most of those jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. The block therefore keeps its promise of no confident wrong LLR in LOCKED only in the pilot-aided mode, and not at the SNR of the BER target. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). At the top level `acq` equals the model over 74,509 clocks and reaches LOCKED after 444,256 symbols, but the customer's vector ends too soon after it for any unerased 64QAM payload LLR to be checked. `los_relock` has not been rerun since these two changes; the model alone relocks 74,040 symbols after LOS clears on its vector with the scan's retry. At the product's N=256 the range holds no alias. |
