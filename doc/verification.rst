@@ -319,16 +319,20 @@ written says so.
    * - ``accuracy_budget``
      - model (long, by name)
      - The penalty budget of the example channel, one impairment added at a
-       time, on both models (see Penalty budget below). It fails only when a
-       run does not reach LOCKED or a dump is missing, because the budget
-       has no limit of its own.
+       time, on both models (see Penalty budget below). The budget has no
+       limit of its own, so it fails only when its SNR estimate misses a
+       synthetic stream's SNR by more than 0.15 dB, or when a run does not
+       reach LOCKED or leaves a dump missing.
      - written, fails, listed as a known issue
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
-       channel through LOCKED and about 3,000 clocks of payload, with the
-       scoreboard and the LLR check of the other top-level tests.
-     - written, not yet built at P = 64 (see README)
+       channel (48 superframes) through LOCKED and some thousands of clocks
+       of payload, with the scoreboard and the LLR check of the other
+       top-level tests. ``TOP_P64_SPC`` and ``TOP_P64_NFFT`` run another
+       size and ``TOP_P64_CHAN`` appends ``chan.py`` options.
+     - written, never built: the Verilator build did not fit beside the
+       other jobs at P = 64 or at P = 16 (see README)
 
 Accuracy
 --------
@@ -355,18 +359,18 @@ an error, because the FEC sees an LLR of 0 for it. The erased share is
 printed beside each point. The SNR for 2e-2 is found by linear interpolation
 of log BER between the two neighbouring grid points that bracket it. A point
 at which the model leaves LOCKED can lie above 2e-2 between two points below
-it, so the highest such pair that was measured is taken. The
-sweep takes its next points from the theory curve shifted by the penalty
-measured so far, and jumps to the top of its range (6 dB above theory) after
-a point that has no LOCKED or a bit error rate above 0.1, where the slope
-tells nothing. A point without LOCKED, a failed run, a missing or unparsed
+it, so the highest such pair that was measured is taken. The sweep takes
+its next points from the theory curve shifted by the penalty measured so
+far, and jumps to the top of its range (6 dB above theory) after a point
+that has no LOCKED or a bit error rate above 0.1, where the slope tells
+nothing. A point without LOCKED, a failed run, a missing or unparsed
 dump or a point with fewer than 2^22 bits fails the test, and so does a
 curve that does not cross 2e-2 between -0.5 and +6 dB.
 
 The test runs its points two at a time, each point's vector and runs in one
 process. On the shared machine a sweep took 33 minutes at P = 8 and 16
-minutes at P = 64, most of whose 64QAM points were short because the output
-had collapsed. A sweep in which every curve crosses 2e-2 will take longer.
+minutes at P = 64, in which the collapsed 64QAM curves took only two points
+each. A sweep in which every curve crosses 2e-2 will take longer.
 
 The figures below come from today's model, which misses the target. At
 P = 64 the example channel never leaves EQ_CMA, because of the ADC clock
@@ -402,8 +406,7 @@ P = 64, and at +1.75 and +2.25 dB at P = 8, a model leaves LOCKED once in
 the vector, and such a point lies far above its neighbours (0.12 at
 +1.75 dB between 2.1e-2 and 1.7e-2 for the floating-point model at P = 8).
 Which model loses the lock decides the gap between them, so the gap changes
-sign between the two sizes.
-At P = 64 the 16QAM points at +0.5 dB reached LOCKED only after 27
+sign between the two sizes. At P = 64 the 16QAM points at +0.5 dB reached LOCKED only after 27
 superframes and fell 2 to 4 % short of 2^22 bits, so the vector now leaves
 32 superframes for the lock.
 
@@ -417,8 +420,9 @@ its first LOCKED clock on. The rows add, in this order, AWGN, 1 % clipping,
 the dispersion, the DGD with the rotating state, the phase noise with the
 frequency offset, and the ADC clock offset. The channel model always
 quantizes to 8 bits. In the first row the full scale is the largest sample,
-which leaves the quantization noise about 39 dB below the signal, and from
-the second row on the full scale clips 1 % of the samples. Each row gives
+which leaves the quantization noise 42.4 dB below the signal, and from the
+second row on the full scale clips 1 % of the samples (the quantization
+noise alone is then 44 to 46 dB down). Each row gives
 three figures:
 
 * the equalizer output SNR, from the MEQ stream dump,

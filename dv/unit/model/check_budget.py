@@ -112,8 +112,8 @@ def cells(result, esn0, mod):
         needed = esn0_for_ber(max(result["ber"], 1e-12), mod)
         penalty = f"{esn0 - needed:6.2f}"
     text = (f"{result['meq']:6.2f} {result['cpr']:6.2f} {penalty}  "
-            f"(BER {result['ber']:.2e}, erased {result['erased']:.1%}, aligned {result['meq_share']:.0%}/"
-            f"{result['cpr_share']:.0%})")
+            f"(BER {result['ber']:.2e} on {result['bits']} bits, erased {result['erased']:.1%}, aligned "
+            f"{result['meq_share']:.0%}/{result['cpr_share']:.0%})")
     return text, None if needed is None else esn0 - needed
 
 
@@ -123,7 +123,8 @@ def main():
     parser.add_argument("--spc", type=int, default=64)
     parser.add_argument("--nfft", type=int, default=256)
     parser.add_argument("--margin", type=float, default=1.0, help="dB above the SNR of the BER target")
-    parser.add_argument("--superframes", type=int, default=24)
+    # the lock takes up to 27 superframes at P=64 near the threshold
+    parser.add_argument("--superframes", type=int, default=48)
     parser.add_argument("--rows", default=",".join(name for name, _ in ROWS))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep the vectors and the model's dumps")

@@ -88,6 +88,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=model_robust` | Robustness target on the reference model (P=8, N=128, example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 528 superframes): pilot-aided QPSK reaches LOCKED only at clock 321,902 after nine EQ_CMA timeouts, leaves it 3 times, and 82 slipped or misaligned symbols leave unerased (50 wrong-sign LLRs). Blind 16QAM holds LOCKED for 4.25 million symbols, but 414 of its slipped symbols leave unerased (721 wrong-sign LLRs). Pilot-aided 16QAM on the same channel has no slip and nothing uncorrected, bit error rate 4.27e-2 on 99.9 % released (that run with `check_robust.py --pilots qpsk,16qam`). The figures come from the script's steps run one at a time on the final model, not from one run of the target (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, 2^22 bits a point from the first LOCKED on, an erased bit at half an error, MODE.PILOTS set). At P=64, N=256 the example channel never reaches LOCKED (ADC clock offset), so the target is not measured. Without the clock offset (`ACC_ARGS='--without ppm'`) 16QAM needs 16.37 dB, 3.66 dB above theory and 0.48 dB below the floating-point model's 16.85 dB (blind search 16.87 dB), and 64QAM does not reach 2e-2 up to 6 dB above theory; 16 minutes on two processes. At P=8, N=128 (`ACC_SPC=8 ACC_NFFT=128`): 16QAM 15.14 dB (+2.43 dB), floating-point model 14.69 dB (gap +0.45 dB), blind 18.28 dB; 64QAM none up to +6 dB; 33 minutes (fails) |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR (table in the verification chapter). With AWGN alone the equalizer output is 1.4 dB (16QAM) and 3.3 dB (64QAM) below the channel at P=64, 0.7 and 8.6 dB at P=8, in both models; the CPR costs 0.15 to 0.3 dB more. At P=64 the DGD with the rotating state takes the equalizer output to about 4 dB and the clock offset stops the lock. 5 minutes at P=64 and 8 minutes at P=8 on two processes (fails) |
+| `make test TEST=top_p64` | Not run: the design at P=64, N=256 on the example channel with the scoreboard. Two build attempts at P=64 (with `TOP_P64_CHAN='--ppm 0'`, because the model does not lock with the clock offset there), with two jobs, `nice -n 10`, `ulimit -v 14000000` and a watchdog that stops the build when the machine's free memory runs out: the first stopped after 25 s while compiling the model's shared object, the second after 5 min 49 s inside Verilator's front end at 4.06 GB, both with under 250 MB left on the machine beside the other jobs. The second size, P=16 and N=128 (the smallest N that holds the example's 48 symbols of span at P=16), verilated in 4.5 minutes (3.7 GB) into 328 MB of C++ in 235 files, of which 17 were compiled after a further 16 minutes (the machine stalled for the last 11 of them) when it ran out of memory and the watchdog stopped the build. The model alone locks at that size on the full example channel (64QAM, LOCKED at clock 7,351 of 24,588) (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |
