@@ -37,7 +37,7 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 -include model/model.mk
 
 .PHONY: all check check-parallel lint lint-verilator lint-slang lint-format elab elab-full elab-min lint-product \
-  test test-list test-list-slow test-prebuild formal mutants synth pnr clean
+  test test-list test-list-slow test-prebuild formal mutants synth pnr pnr-report gate_x clean
 
 all: check
 
@@ -150,10 +150,53 @@ synth:
 	SYN_PRE_PLACE=1 TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params" \
 	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=1_3_report run
 
+# whole flow, then size, slack at each corner and routing of the final layout
 pnr:
 	mkdir -p $(SYN_WORK)
 	params="$$($(SYN_PARAMS_CMD))" || exit 1; \
-	TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params"
+	TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params" || exit 1; \
+	TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params" \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners run
+
+# layout results table of the units' runs at one size
+PNR_UNITS ?= dvk_fe dvk_cdc dvk_ted dvk_rsm dvk_meq dvk_mup dvk_foe dvk_cpr dvk_frm dvk_dmp dvk_ctl
+
+pnr-report:
+	python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(BUILD)/syn/$(unit)_$(SYN_TAG))
+
+# Gate level: a netlist started from X in Icarus, reset and released. dvk_top
+# is synthesized with the area script, because speed does not matter here.
+GATE_UNIT ?= dvk_top
+GATE_BUILD ?= build_gate
+GATE_SPC ?= 4
+GATE_NFFT ?= 16
+GATE_TAG = p$(GATE_SPC)_n$(GATE_NFFT)
+GATE_NETLIST = $(GATE_BUILD)/syn/$(GATE_UNIT)_$(GATE_TAG)/results/asap7/$(GATE_UNIT)_$(GATE_TAG)/base/1_2_yosys.v
+GATE_RUN = $(GATE_BUILD)/gate_x/$(GATE_UNIT)_$(GATE_TAG)
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v dv/gate/fakeregfile.v
+# control outputs that must be known after reset
+GATE_CHECK_dvk_top = s_apb_prdata s_apb_pready s_apb_pslverr irq m_axis_tvalid m_axis_tuser
+GATE_CHECK_dvk_ctl = s_apb_prdata s_apb_pready s_apb_pslverr irq
+GATE_CHECK_dvk_dmp = m_axis_tvalid m_axis_tuser
+IVERILOG ?= iverilog
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+$(GATE_NETLIST):
+	$(MAKE) synth BUILD=$(GATE_BUILD) SYN_UNIT=$(GATE_UNIT) SYN_SPC=$(GATE_SPC) SYN_NFFT=$(GATE_NFFT) \
+	  $(if $(filter dvk_top,$(GATE_UNIT)),ABC_AREA=1)
+
+gate_x: $(GATE_NETLIST)
+	@test -n "$(GATE_CHECK_$(GATE_UNIT))" || { echo "no outputs to check for $(GATE_UNIT)"; exit 1; }
+	mkdir -p $(GATE_RUN)
+	python3 dv/gate/gate_x_tb.py --netlist $(GATE_NETLIST) --module $(GATE_UNIT) \
+	  --check $(subst $(space),$(comma),$(GATE_CHECK_$(GATE_UNIT))) --out $(GATE_RUN)/tb_gate_x.v
+	$(IVERILOG) -o $(GATE_RUN)/sim -s tb_gate_x $(GATE_CELLS) $(GATE_NETLIST) $(GATE_RUN)/tb_gate_x.v \
+	  2> $(GATE_RUN)/build.log || { grep -v sorry $(GATE_RUN)/build.log | tail -20; exit 1; }
+	vvp -n $(GATE_RUN)/sim > $(GATE_RUN)/run.log 2>&1; tail -22 $(GATE_RUN)/run.log
+	grep -q '^PASS gate_x' $(GATE_RUN)/run.log
 
 clean:
 	rm -rf $(BUILD)
