@@ -3,8 +3,8 @@
 
 Every input other than clk and rst_n is tied to zero, the netlist starts
 from X, rst_n is held low and released, and the named outputs must be known
-(no X or Z bit) in every clock from E3 on, as numbered in the interface
-chapter's Reset section.
+(no X or Z bit) in every clock from R0 on, the first edge that samples rst_n
+high (numbered as in the interface chapter's Reset section).
 """
 
 import argparse
@@ -88,7 +88,7 @@ def main():
         "  integer unknown = 0;",
         "",
         "  always @(negedge clk) begin",
-        "    if (edge_count >= 3) begin",
+        f"    if (edge_count > {args.reset_clocks}) begin",
     ]
     for name in checked:
         lines += [
@@ -119,7 +119,7 @@ def main():
         "    else if (unknown != 0)",
         f"      $display(\"FAIL gate_x: %0d unknown outputs of {args.module} in %0d clocks\", unknown, checked);",
         "    else",
-        f"      $display(\"PASS gate_x: {', '.join(checked)} of {args.module} known in all %0d clocks from E3\",",
+        f"      $display(\"PASS gate_x: {', '.join(checked)} of {args.module} known in all %0d clocks from R0\",",
         "               checked);",
         "    $finish;",
         "  end",
