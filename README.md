@@ -64,6 +64,9 @@ be on `PATH`.
 | `make formal` | SymbiYosys proofs of the gearbox, the bank swap, the sequencer and saturation |
 | `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass |
 | `make synth SYN_UNIT=module` or `SYN_SLICE=name` | OpenROAD flow synthesis of one module or slice on ASAP7 (outside CI, see `syn/README.rst`) |
+| `make pnr SYN_UNIT=module` | The whole OpenROAD flow on one unit at SPC=4, NFFT=16, then its size, slack at both corners and routing (outside CI) |
+| `make pnr-report [PNR_UNITS=...]` | The layout results table of those runs, failing on a missing or unreadable report |
+| `make gate_x [GATE_UNIT=module]` | A synthesized netlist (the top by default) started from X in Icarus, reset and released, failing on any unknown control output |
 
 Unit tests take their expected values from the C++ reference model, driven
 with the stimulus the RTL got. The top-level tests run the same model beside
