@@ -364,18 +364,19 @@ RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
 DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
 EQ_CTRL             [0]      0               RECENTRE_EN: the MUP may shift the taps
 EQ_CTRL             [1]      0               RESEED_EN: the MUP may re-seed the Y row
-DQ_THR              [15:0]   1229            DQ_ENTER: highest decision-quality
+DQ_THR              [15:0]   3072            DQ_ENTER: highest decision-quality
                                              measure that lets FRAME and EQ_DD
-                                             advance, 4,096 per D^2 (0.30 D^2)
-DQ_THR              [31:16]  1843            DQ_COLLAPSE: measure above which
+                                             advance, 4,096 per D^2 (0.75 D^2)
+DQ_THR              [31:16]  3584            DQ_COLLAPSE: measure above which
                                              EQ_DD and LOCKED count towards a
-                                             fall-back (0.45 D^2)
+                                             fall-back (0.875 D^2)
 DQ_WIN              [19:0]   256 x 64/P      Clocks above DQ_COLLAPSE before a
                                              decision-quality fall-back
-CPR_CTRL            [0]      0               WJ_EN: the phase search flags winner
+CPR_CTRL            [0]      1               WJ_EN: the phase search flags winner
                                              jumps
-CPR_CTRL            [12:8]   6               WJ_THR: winner jump that raises the
-                                             flag, in test phases
+CPR_CTRL            [12:8]   6 or 3          WJ_THR: winner jump that raises the
+                                             flag, in test phases (3 without
+                                             64QAM, the same angle)
 TIMEOUT_SIGNAL      [19:0]   256 x 64/P      Timeout, clocks
 TIMEOUT_CD_SCAN     [19:0]   6000 x 64/P     Timeout, clocks
 TIMEOUT_TIMING      [19:0]   1024 x 64/P     Timeout, clocks

@@ -386,8 +386,8 @@ class Ctl {
       case 6: return 7;
       case 7: return 8;
       case 8: case 9: case SHADOW_DQ_WIN: return 256 * scale;
-      case SHADOW_DQ_THR: return 1229 | 1843u << 16;
-      case SHADOW_CPR_CTRL: return 6 << 8;
+      case SHADOW_DQ_THR: return 3072 | 3584u << 16;
+      case SHADOW_CPR_CTRL: return (config_.qam64_en ? 6u : 3u) << 8 | 1u;
       default: break;
     }
     static const uint32_t timeouts[8] = {256, 6000, 1024, 4096, 512, 1024, 768, 1024};

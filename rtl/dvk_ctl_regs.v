@@ -148,9 +148,10 @@ module dvk_ctl_regs #(
   localparam integer RDE_DWELL_CLOCKS = 256 * SCALE;
   localparam integer DD_DWELL_CLOCKS = 256 * SCALE;
   localparam integer DQ_WIN_CLOCKS = 256 * SCALE;
-  localparam [15:0] DQ_ENTER_RESET = 16'd1229;
-  localparam [15:0] DQ_COLLAPSE_RESET = 16'd1843;
-  localparam [4:0] WJ_THR_RESET = 5'd6;
+  localparam [15:0] DQ_ENTER_RESET = 16'd3072;
+  localparam [15:0] DQ_COLLAPSE_RESET = 16'd3584;
+  // the same angle, a sixteenth of a quadrant, in either build
+  localparam [4:0] WJ_THR_RESET = (QAM64_EN != 0) ? 5'd6 : 5'd3;
   localparam integer TO_SIGNAL_CLOCKS = 256 * SCALE;
   localparam integer TO_CD_SCAN_CLOCKS = 6000 * SCALE;
   localparam integer TO_TIMING_CLOCKS = 1024 * SCALE;
@@ -347,7 +348,7 @@ module dvk_ctl_regs #(
       shd_dq_enter_reg <= DQ_ENTER_RESET;
       shd_dq_collapse_reg <= DQ_COLLAPSE_RESET;
       shd_dq_win_reg <= DQ_WIN_CLOCKS[TIME_W-1:0];
-      shd_wj_en_reg <= 1'b0;
+      shd_wj_en_reg <= 1'b1;
       shd_wj_thr_reg <= WJ_THR_RESET;
     end else if (write_ok) begin
       if (hit_mode) begin
@@ -423,7 +424,7 @@ module dvk_ctl_regs #(
       act_dq_enter_reg <= DQ_ENTER_RESET;
       act_dq_collapse_reg <= DQ_COLLAPSE_RESET;
       act_dq_win_reg <= DQ_WIN_CLOCKS[TIME_W-1:0];
-      act_wj_en_reg <= 1'b0;
+      act_wj_en_reg <= 1'b1;
       act_wj_thr_reg <= WJ_THR_RESET;
     end else begin
       if (do_start) begin

@@ -275,12 +275,12 @@ The step size is taken one clock after the step and the comparison sits
 beside the carry, so the latencies do not change. Reset clears both
 registers, and ``acq_restart`` leaves them alone.
 
-CPR_CTRL resets to WJ_EN = 1 and WJ_THR = 6. The requirements ask for every
+CPR_CTRL resets to WJ_EN = 1 and WJ_THR = 6, or 3 with QAM64_EN = 0. The requirements ask for every
 symbol inside a suspected slip to be erased, and without the flag the blind
 search lets confident wrong LLRs through between two pilots. The cost falls
 on blind beats only, so the pilot-aided mode, which is the one to use near
-the SNR of the BER target, pays nothing. The threshold of 6 is for B = 32.
-With QAM64_EN = 0 the same angle is 3, which the firmware has to write. The
+the SNR of the BER target, pays nothing. The threshold of 6 is for B = 32, and
+3 is the same angle for B = 16. The
 table gives the slots that the flag alone erases, as a share of all slot
 decisions, in the blind search with the FRM checks on:
 

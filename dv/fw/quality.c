@@ -87,7 +87,7 @@ static void collapse(uint32_t from) {
     return;
   }
   fw_wr_ok(DVK_INT_STATUS, DVK_INT_ALL);
-  fw_wr_ok(DVK_DQ_THR, DVK_DQ_THR_FIELD(1229, 0));
+  fw_wr_ok(DVK_DQ_THR, DVK_DQ_THR_FIELD(3072, 0));
   fw_wr_ok(DVK_ACQ_CTRL, DVK_ACQ_COMMIT);
   if (!wait_leave(0)) {
     tb_error("%s not left by the end of the vector", fw_state_name(from));
@@ -97,7 +97,7 @@ static void collapse(uint32_t from) {
             "%s left for %s with cause %u, expected EQ_RDE with cause QUALITY", fw_state_name(from),
             fw_state_name(state), DVK_STATUS_CAUSE(status));
   TB_EXPECT(tb_query(TB_Q_IRQ) == 1, "irq low after the fall-back with every interrupt enabled");
-  fw_wr_ok(DVK_DQ_THR, DVK_DQ_THR_FIELD(1229, 1843));
+  fw_wr_ok(DVK_DQ_THR, DVK_DQ_THR_FIELD(3072, 3584));
   fw_wr_ok(DVK_ACQ_CTRL, DVK_ACQ_COMMIT);
   ints = fw_rd_ok(DVK_INT_STATUS);
   TB_EXPECT((ints & (DVK_INT_QUALITY | DVK_INT_LOCK_LOST | DVK_INT_TIMEOUT)) == (DVK_INT_QUALITY | lost),

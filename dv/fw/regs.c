@@ -99,9 +99,9 @@ static uint32_t reset_value(const struct reg *r) {
     case DVK_PA_LEN: return 8;
     case DVK_RDE_DWELL: return 256 * scale;
     case DVK_DD_DWELL: return 256 * scale;
-    case DVK_DQ_THR: return DVK_DQ_THR_FIELD(1229, 1843);
+    case DVK_DQ_THR: return DVK_DQ_THR_FIELD(3072, 3584);
     case DVK_DQ_WIN: return 256 * scale;
-    case DVK_CPR_CTRL: return DVK_CPR_WJ_THR(6);
+    case DVK_CPR_CTRL: return DVK_CPR_WJ_EN | DVK_CPR_WJ_THR(has_qam64 ? 6 : 3);
     case DVK_TIMEOUT_SIGNAL: return 256 * scale;
     case DVK_TIMEOUT_CD_SCAN: return 6000 * scale;
     case DVK_TIMEOUT_TIMING: return 1024 * scale;
