@@ -122,6 +122,8 @@ module dvk_ram_1r1w #(
           reg [ADDR_W-1:0] raddr_reg;
 
           // The copies are kept, because merged flops would drive every macro again.
+          // Like the stored words they have no reset, so the user must not read
+          // an entry that it has not written since reset.
           (* keep *)
           always @(posedge clk) begin
             we_reg <= we;
