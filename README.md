@@ -148,6 +148,7 @@ or not finished, is in `syn/README.rst`.
 | Control unit (112 RAM macros) | 70,096 | +131.7 | +131.7 |
 | CPR pilot-aided rotator (one of 128) | 4,749 | +394.4 | +573.4 |
 | FRM hold (76 RAM macros) | 28,402 | +451.7 | +488.4 |
+| FRM alignment | 164,820 | +682.9 | +958.0 |
 | RSM Farrow lane (one of 516) | 7,287 | +430.1 | +430.1 |
 
 ## Known issues
@@ -168,5 +169,5 @@ Each failing test below stays in the suite and is listed in
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits with several read ports) is a register array, not behind the RAM wrapper; the K_PA delay and the other two stores are. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA is presented, against the plan's 23 (CPR chapter). The mode tag reaches no port or register, so the top-level tests cannot see which beats were pilot-aided, and a change of PILOTS or PA_LEN without `acq_restart` is not tested (the chapter leaves it undefined). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. `make test TEST=cpr SPC=64` reports a failure by the test's own rule (its directed case cannot read every lane above P=16), although every compared case is equal there. |
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
-| Synthesis | Every run passes register to register, and every run in its unit's context passes. The two failures were fixed by pipelining: the MUP beat store registers its RAM ports per group of six macros (was -231.8 ps on the 54-load address and enable nets), and the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks (the metric was -69.4 ps at the input budget). Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the FRM's alignment, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. No layout (`make pnr`), gate-level run from X or coverage has been run. |
+| Synthesis | Every run passes register to register, and every run in its unit's context passes. The two failures were fixed by pipelining: the MUP beat store registers its RAM ports per group of six macros (was -231.8 ps on the 54-load address and enable nets), and the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks (the metric was -69.4 ps at the input budget). Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP's measure, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory, and the DMP measure's run was lost after ABC. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. No layout (`make pnr`), gate-level run from X or coverage has been run. |
 | CI time | `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes; the CPR test now builds its testbench twice with the pilot-aided path (about 210 s), and the top-level tests added in this release (`pilot_aided`, the 16QAM case of `shift`, the snapshot read-back) add about 3 minutes of CPU. |
