@@ -92,7 +92,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=cdc_scan_n128` | Equal to the model in every clock of three runs at N=128 (17,000, 18,600 and 18,600 clocks): the sweep finds +47 symbols for the example's +48, and after a walk back to CD_SCAN the alias retry and the reuse of a span that got past EQ_CMA load what the CDC chapter gives |
 | `make test TEST=model_acq_scan` | Reference model, blind scan on the example channel, 20 seeds at P=8, N=128: LOCKED within 2^19 symbols on 20 of 20. 11 seeds whose sweep found the span lock in 172,296 to 188,688 symbols, 9 that picked the alias lock after the alias retry in 434,568 to 450,960 |
 | `make test TEST=model_ppm_p64` | Reference model at P=64, N=256 with the span set: LOCKED 76,608 to 207,808 symbols after LOS clears on the example channel at 0, +500 and +1,000 ppm (seeds 1 to 3), and 158,528 to 183,232 on the acquisition target's channel at +500 and +1,000 ppm (seeds 11 and 12), against the 2^19 budget. The 64-word mean step stays within 5 % of the channel's from 1,512 to 1,650 words after TIMING begins at +500 ppm and 1,728 to 1,899 at +1,000 ppm |
-| `make test TEST=model_acq_p64` | Reference model with the blind scan on the example channel at P=64, N=256, 20 seeds, offsets -4.8 to +4.8 GHz: QPSK LOCKED 280,064 to 378,432 symbols after LOS clears and 16QAM 296,448 to 353,856, 20 of 20 each within 2^19. QPSK's figures were read from the run directories of a run stopped after QPSK, with the test's own functions; 16QAM ran with `check_acq.py --lock --product --mods 16qam --jobs 1`. 64QAM was not finished (see known issues) |
+| `make test TEST=model_acq_p64` | Reference model with the blind scan on the example channel at P=64, N=256, 20 seeds, offsets -4.8 to +4.8 GHz: LOCKED 280,064 to 378,432 symbols after LOS clears for QPSK, 296,448 to 353,856 for 16QAM and 304,640 to 378,432 for 64QAM, 20 of 20 each within 2^19. The QPSK figures were read with the test's own functions from the run directories of a run stopped after QPSK, and 16QAM and 64QAM ran one after the other with `check_acq.py --lock --product --mods ... --jobs 1` |
 | `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.037 and 0.016 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.065 and 0.061 at P=8, N=128; walk 0.18, 0.09, 0.30 and 0.25 sample peak to peak. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.094 dB at P=64, and between 0.036 and 0.281 dB (16QAM) and 0.137 and 0.858 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift) |
 | `make test TEST=acq` | The customer's vector at N=128 with the blind scan (64QAM): LOCKED after 444,256 symbols, within the 2^19 budget, every stream equal to the model over 74,509 clocks, but the vector ends too soon after LOCKED for any unerased payload LLR to be checked (fails) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
