@@ -338,8 +338,58 @@ A decision-directed error cannot grow without bound, because each part of
 e0 is at most D from its decision unless the output leaves the constellation.
 An output of random phase or of the wrong scale gives about 0.67 D² (2731),
 and an output at the right scale with Gaussian noise gives the noise power
-until decision errors take over. The defaults of DQ_ENTER and DQ_COLLAPSE in
-the control chapter follow from the figures below.
+until decision errors take over. The defaults of DQ_ENTER and DQ_COLLAPSE
+follow from the figures below.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The runs below are the reference model on the example channel of the
+requirements (span 48, DGD of two symbols, 2 GHz, 500 ppm, 1 % clipping,
+seed 11, 72 superframes at P=8, N=128 and a manual span of 48 symbols), with
+the SNR set by ``--snr-at-ber 2e-2`` and the margin in the first column.
+Gain is the mean of Re(y conj(a))/\|a\|² of the CPR output against the
+transmitted symbols over windows of 8192 clocks, SNR the output SNR after
+that gain, and ``dq_level`` the 10th to 90th percentile of the port in the
+named states, sampled every 64 clocks while ``dq_valid`` is high.
+
+=========  ======  ==========  ========  ===========  ===========  =========
+Mod        Margin  RDE gain    LOCKED    LOCKED SNR   dq FRAME     dq LOCKED
+                               gain
+=========  ======  ==========  ========  ===========  ===========  =========
+16QAM      3 dB    0.89-0.94   0.97-0.98 14.1 dB      1639-1954    1378-1552
+64QAM      3 dB    0.89-0.93   0.95-0.98 15.5 dB      2395-2532    2137-2413
+64QAM      0 dB    0.90-0.91   0.51-0.90 5.6 dB       2475-2835    2440-2600
+64QAM      -6 dB   0.85        0.45-0.77 3.2 dB       2599-2882    2434-2587
+=========  ======  ==========  ========  ===========  ===========  =========
+
+Before the gain term, 64QAM at 3 dB margin fell from 0.91 in FRAME to 0.35
+within 6,000 clocks of LOCKED, and 16QAM locked at 0.96. Now 64QAM stays in
+LOCKED for the whole run. For 64QAM the output SNR at 3 dB margin is about 6 dB below
+the channel's, so 64QAM there already runs where G is biased, which is why
+its gain stays 2 to 5 % low. At the SNR of the BER target 64QAM still
+collapses in LOCKED, and 16QAM 6 dB below the target does not lock at all.
+The requirement of 1 % is therefore not met on this channel.
+
+A collapsed 64QAM output keeps ``dq_level`` between 2434 and 2792 (0.59 to
+0.68 D²), about where a locked one sits, because a constellation shrunk by a
+third still lies close to the grid. ``dq_level`` therefore separates a
+locked receiver from a Gaussian or far mixed output (about 2.4 D² for 64QAM
+and 1.2 D² for 16QAM), from the wrong phase or scale (0.67 D² and more) and
+from the 16QAM collapse after the first entry to EQ_DD (up to 2679), but
+not a 64QAM output that has lost a third of its scale. The defaults are
+
+============  =====  ======  ==================================================
+Field         Value  D²      Reason
+============  =====  ======  ==================================================
+DQ_ENTER      2662   0.65    above every FRAME and LOCKED figure at 3 dB
+                             margin (largest 2635)
+DQ_COLLAPSE   2867   0.70    above every locked figure at 3 dB margin, below
+                             a random or Gaussian output
+============  =====  ======  ==================================================
+
+For 16QAM alone, DQ_ENTER 2253 (0.55 D²) and DQ_COLLAPSE 2458 (0.60 D²) also
+catch its collapse, and firmware that knows the modulation can set them.
 
 Loop latency
 ------------
