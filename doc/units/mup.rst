@@ -358,6 +358,7 @@ Mod        Margin  RDE gain    LOCKED    LOCKED SNR   dq FRAME     dq LOCKED
                                gain
 =========  ======  ==========  ========  ===========  ===========  =========
 16QAM      3 dB    0.89-0.94   0.97-0.98 14.1 dB      1639-1954    1378-1552
+16QAM      0 dB    0.90        0.93-0.95 11.0 dB      2158-2323    2008-2145
 64QAM      3 dB    0.89-0.93   0.95-0.98 15.5 dB      2395-2532    2137-2413
 64QAM      0 dB    0.90-0.91   0.51-0.90 5.6 dB       2475-2835    2440-2600
 64QAM      -6 dB   0.85        0.45-0.77 3.2 dB       2599-2882    2434-2587
@@ -383,13 +384,14 @@ not a 64QAM output that has lost a third of its scale. The defaults are
 Field         Value  D²      Reason
 ============  =====  ======  ==================================================
 DQ_ENTER      2662   0.65    above every FRAME and LOCKED figure at 3 dB
-                             margin (largest 2635)
+                             margin (largest 2635) and at 0 dB for 16QAM
 DQ_COLLAPSE   2867   0.70    above every locked figure at 3 dB margin, below
                              a random or Gaussian output
 ============  =====  ======  ==================================================
 
-For 16QAM alone, DQ_ENTER 2253 (0.55 D²) and DQ_COLLAPSE 2458 (0.60 D²) also
-catch its collapse, and firmware that knows the modulation can set them.
+The margin between the two is 0.05 D², and a locked 64QAM output at 3 dB
+margin comes within 232 LSB of DQ_COLLAPSE. At the SNR of the BER target the
+16QAM FRAME figures reach 2467, still below DQ_ENTER.
 
 Loop latency
 ------------
