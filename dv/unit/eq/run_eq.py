@@ -555,9 +555,9 @@ def measure_latency(args, mode):
     nbeat = 70
     start = 30
     rx = np.zeros((2, 2 * spc * nbeat), complex)
-    # The RDE error adds a quarter of the CMA term, so its probe sits at 66+66j (output 132+132j),
-    # where that error is about -3 as the CMA one is at 64+64j.
-    rx[:, 0::2] = 66 + 66j if mode == STATE_RDE else 64 + 64j
+    # The RDE probe is the 64QAM point 7+3j (output 196+84j): it lies on a ring whose radius equals
+    # the CMA radius, so the ring term, the CMA quarter and the gain term from its decisions are zero.
+    rx[:, 0::2] = 98 + 42j if mode == STATE_RDE else 64 + 64j
     first = 2 * spc * start - 12
     rx[:, first:first + 2 * grad] = 200 + 150j
     inp = os.path.join(args.work, "lat_%s.in" % mode)
@@ -565,7 +565,7 @@ def measure_latency(args, mode):
     delay = decision_delay(spc)
     plus = ["+in=" + inp, "+dddelay=%d" % delay, "+maxcycles=2000"]
     plus += {STATE_CMA: ["+mod=0", "+cma=1000000"],
-             STATE_RDE: ["+mod=1", "+cma=0", "+rde=1000000"],
+             STATE_RDE: ["+mod=2", "+cma=0", "+rde=1000000"],
              STATE_DD: ["+mod=0", "+cma=0", "+rde=0"]}[mode]
     out, _ = run_tb(args.bin, args.work, "lat_" + mode, plus)
     clocks, beats, sus, data = read_output(out, spc)
