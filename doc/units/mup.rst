@@ -383,15 +383,23 @@ not a 64QAM output that has lost a third of its scale. The defaults are
 ============  =====  ======  ==================================================
 Field         Value  D²      Reason
 ============  =====  ======  ==================================================
-DQ_ENTER      2662   0.65    above every FRAME and LOCKED figure at 3 dB
-                             margin (largest 2635) and at 0 dB for 16QAM
-DQ_COLLAPSE   2867   0.70    above every locked figure at 3 dB margin, below
-                             a random or Gaussian output
+DQ_ENTER      3072   0.75    above every FRAME figure in the table, 64QAM at
+                             the SNR of the BER target and 6 dB below it
+                             included (largest 2882), so that the gate never
+                             stops an acquisition that the accuracy and
+                             robustness targets need
+DQ_COLLAPSE   3584   0.875   above every locked figure with 0.2 D² to spare,
+                             below a Gaussian or far mixed output (1.2 D² for
+                             16QAM, 2.4 D² for 64QAM)
 ============  =====  ======  ==================================================
 
-The margin between the two is 0.05 D², and a locked 64QAM output at 3 dB
-margin comes within 232 LSB of DQ_COLLAPSE. At the SNR of the BER target the
-16QAM FRAME figures reach 2467, still below DQ_ENTER.
+With these values the fall-back catches an output that has lost its
+equalization, but not an output of the wrong phase or scale (0.67 D²), nor
+the 64QAM collapse above, which stays near 0.65 D². Tighter values (0.65 and
+0.70 D²) would catch the wrong phase, but at the SNR of the BER target the
+64QAM FRAME figures reach 2882 and FRAME would time out. The gate is
+therefore a guard against a lost equalizer, and a collapse of the scale
+needs a measure of its own.
 
 Loop latency
 ------------
