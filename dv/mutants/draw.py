@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw the mutant lines once with shuf and write the mutant table, or add rows to it."""
 import argparse
+import fnmatch
 import glob
 import os
 import re
@@ -35,15 +36,24 @@ CONTROL = re.compile(r"state|valid|_cnt|count|sync|lock|erase|suspect|timeout|"
                      r"\bif\b|==|!=|rst|restart|swap|enable|pslverr|pready|irq|bank|beat")
 
 
-def candidates(unit):
+# A wire declared with its assignment is logic, but its width may hold an
+# operator too, so such a line is drawn only with --wires and mutated right of
+# its first " = ".
+WIRE_ASSIGN = re.compile(r"^\s*wire\b[^=]*? = ")
+
+
+def candidates(unit, wires=False):
     lines = []
     for path in sorted(glob.glob(f"rtl/dvk_{unit}.v") + glob.glob(f"rtl/dvk_{unit}_*.v")):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
-                if not text.strip() or SKIP.match(text):
+                if not text.strip():
                     continue
-                if not any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                if SKIP.match(text) and not (wires and WIRE_ASSIGN.match(text)):
+                    continue
+                body = text[WIRE_ASSIGN.match(text).end():] if WIRE_ASSIGN.match(text) else text
+                if not any(re.search(pattern, body) for _, pattern, _ in OPERATORS):
                     continue
                 control = unit == "ctl" or bool(CONTROL.search(text))
                 lines.append((path, number, text, control))
@@ -62,15 +72,18 @@ def shuffled(items, seed):
 
 
 def mutate(text):
+    head = WIRE_ASSIGN.match(text)
+    start = head.end() if head else 0
     for name, pattern, replacement in OPERATORS:
-        if re.search(pattern, text):
-            return name, re.sub(pattern, replacement, text, count=1)
+        if re.search(pattern, text[start:]):
+            return name, text[:start] + re.sub(pattern, replacement, text[start:], count=1)
     return None, None
 
 
 def add_row(args, tests, pools):
     """Later draws only add rows. The first line of the unit's shuffled pool that no row holds
-    yet, of the kind asked for, gets the next id."""
+    yet, of the kind asked for, gets the next id. --files and --match narrow the pool to a
+    path that no row covers, keeping the pool's order."""
     unit, kind = args.add.split(":")
     with open(args.out) as handle:
         text = handle.read()
@@ -80,6 +93,10 @@ def add_row(args, tests, pools):
     taken = {(row[2], row[6]) for row in rows + retired}
     for path, number, line, control in pools[unit][kind == "control"]:
         if (path, line.strip()) in taken:
+            continue
+        if args.files and not fnmatch.fnmatch(path, args.files):
+            continue
+        if args.match and not re.search(args.match, line):
             continue
         operator, new_text = mutate(line)
         index = max(int(row[0][1:]) for row in rows + retired) + 1
@@ -100,6 +117,9 @@ def main():
     parser.add_argument("--tests", default="dv/mutants/unit_tests.txt")
     parser.add_argument("--out", default="dv/mutants/table.tsv")
     parser.add_argument("--add", default="", help="unit:kind (control or data), one row added to the table")
+    parser.add_argument("--files", default="", help="with --add, only files matching this pattern")
+    parser.add_argument("--match", default="", help="with --add, only lines matching this expression")
+    parser.add_argument("--wires", action="store_true", help="with --add, wires declared with their assignment too")
     args = parser.parse_args()
 
     tests = {}
@@ -111,7 +131,7 @@ def main():
 
     pools = {unit: {True: [], False: []} for unit in UNITS}
     for unit in UNITS:
-        for entry in candidates(unit):
+        for entry in candidates(unit, args.wires and bool(args.add)):
             pools[unit][entry[3]].append(entry)
     for unit in UNITS:
         for kind in (True, False):
