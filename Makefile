@@ -26,6 +26,15 @@ PRODUCT_SIZES := SPC=64 NFFT=256
 
 vl_params = $(foreach p,$(1),-G$(p))
 
+# Line, branch and user coverage of every test binary. Each simulation writes
+# its own file under COV_DIR (cov_file, or cov_args.py for the Python
+# runners), and make coverage merges them after make test.
+COVERAGE ?= 1
+COV_DIR := $(abspath $(BUILD))/cov
+COV_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+cov_file = $(if $(COV_VFLAGS),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+export COVERAGE COV_DIR COV_VFLAGS
+
 UNIT_TESTS :=
 TOP_TESTS :=
 # long tests run only by name, outside CI
@@ -37,7 +46,7 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 -include model/model.mk
 
 .PHONY: all check check-parallel lint lint-verilator lint-slang lint-format elab elab-full elab-min lint-product \
-  test test-list test-list-slow test-prebuild formal mutants synth pnr clean
+  test test-list test-list-slow test-prebuild test-coverage coverage formal mutants synth pnr clean
 
 all: check
 
@@ -49,7 +58,11 @@ MUTANT_JOBS ?= 3
 check:
 	$(MAKE) -j$(CHECK_JOBS) --output-sync=target check-parallel
 
-check-parallel: lint elab test formal mutants
+check-parallel: lint elab test-coverage formal mutants
+
+# the coverage merge runs after the tests, also when a test failed
+test-coverage:
+	@rc=0; $(MAKE) test || rc=1; $(MAKE) -s coverage || rc=1; exit $$rc
 
 lint: lint-verilator lint-slang lint-format
 
@@ -95,12 +108,17 @@ test:
 	MAKEFLAGS='$(filter-out -j% --jobserver-auth=% --jobserver-fds=%,$(MAKEFLAGS))' \
 	  python3 dv/run_tests.py --test $(TEST)
 
+# line and branch coverage of rtl/ and the checkers' cover points, merged
+# from the coverage files of the last make test
+coverage:
+	python3 dv/cov/coverage.py --dir $(COV_DIR) --out $(BUILD)/coverage
+
 test-list:
 	@echo $(UNIT_TESTS) $(filter-out $(if $(filter all,$(TEST)),$(LONG_TESTS)),$(TOP_TESTS))
 
 # Tests that take longest start first, and the two top-level builds start with
 # them, so that no runner slot waits on a build while short tests queue.
-SLOW_TESTS := cdc_scan top_front eq_latency cdc_os cpr ted eq frm_checks cdc_fft model_acq ctl_unit
+SLOW_TESTS := cdc_scan top_front eq_latency cdc_os cdc_os_p64 cpr ted eq frm_checks cdc_fft model_acq ctl_unit
 
 test-list-slow:
 	@echo $(SLOW_TESTS)

@@ -26,7 +26,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="all")
     parser.add_argument("--timeout", type=int, default=None,
-                        help="seconds per test: 1200 in the suite, 14400 for one test run by name")
+                        help="seconds per test: 1800 in the suite, 14400 for one test run by name")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
@@ -38,7 +38,7 @@ def main():
             return 2
         tests = [args.test]
     if args.timeout is None:
-        args.timeout = 1200 if args.test == "all" else 14400
+        args.timeout = 1800 if args.test == "all" else 14400
     if not tests:
         print("no tests defined")
         return 2
@@ -46,6 +46,14 @@ def main():
     build = os.environ.get("BUILD", "build")
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     waived = known_issues("dv/known_issues.txt")
+
+    # each simulation writes its coverage file here, and a whole run starts afresh
+    coverage_dir = os.path.join(build, "cov")
+    os.makedirs(coverage_dir, exist_ok=True)
+    if args.test == "all":
+        for name in os.listdir(coverage_dir):
+            if name.endswith(".dat"):
+                os.remove(os.path.join(coverage_dir, name))
 
     # shared model binaries are built once, before tests run side by side
     if os.path.exists("model/model.mk"):

@@ -78,6 +78,14 @@ module dvk_cdc_sva #(
   a_valid_sticky :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) bank_valid |=> bank_valid);
 
+  // a bank swap while coefficients stream
+  c_bank_swap_in_traffic :
+  cover property (@(posedge clk) disable iff (!reset_applied || !rst_n) bank_valid && $past(
+      bank_valid
+  ) && m_bank != $past(
+      m_bank
+  ));
+
 endmodule
 
 bind dvk_cdc_bank dvk_cdc_sva #(

@@ -14,7 +14,8 @@ module dvk_cpr_sva #(
     input wire m_sym_mode,
     input wire m_dec_valid,
     input wire [12:0] m_dec_beat,
-    input wire m_res_valid
+    input wire m_res_valid,
+    input wire [1:0] mod_reg
 );
 
   // From power-up the unit's state is random until it has applied reset, at
@@ -124,5 +125,21 @@ module dvk_cpr_sva #(
       (s_sym_valid && in_seen) |-> (s_sym_beat == next_beat(
       in_last
   )));
+
+  // each modulation with and without MODE.PILOTS, on the unit's output
+  c_qpsk_blind :
+  cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && mod_reg == 2'd0 && !pilots_reg);
+  c_qpsk_pilots :
+  cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && mod_reg == 2'd0 && pilots_reg);
+  c_16qam_blind :
+  cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && mod_reg == 2'd1 && !pilots_reg);
+  c_16qam_pilots :
+  cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && mod_reg == 2'd1 && pilots_reg);
+  c_64qam_blind :
+  cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && mod_reg == 2'd2 && !pilots_reg);
+  c_64qam_pilots :
+  cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && mod_reg == 2'd2 && pilots_reg);
+  c_pilot_aided_beat :
+  cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && m_sym_mode);
 
 endmodule

@@ -16,7 +16,11 @@ module dvk_frm_sva #(
     input wire [      1:0] frm_slip,
     input wire             align_valid,
     input wire [2*SPC-1:0] align_suspect,
-    input wire [2*SPC-1:0] align_erase
+    input wire [2*SPC-1:0] align_erase,
+    input wire             cfg_sync,
+    input wire             cfg_swap,
+    input wire [      1:0] cfg_conj,
+    input wire [      3:0] cfg_rot
 );
 
   // From power-up the unit's state is random until it has applied reset, at
@@ -86,6 +90,32 @@ module dvk_frm_sva #(
     end
   endgenerate
 
+  // cover points of the resolved frame: swap, conjugation, quadrant, slips
+  c_sync_straight :
+  cover property (@(posedge clk) disable iff (!reset_applied) cfg_sync && !cfg_swap);
+  c_sync_swap :
+  cover property (@(posedge clk) disable iff (!reset_applied) cfg_sync && cfg_swap);
+  c_sync_conj_x :
+  cover property (@(posedge clk) disable iff (!reset_applied) cfg_sync && cfg_conj[0]);
+  c_sync_conj_y :
+  cover property (@(posedge clk) disable iff (!reset_applied) cfg_sync && cfg_conj[1]);
+  c_sync_quadrant_0 :
+  cover property (@(posedge clk) disable iff (!reset_applied)
+      cfg_sync && (cfg_rot[1:0] == 2'd0 || cfg_rot[3:2] == 2'd0));
+  c_sync_quadrant_1 :
+  cover property (@(posedge clk) disable iff (!reset_applied)
+      cfg_sync && (cfg_rot[1:0] == 2'd1 || cfg_rot[3:2] == 2'd1));
+  c_sync_quadrant_2 :
+  cover property (@(posedge clk) disable iff (!reset_applied)
+      cfg_sync && (cfg_rot[1:0] == 2'd2 || cfg_rot[3:2] == 2'd2));
+  c_sync_quadrant_3 :
+  cover property (@(posedge clk) disable iff (!reset_applied)
+      cfg_sync && (cfg_rot[1:0] == 2'd3 || cfg_rot[3:2] == 2'd3));
+  c_slip_x :
+  cover property (@(posedge clk) disable iff (!reset_applied) frm_slip[0]);
+  c_slip_y :
+  cover property (@(posedge clk) disable iff (!reset_applied) frm_slip[1]);
+
 endmodule
 
 bind dvk_frm dvk_frm_sva #(
@@ -105,5 +135,9 @@ bind dvk_frm dvk_frm_sva #(
     .frm_slip     (frm_slip),
     .align_valid  (u_align.valid2_reg),
     .align_suspect(u_align.suspect2_reg),
-    .align_erase  (u_align.m_erase)
+    .align_erase  (u_align.m_erase),
+    .cfg_sync     (cfg_sync_reg),
+    .cfg_swap     (cfg_swap_reg),
+    .cfg_conj     (cfg_conj_reg),
+    .cfg_rot      (cfg_rot_reg)
 );

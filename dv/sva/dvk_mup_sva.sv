@@ -218,6 +218,14 @@ module dvk_mup_sva #(
       offset_now
   ) <= 3'sd2);
 
+  // the re-seed and recentering both ways
+  c_reseed :
+  cover property (@(posedge clk) disable iff (!reset_applied || !rst_n) reseed_event);
+  c_recentre_up :
+  cover property (@(posedge clk) disable iff (!reset_applied || !rst_n) shift_up);
+  c_recentre_down :
+  cover property (@(posedge clk) disable iff (!reset_applied || !rst_n) shift_down);
+
 endmodule
 
 bind dvk_mup dvk_mup_sva #(

@@ -18,6 +18,13 @@ import refmodel  # noqa: E402
 SPC = int(os.environ.get("SPC", "8"))
 SEED = int(os.environ.get("SEED", "1"))
 BUILD = os.path.join(os.environ.get("BUILD", "build"), "cpr")
+
+
+def coverage_file(name):
+    """The run's coverage file when the Makefile builds with coverage."""
+    if not os.environ.get("COV_VFLAGS"):
+        return []
+    return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
 # phase-search widths built and run; the mutant runner takes 32 only
 PHASES = [int(v) for v in os.environ.get("CPR_PHASES", "32 16").split()]
 TESTS = 32
@@ -53,7 +60,7 @@ def build_command(tests):
     rtl += ["rtl/dvk_foe_sincos.v", "rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v", "rtl/dvk_ram_1r1w.v",
             "rtl/dvk_ted_cordic.v", "rtl/dvk_ted_atan.v", "rtl/dvk_frm_seq.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}",
+           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(),
            f"+define+TB_QAM64={int(tests == 32)}", "--top-module", "tb_cpr",
            "-Mdir", obj, "-o", "tb_cpr", "-j", "0", "--output-split", "3000",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
@@ -266,7 +273,8 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
     if binary is None:
         print(f"{name}: model only, no testbench binary")
     else:
-        subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000"], check=True,
+        subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000",
+                        *coverage_file(f"cpr_b{tests}_{name}")], check=True,
                        stdout=subprocess.DEVNULL)
     lat_dec, lat_main = latencies(tests)
     main = by_beat(exp_main, restart, restart_clock)

@@ -298,10 +298,18 @@ def window_snr(y, sym, first_out, count, spc):
     return min(res)
 
 
+def coverage_file(name):
+    """The run's coverage file when the Makefile builds with coverage."""
+    if not os.environ.get("COV_VFLAGS"):
+        return []
+    return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
+
+
 def run_tb(binary, work, tag, plus):
     out = os.path.join(work, tag + ".out")
     cmd = [binary, "+out=" + out] + plus
-    res = subprocess.run(cmd, capture_output=True, text=True, timeout=170)
+    cmd += coverage_file(os.path.relpath(work).replace(os.sep, "_") + "_" + tag)
+    res = subprocess.run(cmd, capture_output=True, text=True, timeout=400)
     log = os.path.join(work, tag + ".log")
     with open(log, "w") as handle:
         handle.write(res.stdout + res.stderr)

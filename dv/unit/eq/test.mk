@@ -7,7 +7,7 @@ EQ_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_meq_tree.v rtl/dvk_meq_lane.v 
 EQ_SVA := dv/sva/dvk_meq_sva.sv dv/sva/dvk_mup_sva.sv
 # Flat build: hierarchical blocks were verilated but the top still carried
 # the full lane code, so they only added time.
-EQ_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j 8
+EQ_VFLAGS := --binary --assert --timing $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j 8
 
 $(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv
 	mkdir -p $(@D)

@@ -23,13 +23,21 @@ LEN = 10
 SNR_DB = 12.0
 
 
+def coverage_file(name):
+    """The run's coverage file when the Makefile builds with coverage."""
+    if not os.environ.get("COV_VFLAGS"):
+        return []
+    return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
+
+
 def build():
     obj = os.path.join(BUILD, "obj")
     rtl = ["rtl/dvk_foe.v"] + sorted(
         os.path.join("rtl", f) for f in os.listdir("rtl") if f.startswith("dvk_foe_"))
     rtl += ["rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", "--top-module", "tb_foe",
+           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(),
+           "--top-module", "tb_foe",
            "-Mdir", obj, "-o", "tb_foe", "-j", "0",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
     cmd += rtl + ["dv/sva/dvk_foe_sva.sv", "dv/unit/foe/tb_foe.sv"]
@@ -175,7 +183,7 @@ def main():
     stim = os.path.join(BUILD, "stim.txt")
     resp = os.path.join(BUILD, "resp.txt")
     st.write(stim)
-    subprocess.run([binary, f"+in={stim}", f"+out={resp}", f"+max_cycles={len(st.rows) + 10}"],
+    subprocess.run([binary, f"+in={stim}", f"+out={resp}", f"+max_cycles={len(st.rows) + 10}", *coverage_file("foe")],
                    check=True, stdout=subprocess.DEVNULL)
     expected = model_rows(st.rows)
     with open(resp) as handle:

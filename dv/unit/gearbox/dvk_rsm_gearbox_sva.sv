@@ -64,6 +64,12 @@ module dvk_rsm_gearbox_sva #(
   count_in_range :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n) s_valid |-> s_count <= OUT_N + 1);
 
+  // an idle output beat while input arrives, and a drop
+  c_gearbox_idle :
+  cover property (@(posedge clk) disable iff (!reset_applied || !rst_n || flush) s_valid && !m_valid);
+  c_gearbox_overflow :
+  cover property (@(posedge clk) disable iff (!reset_applied || !rst_n) overflow);
+
 endmodule
 bind dvk_rsm_gearbox dvk_rsm_gearbox_sva #(
     .SPC  (SPC),

@@ -113,7 +113,7 @@ TOP_TESTS += model_robust
 LONG_TESTS += model_robust
 
 # 2^22 symbols after the lock take about 15 minutes a modulation, past the
-# runner's 20-minute limit, so call make test-model_robust directly
+# runner's 30-minute limit, so call make test-model_robust directly
 test-model_robust:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_robust.py --mods qpsk,16qam --pilots qpsk

@@ -195,7 +195,7 @@ make test-robust
 make test-robust ROBUST_SUPERFRAMES=64
 ```
 
-The runner behind `make test` stops a test after 20 minutes of wall clock,
+The runner behind `make test` stops a test after 30 minutes of wall clock,
 so the full `robust` runs through its own target as shown.
 
 Builds go to `build/top_p<SPC>_n<NFFT>_<full|min>/`, firmware to
