@@ -68,26 +68,31 @@ def run_one(row, files, build, timeout, driver):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     # the reference model is the same for every row, so the copy uses the one built up front
-    env = dict(os.environ, BUILD="build", DVK_UNIT=driver, **SMALL.get(row["test"], {}))
     # lint the mutated module with what it instantiates, not the whole chip
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Irtl", "-y", "rtl", row["file"],
                            "--top-module", module], cwd=copy, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build (not a kill)", lint.stderr
-    try:
-        result = subprocess.run(["make", "-s", f"test-{row['test']}"], cwd=copy, env=env,
-                                capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "wall-clock time-out (not a kill)", ""
-    log = result.stdout + result.stderr
-    with open(os.path.join(copy, "mutant.log"), "w") as handle:
-        handle.write(log)
-    if result.returncode == 0 and "\nPASS" in "\n" + log:
-        return row, "survived", log
-    if any(mark in log for mark in SIM_FAIL_MARKS):
-        return row, "killed", log
-    return row, "no simulation result (build error, not a kill)", log
+    # a row may name several tests, run in turn until one kills it
+    log = ""
+    for test in row["test"].split(","):
+        env = dict(os.environ, BUILD="build", DVK_UNIT=driver, COVERAGE="0", **SMALL.get(test, {}))
+        try:
+            result = subprocess.run(["make", "-s", f"test-{test}"], cwd=copy, env=env,
+                                    capture_output=True, text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return row, f"wall-clock time-out in {test} (not a kill)", log
+        text = result.stdout + result.stderr
+        log += f"== {test}\n" + text
+        with open(os.path.join(copy, "mutant.log"), "w") as handle:
+            handle.write(log)
+        if result.returncode == 0 and "\nPASS" in "\n" + text:
+            continue
+        if any(mark in text for mark in SIM_FAIL_MARKS):
+            return row, f"killed by {test}", log
+        return row, f"no simulation result in {test} (build error, not a kill)", log
+    return row, "survived", log
 
 
 def main():
@@ -145,7 +150,7 @@ def main():
         for row, outcome, _ in pool.map(lambda r: run_one(r, files, build, args.timeout, driver), rows):
             print(f"{row['id']} {row['unit']:4s} {row['file']}:{row['line']} {row['test']:12s} {outcome}")
             sys.stdout.flush()
-            if outcome != "killed":
+            if not outcome.startswith("killed"):
                 if row["id"] in waived:
                     print(f"    not counted: {waived[row['id']]}")
                 else:

@@ -9,6 +9,20 @@ tracked files and the new ones not yet committed. Only the mutated module is
 linted, the reference model's unit driver is built once for all copies, and
 each test runs at its smallest size (``SMALL`` in ``run.py``), for example the
 ``ted`` test at N=32 only and the ``dmp`` test on the 64QAM build only.
+The copies are built without coverage (``COVERAGE=0``). A row may name
+several tests separated by commas, which run in turn until one kills it. The
+CDC's rows run against ``cdc_scan``, because ``cdc_os`` fails at N=128 and
+``cdc_os_p64`` at the product size, and ``cdc_fft`` holds neither
+``dvk_cdc`` nor its offset tracker. M02 takes the compensator out of the
+default build, and ``cdc_scan``'s testbench then does not build because it
+probes that block, so M02 runs against ``cdc_os`` at N=32, where it passes.
+
+``--files`` and ``--match`` narrow a later draw to a path that no row covers,
+and keep the order of the unit's shuffled pool. The first draw skipped wires
+declared with their assignment, because the width of such a line may hold an
+operator too. ``--wires`` takes them, mutated right of the ``=``, which the
+TED's gear shift needed (M36, M37). M34 and M35 were drawn from the CPR's
+pilot-aided files.
 
 .. code-block:: sh
 
@@ -16,6 +30,8 @@ each test runs at its smallest size (``SMALL`` in ``run.py``), for example the
    python3 dv/mutants/run.py --ids M08 --units /dev/null
    python3 dv/mutants/run.py --ids M04 --test farrow --units /dev/null
    python3 dv/mutants/draw.py --add cpr:data          # one more row, drawn from the unit's pool
+   python3 dv/mutants/draw.py --add cpr:control --files 'rtl/dvk_cpr_pa*.v'
+   python3 dv/mutants/draw.py --add ted:data --match 'gear|_slow' --wires
 
 Equivalent mutants
 ------------------
