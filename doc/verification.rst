@@ -20,10 +20,12 @@ coefficients within a beat, and the sequencer leaves every state within a
 bound and returns to acquisition after a loss. Each property is also written
 as concurrent SVA in a bound checker that runs in simulation.
 
-Thirty one-line faults are planted in copies of the RTL to check that the
-tests can find bugs. The lines are drawn once with ``shuf`` across the units,
-half of them in control logic, by ``dv/mutants/draw.py``, and the table in
-``dv/mutants/table.tsv`` names the test that runs against each. A mutant
+One-line faults are planted in copies of the RTL to check that the tests
+can find bugs. Thirty lines were drawn once with ``shuf`` across the units,
+half of them in control logic, by ``dv/mutants/draw.py``, and later draws
+only add rows, such as the four on the CPR's pilot-aided path and the TED's
+gear shift. The table in ``dv/mutants/table.tsv`` names the test that runs
+against each row. A mutant
 counts as killed only when that test's simulation fails (an assertion, a
 mismatch or the cycle watchdog). A build error or a wall-clock time-out is
 not a kill.
@@ -36,6 +38,71 @@ magnitude, the comparison looks for unerased symbols that fit the
 transmitted ones turned by a quarter turn or one symbol early or late, which
 are slipped or misaligned. No LLR of such a symbol may have the wrong sign.
 The rule is given with the top-level testbench.
+
+Coverage
+--------
+
+Every Verilator build of the suite is made with line and user coverage
+(``--coverage-line --coverage-user``), and every simulation writes its own
+coverage file into ``build/cov``. ``make coverage`` then merges them with
+``verilator_coverage`` after ``make test`` and checks three targets over the
+unit and top-level tests of both builds (the default and the one without CDC,
+64QAM and snapshot): 90 % of the line points and 90 % of the branch points of
+``rtl/``, and every cover point of the bound checkers hit. Verilator's line
+points are blocks of statements, not source lines. Before the merge the
+instance path is dropped from each point, so that a line's point counts as hit
+when any testbench, build or generate instance reached it. The merged database
+is in ``build/coverage/merged.dat`` and the annotated sources in
+``build/coverage/annotate``, where an uncovered point is marked with ``%``.
+Verilator gives points only to elaborated code, so a generate branch that no
+build of the suite elaborates (the product size's wide branches, for example)
+is neither counted nor reported as missed. Lines left out of the figures are
+listed with their reason in ``dv/cov/exclusions.txt``. Building with coverage can be turned off with
+``COVERAGE=0``, which the mutant runner does.
+
+The cover points are ``cover property`` statements whose labels begin with
+``c_``, one per item below, and ``make coverage`` lists each as hit or not.
+A point that no run reached fails the target. Covergroups are not used,
+because under Verilator ``get_coverage()`` returns 0 and ``binsof`` is
+ignored. A missed target fails ``make coverage`` unless
+``dv/known_issues.txt`` lists it as ``coverage_lines``,
+``coverage_branches`` or ``coverage_points``, and a listed miss is reported
+as a known issue, as ``make test`` does with a failing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Cover points
+   * - ``dvk_ctl_sva``
+     - Every sequencer state, every arc of the state graph (the forward
+       arcs, the fall-backs to SIGNAL, TIMING and FRAME, and ACQ_STOP from
+       every state), every cause of a state change including ACQ_START, each
+       PSLVERR case of the interface chapter, and each case of its table
+       When requests meet that involves the registers and the sequencer
+   * - ``dvk_ctl_snap_cov``
+     - A capture from each tap point, each trigger, and the snapshot's
+       cases of When requests meet
+   * - ``dvk_cpr_sva``
+     - QPSK, 16QAM and 64QAM each with and without MODE.PILOTS, and a
+       pilot-aided beat
+   * - ``dvk_frm_sva``
+     - Sync with and without the swap, conjugation of each output, each
+       quadrant, and a confirmed slip on each output
+   * - ``dvk_rsm_gearbox_sva``
+     - An idle output beat while input arrives, and an overflow
+   * - ``dvk_cdc_sva``
+     - A bank swap while coefficients stream
+   * - ``dvk_mup_sva``
+     - The re-seed, and a recentering shift each way
+
+A slip next to a pilot and one in the middle of a slot look the same to the
+design, which sees a slip only through the turned known symbols that follow,
+so no cover point separates them. ``frm_checks`` runs both as scenarios. The
+counter read at the edge of an increment is covered for SLIP_CNT and
+RESEED_CNT. No test reads RETRY_CNT at the edge of a timeout, so it has no
+point of its own.
 
 Test plan
 ---------
@@ -66,6 +133,11 @@ written says so.
      - Overlap-save against linear convolution at the span limit, both signs,
        at ±Rs/8 (DR-1, DR-2).
      - see README
+   * - ``cdc_os_p64``
+     - unit
+     - Overlap-save at the product size (P = 64, N = 256) at its 64-symbol
+       span limit, both signs, with and without an offset of ±Rs/8.
+     - written, fails, listed as a known issue
    * - ``cdc_bank``
      - unit
      - A bank swap never mixes coefficients within a beat.

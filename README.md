@@ -50,8 +50,8 @@ shows them right (see known issues).
 ## Build and test
 
 The test command is `make check`. It runs `make lint`, `make elab`,
-`make test` and `make formal` side by side, then `make mutants`, at SPC=8 and
-NFFT=32. `.ci/run` installs the Python packages of `dv/requirements.txt`
+`make test`, `make formal` and `make mutants` side by side at SPC=8 and
+NFFT=32, and `make coverage` after `make test`. `.ci/run` installs the Python packages of `dv/requirements.txt`
 (NumPy and SciPy) in a virtual environment and calls it. The EDA tools
 (Verilator 5.052, Yosys with slang, SymbiYosys, Verible, Icarus) and g++ must
 be on `PATH`.
@@ -62,6 +62,7 @@ be on `PATH`.
 | `make elab` | Yosys with slang on both builds at SPC=8, NFFT=32: no latch, loop, undriven or multiply driven net |
 | `make test [TEST=name] [SEED=n] [VEC=dir] [SPC=p] [NFFT=n]` | Unit and top-level tests, listed in `doc/verification.rst` |
 | `make formal` | SymbiYosys proofs of the gearbox, the bank swap, the sequencer and saturation |
+| `make coverage` | Merges the line, branch and cover-point data that every simulation of the last `make test` wrote (`COVERAGE=0` builds without) and checks 90 % of the lines and branches of `rtl/` and every cover point of the bound checkers (Verification, Coverage) |
 | `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass |
 | `make synth SYN_UNIT=module` or `SYN_SLICE=name` | OpenROAD flow synthesis of one module or slice on ASAP7 (outside CI, see `syn/README.rst`) |
 
@@ -94,6 +95,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=acq` | The customer's vector at N=128 with the blind scan (64QAM): LOCKED after 444,256 symbols, within the 2^19 budget, every stream equal to the model over 74,509 clocks, but the vector ends too soon after LOCKED for any unerased payload LLR to be checked (fails) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); -18.3 to -19.2 dB at N=128 and 56 symbols, against the -20 dB limit (fails) |
+| `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, at the 64-symbol span limit: -28.4 dB for +64 symbols without an offset (floating-point overlap-save -28.7 dB), but -23.8 dB for -64 symbols, a loss of 4.9 dB, and -12.2 to -13.9 dB in the four cases at ±Rs/8, with the offset estimate 65 to 78 LSB short of ±4,096 after 610 beats (fails) |
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
@@ -116,7 +118,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 58,752 symbols, no unerased LLR wrong at full magnitude, but a payload bit error rate of 4.43e-2 on 226,605 unerased symbols (floating-point model 3.71e-2), above 2e-2 (fails) |
 | `make test` | 41 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `slip`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
-| `make mutants` | 27 rows of the ten units whose own tests pass: 23 killed by their tests and 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI). None is waived. The CDC's rows wait for `cdc_os`. No row covers the CPR's pilot-aided path or the TED's gear shift. Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
+| `make mutants` | 34 rows of the eleven units, all run in CI: 28 killed by their tests, 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on this tree on 21 December 2026) and 2 waived with their reasons (M23, M35). The CDC's rows run against `cdc_scan` (M02 against `cdc_os` at N=32). M34 to M37 were drawn later on the CPR's pilot-aided path and the TED's gear shift (M34, M36 and M37 killed, M35 waived). Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
 | `.ci/run` | 20 minutes 34 seconds on a clean clone on 8 cores (and 30 minutes 2 seconds in an earlier run beside other jobs), with lint, elab, test, formal and the mutants side by side |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
 
@@ -156,12 +158,13 @@ Each failing test below stays in the suite and is listed in
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks are on by default and erase slipped and misaligned stretches that a known symbol shows, but the blind phase search also slips, or lets its winner wander, between two pilots, which no known-symbol check can see, so a few such symbols leave unerased with confident wrong LLRs. With MODE.PILOTS set the pilot-aided mode removes them on the example channel for QPSK and 16QAM (`model_lock_long_pilots`, `pilot_aided`); the top-level `robust` run still has 1 wrong LLR at full magnitude against the floating-point model's 0, and pilot-aided QPSK at the SNR of the BER target leaves 82 slipped or misaligned symbols unerased in `model_robust`. In a private copy of the model, a flag on a winner jump of 6 or more test phases between neighbouring symbols, erasing that slot and the next, caught every such LLR in six blind vectors at 1.1 to 1.7 % of the payload at the example's margin, but about 31 % at the SNR of the BER target. It is not built. Most of those jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. The block therefore keeps its promise of no confident wrong LLR in LOCKED only in the pilot-aided mode, and not at the SNR of the BER target. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). At the top level `acq` equals the model over 74,509 clocks and reaches LOCKED after 444,256 symbols, but the customer's vector ends too soon after it for any unerased 64QAM payload LLR to be checked. `los_relock` has not been rerun since these two changes; the model alone relocks 74,040 symbols after LOS clears on its vector with the scan's retry. At the product's N=256 the range holds no alias. |
-| Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. No mutant row covers the gear shift. |
+| Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
+| `cdc_os_p64` fails at the product size | At P=64 and N=256 the floating-point overlap-save reaches -28.7 dB at the 64-symbol limit, and the design does so for +64 symbols without an offset (-28.4 dB). For -64 symbols it loses 4.9 dB, and its offset estimate reads -17 with no offset. With ±Rs/8 the estimate ends 65 to 78 LSB short of ±4,096 after 610 beats and the error is -12.2 to -13.9 dB. The cause has not been found, and a longer run has not been tried. The CDC's mutant rows therefore run against `cdc_scan` and, for M02, `cdc_os` at N=32. |
 | Recentering and re-seed (`eq_reseed_delay`, `pdl45`) | Compared with the model only in the `eq` unit test, and off by default. With the signal 0.7 symbols late the re-seed leaves Y one symbol from X. The hysteresis block is exercised by no test. `pdl45` runs with EQ_CTRL = 3 but no re-seed fired. |
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. |
-| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits with several read ports) is a register array, not behind the RAM wrapper; the K_PA delay and the other two stores are. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The mode tag reaches no port or register, so the top-level tests cannot see which beats were pilot-aided, and a change of PILOTS or PA_LEN without `acq_restart` is not tested (the chapter leaves it undefined). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. `make test TEST=cpr SPC=64` reports a failure by the test's own rule (its directed case cannot read every lane above P=16), although every compared case is equal there. |
+| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits with several read ports) is a register array, not behind the RAM wrapper; the K_PA delay and the other two stores are. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The mode tag reaches no port or register, so the top-level tests cannot see which beats were pilot-aided, and a change of PILOTS or PA_LEN without `acq_restart` is not tested (the chapter leaves it undefined). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. `make test TEST=cpr SPC=64` reports a failure by the test's own rule (its directed case cannot read every lane above P=16), although every compared case is equal there. Mutant M35, which adds a slot event in the clock after init in the angle path, survives `cpr` and is waived; whether it can reach an output is not known. |
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
-| Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. The pilot-aided path of the CPR was timed in three slices (all pass); the path as a whole was stopped after 35 minutes in ABC, so its rotators have no figure. No layout (`make pnr`), gate-level run from X or coverage has been run. |
+| Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. The pilot-aided path of the CPR was timed in three slices (all pass); the path as a whole was stopped after 35 minutes in ABC, so its rotators have no figure. No layout (`make pnr`) or gate-level run from X has been run. |
 | CI time | `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes; the CPR test now builds its testbench twice with the pilot-aided path (about 210 s), and the top-level tests added in this release (`pilot_aided`, the 16QAM case of `shift`, the snapshot read-back) add about 3 minutes of CPU. |
