@@ -119,7 +119,8 @@ of the requirements have not been met (see known issues).
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 58,752 symbols, no unerased LLR wrong at full magnitude, but a payload bit error rate of 4.43e-2 on 226,605 unerased symbols (floating-point model 3.71e-2), above 2e-2 (fails) |
 | `make test` | 41 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `slip`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
 | `make mutants` | 34 rows of the eleven units, all run in CI: 28 killed by their tests, 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on this tree on 21 December 2026) and 2 waived with their reasons (M23, M35). The CDC's rows run against `cdc_scan` (M02 against `cdc_os` at N=32). M34 to M37 were drawn later on the CPR's pilot-aided path and the TED's gear shift (M34, M36 and M37 killed, M35 waived). Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
-| `.ci/run` | 20 minutes 34 seconds on a clean clone on 8 cores (and 30 minutes 2 seconds in an earlier run beside other jobs), with lint, elab, test, formal and the mutants side by side |
+| `make coverage` | No figure yet. The one whole run with coverage, the clean-clone `.ci/run` started at 06:01 on 21 December 2026, had not reached `make coverage` 24 minutes later. On the runs made by hand (`ctl_unit` default and minimal builds, `gearbox`, `cdc_os_p64`) the merge, the listing and the check work, and the control unit's cover points are all hit there |
+| `.ci/run` | 20 minutes 34 seconds on a clean clone on 8 cores without coverage (and 30 minutes 2 seconds in an earlier run beside other jobs), with lint, elab, test, formal and the mutants side by side. With coverage, the `cdc_os_p64` test and the 34 mutant rows, a clean-clone run started at 06:01 on 21 December 2026 beside other jobs (load average 23 to 26 on 8 cores) had finished lint, elab and 2 of the 52 tests (`cdc_os`, `cdc_scan`) and started 12 of the 34 mutant rows after 24 minutes, and it did not finish before this release closed |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound and returns after a loss, k-induction. Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -167,4 +168,5 @@ Each failing test below stays in the suite and is listed in
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits with several read ports) is a register array, not behind the RAM wrapper; the K_PA delay and the other two stores are. The pilot-aided main output leaves 35 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The mode tag reaches no port or register, so the top-level tests cannot see which beats were pilot-aided, and a change of PILOTS or PA_LEN without `acq_restart` is not tested (the chapter leaves it undefined). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. `make test TEST=cpr SPC=64` reports a failure by the test's own rule (its directed case cannot read every lane above P=16), although every compared case is equal there. Mutant M35, which adds a slot event in the clock after init in the angle path, survives `cpr` and is waived; whether it can reach an output is not known. |
 | TED | Seeds 8 and 9 at N=32 with DGD = T/2 end unlocked. Lock at P=64 has not been shown. CI runs seed 1. |
 | Synthesis | Two figures fail. The CPR metric misses its input budget at the unit's symbol input by 69.4 ps (registering the input costs the equalizer loop its last spare clock at P=64). The MUP beat store, timed on a copy of its code, fails register to register by 231.8 ps on the unbuffered 54-load address and enable nets into its macros, which layout should buffer. The MUP's re-seed path and the logic around its 60 taps are not timed, nor are the whole FFT, MEQ, CPR, FRM, DMP, FE, FOE and RSM units and the top. The pilot-aided path of the CPR was timed in three slices (all pass); the path as a whole was stopped after 35 minutes in ABC, so its rotators have no figure. No layout (`make pnr`) or gate-level run from X has been run. |
-| CI time | `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores, against the ten minutes aimed at, after the second attempt (slow tests and the two top-level builds first, mutants beside the tests). Each top-level Verilator build takes about 7 minutes; the CPR test now builds its testbench twice with the pilot-aided path (about 210 s), and the top-level tests added in this release (`pilot_aided`, the 16QAM case of `shift`, the snapshot read-back) add about 3 minutes of CPU. |
+| Coverage (`make coverage`) | The line, branch and cover-point figures of a whole `make test` have not been measured (see CI time), so `dv/known_issues.txt` lists no coverage miss, and `make check` fails if a target is missed. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
+| CI time | Without coverage `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores. Coverage makes each top-level build's C++ 2.2 times larger (127.6 MB to 282.0 MB: the code compiled at -O1 grows from 75.9 to 99.8 MB, the point registration compiled at -O0 from 51.7 to 182.2 MB) and its Verilator run take 134 s of CPU against 103 s. The time of the whole suite with coverage has not been measured: the clean-clone run started at 06:01 ran beside other jobs and had not finished when this release closed. `cdc_os_p64` takes about 8 minutes of CPU, and the CDC's four new mutant copies and M34 to M37 add their tests' builds. No test has been moved out of CI for time. The runner's limit per test in the suite is now 30 minutes (was 20), and the equalizer test's limit per run 400 s (was 170 s), because coverage slows the runs. |
