@@ -196,3 +196,94 @@ last column says so.
      - Erased and suspect pilots are left out of both the error sum and its
        count, and the previous variance is kept when too few remain.
      - ``dmp`` with a dropout over pilots.
+
+Decision quality and output scale
+---------------------------------
+
+The MUP's decision-aided gain term and decision-quality measure, and the
+sequencer's rules on that measure, change the equalizer loop and the
+sequencer, so they were reviewed in the same way. The reviewer had the
+requirements, the MUP chapter and the control chapter, and worked each case
+with a single-gain noise model built from the chapters' definitions, with
+perfect phase and no intersymbol interference, so its measures are best
+cases. Q-1 and Q-2 were fixed by the defaults. The other findings stand, and
+the known issues list them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q-1
+     - 64QAM at 3 dB margin (21.4 dB). With the first defaults (DQ_ENTER
+       0.30 D², 1229) the measure in FRAME is 1195 even without
+       implementation loss and about 1321 with 0.5 dB of it, so FRAME never
+       advances and 64QAM never locks.
+     - Serious
+     - DQ_ENTER is 3072 (0.75 D²), above every FRAME figure of the MUP
+       chapter's table (largest 2882, 64QAM 6 dB below the SNR of the BER
+       target).
+     - The reference model locks 16QAM and 64QAM on the example channel at
+       P=8, N=128 with the defaults. At the top level ``top_chain``,
+       ``min_chain``, ``pilot_aided``, ``slip``, ``shift`` and ``dr4``
+       reach LOCKED against the model.
+   * - Q-2
+     - 16QAM and 64QAM at the SNR of the BER target. A correct output
+       measures 1839 (16QAM) and 2015 (64QAM) without loss, above the first
+       DQ_COLLAPSE (1843), so LOCKED falls back and FRAME then times out.
+     - Serious
+     - DQ_COLLAPSE is 3584 (0.875 D²), above every locked figure of the MUP
+       chapter's table with 0.2 D² to spare.
+     - ``quality`` runs each rule at the top level with the real measure.
+       The accuracy sweep at the SNR of the BER target was not run with the
+       gate at the top level.
+   * - Q-3
+     - 16QAM in LOCKED whose gain falls below about 0.63, for example after
+       a fast input step. DD-LMS has a second stable point at g = 0.42
+       with every symbol on the inner ring. The measure there is 1648 to
+       1818, below DQ_COLLAPSE, LOCKED has no timeout, and the framer keeps
+       sync, so the LLRs are released.
+     - Serious
+     - None yet. A measure of the output scale (mean \|y\|² against the
+       constellation's) would catch it. Known issue.
+     - None.
+   * - Q-4
+     - The requirement of 1 % on the output scale. With correct decisions
+       DD settles at (1 + N0/Es)^-1/2, 0.974 for 16QAM at the SNR of the
+       BER target, and the measured LOCKED gain is 0.95 to 0.98 for 64QAM
+       at 3 dB margin.
+     - Minor
+     - None yet. Known issue (MUP chapter, Measured figures).
+     - The MUP chapter's table of measured gains.
+   * - Q-5
+     - The gain term's loop at P=64: a beat's decision arrives 19 clocks
+       after it enters the MEQ, the gain register is updated at 26, and the
+       first taps that include it are used at 36 (39 through the RDE term),
+       beyond the 32 clocks of the tap loop. The chapter gives only the
+       28-clock DD figure.
+     - Minor
+     - None yet. The gain term is a slow scalar loop (a 16-beat time
+       constant), and its strength was set to the largest that does not
+       ring in the equalizer test, but its latency is not stated.
+     - ``eq`` at the MUP chapter's strengths.
+   * - Q-6
+     - DD_DWELL = 0 or a small TIMEOUT_EQ_DD. The measure restarts at the
+       entry into EQ_DD and is valid 64 beats later, so LOCKED comes at the
+       earliest about 77 clocks after the entry, and a TIMEOUT_EQ_DD below
+       that always times out. The control chapter's example with
+       DD_DWELL = 0 is a unit-level case.
+     - Minor
+     - None yet. Known issue.
+     - None.
+   * - Q-7
+     - The chapter's statement that a random phase or wrong scale measures
+       about 0.67 D² holds for 16QAM only: QPSK of random phase measures
+       0.40 D², below DQ_COLLAPSE, and 64QAM about 0.96 D².
+     - Minor
+     - The MUP chapter now gives the defaults' reasons and says which cases
+       the fall-back does not catch.
+     - None.

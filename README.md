@@ -25,7 +25,7 @@ specification is in `doc/`.
 | `dvk_ted` | Godard detector over all four polarization products (determinant), PI loop with a frequency term and a gear shift to a quarter of the gains from EQ_DD on, NCO, tone metric, lock and loss |
 | `dvk_rsm` | Cubic Farrow interpolator and gearbox for an ADC 0 to +1,000 ppm fast, overflow by whole symbols |
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
-| `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, beat store behind a one-read one-write RAM wrapper, tap-centroid recentering and the singular-row re-seed (both off by default, EQ_CTRL) |
+| `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, a decision-aided gain term in the RDE and DD errors, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, decision-quality level for the sequencer, beat store and output store behind one-read one-write RAM wrappers, tap-centroid recentering and the singular-row re-seed (both off by default, EQ_CTRL) |
 | `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop with a trend term, parallel derotation, ±Rs/4 correction |
 | `dvk_cpr` | Blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM, winner-jump flag per symbol (CPR_CTRL); pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
 | `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction kept per CPR output, turn requests only from a trusted polarization, release rule, erasure of the two slots at a CPR winner jump and hold delay line (parameter `CHECKS`, 1 by default) |
@@ -85,10 +85,10 @@ of the requirements have not been met (see known issues).
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 32,550 clocks through LOCKED (16QAM with MODE.PILOTS, N=32). LLR bit error rate 1.12e-2 on the 26 % of symbols left unerased (floating-point model 1.05e-2), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
-| `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): LOCKED 41,160, 57,552 and 57,552 symbols after LOS clears for QPSK, 16QAM and 64QAM, against the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.24 and 0.50 for 16QAM and 64QAM (fails) |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 32,550 clocks through LOCKED (16QAM with MODE.PILOTS, N=32). LLR bit error rate 9.92e-3 on the 26 % of symbols left unerased (floating-point model 9.39e-3), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
+| `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): every modulation locks within the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.16 and 0.47 for 16QAM and 64QAM, whose turned stretches leave unerased without the checks (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` on a copy whose control model held CPR_CTRL at WJ_EN 1, WJ_THR 6, because the register is added on another branch. 64QAM releases 558 payload bits, not rerun with the flag (fails) |
-| `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set: LOCKED 41,632, 58,024 and 58,024 symbols after LOS clears; LLR bit error rate 4.22e-3 for QPSK on 2.10 million and 1.15e-2 for 16QAM on 4.08 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased, every symbol from LOCKED on released. 64QAM leaves LOCKED 5 times and releases 1.2 % of its symbols at 6.9e-2 (fails) |
+| `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
 | `make test TEST=model_robust` | Robustness target on the reference model (P=8, N=128, example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 528 superframes): pilot-aided QPSK reaches LOCKED only at clock 321,902 after nine EQ_CMA timeouts, leaves it 3 times, and 82 slipped or misaligned symbols leave unerased (50 wrong-sign LLRs). Blind 16QAM holds LOCKED for 4.25 million symbols. With the winner-jump flag at WJ_THR 6 none of its slipped symbols leaves unerased and no LLR is wrong at full magnitude, at a bit error rate of 3.85e-2 on the 28.7 % of the symbols from LOCKED on that are released, and the flag alone erases 12.7 % of the slots (about 31 % of those the checks would release). Without the flag 414 slipped symbols left unerased (721 wrong-sign LLRs). The flag's run was `check_robust.py --mods 16qam --pilots none` on a copy whose control model held CPR_CTRL at WJ_EN 1, WJ_THR 6. Pilot-aided 16QAM on the same channel has no slip and nothing uncorrected, bit error rate 4.27e-2 on 99.9 % released (that run with `check_robust.py --pilots qpsk,16qam`). The figures come from the script's steps run one at a time on the final model, not from one run of the target (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, 2^22 bits a point from the first LOCKED on, an erased bit at half an error, MODE.PILOTS set). At P=64, N=256 the example channel never reaches LOCKED (ADC clock offset), so the target is not measured. Without the clock offset (`ACC_ARGS='--without ppm'`) 16QAM needs 16.37 dB, 3.66 dB above theory and 0.48 dB below the floating-point model's 16.85 dB (blind search 16.87 dB), and 64QAM does not reach 2e-2 up to 6 dB above theory; 16 minutes on two processes. At P=8, N=128 (`ACC_SPC=8 ACC_NFFT=128`): 16QAM 15.14 dB (+2.43 dB), floating-point model 14.69 dB (gap +0.45 dB), blind 18.28 dB; 64QAM none up to +6 dB; 33 minutes (fails) |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR (table in the verification chapter). With AWGN alone the equalizer output is 1.4 dB (16QAM) and 3.3 dB (64QAM) below the channel at P=64, 0.7 and 8.6 dB at P=8, in both models; the CPR costs 0.15 to 0.3 dB more. At P=64 the DGD with the rotating state takes the equalizer output to about 4 dB and the clock offset stops the lock. 5 minutes at P=64 and 8 minutes at P=8 on two processes (fails) |
@@ -125,7 +125,9 @@ of the requirements have not been met (see known issues).
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 9.97e-3 on the unerased symbols, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
-| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 58,752 symbols, no unerased LLR wrong at full magnitude, but a payload bit error rate of 4.43e-2 on 226,605 unerased symbols (floating-point model 3.71e-2), above 2e-2 (fails) |
+| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED within the budget, no unerased LLR wrong at full magnitude, but a payload bit error rate of 3.78e-2 on 324,579 unerased symbols (floating-point model 3.29e-2), above 2e-2 (fails) |
+| `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
+| `make test TEST=shift` | A gained and a lost symbol in LOCKED, every stream equal to the model: QPSK 3.66e-3 and 16QAM (blind) 8.64e-3 on the unerased symbols with no wrong LLR at full magnitude, but 64QAM 4.93e-2 (floating-point model 4.84e-2), above 2e-2 (fails) |
 | `make test` | 41 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `slip`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
 | `make mutants` | 34 rows of the eleven units, all run in CI: 28 killed by their tests, 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on this tree on 21 December 2026) and 2 waived with their reasons (M23, M35). The CDC's rows run against `cdc_scan` (M02 against `cdc_os` at N=32). M34 to M37 were drawn later on the CPR's pilot-aided path and the TED's gear shift (M34, M36 and M37 killed, M35 waived). Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
 | `make coverage` | No figure yet. The one whole run with coverage, the clean-clone `.ci/run` started at 06:01 on 21 December 2026, had not reached `make coverage` 24 minutes later. On the runs made by hand (`ctl_unit` default and minimal builds, `gearbox`, `cdc_os_p64`) the merge, the listing and the check work, and the control unit's cover points are all hit there |
@@ -145,7 +147,7 @@ or not finished, is in `syn/README.rst`.
 | MEQ lane | 218,828 | +345.9 | +1,064.0 |
 | MUP tap, alone and in context | 60,273, 62,392 | -11.8 (from an input), +226.4 | +419.8, +226.4 |
 | MUP track | 83,407 | +334.0 | +658.8 |
-| MUP beat store (54 RAM macros, registered ports) | 2,647 | +947.5 | +1,463.9 |
+| MUP beat store with registered ports (54 RAM macros; the earlier single store, see known issues) | 2,647 | +947.5 | +1,463.9 |
 | MUP recentering and re-seed with the track (area script) | 85,610 | +339.2 | +668.4 |
 | CDC bank multiply, alone and in context | 6,958, 7,020 | -57.8 (from an input), +332.6 | +441.0, +332.6 |
 | FFT butterfly, alone and in context | 7,888, 4,567 | -79.6 (from the twiddle input), +330.3 | +322.5, +330.3 |
@@ -163,6 +165,29 @@ or not finished, is in `syn/README.rst`.
 | FRM alignment | 164,820 | +682.9 | +958.0 |
 | RSM Farrow lane (one of 516) | 7,287 | +430.1 | +430.1 |
 
+### Place and route
+
+`make pnr` at SPC=4, NFFT=16 on ASAP7 at 1.665 ns, one whole unit per run,
+timed on the routed layout at the slow (WC) and fast (BC) corners.
+`make pnr-report BUILD=build_pnr PNR_UNITS=<units>` prints the results table of
+finished runs (cells, area, worst setup and hold slack per corner, router
+violations, routed and unrouted nets). No run has finished, so the table has
+no row. The units, their sizes and the gate-level runs are described in
+`syn/README.rst`.
+
+| Unit | Cells after synthesis | How far `make pnr` got |
+|---|---|---|
+| Control unit | 41,073 (20 RAM macros) | Detailed routing, killed by the kernel's out-of-memory killer after 30 minutes (6.4 GB) at 10% of the first iteration, when the shared machine ran out of memory. Global routing had ended without overflow. The flow's repair after global routing found no setup violation but stopped at -64.9 ps hold on the write data of the snapshot RAM macros, unable to repair all hold violations |
+| FE | 155,011 | Synthesis, then stopped in the floorplan |
+| DMP, TED, FOE, FRM | 116,612, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP misses setup before placement by 26.2 ps |
+| RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
+| CPR, MEQ, MUP | not known | Not run |
+
+`make gate_x GATE_UNIT=dvk_ctl GATE_BUILD=build_pnr` and the same for `dvk_dmp`:
+PRDATA, PREADY, PSLVERR and irq of the control unit's netlist, and TVALID and
+TUSER of the DMP's, are known in all 199 clocks after reset from an X start,
+with known inputs. The top has not been run (no netlist).
+
 ## Known issues
 
 Each failing test below stays in the suite and is listed in
@@ -179,10 +204,11 @@ Each failing test below stays in the suite and is listed in
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
 | `cdc_os_p64` fails at the product size | At P=64 and N=256 the floating-point overlap-save reaches -28.7 dB at the 64-symbol limit, and the design does so for +64 symbols without an offset (-28.4 dB). For -64 symbols it loses 4.9 dB, and its offset estimate reads -17 with no offset. With ±Rs/8 the estimate ends 65 to 78 LSB short of ±4,096 after 610 beats and the error is -12.2 to -13.9 dB. The cause has not been found, and a longer run has not been tried. The CDC's mutant rows therefore run against `cdc_scan` and, for M02, `cdc_os` at N=32. |
+| Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Recentering and re-seed (`eq_reseed_delay`, `pdl45`) | Compared with the model only in the `eq` unit test, and off by default. With the signal 0.7 symbols late the re-seed leaves Y one symbol from X. The hysteresis block is exercised by no test. `pdl45` runs with EQ_CTRL = 3 but no re-seed fired. |
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. |
-| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). A change of PILOTS or PA_LEN outside `acq_restart` is outside the CPR chapter and is not tested; PA_LEN is still copied by COMMIT in the control unit of this branch. The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
+| Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
-| Synthesis | Every run passes register to register, and every run in its unit's context passes. The two failures were fixed by pipelining: the MUP beat store registers its RAM ports per group of six macros (was -231.8 ps on the 54-load address and enable nets), and the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks (the metric was -69.4 ps at the input budget). Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP's measure, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory, and the DMP measure's run was lost after ABC. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. No layout (`make pnr`), gate-level run from X or coverage has been run. |
+| Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. The MUP beat store's fix (the RAM wrapper's INPUT_REG, one copy of the address and enables per six macros, +1,463.9 ps in `mup_store`) was made on the single store of the earlier MUP. The MUP now keeps its windows and its outputs in two RAMs, neither with registered ports, so the failing path (-231.8 ps on the 54-load nets) is open again until the same change is made there, and the new stores have no figure. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP's measure, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory, and the DMP measure's run was lost after ABC. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. |
 | Coverage (`make coverage`) | The line, branch and cover-point figures of a whole `make test` have not been measured (see CI time), so `dv/known_issues.txt` lists no coverage miss, and `make check` fails if a target is missed. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
 | CI time | Without coverage `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores. Coverage makes each top-level build's C++ 2.2 times larger (127.6 MB to 282.0 MB: the code compiled at -O1 grows from 75.9 to 99.8 MB, the point registration compiled at -O0 from 51.7 to 182.2 MB) and its Verilator run take 134 s of CPU against 103 s. The time of the whole suite with coverage has not been measured: the clean-clone run started at 06:01 ran beside other jobs and had not finished when this release closed. `cdc_os_p64` takes about 8 minutes of CPU, and the CDC's four new mutant copies and M34 to M37 add their tests' builds. No test has been moved out of CI for time. The runner's limit per test in the suite is now 30 minutes (was 20), and the equalizer test's limit per run 400 s (was 170 s), because coverage slows the runs. |
