@@ -221,7 +221,6 @@ module dvk_ctl_sva (
   // The arcs are the state graph's, fall-backs included.
   wire cover_on = reset_applied & rst_reg;
   localparam logic [3:0] FO_COARSE = 4'd5;
-  localparam logic [3:0] EQ_RDE = 4'd6;
 
   function automatic logic arc(input logic [3:0] from, input logic [3:0] to);
     arc = enter && state == from && state_next == to;
@@ -306,6 +305,10 @@ module dvk_ctl_sva (
   cover property (@(posedge clk) disable iff (!cover_on) arc(EQ_DD, FRAME));
   c_arc_locked_frame :
   cover property (@(posedge clk) disable iff (!cover_on) arc(LOCKED, FRAME));
+  c_arc_eq_dd_eq_rde :
+  cover property (@(posedge clk) disable iff (!cover_on) arc(EQ_DD, EQ_RDE));
+  c_arc_locked_eq_rde :
+  cover property (@(posedge clk) disable iff (!cover_on) arc(LOCKED, EQ_RDE));
 
   // stops
   c_arc_signal_idle :

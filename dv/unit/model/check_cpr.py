@@ -13,8 +13,8 @@ D, M, E = 57, 4, 4
 GRAD = min(SPC, 16)
 K = math.ceil(16 / SPC)
 K_DEC = (GRAD + 15) // SPC
-LATENCY = {4: (8, 15), 8: (9, 16), 16: (9, 17), 32: (10, 18), 64: (10, 19)}[SPC]
-CPR_PA_LATENCY = {4: 36, 8: 37, 16: 37, 32: 38, 64: 38}[SPC]
+LATENCY = {4: (9, 16), 8: (10, 17), 16: (10, 18), 32: (11, 19), 64: (11, 20)}[SPC]
+CPR_PA_LATENCY = {4: 37, 8: 38, 16: 38, 32: 39, 64: 39}[SPC]
 
 
 def table(address):
@@ -164,28 +164,33 @@ def pilot_checks(checker):
                                                                  [(0, "verify"), (50, "sync")])
     k_pa = -(-319 // SPC)
     g = -(-640 // SPC) + 2 * k_pa
-    rows, arrivals = [], []
-    quiet = []
+    # The timebase is a level, as the FRM drives it, so an idle clock keeps the last beat's.
+    # A beat takes the timebase of the clock after it, when it leaves the CPR's input register.
+    rows, arrivals, ports = [], [], []
+    idle = "0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD))
+    level = (0, 0, 0, 0, 0)
     for b in range(beats):
         if rng.random() < 0.2:
-            rows.append("0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0 0 6")
-            quiet.append(rows[-1])
+            rows.append(idle + " 0 0 0 1 8 " + " ".join(str(v) for v in level) + " 0 6")
+            ports.append(level)
         fields = [1, b % (8192 // SPC), 0]
         for p in range(2):
             fields += [int(v) for z in rx[b, p] for v in (z.real, z.imag)]
         fields += [int(v) for z in phasors[b] for v in (z.real, z.imag)]
-        off0, off1, swap, conj, sync = (int(v) for v in timebase[b])
-        rows.append(" ".join(str(v) for v in fields) + f" 0 0 0 1 8 {off0} {off1} {swap} {conj} {sync} 0 6")
+        level = tuple(int(v) for v in timebase[b])
+        rows.append(" ".join(str(v) for v in fields) + " 0 0 0 1 8 " + " ".join(str(v) for v in level) + " 0 6")
+        ports.append(level)
         arrivals.append(len(rows) - 1)
-    rows += ["0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD)) + " 0 0 0 1 8 0 0 0 0 0 0 6"] * (40 + CPR_PA_LATENCY)
+    rows += [idle + " 0 0 0 1 8 " + " ".join(str(v) for v in level) + " 0 6"] * (40 + CPR_PA_LATENCY)
+    ports += [level] * (40 + CPR_PA_LATENCY)
     fixed = run_unit("cpr", 0, rows, "cpr_pa", extra=["tb"])
     floating = run_unit("cpr", 0, rows, "cpr_pa_float", use_float=True, extra=["tb"])
     mains = [(c, r) for c, r in enumerate(fixed) if r[0] == "1"]
     want = [arrivals[m + k_pa] + CPR_PA_LATENCY for m in range(beats - k_pa)]
     checker.check("cpr pilot latency", [c for c, _ in mains] == want,
                   f"{len(mains)} main beats at K_PA = {k_pa} beats and {CPR_PA_LATENCY} clocks")
-    runs = np.cumsum(timebase[:, 4] == 3) - np.maximum.accumulate(np.where(timebase[:, 4] != 3,
-                                                                           np.cumsum(timebase[:, 4] == 3), 0))
+    taken = np.array([ports[arrivals[b] + 1][4] for b in range(beats)])
+    runs = np.cumsum(taken == 3) - np.maximum.accumulate(np.where(taken != 3, np.cumsum(taken == 3), 0))
     want_mode = [int(runs[m + k_pa] >= g) for m in range(len(mains))]
     got_mode = [int(r[6]) for _, r in mains]
     checker.check("cpr pilot mode", got_mode == want_mode and sum(got_mode) > beats // 2,

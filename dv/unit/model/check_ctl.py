@@ -26,11 +26,14 @@ class Bench:
         self.pulses = set()
         self.mon = (0, 0, 0)
         self.rst = 1
+        # the MUP's decision-quality measure, valid and good unless a case sets it
+        self.dq = (1, 0)
 
     def clock(self, psel=0, penable=0, pwrite=0, addr=0, data=0):
         mask = sum(1 << FLAGS.index(f) for f in self.flags | self.pulses)
         valid, sig, noise = self.mon
-        self.lines.append(f"{self.rst} {psel} {penable} {pwrite} {addr} {data} {mask} 0 0 {valid} {sig} {noise} 0 0 0 0")
+        self.lines.append(f"{self.rst} {psel} {penable} {pwrite} {addr} {data} {mask} 0 0 {valid} {sig} {noise} 0 0 0 0 "
+                          f"{self.dq[0]} {self.dq[1]}")
         self.pulses = set()
         self.mon = (0, 0, 0)
         return len(self.lines) - 1

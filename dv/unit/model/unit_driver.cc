@@ -340,10 +340,14 @@ static int run_ctl(const Config& config, std::istream& in, std::ostream& out) {
       fields >> count;
       v = uint32_t(count);
     }
+    int dq_valid, dq_level;
+    fields >> dq_valid >> dq_level;
     if (!fields) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
+    c.dq_valid = dq_valid;
+    c.dq_level = dq_level;
     c.rst_n = rst_n;
     c.psel = psel;
     c.penable = penable;
