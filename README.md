@@ -128,10 +128,10 @@ of the requirements have not been met (see known issues).
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED within the budget, no unerased LLR wrong at full magnitude, but a payload bit error rate of 3.78e-2 on 324,579 unerased symbols (floating-point model 3.29e-2), above 2e-2 (fails) |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED, every stream equal to the model: QPSK 3.66e-3 and 16QAM (blind) 8.64e-3 on the unerased symbols with no wrong LLR at full magnitude, but 64QAM 4.93e-2 (floating-point model 4.84e-2), above 2e-2 (fails) |
-| `make test` | 41 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `slip`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
-| `make mutants` | 34 rows of the eleven units, all run in CI: 28 killed by their tests, 4 listed as proved equivalent (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on this tree on 21 December 2026) and 2 waived with their reasons (M23, M35). The CDC's rows run against `cdc_scan` (M02 against `cdc_os` at N=32). M34 to M37 were drawn later on the CPR's pilot-aided path and the TED's gear shift (M34, M36 and M37 killed, M35 waived). Rows that left the table are in `dv/mutants/retired.tsv`. These are deliberate test bugs, each applied to a copy |
-| `make coverage` | No figure yet. The one whole run with coverage, the clean-clone `.ci/run` started at 06:01 on 21 December 2026, had not reached `make coverage` 24 minutes later. On the runs made by hand (`ctl_unit` default and minimal builds, `gearbox`, `cdc_os_p64`) the merge, the listing and the check work, and the control unit's cover points are all hit there |
-| `.ci/run` | 20 minutes 34 seconds on a clean clone on 8 cores without coverage (and 30 minutes 2 seconds in an earlier run beside other jobs), with lint, elab, test, formal and the mutants side by side. With coverage, the `cdc_os_p64` test and the 34 mutant rows, a clean-clone run started at 06:01 on 21 December 2026 beside other jobs (load average 23 to 26 on 8 cores) had finished lint, elab and 2 of the 52 tests (`cdc_os`, `cdc_scan`) and started 12 of the 34 mutant rows after 24 minutes, and it did not finish before this release closed |
+| `make test` | 43 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
+| `make mutants` | 34 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on 21 December 2026 before the last merges; M23 and M35 waived with their reasons in `dv/mutants/waived.txt`). M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift. No row covers the winner-jump flag, the MUP's gain term or the decision-quality rules. These are deliberate test bugs, each applied to a copy |
+| `make coverage` | Over every CI test of both builds on a clean clone: 89.6 % of the lines of `rtl/` (2,586 of 2,885) against the 90 % target (listed as a known issue), 98.1 % of the branches (1,001 of 1,020), and 109 of 109 cover points hit. No exclusion |
+| `.ci/run` | 21 minutes 47 seconds on a clean clone on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests, while an accuracy sweep (two processes at the lowest priority) and a layout run (two cores) ran beside it |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -195,7 +195,7 @@ Each failing test below stays in the suite and is listed in
 
 | Issue | Reason |
 |---|---|
-| Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`) | From EQ_DD on the TED loop runs at a quarter of its gains (TED chapter, Gear shift), and QPSK and 16QAM now meet the bit error rate on the example channel in the model and at the top level (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`). Against the model without the gear, 16QAM in the blind search has more LLRs wrong at full magnitude (41 against 35 with the FRM checks on) and 64QAM leaves LOCKED 5 times instead of once. With the gear, the sample-phase error in LOCKED gives an estimated penalty of at most 0.094 dB at P=64 and 0.858 dB (64QAM) at P=8 at the BER target's SNR (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. 64QAM misses the target: the blind stage leaves its equalizer output at about 16 dB on the example channel (21.4 dB), half of the phase search's decisions are then wrong at the entry into EQ_DD, and DD-LMS on them takes the output below 2 dB within 10,000 clocks (shown with a probed copy of the model). With ideal decisions on the eq test's channel the equalizer gives 19.0 dB with DD and 17.6 dB with RDE at 21.4 dB in. So 64QAM LLRs are mostly erased or above the bit error rate target (`dr4` 4.43e-2, `shift` 6.4e-2), and `fw_customer` reads SNR_EST 0x80008000 and an FO_EST 836 LSB off (600 allowed). `pdl45` misses at 6 dB of PDL (7.02e-2) and just at 3 dB (2.36e-2 against the floating-point model's 2.28e-2). |
+| Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate) keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but its equalizer output stays about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`dr4` 3.78e-2, `shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses at 3 dB of PDL (2.14e-2, floating-point model 2.06e-2) and at 6 dB (5.41e-2, 5.07e-2), with no re-seed. The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_llr`, `model_lock_long`) turned stretches leave unerased, as before. |
 | Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the example channel now locks (the TED's frequency term no longer scales with P), and pilot-aided 16QAM misses theory by 1.74 dB and its floating-point model by 0.23 dB (`accuracy`). 64QAM leaves LOCKED in both models and never reaches 2e-2. The penalty budget (`accuracy_budget`, measured before the TED fix and the MUP gain term, and not rerun) puts most of the loss in the equalizer in both models: with AWGN alone its output lies 0.7 to 1.4 dB (16QAM) and 3.3 to 8.6 dB (64QAM) below the channel, and the DGD of two symbols with the rotating state collapsed it at P=64. The design has not been compared with the model at P=64 (`top_p64`): no top-level build at that size, or at P=16, finished on this machine beside the other jobs. |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM in `model_robust` leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6, because the register is added on another branch. Most flagged jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. Pilot-aided beats carry no flag: pilot-aided QPSK at the SNR of the BER target still leaves 82 slipped or misaligned symbols unerased in `model_robust`, and `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
@@ -210,5 +210,4 @@ Each failing test below stays in the suite and is listed in
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
 | Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. The MUP beat store's fix (the RAM wrapper's INPUT_REG, one copy of the address and enables per six macros, +1,463.9 ps in `mup_store`) was made on the single store of the earlier MUP. The MUP now keeps its windows and its outputs in two RAMs, neither with registered ports, so the failing path (-231.8 ps on the 54-load nets) is open again until the same change is made there, and the new stores have no figure. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP's measure, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory, and the DMP measure's run was lost after ABC. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. |
-| Coverage (`make coverage`) | The line, branch and cover-point figures of a whole `make test` have not been measured (see CI time), so `dv/known_issues.txt` lists no coverage miss, and `make check` fails if a target is missed. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
-| CI time | Without coverage `.ci/run` took 20 minutes 34 seconds on a clean clone on 8 cores. Coverage makes each top-level build's C++ 2.2 times larger (127.6 MB to 282.0 MB: the code compiled at -O1 grows from 75.9 to 99.8 MB, the point registration compiled at -O0 from 51.7 to 182.2 MB) and its Verilator run take 134 s of CPU against 103 s. The time of the whole suite with coverage has not been measured: the clean-clone run started at 06:01 ran beside other jobs and had not finished when this release closed. `cdc_os_p64` takes about 8 minutes of CPU, and the CDC's four new mutant copies and M34 to M37 add their tests' builds. No test has been moved out of CI for time. The runner's limit per test in the suite is now 30 minutes (was 20), and the equalizer test's limit per run 400 s (was 170 s), because coverage slows the runs. |
+| Coverage (`make coverage`) | Lines of `rtl/` reach 89.6 %, below the 90 % target (`coverage_lines` in `dv/known_issues.txt`). The unhit lines have not been gone through one by one; among them are the dispersion scan's clamp, bad-trial and reuse-retry paths, which only `cdc_scan_n128` drives, by name outside CI. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
