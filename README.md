@@ -177,7 +177,7 @@ no row. The units, their sizes and the gate-level runs are described in
 
 | Unit | Cells after synthesis | How far `make pnr` got |
 |---|---|---|
-| Control unit | 41,073 (20 RAM macros) | Detailed routing, killed by the kernel's out-of-memory killer after 30 minutes (6.4 GB) at 10% of the first iteration, when the shared machine ran out of memory. Global routing had ended without overflow. The flow's repair after global routing found no setup violation but stopped at -64.9 ps hold on the write data of the snapshot RAM macros, unable to repair all hold violations. A second run with HOLD_SLACK_MARGIN = 80 ps repaired hold at clock-tree synthesis with 5,535 buffers but was still in the repair after global routing when this release closed, its worst hold at the write data of the snapshot RAM macros about 40 ps short of zero at the fast corner |
+| Control unit | 41,073 (20 RAM macros) | Detailed routing, killed by the kernel's out-of-memory killer after 30 minutes (6.4 GB) at 10% of the first iteration, when the shared machine ran out of memory. Global routing had ended without overflow. The flow's repair after global routing found no setup violation but stopped at -64.9 ps hold on the write data of the snapshot RAM macros, unable to repair all hold violations. A second run with HOLD_SLACK_MARGIN = 80 ps repaired hold at clock-tree synthesis with 5,535 buffers but was still in the repair after global routing when this release closed, its worst hold at the write data of the snapshot RAM macros about 40 ps short of zero (-121 ps against the 80 ps margin) |
 | FE | 155,011 | Synthesis, then stopped in the floorplan |
 | DMP, TED, FOE, FRM | 116,612, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP misses setup before placement by 26.2 ps |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
