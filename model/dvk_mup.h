@@ -387,15 +387,20 @@ class Mup {
     return error;
   }
 
+  // d conj(c) / 1024 rounded half up: the decision in the MEQ output's domain
+  static Cplx<int64_t> derotated(const DecisionBeat<V>& dec, int i) {
+    const int64_t di = std::llround(A::real(dec.decision[i].re)), dq = std::llround(A::real(dec.decision[i].im));
+    const int64_t ci = std::llround(A::real(dec.phasor[i].re)), cq = std::llround(A::real(dec.phasor[i].im));
+    return {floor_shift(di * ci + dq * cq + 512, 10), floor_shift(dq * ci - di * cq + 512, 10)};
+  }
+
   void dd_error(const Entry& entry, const DecisionBeat<V>& dec, int64_t c, int mod) {
     std::vector<Cplx<int64_t>> error(2 * grad_), plain(2 * grad_);
     for (int p = 0; p < 2; ++p) {
       for (int n = 0; n < grad_; ++n) {
         const int i = p * grad_ + n;
-        int64_t di = std::llround(A::real(dec.decision[i].re)), dq = std::llround(A::real(dec.decision[i].im));
-        int64_t ci = std::llround(A::real(dec.phasor[i].re)), cq = std::llround(A::real(dec.phasor[i].im));
-        int64_t ui = floor_shift(di * ci + dq * cq + 512, 10);
-        int64_t uq = floor_shift(dq * ci - di * cq + 512, 10);
+        const Cplx<int64_t> u = derotated(dec, i);
+        const int64_t ui = u.re, uq = u.im;
         const auto& y = entry.sym[p * config_.spc + n];
         const int64_t yi = std::llround(A::real(y.re)), yq = std::llround(A::real(y.im));
         const int64_t g = sat_signed(floor_shift(gain_, 5), 12);
@@ -415,10 +420,8 @@ class Mup {
     for (int p = 0; p < 2; ++p) {
       for (int n = 0; n < grad_; ++n) {
         const int i = p * grad_ + n;
-        int64_t di = std::llround(A::real(dec.decision[i].re)), dq = std::llround(A::real(dec.decision[i].im));
-        int64_t ci = std::llround(A::real(dec.phasor[i].re)), cq = std::llround(A::real(dec.phasor[i].im));
-        int64_t ui = floor_shift(di * ci + dq * cq + 512, 10);
-        int64_t uq = floor_shift(dq * ci - di * cq + 512, 10);
+        const Cplx<int64_t> u = derotated(dec, i);
+        const int64_t ui = u.re, uq = u.im;
         const auto& y = entry.sym[p * config_.spc + n];
         const int64_t ei = sat_signed(ui - std::llround(A::real(y.re)), 12);
         const int64_t eq = sat_signed(uq - std::llround(A::real(y.im)), 12);
