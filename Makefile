@@ -174,7 +174,8 @@ pnr:
 	params="$$($(SYN_PARAMS_CMD))" || exit 1; \
 	TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params" || exit 1; \
 	TMPDIR=/tmp $(SYN_FLOW) SYN_PARAMS="$$params" \
-	  RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners run
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners run; \
+	test -s $(SYN_WORK)/reports/asap7/$(SYN_UNIT)_$(SYN_TAG)/base/pnr_summary.rpt
 
 # layout results table of the units' runs at one size
 PNR_UNITS ?= dvk_fe dvk_cdc dvk_ted dvk_rsm dvk_meq dvk_mup dvk_foe dvk_cpr dvk_frm dvk_dmp dvk_ctl

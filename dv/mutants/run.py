@@ -51,7 +51,22 @@ def mutate_lines(lines, row):
 
 
 def run_one(row, files, build, timeout, driver):
+    """Run one row in its own copy, then delete the copy's sources and build and keep its log."""
     copy = os.path.join(build, "mutants", row["id"])
+    try:
+        return run_in_copy(row, files, copy, timeout, driver)
+    finally:
+        # a top-level build is several hundred megabytes, and a row's outcome needs only the log
+        for entry in os.listdir(copy) if os.path.isdir(copy) else []:
+            if entry != "mutant.log":
+                target = os.path.join(copy, entry)
+                if os.path.isdir(target):
+                    shutil.rmtree(target, ignore_errors=True)
+                else:
+                    os.remove(target)
+
+
+def run_in_copy(row, files, copy, timeout, driver):
     shutil.rmtree(copy, ignore_errors=True)
     for name in files:
         # a file that another change removed since the list was taken is left out
