@@ -26,21 +26,28 @@ enum Address {
   REG_RETRY_CNT = 0x114, REG_CLIP_CNT = 0x120, REG_SNAP_CTRL = 0x200, REG_SNAP_ADDR = 0x204, REG_SNAP_DATA = 0x208
 };
 
-// 10 log10(sig / noise) in 1/256 dB from two table log2 values
-inline int ctl_log2(uint32_t w) {
+// log2 in 1/256 from the leading one and a table of the six bits below it
+inline int ctl_log2(uint64_t w) {
   if (w == 0) return 0;
-  int e = floor_log2(w);
-  int i = int(((w << (15 - e)) >> 9) & 63);
-  int t = int(std::floor(256.0 * std::log2(1.0 + i / 64.0) + 0.5));
+  const int e = floor_log2(w);
+  const int i = int((e >= 6 ? w >> (e - 6) : w << (6 - e)) & 63);
+  const int t = int(std::floor(256.0 * std::log2(1.0 + i / 64.0) + 0.5));
   return 256 * e + t;
 }
 
+// Es/N0 in 1/256 dB with the amplitude fitted from the two monitor words: the
+// symbols sit at g times the corners with T = sig - noise + A^2 = 2 g A^2, so
+// the signal is T^2 / 4A^2 and the noise sig less that
 inline int ctl_snr(uint32_t sig, uint32_t noise, int mod) {
   sig &= 0xFFFF;
   noise &= 0xFFFF;
   if (sig <= noise) return -32768;
   const int64_t k = mod == MOD_64QAM ? -942 : (mod == MOD_16QAM ? -653 : 0);
-  int64_t d = int64_t(ctl_log2(sig - noise)) - ctl_log2(noise);
+  const int64_t a2 = int64_t(corner(mod)) * corner(mod);
+  const int64_t t = int64_t(sig) - int64_t(noise) + a2;
+  const int64_t num = t * t;
+  const int64_t den = std::max<int64_t>(4 * a2 * int64_t(sig) - num, 1);
+  const int64_t d = int64_t(ctl_log2(uint64_t(num))) - ctl_log2(uint64_t(den));
   return int(floor_shift(d * 12330 + 2048 + 4096 * k, 12));
 }
 
@@ -56,6 +63,7 @@ struct CtlIn {
   uint32_t sig_pow = 0, noise_var = 0;  // X in the low half
   uint32_t clip_cnt[4] = {0, 0, 0, 0};
   bool frm_slip_y = false;  // second bit of frm_slip, output polarization Y
+  int tb_offset[2] = {0, 0};  // frame offset of CPR outputs 0 and 1, 13 bits each
   bool tap_limit = false, reseed_event = false;
   bool dq_valid = false;
   int dq_level = 0;
@@ -104,6 +112,8 @@ class Ctl {
       sampled_.cd_est = in.cd_est;
       sampled_.sig_pow = in.sig_pow;
       sampled_.noise_var = in.noise_var;
+      sampled_.tb_offset[0] = in.tb_offset[0];
+      sampled_.tb_offset[1] = in.tb_offset[1];
       // an access phase that spans the last reset edge takes effect at the next one
       phase_ = in.rst_n && in.psel ? 1 : 0;
       setup_in_reset_ = in.rst_n && in.psel;
@@ -230,7 +240,7 @@ class Ctl {
     state_ = next;
     cause_ = cause;
 
-    // SNR pipeline, six stages from the sampled report to the live pair
+    // SNR pipeline, eight stages from the sampled report to the live pair
     for (int k = SNR_STAGES - 1; k > 0; --k) snr_pipe_[k] = snr_pipe_[k - 1];
     snr_pipe_[0] = {s.mon_valid, s.sig_pow, s.noise_var, int(active_[0] & 3)};
     const SnrStage& last = snr_pipe_[SNR_STAGES - 1];
@@ -298,6 +308,8 @@ class Ctl {
     sampled_.mon_valid = in.mon_valid;
     sampled_.sig_pow = in.sig_pow;
     sampled_.noise_var = in.noise_var;
+    sampled_.tb_offset[0] = in.tb_offset[0];
+    sampled_.tb_offset[1] = in.tb_offset[1];
     sampled_.dq_ok = dq_ok_in;
     sampled_.dq_bad = dq_bad_in;
     sampled_.pa_mode = in.pa_mode & 3;
@@ -343,6 +355,7 @@ class Ctl {
     int32_t fo_est = 0, cd_est = 0;
     bool mon_valid = false;
     uint32_t sig_pow = 0, noise_var = 0;
+    int tb_offset[2] = {0, 0};
     bool dq_ok = false, dq_bad = false;  // dq_level against DQ_ENTER and DQ_COLLAPSE, with dq_valid
     int pa_mode = 0;
   };
@@ -353,7 +366,7 @@ class Ctl {
     int mod = 0;
   };
 
-  static constexpr int SNR_STAGES = 6;
+  static constexpr int SNR_STAGES = 8;
   static constexpr int SNAP_ENTRIES = 4096;
 
   static uint32_t sat_add(uint32_t a, uint32_t b) { return uint64_t(a) + b > 0xFFFFFFFFull ? 0xFFFFFFFFu : a + b; }
@@ -626,14 +639,18 @@ class Ctl {
       for (int f = 0; f < 4; ++f)
         if (in.taps && int(in.taps->size()) >= 60) h[f] = (*in.taps)[f * 15 + k];
       auto power = [](const Cplx<int64_t>& v) { return v.re * v.re + v.im * v.im; };
-      const int64_t g11 = power(h[0]) + power(h[2]);
-      const int64_t g22 = power(h[1]) + power(h[3]);
-      const int64_t g12_re = h[0].re * h[1].re + h[0].im * h[1].im + h[2].re * h[3].re + h[2].im * h[3].im;
-      const int64_t g12_im = h[0].re * h[1].im - h[0].im * h[1].re + h[2].re * h[3].im - h[2].im * h[3].re;
-      dgd_x_ += (k - 7) * (g11 - g22);
-      dgd_yr_ += (k - 7) * g12_re;
-      dgd_yi_ += (k - 7) * g12_im;
-      dgd_e_ += g11 + g22;
+      // the Y row moved by the frame offset difference, two taps a symbol
+      const int delta = sampled_.frm_sync ? sign_extend(sampled_.tb_offset[1] - sampled_.tb_offset[0], 5) : 0;
+      const int64_t weight_x = k - 7, weight_y = k - 7 + 2 * delta;
+      const int64_t power_x = power(h[0]) - power(h[1]), power_y = power(h[2]) - power(h[3]);
+      const int64_t cross_x_re = h[0].re * h[1].re + h[0].im * h[1].im;
+      const int64_t cross_y_re = h[2].re * h[3].re + h[2].im * h[3].im;
+      const int64_t cross_x_im = h[0].re * h[1].im - h[0].im * h[1].re;
+      const int64_t cross_y_im = h[2].re * h[3].im - h[2].im * h[3].re;
+      dgd_x_ += weight_x * power_x + weight_y * power_y;
+      dgd_yr_ += weight_x * cross_x_re + weight_y * cross_y_re;
+      dgd_yi_ += weight_x * cross_x_im + weight_y * cross_y_im;
+      dgd_e_ += power(h[0]) + power(h[1]) + power(h[2]) + power(h[3]);
     }
     if (k == 14) {
       uint64_t u = uint64_t(std::llabs(dgd_x_)), v = uint64_t(std::llabs(2 * dgd_yr_)),

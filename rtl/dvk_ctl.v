@@ -56,6 +56,7 @@ module dvk_ctl #(
     frm_loss,
     frm_degen,
     frm_slip,
+    frm_tb_offset,
     mon_valid,
     sig_pow,
     noise_var,
@@ -120,6 +121,7 @@ module dvk_ctl #(
   input wire frm_loss;
   input wire frm_degen;
   input wire [1:0] frm_slip;
+  input wire [2 * DVK_SF_W-1:0] frm_tb_offset;
   input wire mon_valid;
   input wire [2 * DVK_POW_W-1:0] sig_pow;
   input wire [2 * DVK_POW_W-1:0] noise_var;
@@ -227,12 +229,14 @@ module dvk_ctl #(
   reg [DVK_FO_W-1:0] fo_est_reg;
   reg [2*DVK_POW_W-1:0] sig_pow_reg;
   reg [2*DVK_POW_W-1:0] noise_var_reg;
+  reg [2*DVK_SF_W-1:0] tb_offset_reg;
 
   always @(posedge clk) begin
     cd_est_reg <= cd_est;
     fo_est_reg <= fo_est;
     sig_pow_reg <= sig_pow;
     noise_var_reg <= noise_var;
+    tb_offset_reg <= frm_tb_offset;
   end
 
   // SNR per polarization
@@ -265,17 +269,28 @@ module dvk_ctl #(
       .snr      (snr_live[DVK_POW_W+:DVK_POW_W])
   );
 
-  // DGD from the equalizer taps
+  // DGD from the equalizer taps, the Y row moved by the frame offset
+  // difference, which is within 8 symbols while in sync
+  localparam integer DELTA_W = 5;
+  wire [DVK_SF_W-1:0] offset_diff = tb_offset_reg[DVK_SF_W+:DVK_SF_W] - tb_offset_reg[0+:DVK_SF_W];
+  wire [DELTA_W-1:0] dgd_delta = frm_sync_reg ? offset_diff[DELTA_W-1:0] : {DELTA_W{1'b0}};
   wire [DVK_POW_W-1:0] dgd_live;
 
+  // only the low bits of the difference count in sync
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_offset_diff = ^offset_diff[DVK_SF_W-1:DELTA_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dvk_ctl_dgd #(
-      .NTAP (DVK_NTAP),
-      .TAP_W(DVK_TAP_W),
-      .DGD_W(DVK_POW_W)
+      .NTAP   (DVK_NTAP),
+      .TAP_W  (DVK_TAP_W),
+      .DGD_W  (DVK_POW_W),
+      .DELTA_W(DELTA_W)
   ) u_dgd (
       .clk  (clk),
       .rst_n(rst_reg),
       .taps (s_tap_data),
+      .delta(dgd_delta),
       .dgd  (dgd_live)
   );
 

@@ -1,25 +1,29 @@
 // DGD monitor. Every 64 clocks we sweep the 15 taps of the equalizer, one tap
 // index per clock, and sum the first moment of the input-side Gram matrix
-// W^H W about the centre tap. The difference of its two eigenvalues over its
-// trace is the delay between the principal states in symbols, and a serial
-// square root and a serial division give it in 1/256 symbol.
+// W^H W about the centre tap, with the Y row moved by the framer's offset
+// difference. The difference of its two eigenvalues over its trace is the
+// delay between the principal states in symbols, and a serial square root
+// and a serial division give it in 1/256 symbol.
 module dvk_ctl_dgd #(
-    parameter integer NTAP  = 15,
-    parameter integer TAP_W = 12,
-    parameter integer DGD_W = 16
+    parameter integer NTAP    = 15,
+    parameter integer TAP_W   = 12,
+    parameter integer DGD_W   = 16,
+    parameter integer DELTA_W = 5
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire [4*NTAP*2*TAP_W-1:0] taps,
+    input  wire [       DELTA_W-1:0] delta,
     output wire [         DGD_W-1:0] dgd
 );
 
   localparam integer STEP_W = 7;
+  localparam integer WEIGHT_W = DELTA_W + 2;
   localparam integer PROD_W = 2 * TAP_W;
   localparam integer SUM_W = PROD_W + 2;
-  localparam integer TERM_W = SUM_W + 4;
-  localparam integer ACC_W = 32;
-  localparam integer MAG_W = 33;
+  localparam integer TERM_W = SUM_W + WEIGHT_W;
+  localparam integer ACC_W = TERM_W + 3;
+  localparam integer MAG_W = ACC_W + 1;
   localparam integer NORM_W = 15;
   localparam integer ROOT_W = 16;
   localparam integer NUM_W = ROOT_W + 8;
@@ -54,9 +58,12 @@ module dvk_ctl_dgd #(
 
   // taps of index k = step, filters XX, XY, YX, YY
   wire [3:0] tap_index = (step_reg < T_TAP_END) ? step_reg[3:0] : 4'd0;
+  wire signed [WEIGHT_W-1:0] weight_x = $signed({3'b000, tap_index}) - CENTRE[WEIGHT_W-1:0];
+  wire signed [WEIGHT_W-1:0] delta_taps = {delta[DELTA_W-1], delta, 1'b0};
   reg signed [TAP_W-1:0] re_reg[0:3];
   reg signed [TAP_W-1:0] im_reg[0:3];
-  reg signed [4:0] weight1_reg;
+  reg signed [WEIGHT_W-1:0] weight_x1_reg;
+  reg signed [WEIGHT_W-1:0] weight_y1_reg;
   integer filter;
   integer tap;
 
@@ -69,7 +76,8 @@ module dvk_ctl_dgd #(
         end
       end
     end
-    weight1_reg <= $signed({1'b0, tap_index}) - CENTRE[4:0];
+    weight_x1_reg <= weight_x;
+    weight_y1_reg <= weight_x + delta_taps;
   end
 
   // products
@@ -79,7 +87,8 @@ module dvk_ctl_dgd #(
   reg signed [PROD_W-1:0] ii_reg[0:1];
   reg signed [PROD_W-1:0] ri_reg[0:1];
   reg signed [PROD_W-1:0] ir_reg[0:1];
-  reg signed [4:0] weight2_reg;
+  reg signed [WEIGHT_W-1:0] weight_x2_reg;
+  reg signed [WEIGHT_W-1:0] weight_y2_reg;
   integer row;
 
   always @(posedge clk) begin
@@ -93,10 +102,12 @@ module dvk_ctl_dgd #(
       ri_reg[row] <= re_reg[2*row] * im_reg[2*row+1];
       ir_reg[row] <= im_reg[2*row] * re_reg[2*row+1];
     end
-    weight2_reg <= weight1_reg;
+    weight_x2_reg <= weight_x1_reg;
+    weight_y2_reg <= weight_y1_reg;
   end
 
-  // Gram matrix entries: g11 from input X, g22 from input Y, g12 = conj(XX) XY + conj(YX) YY
+  // Gram matrix parts per output row: power difference of the two inputs, the
+  // cross product conj(XX) XY or conj(YX) YY, and the energy
   wire signed [SUM_W-1:0] sq_re_0 = {{2{sq_re_reg[0][PROD_W-1]}}, sq_re_reg[0]};
   wire signed [SUM_W-1:0] sq_im_0 = {{2{sq_im_reg[0][PROD_W-1]}}, sq_im_reg[0]};
   wire signed [SUM_W-1:0] sq_re_1 = {{2{sq_re_reg[1][PROD_W-1]}}, sq_re_reg[1]};
@@ -114,46 +125,78 @@ module dvk_ctl_dgd #(
   wire signed [SUM_W-1:0] ir_0 = {{2{ir_reg[0][PROD_W-1]}}, ir_reg[0]};
   wire signed [SUM_W-1:0] ir_1 = {{2{ir_reg[1][PROD_W-1]}}, ir_reg[1]};
 
-  reg signed [SUM_W-1:0] g11_reg;
-  reg signed [SUM_W-1:0] g22_reg;
-  reg signed [SUM_W-1:0] g12_re_reg;
-  reg signed [SUM_W-1:0] g12_im_reg;
-  reg signed [4:0] weight3_reg;
+  reg signed [SUM_W-1:0] power_x_reg;
+  reg signed [SUM_W-1:0] power_y_reg;
+  reg signed [SUM_W-1:0] cross_x_re_reg;
+  reg signed [SUM_W-1:0] cross_y_re_reg;
+  reg signed [SUM_W-1:0] cross_x_im_reg;
+  reg signed [SUM_W-1:0] cross_y_im_reg;
+  reg signed [SUM_W-1:0] energy_x_reg;
+  reg signed [SUM_W-1:0] energy_y_reg;
+  reg signed [WEIGHT_W-1:0] weight_x3_reg;
+  reg signed [WEIGHT_W-1:0] weight_y3_reg;
 
   always @(posedge clk) begin
-    g11_reg <= sq_re_0 + sq_im_0 + sq_re_2 + sq_im_2;
-    g22_reg <= sq_re_1 + sq_im_1 + sq_re_3 + sq_im_3;
-    g12_re_reg <= rr_0 + ii_0 + rr_1 + ii_1;
-    g12_im_reg <= ri_0 - ir_0 + ri_1 - ir_1;
-    weight3_reg <= weight2_reg;
+    power_x_reg <= sq_re_0 + sq_im_0 - sq_re_1 - sq_im_1;
+    power_y_reg <= sq_re_2 + sq_im_2 - sq_re_3 - sq_im_3;
+    cross_x_re_reg <= rr_0 + ii_0;
+    cross_y_re_reg <= rr_1 + ii_1;
+    cross_x_im_reg <= ri_0 - ir_0;
+    cross_y_im_reg <= ri_1 - ir_1;
+    energy_x_reg <= sq_re_0 + sq_im_0 + sq_re_1 + sq_im_1;
+    energy_y_reg <= sq_re_2 + sq_im_2 + sq_re_3 + sq_im_3;
+    weight_x3_reg <= weight_x2_reg;
+    weight_y3_reg <= weight_y2_reg;
   end
 
-  // moment terms, k - 7 times each entry
-  wire signed [TERM_W-1:0] g11_ext = {{4{g11_reg[SUM_W-1]}}, g11_reg};
-  wire signed [TERM_W-1:0] g22_ext = {{4{g22_reg[SUM_W-1]}}, g22_reg};
-  wire signed [TERM_W-1:0] g12_re_ext = {{4{g12_re_reg[SUM_W-1]}}, g12_re_reg};
-  wire signed [TERM_W-1:0] g12_im_ext = {{4{g12_im_reg[SUM_W-1]}}, g12_im_reg};
-  wire signed [TERM_W-1:0] weight_ext = {{(TERM_W - 5) {weight3_reg[4]}}, weight3_reg};
+  // moment terms, each row with its own weight
+  wire signed [TERM_W-1:0] power_x_ext = {{WEIGHT_W{power_x_reg[SUM_W-1]}}, power_x_reg};
+  wire signed [TERM_W-1:0] power_y_ext = {{WEIGHT_W{power_y_reg[SUM_W-1]}}, power_y_reg};
+  wire signed [TERM_W-1:0] cross_x_re_ext = {{WEIGHT_W{cross_x_re_reg[SUM_W-1]}}, cross_x_re_reg};
+  wire signed [TERM_W-1:0] cross_y_re_ext = {{WEIGHT_W{cross_y_re_reg[SUM_W-1]}}, cross_y_re_reg};
+  wire signed [TERM_W-1:0] cross_x_im_ext = {{WEIGHT_W{cross_x_im_reg[SUM_W-1]}}, cross_x_im_reg};
+  wire signed [TERM_W-1:0] cross_y_im_ext = {{WEIGHT_W{cross_y_im_reg[SUM_W-1]}}, cross_y_im_reg};
+  wire signed [TERM_W-1:0] energy_x_ext = {{WEIGHT_W{energy_x_reg[SUM_W-1]}}, energy_x_reg};
+  wire signed [TERM_W-1:0] energy_y_ext = {{WEIGHT_W{energy_y_reg[SUM_W-1]}}, energy_y_reg};
+  wire signed [TERM_W-1:0] weight_x_ext = {{SUM_W{weight_x3_reg[WEIGHT_W-1]}}, weight_x3_reg};
+  wire signed [TERM_W-1:0] weight_y_ext = {{SUM_W{weight_y3_reg[WEIGHT_W-1]}}, weight_y3_reg};
 
-  reg signed  [TERM_W-1:0] diff_term_reg;
-  reg signed  [TERM_W-1:0] cross_re_term_reg;
-  reg signed  [TERM_W-1:0] cross_im_term_reg;
+  reg signed  [TERM_W-1:0] diff_x_term_reg;
+  reg signed  [TERM_W-1:0] diff_y_term_reg;
+  reg signed  [TERM_W-1:0] cross_x_re_term_reg;
+  reg signed  [TERM_W-1:0] cross_y_re_term_reg;
+  reg signed  [TERM_W-1:0] cross_x_im_term_reg;
+  reg signed  [TERM_W-1:0] cross_y_im_term_reg;
   reg signed  [TERM_W-1:0] energy_term_reg;
 
   always @(posedge clk) begin
-    diff_term_reg <= weight_ext * (g11_ext - g22_ext);
-    cross_re_term_reg <= weight_ext * g12_re_ext;
-    cross_im_term_reg <= weight_ext * g12_im_ext;
-    energy_term_reg <= g11_ext + g22_ext;
+    diff_x_term_reg <= weight_x_ext * power_x_ext;
+    diff_y_term_reg <= weight_y_ext * power_y_ext;
+    cross_x_re_term_reg <= weight_x_ext * cross_x_re_ext;
+    cross_y_re_term_reg <= weight_y_ext * cross_y_re_ext;
+    cross_x_im_term_reg <= weight_x_ext * cross_x_im_ext;
+    cross_y_im_term_reg <= weight_y_ext * cross_y_im_ext;
+    energy_term_reg <= energy_x_ext + energy_y_ext;
   end
 
-  // sums over the sweep
-  wire signed [ACC_W-1:0] diff_term = {{(ACC_W - TERM_W) {diff_term_reg[TERM_W-1]}}, diff_term_reg};
-  wire signed [ACC_W-1:0] cross_re_term = {
-    {(ACC_W - TERM_W) {cross_re_term_reg[TERM_W-1]}}, cross_re_term_reg
+  // sums over the sweep, the two row terms and the sum in one carry-save add
+  wire signed [ACC_W-1:0] diff_x_term = {
+    {(ACC_W - TERM_W) {diff_x_term_reg[TERM_W-1]}}, diff_x_term_reg
   };
-  wire signed [ACC_W-1:0] cross_im_term = {
-    {(ACC_W - TERM_W) {cross_im_term_reg[TERM_W-1]}}, cross_im_term_reg
+  wire signed [ACC_W-1:0] diff_y_term = {
+    {(ACC_W - TERM_W) {diff_y_term_reg[TERM_W-1]}}, diff_y_term_reg
+  };
+  wire signed [ACC_W-1:0] cross_x_re_term = {
+    {(ACC_W - TERM_W) {cross_x_re_term_reg[TERM_W-1]}}, cross_x_re_term_reg
+  };
+  wire signed [ACC_W-1:0] cross_y_re_term = {
+    {(ACC_W - TERM_W) {cross_y_re_term_reg[TERM_W-1]}}, cross_y_re_term_reg
+  };
+  wire signed [ACC_W-1:0] cross_x_im_term = {
+    {(ACC_W - TERM_W) {cross_x_im_term_reg[TERM_W-1]}}, cross_x_im_term_reg
+  };
+  wire signed [ACC_W-1:0] cross_y_im_term = {
+    {(ACC_W - TERM_W) {cross_y_im_term_reg[TERM_W-1]}}, cross_y_im_term_reg
   };
   wire signed [ACC_W-1:0] energy_term = {
     {(ACC_W - TERM_W) {energy_term_reg[TERM_W-1]}}, energy_term_reg
@@ -166,14 +209,14 @@ module dvk_ctl_dgd #(
 
   always @(posedge clk) begin
     if (step_reg == T_ACC_FIRST) begin
-      diff_acc_reg <= diff_term;
-      cross_re_acc_reg <= cross_re_term;
-      cross_im_acc_reg <= cross_im_term;
+      diff_acc_reg <= diff_x_term + diff_y_term;
+      cross_re_acc_reg <= cross_x_re_term + cross_y_re_term;
+      cross_im_acc_reg <= cross_x_im_term + cross_y_im_term;
       energy_acc_reg <= energy_term;
     end else if (step_reg > T_ACC_FIRST && step_reg <= T_ACC_LAST) begin
-      diff_acc_reg <= diff_acc_reg + diff_term;
-      cross_re_acc_reg <= cross_re_acc_reg + cross_re_term;
-      cross_im_acc_reg <= cross_im_acc_reg + cross_im_term;
+      diff_acc_reg <= diff_acc_reg + diff_x_term + diff_y_term;
+      cross_re_acc_reg <= cross_re_acc_reg + cross_x_re_term + cross_y_re_term;
+      cross_im_acc_reg <= cross_im_acc_reg + cross_x_im_term + cross_y_im_term;
       energy_acc_reg <= energy_acc_reg + energy_term;
     end
   end

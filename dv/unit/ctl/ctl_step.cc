@@ -73,8 +73,8 @@ int main(int argc, char** argv) {
     long long fo, cd;
     fields >> rst_n >> psel >> penable >> pwrite >> paddr >> pwdata >> mask >> fo >> cd >> mon_valid >> sig >> noise;
     for (auto& v : clip) fields >> v;
-    int dq_valid, dq_level, pa_mode;
-    fields >> dq_valid >> dq_level >> pa_mode;
+    int dq_valid, dq_level, pa_mode, tb_offset[2];
+    fields >> dq_valid >> dq_level >> pa_mode >> tb_offset[0] >> tb_offset[1];
     if (!fields) {
       std::fprintf(stderr, "ctl_step: bad input field at clock %ld\n", clock);
       return 1;
@@ -98,6 +98,8 @@ int main(int argc, char** argv) {
     c.dq_valid = dq_valid;
     c.dq_level = dq_level;
     c.pa_mode = pa_mode;
+    c.tb_offset[0] = tb_offset[0];
+    c.tb_offset[1] = tb_offset[1];
 
     // tap bus, held between changes
     std::vector<Cplx<int>> bus;

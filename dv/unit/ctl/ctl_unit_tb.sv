@@ -69,6 +69,7 @@ module ctl_unit_tb;
   logic dq_valid = 0;
   logic [15:0] dq_level = 0;
   logic [1:0] pa_mode = 0;
+  logic [25:0] tb_offset = 0;
   logic [TAP_BITS-1:0] tap_data = '0;
   logic fe_valid = 0, meq_valid = 0, cpr_valid = 0;
   logic [FE_ENTRIES*20-1:0] fe_data = '0;
@@ -158,6 +159,7 @@ module ctl_unit_tb;
       .frm_loss       (frm_loss),
       .frm_degen      (frm_degen),
       .frm_slip       (frm_slip),
+      .frm_tb_offset  (tb_offset),
       .mon_valid      (mon_valid),
       .sig_pow        (sig_pow),
       .noise_var      (noise_var),
@@ -211,12 +213,12 @@ module ctl_unit_tb;
 
   always @(posedge clk) begin
     $fwrite(trace_fd,
-            "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d |", rst_n,
-            psel, penable, pwrite, paddr, pwdata, {
+            "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d |",
+            rst_n, psel, penable, pwrite, paddr, pwdata, {
             reseed_event, tap_limit, frm_slip[1], gb_overflow, frm_slip[0], frm_degen, frm_loss,
             frm_sync, fo_done, eq_conv, tim_loss, tim_lock, cd_fail, cd_done, fe_settled, los},
-            $signed(fo_est), $signed(cd_est), mon_valid, sig_pow, noise_var, fe_clip[0],
-            fe_clip[1], fe_clip[2], fe_clip[3], dq_valid, dq_level, pa_mode);
+            $signed(fo_est), $signed(cd_est), mon_valid, sig_pow, noise_var, fe_clip[0], fe_clip[1],
+            fe_clip[2], fe_clip[3], dq_valid, dq_level, pa_mode, tb_offset[12:0], tb_offset[25:13]);
     if (!taps_traced || tap_data != traced_taps) begin
       for (int k = 0; k < 60; k++)
       $fwrite(trace_fd, " %0d %0d", tap_part(tap_data[k*24+:12]), tap_part(tap_data[k*24+12+:12]));
@@ -1030,6 +1032,28 @@ module ctl_unit_tb;
       rd(A_STATUS);
       rd(A_DGD);
     end
+    // the Y row moved by the frame offsets, in and out of sync, across the wrap
+    for (int k = 0; k < 12; k++) begin
+      taps_split(k % 4, 900, 30 * k);
+      frm_sync = k % 3 != 2;
+      tb_offset[12:0] = 13'(k < 6 ? 8185 + k : 3 * k);
+      tb_offset[25:13] = 13'(int'(tb_offset[12:0]) + (k % 2 ? -8 : 8) + k / 2);
+      clocks(140);
+      wr(A_ACQ, LATCH);
+      rd(A_DGD);
+    end
+    // the largest moves while sync and the offsets change in the middle of a sweep
+    frm_sync = 1;
+    for (int k = 0; k < 8; k++) begin
+      tb_offset = {13'(k % 2 ? 8184 : 8), 13'd0};
+      clocks(5 + 7 * k);
+      frm_sync = k % 4 != 3;
+      clocks(140);
+      wr(A_ACQ, LATCH);
+      rd(A_DGD);
+    end
+    frm_sync  = 0;
+    tb_offset = '0;
     // random taps, and changes in the middle of a sweep
     for (int k = 0; k < 16; k++) begin
       for (int b = 0; b < TAP_BITS; b += 32) tap_data[b+:32] = $urandom;
@@ -1038,7 +1062,7 @@ module ctl_unit_tb;
       wr(A_ACQ, LATCH);
       rd(A_DGD);
     end
-    // the largest taps, so that the common shift is needed
+    // the largest taps, so that the common shift is needed, with the Y row moved
     for (int k = 0; k < 60; k++) begin
       tap_data[k*24+:12] = (k % 15 < 7) ? 12'h7FF : 12'h800;
       tap_data[k*24+12+:12] = (k % 2) ? 12'h800 : 12'h7FF;
@@ -1046,7 +1070,14 @@ module ctl_unit_tb;
     clocks(140);
     wr(A_ACQ, LATCH);
     rd(A_DGD);
-    tap_data = '0;
+    frm_sync  = 1;
+    tb_offset = {13'd16, 13'd0};
+    clocks(140);
+    wr(A_ACQ, LATCH);
+    rd(A_DGD);
+    frm_sync  = 0;
+    tb_offset = '0;
+    tap_data  = '0;
   endtask
 
   task automatic snap_wait_done(int bound);
@@ -1258,6 +1289,7 @@ module ctl_unit_tb;
       noise_var = $urandom >> $urandom_range(16);
       if ($urandom_range(9) == 0) fo_est = 20'($urandom);
       if ($urandom_range(9) == 0) cd_est = 12'($urandom);
+      if ($urandom_range(99) == 0) tb_offset = 26'($urandom);
       if ($urandom_range(199) == 0)
         for (int b = 0; b < TAP_BITS; b += 32) tap_data[b+:32] = $urandom >> $urandom_range(20);
       clip_inc = 4'($urandom) & 4'($urandom);

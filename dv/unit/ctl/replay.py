@@ -9,7 +9,8 @@ OUTPUTS = ("prdata", "pready", "pslverr", "irq", "seq_state", "force_erase", "ac
            "cfg_pilots", "cfg_cd_mode", "cfg_cd_span", "cfg_cd_range", "cfg_skew", "cfg_los_level", "cfg_tone_thr",
            "cfg_foe_len", "cfg_pa_len", "cfg_recentre_en", "cfg_reseed_en", "cfg_wj_en", "cfg_wj_thr")
 INPUTS = ("rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "flags", "fo_est", "cd_est", "mon_valid",
-          "sig_pow", "noise_var", "clip0", "clip1", "clip2", "clip3", "dq_valid", "dq_level", "pa_mode")
+          "sig_pow", "noise_var", "clip0", "clip1", "clip2", "clip3", "dq_valid", "dq_level", "pa_mode",
+          "tb_offset0", "tb_offset1")
 FLAG_BITS = ("los", "fe_settled", "cd_done", "cd_fail", "tim_lock", "tim_loss", "eq_conv", "fo_done", "frm_sync",
              "frm_loss", "frm_degen", "slip_x", "gb_overflow", "slip_y", "tap_limit", "reseed_event")
 

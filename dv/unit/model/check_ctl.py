@@ -62,6 +62,24 @@ class Bench:
         self.idle(3)
 
 
+def snr_word(sig, noise, mod):
+    """SNR word of the control chapter (Monitors, SNR) with the amplitude fitted from the two words."""
+    if sig <= noise:
+        return 0x8000
+    corner = (128, 171, 196)[mod] ** 2
+    fit = sig - noise + corner
+    top = fit * fit
+    rest = max(1, 4 * corner * sig - top)
+
+    def log2_word(w):
+        e = w.bit_length() - 1
+        i = (w >> (e - 6) if e >= 6 else w << (6 - e)) & 63
+        return 256 * e + math.floor(256 * math.log2(1 + i / 64) + 0.5)
+
+    word = (log2_word(top) - log2_word(rest)) * 12330 + 2048 + 4096 * (0, -653, -942)[mod]
+    return (word // 4096) & 0xFFFF
+
+
 def field(out, clock, index):
     return int(out[clock][index])
 
@@ -148,10 +166,10 @@ def main():
     bench.idle(3)
     slip_left = bench.read("SLIP_CNT")
 
-    # SNR examples and latch timing, then random pairs against 10 log10 of the corner power ratio
-    bench.mon = (1, 4160 | 64 << 16, 64 | 64 << 16)
+    # SNR examples and latch timing, then random pairs against 10 log10 of the fitted corner power ratio
+    bench.mon = (1, 13471 | 64 << 16, 364 | 64 << 16)
     report = bench.clock()
-    bench.idle(4)
+    bench.idle(6)
     bench.clock(1, 0, 1, REG["ACQ_CTRL"], LATCH)
     early = bench.clock(1, 1, 1, REG["ACQ_CTRL"], LATCH)
     bench.clock(1, 1, 1, REG["ACQ_CTRL"], LATCH)
@@ -174,7 +192,7 @@ def main():
     # 16QAM needs the modulation in the active set
     bench.write("MODE", 1)
     bench.write("ACQ_CTRL", START)
-    bench.mon = (1, 29497 | 29497 << 16, 256 | 256 << 16)
+    bench.mon = (1, 26646 | 26646 << 16, 329 | 329 << 16)
     bench.idle(8)
     bench.write("ACQ_CTRL", LATCH)
     snr_16qam = bench.read("SNR_EST")
@@ -231,17 +249,19 @@ def main():
     checker.check("ctl read counter", field(out, slip_read, 0) == 5 and field(out, slip_left, 0) == 1,
                   f"SLIP_CNT read {field(out, slip_read, 0)} of 5, then {field(out, slip_left, 0)} of 1")
 
+    # the control chapter's words: QPSK at 0.9 of its size with a noise of 200, 16QAM at 0.95 with 256
     x_snr = field(out, snr_read, 0) & 0xFFFF
     y_snr = field(out, snr_read, 0) >> 16
-    checker.check("ctl snr example", x_snr == 4624 and y_snr == 0x8000 and field(out, snr_early, 0) == 0
-                  and early - report == 6,
-                  f"SNR_EST X {x_snr} for 4160/64, Y {y_snr:#x} for 64/64, latch at E+6 gave {field(out, snr_early, 0)}")
+    x_expect = snr_word(13471, 364, 0)
+    checker.check("ctl snr example", x_snr == x_expect and y_snr == 0x8000 and field(out, snr_early, 0) == 0
+                  and early - report == 8 and abs(x_expect / 256 - 10 * math.log10(0.81 * 128 ** 2 / 200)) < 0.1,
+                  f"SNR_EST X {x_snr} for 13471/364 (expected {x_expect}), Y {y_snr:#x} for 64/64, latch at E+8 gave "
+                  f"{field(out, snr_early, 0)}")
     zero = field(out, snr_zero_noise, 0)
-    l300 = 256 * 8 + math.floor(256 * math.log2(1 + (((300 << 7) >> 9) & 63) / 64) + 0.5)
-    checker.check("ctl snr zero noise", zero & 0xFFFF == math.floor((l300 * 12330 + 2048) / 4096) and zero >> 16 == 0x8000,
-                  f"SNR_EST {zero:#x} for 300/0 and 0/0")
+    checker.check("ctl snr zero noise", zero & 0xFFFF == snr_word(300, 0, 0) and zero >> 16 == 0x8000,
+                  f"SNR_EST {zero:#x} for 300/0 and 0/0, expected {snr_word(300, 0, 0)}")
     word16 = field(out, snr_16qam, 0)
-    checker.check("ctl snr 16qam", word16 == (4612 | 4612 << 16), f"SNR_EST {word16:#x} for 29497/256, expected 4612 each")
+    checker.check("ctl snr 16qam", word16 == (4492 | 4492 << 16), f"SNR_EST {word16:#x} for 26646/329, expected 4492 each")
     worst = 0.0
     floors = 0
     for sig, noise, clock in pairs:
@@ -250,7 +270,12 @@ def main():
             floors += word != 0x8000
             continue
         word = word - 65536 if word >= 32768 else word
-        worst = max(worst, abs(word / 256 - 10 * math.log10((sig - noise) / noise)))
+        fit = sig - noise + 128 ** 2
+        rest = 4 * 128 ** 2 * sig - fit ** 2
+        if rest < 1:
+            floors += word != snr_word(sig, noise, 0)
+            continue
+        worst = max(worst, abs(word / 256 - 10 * math.log10(fit ** 2 / rest)))
     bound = 2 * 10 * math.log10(1 + 1 / 64) + 2 / 256
     checker.check("ctl snr float", worst <= bound and floors == 0,
                   f"worst {worst:.3f} dB from 10 log10, bound {bound:.3f} dB, {floors} floor words wrong")
