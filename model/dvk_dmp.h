@@ -63,6 +63,8 @@ class Dmp {
     bool mon_valid = false;
     V sig_pow[2] = {0, 0};
     V noise_var[2] = {0, 0};
+    V mon_sig_pow[2] = {0, 0};  // the same over every known symbol in sync, released or not
+    V mon_noise_var[2] = {0, 0};
   };
 
   Dmp(const Config& config) : config_(config) { reset(); }
@@ -79,6 +81,10 @@ class Dmp {
       scale_[p] = pending_scale_[p] = initial_scale();
       out_sig_[p] = 0;
       out_var_[p] = 1024;
+      mon_err_[p] = mon_pow_[p] = 0;
+      mon_count_[p] = 0;
+      mon_var_[p] = pending_mon_var_[p] = out_mon_var_[p] = 1024;
+      mon_sig_[p] = pending_mon_sig_[p] = out_mon_sig_[p] = 0;
     }
     since_start_ = -1;
   }
@@ -101,6 +107,8 @@ class Dmp {
         for (int p = 0; p < 2; ++p) {
           out_sig_[p] = done.sig[p];
           out_var_[p] = done.var[p];
+          out_mon_sig_[p] = done.mon_sig[p];
+          out_mon_var_[p] = done.mon_var[p];
         }
         out.mon_valid = true;
       }
@@ -108,6 +116,8 @@ class Dmp {
     for (int p = 0; p < 2; ++p) {
       out.sig_pow[p] = out_sig_[p];
       out.noise_var[p] = out_var_[p];
+      out.mon_sig_pow[p] = out_mon_sig_[p];
+      out.mon_noise_var[p] = out_mon_var_[p];
     }
     return out;
   }
@@ -154,6 +164,8 @@ class Dmp {
     LlrBeat<V> beat;
     V sig[2] = {0, 0};
     V var[2] = {0, 0};
+    V mon_sig[2] = {0, 0};
+    V mon_var[2] = {0, 0};
   };
 
   Stage process(const FrameBeat<V>& in, bool force_erase) {
@@ -180,6 +192,16 @@ class Dmp {
         }
         err_[p] = pow_[p] = 0;
         count_[p] = 0;
+        if (mon_count_[p] >= DMP_MIN_COUNT) {
+          pending_mon_var_[p] = mean_of(mon_err_[p], mon_count_[p]);
+          if (pending_mon_var_[p] == 0) pending_mon_var_[p] = 1;
+          pending_mon_sig_[p] = mean_of(mon_pow_[p], mon_count_[p]);
+        } else {
+          pending_mon_var_[p] = mon_var_[p];
+          pending_mon_sig_[p] = mon_sig_[p];
+        }
+        mon_err_[p] = mon_pow_[p] = 0;
+        mon_count_[p] = 0;
       }
       since_start_ = 0;
     } else if (since_start_ >= 0) {
@@ -194,6 +216,10 @@ class Dmp {
         scale_[p] = pending_scale_[p];
         stage.sig[p] = sig_[p];
         stage.var[p] = var_[p];
+        mon_var_[p] = pending_mon_var_[p];
+        mon_sig_[p] = pending_mon_sig_[p];
+        stage.mon_sig[p] = mon_sig_[p];
+        stage.mon_var[p] = mon_var_[p];
       }
       stage.mon = true;
       since_start_ = -1;
@@ -203,12 +229,18 @@ class Dmp {
     for (int p = 0; p < 2; ++p) {
       for (int lane = 0; lane < spc; ++lane) {
         int idx = p * spc + lane;
-        if (!in.known[idx] || in.erase[idx]) continue;
+        if (!in.known[idx]) continue;
         V ci = (in.ref[idx] & 1) ? V(-amp) : V(amp);
         V cq = (in.ref[idx] & 2) ? V(-amp) : V(amp);
         V ei = in.sym[idx].re - ci, eq = in.sym[idx].im - cq;
-        err_[p] += ei * ei + eq * eq;
-        pow_[p] += in.sym[idx].re * in.sym[idx].re + in.sym[idx].im * in.sym[idx].im;
+        const V error = ei * ei + eq * eq;
+        const V power = in.sym[idx].re * in.sym[idx].re + in.sym[idx].im * in.sym[idx].im;
+        mon_err_[p] += error;
+        mon_pow_[p] += power;
+        ++mon_count_[p];
+        if (in.erase[idx]) continue;
+        err_[p] += error;
+        pow_[p] += power;
         ++count_[p];
       }
     }
@@ -242,6 +274,9 @@ class Dmp {
   V var_[2], sig_[2], scale_[2];
   V pending_var_[2], pending_sig_[2], pending_scale_[2];
   V out_sig_[2], out_var_[2];
+  V mon_err_[2], mon_pow_[2];
+  int mon_count_[2];
+  V mon_var_[2], mon_sig_[2], pending_mon_var_[2], pending_mon_sig_[2], out_mon_var_[2], out_mon_sig_[2];
   int since_start_;
 };
 

@@ -258,13 +258,16 @@ class Top {
     status.frm_degen = frm.frm_degen;
     status.frm_slip = frm.frm_slip & 1;
     status.frm_slip_y = (frm.frm_slip >> 1) & 1;
+    status.tb_offset[0] = frm.offset[0];
+    status.tb_offset[1] = frm.offset[1];
     status.gb_overflow = rsm.overflow;
     status.fo_est = foe.fo_est;
     status.cd_est = cdc.cd_est;
     status.mon_valid = dmp.mon_valid;
-    status.sig_pow = uint32_t(std::llround(A::real(dmp.sig_pow[0]))) | uint32_t(std::llround(A::real(dmp.sig_pow[1]))) << 16;
+    status.sig_pow =
+        uint32_t(std::llround(A::real(dmp.mon_sig_pow[0]))) | uint32_t(std::llround(A::real(dmp.mon_sig_pow[1]))) << 16;
     status.noise_var =
-        uint32_t(std::llround(A::real(dmp.noise_var[0]))) | uint32_t(std::llround(A::real(dmp.noise_var[1]))) << 16;
+        uint32_t(std::llround(A::real(dmp.mon_noise_var[0]))) | uint32_t(std::llround(A::real(dmp.mon_noise_var[1]))) << 16;
     for (int i = 0; i < 4; ++i) status.clip_cnt[i] = fe.clip_cnt[i];
     status.taps = &held_taps_;
     status.tap_beat[0] = fe.beat.valid;

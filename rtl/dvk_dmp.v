@@ -18,7 +18,9 @@ module dvk_dmp #(
     m_axis_tuser,
     mon_valid,
     sig_pow,
-    noise_var
+    noise_var,
+    mon_sig_pow,
+    mon_noise_var
 );
 
   `include "dvk_defs.vh"
@@ -40,6 +42,8 @@ module dvk_dmp #(
   output wire mon_valid;
   output wire [2 * DVK_POW_W-1:0] sig_pow;
   output wire [2 * DVK_POW_W-1:0] noise_var;
+  output wire [2 * DVK_POW_W-1:0] mon_sig_pow;
+  output wire [2 * DVK_POW_W-1:0] mon_noise_var;
 
   localparam integer NSYM = 2 * SPC;
   localparam integer CPLX_W = 2 * DVK_SYM_W;
@@ -99,6 +103,7 @@ module dvk_dmp #(
   reg [NSYM*CPLX_W-1:0] in_data_reg;
   reg [NSYM-1:0] in_erase_reg;
   reg [NSYM-1:0] in_count_reg;
+  reg [NSYM-1:0] in_known_reg;
   reg [2*NSYM-1:0] in_ref_reg;
   reg [FIDX_W-1:0] fidx_reg;
 
@@ -112,6 +117,7 @@ module dvk_dmp #(
     in_data_reg  <= s_frm_data;
     in_erase_reg <= s_frm_erase | {NSYM{force_erase}};
     in_count_reg <= s_frm_known & ~s_frm_erase & {NSYM{s_frm_valid}};
+    in_known_reg <= s_frm_known & {NSYM{s_frm_valid}};
     in_ref_reg   <= s_frm_ref;
   end
 
@@ -172,6 +178,25 @@ module dvk_dmp #(
   reg [SCALE_W-1:0] scale_reg[0:1];
   reg [1:0] scale_init_reg;
   wire [SCALE_W-1:0] scale_use[0:1];
+  wire [1:0] mon_meas_valid;
+  wire [ACC_W-1:0] mon_meas_err[0:1];
+  wire [ACC_W-1:0] mon_meas_pow[0:1];
+  wire [CNT_W-1:0] mon_meas_count[0:1];
+  wire [1:0] mon_new_valid;
+  wire [1:0] mon_new_update;
+  wire [DVK_POW_W-1:0] mon_new_var[0:1];
+  wire [DVK_POW_W-1:0] mon_new_pow[0:1];
+  reg [1:0] mon_ready_reg;
+  reg [1:0] mon_update_reg;
+  reg [DVK_POW_W-1:0] mon_next_var_reg[0:1];
+  reg [DVK_POW_W-1:0] mon_next_pow_reg[0:1];
+  reg [DVK_POW_W-1:0] mon_var_reg[0:1];
+  reg [DVK_POW_W-1:0] mon_pow_reg[0:1];
+
+  // the monitor has no LLR scale
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SCALE_W-1:0] mon_new_scale[0:1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the apply beat sits in the stage ahead of the scale multiply
   wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
@@ -255,6 +280,78 @@ module dvk_dmp #(
       assign scale_use[p] = scale_init_reg[p] ? {4'b0000, grid_reg, 4'b0000} : scale_reg[p];
       assign sig_pow[p*DVK_POW_W+:DVK_POW_W] = pow_reg[p];
       assign noise_var[p*DVK_POW_W+:DVK_POW_W] = var_reg[p];
+
+      // The monitor measures every known symbol in sync, also those that the
+      // framer has not released yet, so that SNR_EST has a measure by LOCKED.
+      dvk_dmp_meas #(
+          .SPC  (SPC),
+          .SYM_W(DVK_SYM_W),
+          .AMP_W(GRID_W),
+          .ACC_W(ACC_W),
+          .CNT_W(CNT_W)
+      ) u_mon_meas (
+          .clk      (clk),
+          .clear    (clear),
+          .s_valid  (in_valid_reg),
+          .s_start  (in_start_reg),
+          .s_data   (in_data_reg[p*SPC*CPLX_W+:SPC*CPLX_W]),
+          .s_count  (in_known_reg[p*SPC+:SPC]),
+          .s_ref    (in_ref_reg[p*2*SPC+:2*SPC]),
+          .corner   (corner_reg),
+          .m_valid  (mon_meas_valid[p]),
+          .m_err_sum(mon_meas_err[p]),
+          .m_pow_sum(mon_meas_pow[p]),
+          .m_count  (mon_meas_count[p])
+      );
+
+      dvk_dmp_scale #(
+          .ACC_W    (ACC_W),
+          .CNT_W    (CNT_W),
+          .POW_W    (DVK_POW_W),
+          .GRID_W   (GRID_W),
+          .MIN_COUNT(64)
+      ) u_mon_scale (
+          .clk        (clk),
+          .clear      (clear),
+          .s_valid    (mon_meas_valid[p]),
+          .s_err_sum  (mon_meas_err[p]),
+          .s_pow_sum  (mon_meas_pow[p]),
+          .s_count    (mon_meas_count[p]),
+          .grid       (grid_reg),
+          .m_valid    (mon_new_valid[p]),
+          .m_update   (mon_new_update[p]),
+          .m_noise_var(mon_new_var[p]),
+          .m_sig_pow  (mon_new_pow[p]),
+          .m_scale    (mon_new_scale[p])
+      );
+
+      always @(posedge clk) begin
+        if (clear) begin
+          mon_ready_reg[p] <= 1'b0;
+        end else if (mon_new_valid[p]) begin
+          mon_ready_reg[p] <= 1'b1;
+        end else if (apply) begin
+          mon_ready_reg[p] <= 1'b0;
+        end
+        if (mon_new_valid[p]) begin
+          mon_update_reg[p]   <= mon_new_update[p];
+          mon_next_var_reg[p] <= mon_new_var[p];
+          mon_next_pow_reg[p] <= mon_new_pow[p];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (clear) begin
+          mon_var_reg[p] <= VAR_INIT;
+          mon_pow_reg[p] <= {DVK_POW_W{1'b0}};
+        end else if (apply & mon_ready_reg[p] & mon_update_reg[p]) begin
+          mon_var_reg[p] <= mon_next_var_reg[p];
+          mon_pow_reg[p] <= mon_next_pow_reg[p];
+        end
+      end
+
+      assign mon_sig_pow[p*DVK_POW_W+:DVK_POW_W]   = mon_pow_reg[p];
+      assign mon_noise_var[p*DVK_POW_W+:DVK_POW_W] = mon_var_reg[p];
     end
   endgenerate
 

@@ -102,6 +102,8 @@ module dvk_top #(
   wire mon_valid;
   wire [2*DVK_POW_W-1:0] sig_pow;
   wire [2*DVK_POW_W-1:0] noise_var;
+  wire [2*DVK_POW_W-1:0] mon_sig_pow;
+  wire [2*DVK_POW_W-1:0] mon_noise_var;
 
   // fe -> cdc samples
   wire fe_smp_valid;
@@ -469,8 +471,15 @@ module dvk_top #(
       .m_axis_tuser (m_axis_tuser),
       .mon_valid    (mon_valid),
       .sig_pow      (sig_pow),
-      .noise_var    (noise_var)
+      .noise_var    (noise_var),
+      .mon_sig_pow  (mon_sig_pow),
+      .mon_noise_var(mon_noise_var)
   );
+
+  // The demapper's own measure stays visible to the testbench only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_dmp_measure = ^{sig_pow, noise_var};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dvk_ctl #(
       .SPC     (SPC),
@@ -529,9 +538,10 @@ module dvk_top #(
       .frm_loss       (frm_loss),
       .frm_degen      (frm_degen),
       .frm_slip       (frm_slip),
+      .frm_tb_offset  (frm_tb_offset),
       .mon_valid      (mon_valid),
-      .sig_pow        (sig_pow),
-      .noise_var      (noise_var),
+      .sig_pow        (mon_sig_pow),
+      .noise_var      (mon_noise_var),
       .s_tap_data     (mup_tap_data),
       .s_fe_valid     (fe_smp_valid),
       .s_fe_data      (fe_smp_data),

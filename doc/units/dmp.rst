@@ -22,6 +22,8 @@ Port                Dir    Meaning
 ``mon_valid``       out    One-clock pulse per superframe, monitors updated
 ``sig_pow``         out    Signal power per polarization, X in the low half
 ``noise_var``       out    Noise variance per polarization, X in the low half
+``mon_sig_pow``     out    Signal power of the SNR monitor, X in the low half
+``mon_noise_var``   out    Noise variance of the SNR monitor, X in the low half
 ==================  =====  ===================================================
 
 Symbol ``idx = pol*P + lane`` sits at ``m_axis_tdata[idx*30 +: 30]`` and
@@ -130,14 +132,31 @@ start from zero.
 Monitors
 --------
 
-Both monitors are per-dimension powers in LSB^2 of the 10-bit symbol
-words, 16 bits unsigned and saturated: ``noise_var`` is the mean squared
-error of the counted known symbols divided by two and ``sig_pow`` is their
-mean power divided by two. Because the known symbols are corner points,
-``sig_pow`` is about A^2 + ``noise_var``. The SNR against the mean constellation power is
-(``sig_pow`` - ``noise_var``) / ``noise_var`` times the ratio of the mean
-power per dimension to A^2, which is 0 dB for QPSK, -2.55 dB for 16QAM
-(5·57² against 171²) and -3.68 dB for 64QAM (21·28² against 196²).
+Both pairs of monitor words are per-dimension powers in LSB^2 of the 10-bit
+symbol words, 16 bits unsigned and saturated: the noise variance is the mean
+squared error of the known symbols against their reference corner divided by
+two, and the signal power is their mean power divided by two. Because the
+known symbols are corner points, the signal power is about A^2 + the noise
+variance.
+
+``sig_pow`` and ``noise_var`` are the values that scale the LLRs, measured on
+the counted symbols as above. ``mon_sig_pow`` and ``mon_noise_var`` feed the
+control unit's SNR monitor and are measured the same way on every valid known
+symbol, whether the FRM has erased it or not. The FRM releases a slot only
+after W good checks of the slots that follow it, so in the first superframes
+after sync most known symbols are still erased, and the counted measure keeps
+its reset values (signal power 0, no SNR) until after the sequencer has
+reached LOCKED. The monitor's measure of the first superframe after sync is
+ready long before. It has its own sums, count, means and 64-symbol minimum,
+and it takes effect on the same beat with index 32 and leaves with the same
+``mon_valid`` pulse. Its reset and ``acq_restart`` values are those of the
+counted measure (variance 1024, signal power 0).
+
+The price is that the monitor also measures the known symbols that the FRM
+erased because they were in a suspect beat, misaligned or slipped, so a
+dropout or a slip lowers the SNR reading of its superframe. The LLR scale
+never sees them. The control chapter turns the monitor words into Es/N0 with
+the amplitude fitted from the two words (Monitors, SNR).
 
 Timing
 ------
