@@ -416,16 +416,17 @@ FO_EST    [31:0]   Carrier frequency offset, signed, Rs/2^20 per LSB (36.62 kHz 
                    38.4 GBd), sign-extended from 20 bits
 CD_EST    [31:0]   Dispersion span of the active bank, signed, 1/8 symbol per LSB,
                    after the clamp to ±1,023, sign-extended from 12 bits
-DGD_EST   [15:0]   Differential group delay seen in the equalizer taps, unsigned,
-                   1/256 symbol per LSB (0 to 7 symbols)
+DGD_EST   [15:0]   Differential group delay seen in the equalizer taps with the
+                   framer's alignment, unsigned, 1/256 symbol per LSB (0 to 7 symbols)
 ========  =======  ===================================================================
 
 The SNR is Es/N0 of the active modulation, computed once per superframe from
-the demapper's signal power and noise variance, as the control chapter
-describes bit for bit. It reads -32,768 (0x8000) when the signal power is no
-larger than the noise variance. The noise is measured around the nominal
-corner points, so an amplitude error of the symbols counts as noise, and the
-control chapter gives the accuracy measured on channels. CD_EST is the span
+the demapper's signal power and noise variance of the known symbols, with
+their amplitude fitted, as the control chapter describes bit for bit. It
+reads -32,768 (0x8000) when the signal power is no larger than the noise
+variance. It holds a measure from the first STATUS read that sees LOCKED,
+with DD_DWELL at its reset value, and the control chapter gives the accuracy
+measured on channels. CD_EST is the span
 that the CDC built its active bank from, after it clamps the span to ±1,023
 (about ±128 symbols), so a CD_SPAN beyond that range reads back from CD_EST as
 ±1,023.

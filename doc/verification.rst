@@ -273,7 +273,9 @@ written says so.
      - see README
    * - ``ctl_monitors``
      - model (by name)
-     - FO_EST, SNR_EST and DGD_EST of the model on seven channel vectors
+     - FO_EST, SNR_EST, CD_EST and DGD_EST of the model on nineteen channel
+       vectors (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols at axes from
+       -0.6 to 45 degrees, offsets to ±4.8 GHz, the example's dispersion)
        against the channel's truth and the control chapter's accuracy.
      - see README
    * - ``chan``

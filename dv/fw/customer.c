@@ -26,13 +26,13 @@ void fw_main(void) {
           DVK_SNR_Y(snr) / 256.0, (int32_t)fo, (int32_t)fo * 38.4e3 / 1048576.0, (int32_t)cd, slips);
 
   // The STATUS poll that saw LOCKED latched the set, so these are the values
-  // of the first latch in LOCKED. SNR_EST has no limit against the channel,
-  // only its formula, which the scoreboard checks where it runs, so here each
-  // half must be a word the formula gives (-13,263 to 12,321) and not the
+  // of the first latch in LOCKED. SNR_EST has no limit against the channel
+  // here, only its formula, which the scoreboard checks where it runs, so each
+  // half must be a word the formula gives (-3,001 to 25,145) and not the
   // no-signal word.
-  TB_EXPECT(DVK_SNR_X(snr) >= -13263 && DVK_SNR_X(snr) <= 12321 && DVK_SNR_Y(snr) >= -13263 &&
-                DVK_SNR_Y(snr) <= 12321,
-            "SNR_EST %08x, expected both halves within -13,263 to 12,321 and not -32,768", snr);
+  TB_EXPECT(DVK_SNR_X(snr) >= -3001 && DVK_SNR_X(snr) <= 25145 && DVK_SNR_Y(snr) >= -3001 &&
+                DVK_SNR_Y(snr) <= 25145,
+            "SNR_EST %08x, expected both halves within -3,001 to 25,145 and not -32,768", snr);
   TB_EXPECT(slips == 0, "SLIP_CNT %u, the channel has no phase jump", slips);
   {
     // a scan win lies within 2 symbols (16 LSB) of the channel's span

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Accuracy of SNR_EST, FO_EST and DGD_EST on a channel vector, from the reference model's register reads."""
+"""Accuracy of SNR_EST, FO_EST, CD_EST and DGD_EST on a channel vector, from the reference model's register reads."""
 import argparse
 import json
 import math
@@ -44,7 +44,7 @@ def load_truth(path, grid):
 
 
 def latched_sets(reads):
-    """Each STATUS read with the four monitor reads after it: (clock, state, snr, fo, dgd)."""
+    """Each STATUS read with the four monitor reads after it: (clock, state, snr, fo, dgd, cd)."""
     sets = []
     for i, (clock, state, address, data) in enumerate(reads):
         if address != A_STATUS or i + 4 >= len(reads):
@@ -53,7 +53,7 @@ def latched_sets(reads):
         if set(following) != {A_SNR, A_FO, A_CD, A_DGD}:
             continue
         sets.append((clock, (data >> 8) & 15, following[A_SNR], signed(following[A_FO], 32),
-                     following[A_DGD]))
+                     following[A_DGD], signed(following[A_CD], 32)))
     return sets
 
 
@@ -88,12 +88,15 @@ def turned(received, sent, block=512):
 
 def corner_snr(received, sent, known, ratio_db):
     """The demapper's two monitor words from the known corner symbols, in floating point, and the SNR
-    that the control chapter's formula makes of them."""
+    that the control chapter's formula makes of them, with the amplitude fitted from the two words."""
     power = np.mean(np.abs(received[known]) ** 2) / 2
     noise = np.mean(np.abs(received[known] - sent[known]) ** 2) / 2
     if power <= noise:
         return power, noise, -128.0
-    return power, noise, 10 * math.log10((power - noise) / noise) + ratio_db
+    corner = np.mean(np.abs(sent[known]) ** 2) / 2
+    fit = power - noise + corner
+    rest = max(4 * corner * power - fit ** 2, 1e-9)
+    return power, noise, 10 * math.log10(fit ** 2 / rest) + ratio_db
 
 
 def main():
@@ -104,7 +107,9 @@ def main():
     parser.add_argument("--fo-limit", type=float, required=True, help="FO_EST limit in LSB at LOCKED")
     parser.add_argument("--snr-limit", type=float, default=None,
                         help="SNR_EST against the formula on the known corners in floating point, dB")
-    parser.add_argument("--dgd", action="store_true", help="report DGD_EST against the channel's DGD")
+    parser.add_argument("--snr-es-limit", type=float, default=None,
+                        help="mean SNR_EST against the framer output's Es/N0 over the superframes without slips, dB")
+    parser.add_argument("--dgd-limit", type=float, default=None, help="mean DGD_EST in LOCKED against the channel, symbols")
     args = parser.parse_args()
 
     header = json.load(open(f"{args.vec}/header.json"))
@@ -127,6 +132,15 @@ def main():
           f"largest {max(fo_errors, key=abs):+.0f} LSB")
     if abs(fo_errors[0]) > args.fo_limit:
         failures.append(f"FO_EST error {fo_errors[0]:+.0f} LSB at LOCKED, limit {args.fo_limit:.0f}")
+
+    # SNR_EST at the read that saw LOCKED holds a measure on both polarizations
+    first = locked[0][2]
+    print(f"SNR_EST at LOCKED {first:08x}: X {signed(first, 16) / 256:.2f} dB, Y {signed(first >> 16, 16) / 256:.2f} dB")
+    if (first & 0xFFFF) == 0x8000 or (first >> 16) == 0x8000:
+        failures.append(f"SNR_EST {first:08x} at LOCKED holds no measure")
+
+    # CD_EST at LOCKED against the channel's span, reported only: it is the span of the active bank
+    print(f"CD_EST at LOCKED {locked[0][5]}, channel span {round(params.get('cd', 0.0) * 8)} (1/8 symbol)")
 
     # SNR_EST of every superframe after LOCKED against the formula on the known corners, and
     # against the framer output's Es/N0 where neither it nor the superframe before has a slip (the
@@ -166,25 +180,36 @@ def main():
             if abs(error) > args.snr_limit:
                 failures.append(f"SNR_EST {'XY'[pol]} {estimate:.2f} dB for the superframe from clock {start}, "
                                 f"formula {formula:.2f} dB")
-            if not slipped and not slip_before:
+            if not slipped and not slip_before and half != 0x8000:
                 snr, gain = true_snr(rx, sent[pol], kind[k:k + SUPERFRAME] == 0)
-                clean.append(f"{'XY'[pol]} {estimate:.2f} dB against {snr:.2f} dB ({estimate - snr:+.2f}, "
-                             f"amplitude {gain:.3f})")
+                clean.append((estimate - snr, f"{'XY'[pol]} {estimate:.2f} dB against {snr:.2f} dB "
+                                              f"({estimate - snr:+.2f}, amplitude {gain:.3f})"))
         checked += 1
     if args.snr_limit is not None:
         print(f"SNR_EST of {checked} superframes after LOCKED within {worst:.2f} dB of its formula on the known "
               f"corners in floating point")
-        for line in clean[:2]:
+        for _, line in clean[:2]:
             print(f"  without slips, framer output Es/N0: {line}")
         if not checked:
             failures.append("no superframe after LOCKED to check SNR_EST on")
+        if clean:
+            differences = [d for d, _ in clean]
+            mean = float(np.mean(differences))
+            print(f"SNR_EST against the framer output's Es/N0 over {len(clean)} superframes and polarizations without "
+                  f"slips: mean {mean:+.2f} dB, from {min(differences):+.2f} to {max(differences):+.2f} dB")
+            if args.snr_es_limit is not None and abs(mean) > args.snr_es_limit:
+                failures.append(f"SNR_EST {mean:+.2f} dB from the Es/N0 on average, limit {args.snr_es_limit}")
+        elif args.snr_es_limit is not None:
+            failures.append("no superframe without slips to compare SNR_EST with the Es/N0")
 
-    # DGD_EST in LOCKED against the channel's DGD, measured only: the specification gives no limit
-    if args.dgd:
-        dgd = [s[4] / 256 for s in locked]
-        print(f"DGD_EST in LOCKED over {len(dgd)} reads: mean {np.mean(dgd):.3f}, min {min(dgd):.3f}, "
-              f"max {max(dgd):.3f} symbols; channel DGD {params['dgd']:.3f} symbols, axes at "
-              f"{params['sop_angle']:.0f} degrees (measured, no limit)")
+    # DGD_EST in LOCKED against the channel's DGD
+    dgd = [s[4] / 256 for s in locked]
+    print(f"DGD_EST in LOCKED over {len(dgd)} reads: mean {np.mean(dgd):.3f}, min {min(dgd):.3f}, "
+          f"max {max(dgd):.3f} symbols; channel DGD {params['dgd']:.3f} symbols, axes at "
+          f"{params['sop_angle']:.1f} degrees")
+    if args.dgd_limit is not None and abs(np.mean(dgd) - params["dgd"]) > args.dgd_limit:
+        failures.append(f"DGD_EST mean {np.mean(dgd):.3f} symbols, channel {params['dgd']:.3f}, "
+                        f"limit {args.dgd_limit}")
 
     for line in failures:
         print("  " + line)
