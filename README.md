@@ -116,7 +116,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 50,278 over 11 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them); none of 337,202 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. P=4 and P=64 passed when run by hand before the winner-jump scenario was added |
 | `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (51,302, 41,724 and 44,405 clocks), with every register, PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
-| `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion): DGD_EST means within 0.15 symbol of the channel's DGD (0.998 for 1 symbol on the X and Y axes, 1.989 for 2, 0.60 to 0.64 for 0.5; limit 0.25); SNR_EST within 0.09 dB of its formula, a measure at the first latch in LOCKED on 17 channels, and on average -0.57 to +0.27 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.56 and -1.82 dB for 64QAM (limit 1 dB); FO_EST -31 to +483 LSB from the offset at the first latch in LOCKED, but -7,300 on DGD 0.5 at -0.6 degrees (limit 600 LSB) (fails on 4 channels) |
+| `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion): DGD_EST means within 0.2 symbol of the channel's DGD (0.998 for 1 symbol on the X and Y axes, 1.989 for 2, 0.60 to 0.69 for 0.5; limit 0.25); SNR_EST within 0.09 dB of its formula, a measure at the first latch in LOCKED on 17 channels, and on average -0.57 to +0.27 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.56 and -1.82 dB for 64QAM (limit 1 dB); FO_EST -31 to +483 LSB from the offset at the first latch in LOCKED, but -7,300 on DGD 0.5 at -0.6 degrees (limit 600 LSB) (fails on 4 channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
 | `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,087 clocks, both slips counted, no slipped symbol unerased, LLR bit error rate 9.04e-3 on the 45 % of symbols left unerased, no wrong LLR at full magnitude (floating-point model 0; 11 against 6 without the flag). Run on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6; on this branch alone the firmware's CPR_CTRL write meets no register (fails) |
 | `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,143 and 10,959 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (19 of 19 and 7 of 7), never before FRAME, equal to the model at every read. Run on a copy with the two STATUS bits wired as the interface chapter gives them; on this branch alone they read 0 (fails) |
