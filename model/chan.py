@@ -13,6 +13,8 @@ ROLLOFF = 0.2
 SF_LEN = 8192
 TRAIN_LEN = 64
 PILOT_GAP = 32
+# default length: the 2^19-symbol lock budget and 2^17 symbols of traffic after it
+DEFAULT_SUPERFRAMES = 80
 ADC_BITS = 8
 SEQ_SEEDS = {"x_train": 0x00E, "y_train": 0x05C, "x_pilot": 0x1FF, "y_pilot": 0x0AA}
 DIM_BITS = {"qpsk": 1, "16qam": 2, "64qam": 3}
@@ -217,8 +219,10 @@ def parse_args(argv):
     p.add_argument("--gap-pattern", default="", help="repeating valid pattern of 1 and 0 per clock")
     p.add_argument("--frame-offset", type=int, default=0, help="superframe position of symbol 0")
     length = p.add_mutually_exclusive_group()
-    length.add_argument("--superframes", type=int, default=None)
-    length.add_argument("--symbols", type=int, default=None)
+    length.add_argument("--superframes", type=int, default=None,
+                        help=f"length in superframes of {SF_LEN} symbols, {DEFAULT_SUPERFRAMES} unless --symbols "
+                             "is given, which covers the lock budget of 2^19 symbols and 2^17 symbols after it")
+    length.add_argument("--symbols", type=int, default=None, help="length in symbols")
     p.add_argument("--spc", type=int, default=8, help="symbols per clock P; a beat has 2P samples")
     p.add_argument("--seed", type=int, default=1)
     p.add_argument("--out", required=True, help="output directory")
@@ -311,7 +315,7 @@ def run(args):
     if args.symbols is not None:
         count = args.symbols
     else:
-        count = SF_LEN * (args.superframes if args.superframes is not None else 4)
+        count = SF_LEN * (args.superframes if args.superframes is not None else DEFAULT_SUPERFRAMES)
 
     # block length, guards absorb the circular filters at both ends
     guard = int(abs(args.cd) + abs(args.dgd)) + 256

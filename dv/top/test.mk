@@ -84,9 +84,9 @@ $(CUSTOMER_VEC)/header.json: $(CASES)/customer.chan model/chan.py
 	$(CHAN) $(CUSTOMER_CHAN_ARGS) --seed 11 --superframes $(CUSTOMER_SUPERFRAMES) --spc $(SPC) \
 	  --out $(dir $@)
 
+# the customer's vector, at chan.py's default length
 $(ACQ_VEC_DEFAULT)/header.json: $(CASES)/example.chan model/chan.py
-	$(CHAN) $(call case_args,example) --seed 11 \
-	  --superframes $(CUSTOMER_SUPERFRAMES) --spc $(SPC) --out $(dir $@)
+	$(CHAN) $(call case_args,example) --seed 11 --spc $(SPC) --out $(dir $@)
 
 $(RELOCK_VEC)/header.json: $(CASES)/example.chan model/chan.py
 	$(CHAN) $(call case_args,example) --seed $(SEED) \

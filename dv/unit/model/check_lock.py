@@ -132,8 +132,8 @@ def model_options(frm_checks, pilots=False, pa_len=None, cpr_ctrl=None):
     return options
 
 
-def run_model(vec, run, mod, options, use_float=False):
-    command = [os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(NFFT),
+def run_model(vec, run, mod, options, use_float=False, nfft=NFFT):
+    command = [os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", run, "--nfft", str(nfft),
                "--mod", str(MODS[mod]), "--cd-span", str(8 * SPAN)] + options + (["--float"] if use_float else [])
     return subprocess.run(command, check=True, stdout=subprocess.PIPE, text=True).stdout
 

@@ -8,22 +8,22 @@ import subprocess
 import sys
 
 from common import BUILD, SPC, Checker, main_guard, read_status
-from check_lock import CHANNEL, MODS, ROOT, cpr_slips, model_options, released_share, run_model, summary_field
+from check_lock import CHANNEL, MODS, NFFT, ROOT, cpr_slips, model_options, released_share, run_model, summary_field
 from acq_check import read_model_dump, read_truth, score
 
 AFTER_LOCK = 1 << 22
 SF_LEN = 8192
-# room for the lock before the 2^22 symbols (16QAM locks in about 9 superframes at this SNR)
-LOCK_SUPERFRAMES = 16
+# room for a lock at the end of the 2^19-symbol budget before the 2^22 symbols
+LOCK_SUPERFRAMES = 64
 
 
 
-def run_one(checker, mod, superframes, pilots, keep, reuse, margin, cpr_ctrl=None):
+def run_one(checker, mod, superframes, pilots, keep, reuse, margin, cpr_ctrl=None, nfft=NFFT):
     # the example channel at the SNR of the BER target itself, unless a margin is asked for
     channel = list(CHANNEL)
     channel[channel.index("--margin") + 1] = str(margin)
     vec = os.path.join(BUILD, "model_test", checker.name,
-                       f"robust_{mod}_{superframes}" + (f"_margin{margin:g}" if margin else ""))
+                       f"robust_{mod}_{superframes}_p{SPC}_n{nfft}" + (f"_margin{margin:g}" if margin else ""))
     run = vec + ("_pilots" if pilots else "_blind")
     if reuse:
         with open(os.path.join(run, "summary.txt")) as handle:
@@ -32,7 +32,7 @@ def run_one(checker, mod, superframes, pilots, keep, reuse, margin, cpr_ctrl=Non
         subprocess.run([sys.executable, os.path.join(ROOT, "model", "chan.py"), "--mod", mod] + channel +
                        ["--superframes", str(superframes), "--spc", str(SPC), "--out", vec],
                        check=True, stdout=subprocess.DEVNULL)
-        model = run_model(vec, run, mod, model_options(True, pilots, cpr_ctrl=cpr_ctrl))
+        model = run_model(vec, run, mod, model_options(True, pilots, cpr_ctrl=cpr_ctrl), nfft=nfft)
         with open(os.path.join(run, "summary.txt"), "w") as handle:
             handle.write(model)
     print(f"{mod} model: {model.strip()}")
@@ -44,7 +44,7 @@ def run_one(checker, mod, superframes, pilots, keep, reuse, margin, cpr_ctrl=Non
     exits = sum(1 for a, b in zip(states, states[1:]) if a == 9 and b != 9)
     checker.check(f"{mod} locked", locked is not None,
                   f"LOS clear at clock {clear}, LOCKED at {locked}, left {exits} times, last state "
-                  f"{states[-1] if states else None}, pilots {'on' if pilots else 'off'}")
+                  f"{states[-1] if states else None}, pilots {'on' if pilots else 'off'}, P={SPC}, N={nfft}")
     if locked is None:
         return
 
@@ -87,6 +87,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--mods", default="qpsk,16qam")
     parser.add_argument("--pilots", default="qpsk", help="modulations that run with MODE.PILOTS on")
+    parser.add_argument("--nfft", type=int, default=NFFT, help="CDC size N (P comes from SPC)")
     parser.add_argument("--superframes", type=int, default=LOCK_SUPERFRAMES + AFTER_LOCK // SF_LEN,
                         help="vector length; a shorter one fails the length check")
     parser.add_argument("--margin", type=float, default=0.0,
@@ -103,7 +104,7 @@ def main():
             raise SystemExit(f"FAIL unknown modulation {mod}")
         try:
             run_one(checker, mod, args.superframes, mod in args.pilots.split(","), args.keep, args.reuse,
-                    args.margin, args.cpr_ctrl)
+                    args.margin, args.cpr_ctrl, args.nfft)
         finally:
             # the vector and the dumps of 2^22 symbols take about 1 GB
             if not args.keep:

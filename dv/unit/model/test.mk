@@ -112,11 +112,15 @@ test-model_lock_long_pilots:
 TOP_TESTS += model_robust
 LONG_TESTS += model_robust
 
-# 2^22 symbols after the lock take about 15 minutes a modulation, past the
-# runner's 30-minute limit, so call make test-model_robust directly
+# P comes from SPC. The example's 48 symbols of span need N=128 at least, so
+# the default NFFT=32 runs at 128, and SPC=64 NFFT=256 gives the product size.
+# 2^22 symbols after the lock take about 15 minutes a modulation at P=8.
+MODEL_ROBUST_NFFT = $(if $(filter 32,$(NFFT)),128,$(NFFT))
+MODEL_ROBUST_ARGS ?= --mods qpsk,16qam,64qam --pilots qpsk,16qam,64qam
+
 test-model_robust:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
-	python3 dv/unit/model/check_robust.py --mods qpsk,16qam --pilots qpsk
+	python3 dv/unit/model/check_robust.py --nfft $(MODEL_ROBUST_NFFT) $(MODEL_ROBUST_ARGS)
 
 TOP_TESTS += model_ted_jitter
 LONG_TESTS += model_ted_jitter

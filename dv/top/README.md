@@ -154,7 +154,7 @@ NFFT=128.
 | `reset` | From a random initial state (`+verilator+rand+reset+2`, seeded by SEED), a STATUS read set up in the clock in which the power-on reset ends, then six resets of one to four clocks at random points of running traffic. PREADY and TVALID low during reset, the first access after each reset (read or write) completing at R4, the sequencer back in IDLE with registers at reset values, and LLR beats flowing again. Every bound checker runs from the second rising edge after `rst_n` first falls, which is when the units have applied their reset, and never earlier. |
 | `fw_customer` | The customer's bring-up sequence compiled as written, on a 64QAM vector with 3 dB margin, 2 GHz offset, 200 kHz linewidth, 500 ppm and 1% clipping, no dispersion. It must reach LOCKED before the vector ends. The monitors read after the STATUS read that saw LOCKED, which latched them, are then checked against the control chapter's accuracy and the channel: FO_EST within 600 LSB (22 MHz) of the channel's offset, each half of SNR_EST a word of the formula (-13,263 to 12,321, so not the no-signal word), with no limit against the channel's Es/N0, which the chapter does not give, SLIP_CNT 0 because the channel has no phase jump, and CD_EST within 16 LSB (2 symbols, a scan win in the CDC chapter) of the span that `chan.py` applied, here 0. |
 | `seq` | ACQ_START to SIGNAL with cause NONE, zero input holding SIGNAL with LOS set, SIGNAL advancing on a settled signal, timeouts of 200 clocks falling back to SIGNAL with retries counted, ERR_TIMEOUT and the TIMEOUT interrupt, LOS in TIMING falling back to SIGNAL with cause LOS and the LOS interrupt on `irq`, and ACQ_STOP to IDLE with cause STOP. Every LLR must be erased throughout, and at least 100 LLR beats must have come out. |
-| `acq` | `make test TEST=acq VEC=<dir>` runs a `chan.py` vector through the top level with the customer's sequence (modulation from the vector), requires LOCKED within 2^19 symbols, and compares every unerased LLR with the transmitted bits, aligned by frame start. Without VEC the test makes the customer's example channel at 72 superframes. The scoreboard runs with `+sb_all` (`LONG_SB_ARGS`), so it reports the first mismatch of every stream and the run goes on to the end. |
+| `acq` | `make test TEST=acq VEC=<dir>` runs a `chan.py` vector through the top level with the customer's sequence (modulation from the vector), requires LOCKED within 2^19 symbols, and compares every unerased LLR with the transmitted bits, aligned by frame start. Without VEC the test makes the customer's vector itself (the example channel, seed 11, at `chan.py`'s default length of 80 superframes). The scoreboard runs with `+sb_all` (`LONG_SB_ARGS`), so it reports the first mismatch of every stream and the run goes on to the end. |
 | `slip` | The blind search (MODE.PILOTS off, `+pilots=0`), because the pilot-aided mode takes the quadrant from the pilots and leaves the FRM no slip to correct. A 16QAM vector (1 GHz offset, +100 ppm, 5% idle ADC clocks) with the carrier turned by +90 degrees one symbol after the pilot at 3,264 of superframe 11 and by -90 degrees at symbol 8,170 of superframe 13, both after LOCKED (required by ADC beat 11,264, the start of superframe 11). The scoreboard, SLIP_CNT summed over the run at least 2, and the LLR check. |
 | `shift` | A symbol gained at 4,000 of superframe 9 and one lost at 2,000 of superframe 16 (`chan.py --shift`), for 64QAM and QPSK on the customer channel without dispersion, LOCKED required by ADC beat 9,216, the start of superframe 9. The scoreboard and the LLR check, which finds the misaligned symbols as those that fit the transmitted stream one symbol early or late. |
 | `offset_edge` | The customer channel with 8 symbols of dispersion, the largest span at N=32 (CD_SPAN 64, manual), DGD 2 and polarization rotation, at +4.8 GHz and at -4.8 GHz. LOCKED within the 2^19-symbol budget (ADC beat 65,536), then the scoreboard and the LLR check. The vectors are 24 superframes long to keep the test short, so a lock after superframe 24 fails here although the budget allows 64. `offset_edge_n128` runs the example channel's 48 symbols at N=128 (CD_SPAN 384) over 72 superframes, which covers the whole budget, and is a long test. |
