@@ -405,10 +405,13 @@ written says so.
      - written, fails for 64QAM, listed as a known issue
    * - ``model_robust``
      - model (long, by name)
-     - The robustness target on the reference model at P = 8 and N = 128:
-       QPSK with MODE.PILOTS set and 16QAM in the blind mode, on the example
+     - The robustness target on the reference model, with P from ``SPC``
+       and N from ``NFFT`` (N = 128 when ``NFFT`` is left at 32, so that
+       ``SPC=64 NFFT=256`` gives the product size): QPSK, 16QAM and 64QAM
+       with MODE.PILOTS set, on the example
        channel at the SNR of the BER target itself (no margin), for 2^22
-       symbols after LOCKED. The vector leaves 16 superframes for the lock.
+       symbols after LOCKED. The vector leaves the 2^19-symbol budget for
+       the lock.
        Against the channel's truth, no unerased stretch of the LLR output
        may fit the transmitted symbols turned by a quadrant, so a slip of
        the CPR output that the FRM neither corrects nor erases fails here.

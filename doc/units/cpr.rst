@@ -289,12 +289,13 @@ Run                                                 Erased by the flag  Released
 ==================================================  ==================  =======================  ============
 ``model_lock_long_checks``, example channel, QPSK   1.1 %               98.9 %                   0 (0)
 ``model_lock_long_checks``, example channel, 16QAM  1.3 %               84.5 %                   0 (0)
-``model_robust``, SNR of the BER target, 16QAM      12.7 %              28.7 %                   0
+``check_robust.py``, BER target's SNR, blind 16QAM  12.7 %              28.7 %                   0
 ==================================================  ==================  =======================  ============
 
 At the SNR of the BER target the flag erases about 31 % of the slots that the
 checks alone would release, and no slipped symbol is left unerased in the
-2^22 symbols of ``model_robust``.
+2^22 symbols of that run (``check_robust.py --mods 16qam --pilots none``, at
+P=8 and N=128, with the flag on).
 
 Pilot-aided mode
 ----------------

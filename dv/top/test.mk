@@ -166,6 +166,8 @@ test-fw_customer:
 # scoreboard reporting the first mismatch of every stream and letting the run
 # go on, so that a mismatch does not hide how the acquisition ends.
 LONG_SB_ARGS ?= +sb_all
+# the floating-point model scans for the span too, as acq.c sets CD_CTRL
+ACQ_FLOAT_ARGS := --cd-mode 2
 
 test-acq:
 	$(call top_make,$(TOP_ACQ) $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/acq.so $(if $(VEC),,$(ACQ_VEC_DEFAULT)/header.json))
@@ -173,7 +175,7 @@ test-acq:
 	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so +spc=$(SPC) +vec=$(ACQ_VEC)/adc.txt $(call cov_file,top_acq) +mod=$(call vec_mod,$(ACQ_VEC)) \
 	  +model=$(MODEL_SO) $(LONG_SB_ARGS) +adc_late=1 \
 	  +llr_dump=$(ACQ_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(ACQ_VEC)) + 2000 ))
-	$(call float_check,$(ACQ_VEC),$(ACQ_RUN),$(ACQ_NFFT),,)
+	$(call float_check,$(ACQ_VEC),$(ACQ_RUN),$(ACQ_NFFT),$(ACQ_FLOAT_ARGS),)
 
 RELOCK_RUN := $(BUILD)/run_relock
 
@@ -184,7 +186,7 @@ test-los_relock:
 	  +model=$(MODEL_SO) $(LONG_SB_ARGS) +adc_late=1 \
 	  +mod=$(call vec_mod,$(RELOCK_VEC)) +llr_dump=$(RELOCK_RUN)/llr.txt \
 	  +max_clocks=$$(( $(call vec_clocks,$(RELOCK_VEC)) + 2000 ))
-	$(call float_check,$(RELOCK_VEC),$(RELOCK_RUN),$(ACQ_NFFT),,)
+	$(call float_check,$(RELOCK_VEC),$(RELOCK_RUN),$(ACQ_NFFT),$(ACQ_FLOAT_ARGS),)
 
 # The scoreboard stops at the first mismatching stream. SB_ARGS=+sb_all
 # reports the first mismatch of every stream instead, and +sb_follow makes the
