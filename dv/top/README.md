@@ -234,6 +234,8 @@ while other builds ran, so the build times vary with the load.
 | `top_chain` with the snapshot read-out, 32,560 clocks with the model | 20.0 s (19.6 s CPU) | not measured |
 | `min_chain`, one case of 13,659 clocks with the model, minimal build | 55.5 s (12.2 s CPU) | not measured |
 | `robust`, 541,675 clocks without the model | 1,015 s (279 s CPU) | not measured |
+| `acq` on the customer's vector, 82,711 clocks with the model, N=128 | 1,056 s (381 s CPU) | not measured |
+| `los_relock`, SEED=4, 135,971 clocks with the model, N=128 | 1,416 s (638 s CPU) | not measured |
 
 The run figures are the Verilator models run with the arguments of the
 `make test` target named in the row, on the RTL as it stood when they were
