@@ -107,7 +107,10 @@ module dvk_mup #(
   localparam integer GAIN_W = 22;
   localparam integer GTERM_W = 18;
   localparam integer GDD_W = 12;
-  localparam integer YG_W = DVK_SYM_W + GDD_W + 1;
+  localparam integer GM_W = GDD_W + 2;
+  localparam signed [GM_W-1:0] GM_OFFSET = 4096;
+  localparam integer ACC_W = U_W + 13;
+  localparam [11:0] GAIN_HALF = 12'h800;
   localparam integer QP_W = U_W + ERR_W;
   localparam integer QG_W = QP_W + LOG_S + 2;
   localparam integer QQ_W = 2 * ERR_W - 1 + LOG_S + 2;
@@ -289,9 +292,13 @@ module dvk_mup #(
   wire [YS_W-1:0] read_sym;
   wire [OFS_W-1:0] read_offset;
 
+  // Both RAMs register their ports at the input, with one address and enable
+  // copy per six macros, because one net to every macro is too slow at 600 MHz.
+  // Their words therefore arrive one clock after the address clock's next edge.
   dvk_ram_1r1w #(
-      .ADDR_W(IDX_W),
-      .DATA_W(OFS_W + WIN_W)
+      .ADDR_W   (IDX_W),
+      .DATA_W   (OFS_W + WIN_W),
+      .INPUT_REG(1)
   ) u_store (
       .clk  (clk),
       .we   (sym_in),
@@ -305,8 +312,9 @@ module dvk_mup #(
   // Outputs sit in a RAM of their own, so that decisions reach them in every
   // algorithm while the window RAM serves the CMA and RDE reads.
   dvk_ram_1r1w #(
-      .ADDR_W(IDX_W),
-      .DATA_W(YS_W)
+      .ADDR_W   (IDX_W),
+      .DATA_W   (YS_W),
+      .INPUT_REG(1)
   ) u_out_store (
       .clk  (clk),
       .we   (sym_in),
@@ -336,9 +344,7 @@ module dvk_mup #(
   reg [1:0] win_dd_reg;
   reg [1:0] win_alg_reg[0:1];
   reg [1:0] win_mod_reg[0:1];
-  reg [OFS_W-1:0] win_ofs_reg[0:1];
-  reg [WIN_W-1:0] win1_reg;
-  reg [2*GWIN_N*NQ_W-1:0] nq1_reg;
+  reg [OFS_W-1:0] win_ofs_reg;
   // the last element of each window only fills the word
   /* verilator lint_off UNUSEDSIGNAL */
   reg [WIN_W-1:0] win2_reg;
@@ -368,25 +374,23 @@ module dvk_mup #(
     win_alg_reg[1] <= win_alg_reg[0];
     win_mod_reg[0] <= read_mod_reg;
     win_mod_reg[1] <= win_mod_reg[0];
-    win_ofs_reg[0] <= read_offset;
-    win_ofs_reg[1] <= win_ofs_reg[0];
-    win1_reg <= read_win;
-    win2_reg <= win1_reg;
-    nq1_reg <= nq_next;
-    nq2_reg <= nq1_reg;
+    win_ofs_reg <= read_offset;
+    win2_reg <= read_win;
+    nq2_reg <= nq_next;
   end
 
   // DD errors
-  reg [YS_W-1:0] dd_sym_reg;
   reg [2*S*ERR_CPX-1:0] dd_err_reg;
   wire [2*S*ERR_CPX-1:0] dd_plain;
   reg signed [GDD_W-1:0] gain_dd_reg;
+  reg signed [GM_W-1:0] gain_minus_reg;
   wire [4*S*QG_W-1:0] quality_gain_terms;
   wire [4*S*QQ_W-1:0] quality_power_terms;
 
+  // W_D of the decision clock, less 4096, for the gain term below
   always @(posedge clk) begin
-    dd_sym_reg  <= read_sym;
     gain_dd_reg <= gain_dd;
+    gain_minus_reg <= {{(GM_W - GDD_W) {gain_dd_reg[GDD_W-1]}}, gain_dd_reg} - GM_OFFSET;
   end
 
   generate
@@ -424,33 +428,24 @@ module dvk_mup #(
         u_q_reg <= rot_q[USUM_W-1:10];
       end
 
-      // gain term y*A/2^17, the rounding constant folded into the product
-      localparam signed [YG_W-1:0] GAIN_HALF = 2048;
-      wire signed [DVK_SYM_W-1:0] r_i = read_sym[n*SYM_CPX+:DVK_SYM_W];
-      wire signed [DVK_SYM_W-1:0] r_q = read_sym[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
-      reg signed [YG_W-1:0] yg_i_reg;
-      reg signed [YG_W-1:0] yg_q_reg;
-
-      always @(posedge clk) begin
-        yg_i_reg <= r_i * gain_dd_reg + GAIN_HALF;
-        yg_q_reg <= r_q * gain_dd_reg + GAIN_HALF;
-      end
-
-      // the low twelve bits fall off the shift
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [YG_W-1:0] yg_i = yg_i_reg;
-      wire signed [YG_W-1:0] yg_q = yg_q_reg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [U_W+1:0] term_i = {{(U_W + 2 - (YG_W - 12)) {yg_i[YG_W-1]}}, yg_i[YG_W-1:12]};
-      wire signed [U_W+1:0] term_q = {{(U_W + 2 - (YG_W - 12)) {yg_q[YG_W-1]}}, yg_q[YG_W-1:12]};
-
       // error against the stored output, with and without the gain term
-      wire signed [DVK_SYM_W-1:0] y_i = dd_sym_reg[n*SYM_CPX+:DVK_SYM_W];
-      wire signed [DVK_SYM_W-1:0] y_q = dd_sym_reg[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
+      wire signed [DVK_SYM_W-1:0] y_i = read_sym[n*SYM_CPX+:DVK_SYM_W];
+      wire signed [DVK_SYM_W-1:0] y_q = read_sym[n*SYM_CPX+DVK_SYM_W+:DVK_SYM_W];
       wire signed [U_W:0] diff_i = {u_i_reg[U_W-1], u_i_reg} - {{(U_W + 1 - DVK_SYM_W) {y_i[DVK_SYM_W-1]}}, y_i};
       wire signed [U_W:0] diff_q = {u_q_reg[U_W-1], u_q_reg} - {{(U_W + 1 - DVK_SYM_W) {y_q[DVK_SYM_W-1]}}, y_q};
-      wire signed [U_W+1:0] full_i = {diff_i[U_W], diff_i} + term_i;
-      wire signed [U_W+1:0] full_q = {diff_q[U_W], diff_q} + term_q;
+
+      // The word arrives in the clock of the error register, so u - y + round(y*W_D/4096)
+      // is formed as one multiply-add, (4096*u + 2048 + y*(W_D - 4096)) >> 12, which is
+      // exact because 4096*u has no bits below the shift.
+      wire signed [ACC_W-1:0] base_i = $signed({u_i_reg[U_W-1], u_i_reg, GAIN_HALF});
+      wire signed [ACC_W-1:0] base_q = $signed({u_q_reg[U_W-1], u_q_reg, GAIN_HALF});
+      // the low twelve bits fall off the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [ACC_W-1:0] acc_i = base_i + y_i * gain_minus_reg;
+      wire signed [ACC_W-1:0] acc_q = base_q + y_q * gain_minus_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [U_W+1:0] full_i = {acc_i[ACC_W-1], acc_i[ACC_W-1:12]};
+      wire signed [U_W+1:0] full_q = {acc_q[ACC_W-1], acc_q[ACC_W-1:12]};
       wire [ERR_W-1:0] e_i;
       wire [ERR_W-1:0] e_q;
       wire [ERR_W-1:0] e0_i;
@@ -672,7 +667,7 @@ module dvk_mup #(
 
   always @(posedge clk) begin
     upd_dd_reg <= {upd_dd_reg[1:0], win_dd_reg[1]};
-    upd_ofs_reg[0] <= win_ofs_reg[1];
+    upd_ofs_reg[0] <= win_ofs_reg;
     upd_ofs_reg[1] <= upd_ofs_reg[0];
     upd_ofs_reg[2] <= upd_ofs_reg[1];
   end

@@ -171,16 +171,24 @@ invalidate every entry.
 
 The windows of the store sit in a one-read, one-write RAM
 (``dvk_ram_1r1w``), 1843 bits per entry with the beat's window offset and
-58,976 bits in all at S=16. It is
-written at the end of the clock of its beat and read with the address of clock
-q (or c+3 for CMA and RDE), and its read data is registered at the end of that
-clock. The outputs sit in a second RAM of the same kind, 640 bits per entry
-and 20,480 bits at S=16, written in the same clock and read with the address
-of every decision beat that arrives while the decoded algorithm is not hold,
-so the gain estimate and ``dq_level`` see decisions while the first RAM serves
-the CMA and RDE reads. A read of the
-entry that is being written in the same clock returns the old entry, so a
-decision 32 clocks after its beat is still served. Beat numbers and valid bits
+58,976 bits in all at S=16. The outputs sit in a second RAM of the same kind,
+640 bits per entry and 20,480 bits at S=16. Both are written with the address
+of the beat's clock. The window RAM is read with the address of clock q (or
+c+3 for CMA and RDE), and the output RAM with the address of every decision
+beat that arrives while the decoded algorithm is not hold, so the gain
+estimate and ``dq_level`` see decisions while the window RAM serves the CMA
+and RDE reads.
+
+Both RAMs register their ports once at the input, with one copy of the
+address and enables for every six macros, because a single net to all 41 (or
+14) macros is too slow at 600 MHz. A word is therefore written at the end of
+the clock after its beat, and the word read with the address of clock q is
+registered at the end of q+1. The window path uses that word directly, and
+the DD error takes the output word in the clock of the error register (see
+the pipeline below), so the clocks of the update are those of a RAM without
+input registers. Both ports are delayed alike, so a read of the entry that is
+being written in the same clock still returns the old entry, and a decision
+32 clocks after its beat is still served. Beat numbers and valid bits
 (14 bits per entry) stay in flops beside the RAM, because a decision is
 matched against them in the clock it arrives.
 
@@ -229,14 +237,14 @@ E = q + 2:
 ============  ==============================================================
 End of clock  Result
 ============  ==============================================================
-c             squares of y, store write
-c+1           s
+c             squares of y, store write address
+c+1           s, store write
 c+2           R
-c+3           r, window read from the store
-c+4           y·r
+c+3           r, window address to the store
+c+4           y·r, window read from the store
 c+5           e (= E)
-q             the four phasor products, store lookup, y and window read, W_D
-q+1           u, y·W_D + 2048
+q             the four phasor products, store lookup, read addresses, W_D
+q+1           u, W_D - 4096, y and window read from the stores
 q+2           e (= E)
 E+1           gradient products, 12x11 bits
 E+2           carry-save levels 1 to 5 of the 2S terms (all four at S=4)
@@ -244,6 +252,10 @@ E+3           remaining levels and the carry-propagate add, G
 E+4           master taps M
 E+5           T and ``m_tap_valid``
 ============  ==============================================================
+
+The DD error in clock q+2 is one multiply-add per part,
+(4096·u + 2048 + y·(W_D - 4096)) >> 12, saturated to 12 bits. It equals the
+DD error above exactly, because 4096·u has no bits below the shift.
 
 The new taps are on ``m_tap_*`` in clock E+6, and the MEQ multiplies the first
 beat with them in clock E+7. The store has one read port. If a DD lookup and
