@@ -69,25 +69,38 @@ module dvk_dmp #(
   reg mod_16_reg;
   reg mod_64_reg;
   reg [GRID_W-1:0] grid_reg;
+  reg [GRID_W-1:0] grid_next;
   reg [GRID_W-1:0] corner_reg;
+
+  always @(*) begin
+    if (~rst_n_reg) begin
+      grid_next = DVK_GRID_QPSK[GRID_W-1:0];
+    end else if ((QAM64_EN != 0) && (cfg_mod == DVK_MOD_64QAM)) begin
+      grid_next = DVK_GRID_64QAM[GRID_W-1:0];
+    end else if ((cfg_mod == DVK_MOD_16QAM) || (cfg_mod == DVK_MOD_64QAM)) begin
+      grid_next = DVK_GRID_16QAM[GRID_W-1:0];
+    end else begin
+      grid_next = DVK_GRID_QPSK[GRID_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    grid_reg <= grid_next;
+  end
 
   always @(posedge clk) begin
     if (~rst_n_reg) begin
       mod_16_reg <= 1'b0;
       mod_64_reg <= 1'b0;
-      grid_reg   <= DVK_GRID_QPSK[GRID_W-1:0];
       corner_reg <= DVK_CORNER_QPSK[GRID_W-1:0];
     end else begin
       mod_64_reg <= (QAM64_EN != 0) && (cfg_mod == DVK_MOD_64QAM);
       mod_16_reg <= (cfg_mod == DVK_MOD_16QAM) || ((QAM64_EN == 0) && (cfg_mod == DVK_MOD_64QAM));
       if ((QAM64_EN != 0) && (cfg_mod == DVK_MOD_64QAM)) begin
-        grid_reg   <= DVK_GRID_64QAM[GRID_W-1:0];
         corner_reg <= DVK_CORNER_64QAM[GRID_W-1:0];
       end else if ((cfg_mod == DVK_MOD_16QAM) || (cfg_mod == DVK_MOD_64QAM)) begin
-        grid_reg   <= DVK_GRID_16QAM[GRID_W-1:0];
         corner_reg <= DVK_CORNER_16QAM[GRID_W-1:0];
       end else begin
-        grid_reg   <= DVK_GRID_QPSK[GRID_W-1:0];
         corner_reg <= DVK_CORNER_QPSK[GRID_W-1:0];
       end
     end
@@ -171,7 +184,7 @@ module dvk_dmp #(
   reg [DVK_POW_W-1:0] pow_reg[0:1];
   reg [SCALE_W-1:0] scale_reg[0:1];
   reg [1:0] scale_init_reg;
-  wire [SCALE_W-1:0] scale_use[0:1];
+  reg [SCALE_W-1:0] scale_use_reg[0:1];
 
   // the apply beat sits in the stage ahead of the scale multiply
   wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
@@ -238,13 +251,15 @@ module dvk_dmp #(
         end
       end
 
+      wire take = apply & new_ready_reg[p] & new_update_reg[p];
+
       always @(posedge clk) begin
         if (clear) begin
           var_reg[p] <= VAR_INIT;
           pow_reg[p] <= {DVK_POW_W{1'b0}};
           scale_reg[p] <= {SCALE_W{1'b0}};
           scale_init_reg[p] <= 1'b1;
-        end else if (apply & new_ready_reg[p] & new_update_reg[p]) begin
+        end else if (take) begin
           var_reg[p] <= new_var_reg[p];
           pow_reg[p] <= new_pow_reg[p];
           scale_reg[p] <= new_scale_reg[p];
@@ -252,8 +267,20 @@ module dvk_dmp #(
         end
       end
 
-      assign scale_use[p] = scale_init_reg[p] ? {4'b0000, grid_reg, 4'b0000} : scale_reg[p];
-      assign sig_pow[p*DVK_POW_W+:DVK_POW_W] = pow_reg[p];
+      // The multipliers take the scale from a register of its own, loaded with
+      // what the select of scale, grid and init flag gives one clock later, so
+      // that the grid flops do not drive every multiplier through the select.
+      always @(posedge clk) begin
+        if (clear) begin
+          scale_use_reg[p] <= {4'b0000, grid_next, 4'b0000};
+        end else if (take) begin
+          scale_use_reg[p] <= new_scale_reg[p];
+        end else begin
+          scale_use_reg[p] <= scale_init_reg[p] ? {4'b0000, grid_next, 4'b0000} : scale_reg[p];
+        end
+      end
+
+      assign sig_pow[p*DVK_POW_W+:DVK_POW_W]   = pow_reg[p];
       assign noise_var[p*DVK_POW_W+:DVK_POW_W] = var_reg[p];
     end
   endgenerate
@@ -277,7 +304,7 @@ module dvk_dmp #(
           .mod_16(mod_16_reg),
           .mod_64(mod_64_reg),
           .coord (in_data_reg[k*CPLX_W+:DVK_SYM_W]),
-          .scale (scale_use[k/SPC]),
+          .scale (scale_use_reg[k/SPC]),
           .llr   (llr_i[k])
       );
 
@@ -293,7 +320,7 @@ module dvk_dmp #(
           .mod_16(mod_16_reg),
           .mod_64(mod_64_reg),
           .coord (in_data_reg[k*CPLX_W+DVK_SYM_W+:DVK_SYM_W]),
-          .scale (scale_use[k/SPC]),
+          .scale (scale_use_reg[k/SPC]),
           .llr   (llr_q[k])
       );
     end
