@@ -138,6 +138,8 @@ SYN_UNIT ?= dvk_fe
 SYN_SPC ?= 4
 SYN_NFFT ?= 16
 SYN_SLICE ?=
+# SYN_MIN=1 synthesizes the top's reduced build (no CDC, 64QAM or snapshot)
+SYN_MIN ?= 0
 -include syn/slices.mk
 
 # a slice is one sub-module with the parameters its unit gives it
@@ -152,9 +154,9 @@ else
 SYN_NAME = $(SYN_UNIT)
 endif
 
-SYN_TAG = p$(SYN_SPC)_n$(SYN_NFFT)
+SYN_TAG = p$(SYN_SPC)_n$(SYN_NFFT)$(if $(filter 1,$(SYN_MIN)),_min)
 SYN_WORK = $(CURDIR)/$(BUILD)/syn/$(SYN_NAME)_$(SYN_TAG)
-SYN_SIZES = SPC $(SYN_SPC) NFFT $(SYN_NFFT)
+SYN_SIZES = SPC $(SYN_SPC) NFFT $(SYN_NFFT)$(if $(filter 1,$(SYN_MIN)), CDC_EN 0 QAM64_EN 0 SNAP_EN 0)
 SYN_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
   DESIGN_NAME=$(SYN_UNIT) SYN_TAG=$(SYN_TAG) SYN_DIR=$(CURDIR)/syn SYN_RTL_DIR=$(CURDIR)/rtl \
   SYN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(RTL_SRC))"
@@ -189,7 +191,8 @@ GATE_UNIT ?= dvk_top
 GATE_BUILD ?= build_gate
 GATE_SPC ?= 4
 GATE_NFFT ?= 16
-GATE_TAG = p$(GATE_SPC)_n$(GATE_NFFT)
+GATE_MIN ?= 0
+GATE_TAG = p$(GATE_SPC)_n$(GATE_NFFT)$(if $(filter 1,$(GATE_MIN)),_min)
 GATE_NETLIST = $(GATE_BUILD)/syn/$(GATE_UNIT)_$(GATE_TAG)/results/asap7/$(GATE_UNIT)_$(GATE_TAG)/base/1_2_yosys.v
 GATE_RUN = $(GATE_BUILD)/gate_x/$(GATE_UNIT)_$(GATE_TAG)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -205,7 +208,7 @@ space := $(empty) $(empty)
 
 $(GATE_NETLIST):
 	$(MAKE) synth BUILD=$(GATE_BUILD) SYN_UNIT=$(GATE_UNIT) SYN_SPC=$(GATE_SPC) SYN_NFFT=$(GATE_NFFT) \
-	  $(if $(filter dvk_top,$(GATE_UNIT)),ABC_AREA=1)
+	  SYN_MIN=$(GATE_MIN) $(if $(filter dvk_top,$(GATE_UNIT)),ABC_AREA=1)
 
 gate_x: $(GATE_NETLIST)
 	@test -n "$(GATE_CHECK_$(GATE_UNIT))" || { echo "no outputs to check for $(GATE_UNIT)"; exit 1; }

@@ -21,6 +21,7 @@ slice_mup_track = dvk_mup_track dvk_mup dvk_mup.u_centre.u_track
 slice_foe_ramp = dvk_foe_ramp_lane dvk_foe dvk_foe.g_lane[63].u_ramp
 slice_foe_lane = dvk_foe_lane dvk_foe dvk_foe.g_lane[0].g_pol[0].u_lane
 slice_mup_store = dvk_ram_1r1w dvk_mup dvk_mup.u_store
+slice_mup_out_store = dvk_ram_1r1w dvk_mup dvk_mup.u_out_store
 slice_cdc_coef_lane = dvk_cdc_coef_lane dvk_cdc dvk_cdc.g_comp.u_coef.g_lane[0].u_lane
 slice_ted_cordic = dvk_ted_cordic dvk_ted dvk_ted.u_cordic
 slice_ted_isqrt = dvk_ted_isqrt dvk_ted dvk_ted.u_isqrt
