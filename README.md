@@ -147,7 +147,7 @@ or not finished, is in `syn/README.rst`.
 | MEQ lane | 218,828 | +345.9 | +1,064.0 |
 | MUP tap, alone and in context | 60,273, 62,392 | -11.8 (from an input), +226.4 | +419.8, +226.4 |
 | MUP track | 83,407 | +334.0 | +658.8 |
-| MUP beat store with registered ports (54 RAM macros; the earlier single store, see known issues) | 2,647 | +947.5 | +1,463.9 |
+| MUP window and output RAMs with registered ports (41 and 14 RAM macros) | 1,970, 692 | +947.5, +947.5 | +1,463.9, +1,463.9 |
 | MUP recentering and re-seed with the track (area script) | 85,610 | +339.2 | +668.4 |
 | CDC bank multiply, alone and in context | 6,958, 7,020 | -57.8 (from an input), +332.6 | +441.0, +332.6 |
 | FFT butterfly, alone and in context | 7,888, 4,567 | -79.6 (from the twiddle input), +330.3 | +322.5, +330.3 |
@@ -164,6 +164,7 @@ or not finished, is in `syn/README.rst`.
 | FRM hold (76 RAM macros) | 28,402 | +451.7 | +488.4 |
 | FRM alignment | 164,820 | +682.9 | +958.0 |
 | RSM Farrow lane (one of 516) | 7,287 | +430.1 | +430.1 |
+| CDC coefficient bank | 82,987 | +822.1 | +1,195.7 |
 
 ### Place and route
 
@@ -179,14 +180,17 @@ no row. The units, their sizes and the gate-level runs are described in
 |---|---|---|
 | Control unit | 41,073 (20 RAM macros) | Detailed routing, killed by the kernel's out-of-memory killer after 30 minutes (6.4 GB) at 10% of the first iteration, when the shared machine ran out of memory. Global routing had ended without overflow. The flow's repair after global routing found no setup violation but stopped at -64.9 ps hold on the write data of the snapshot RAM macros, unable to repair all hold violations. A second run with HOLD_SLACK_MARGIN = 80 ps repaired hold at clock-tree synthesis with 5,535 buffers but was still in the repair after global routing when this release closed, its worst hold at the write data of the snapshot RAM macros about 40 ps short of zero (-121 ps against the 80 ps margin) |
 | FE | 155,011 | Synthesis, then stopped in the floorplan |
-| DMP, TED, FOE, FRM | 116,612, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP misses setup before placement by 26.2 ps |
+| DMP, TED, FOE, FRM | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
 | CPR, MEQ, MUP | not known | Not run |
 
 `make gate_x GATE_UNIT=dvk_ctl GATE_BUILD=build_pnr` and the same for `dvk_dmp`:
 PRDATA, PREADY, PSLVERR and irq of the control unit's netlist, and TVALID and
 TUSER of the DMP's, are known in all 199 clocks after reset from an X start,
-with known inputs. The top has not been run (no netlist).
+with known inputs. The DMP's netlist after its scale register
+(`make gate_x GATE_UNIT=dvk_dmp GATE_BUILD=build_synth`) passes as well. The
+top has no netlist: `make synth SYN_UNIT=dvk_top SYN_MIN=1` at SPC=4, NFFT=16
+was refused by the flow's memory check after 35 minutes in Yosys (0.9 GB).
 
 ## Known issues
 
