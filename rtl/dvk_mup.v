@@ -294,7 +294,7 @@ module dvk_mup #(
 
   // Both RAMs register their ports at the input, with one address and enable
   // copy per six macros, because one net to every macro is too slow at 600 MHz.
-  // Their words therefore arrive one clock after the address clock's next edge.
+  // A word read with the address of clock q is registered at the end of q+1.
   dvk_ram_1r1w #(
       .ADDR_W   (IDX_W),
       .DATA_W   (OFS_W + WIN_W),
