@@ -155,7 +155,7 @@ or not finished, is in `syn/README.rst`.
 | CDC coefficient lane | 7,068 | +110.7 | +502.2 |
 | TED (whole unit, area script) | 503,367 | +655.5 | +655.5 |
 | FRM correlator (popcounts as timing models) | 226,781 | +621.0 | +961.1 |
-| DMP dimension, scale | 4,758, 5,514 | +69.7, +276.9 | +463.0, +574.8 |
+| DMP dimension, scale, measure (area script) | 4,758, 5,514, 430,974 | +69.7, +276.9, +459.1 | +463.0, +574.8, +766.6 |
 | FOE lane (two clocks), FOE ramp lane | 3,588, 1,767 | +154.3, +554.9 | +687.2, +709.0 |
 | CPR metric, alone and behind the CPR's symbol input register | 45,401, 44,229 | -69.4 (from an input), +275.1 | +726.2, +275.1 |
 | CPR pilot-aided slot, interpolation, angle | 91,966, 49,238, 19,504 | +501.4, +507.8, +670.3 | +501.4, +507.8, +797.9 |
@@ -214,5 +214,5 @@ Each failing test below stays in the suite and is listed in
 | Monitors (`ctl_monitors`) | DGD_EST reads below the channel's DGD (0.35 and 0.00 for 0.5 and 1 symbol on the X and Y axes, 0.47 and 0.45 at 30 degrees); the cause has not been found. SNR_EST measures the noise around the nominal corners, so it reads 0.66 to 1.97 dB below the symbols' Es/N0 at amplitudes of 0.89 to 0.96. On one channel (DGD 0.5 on axes 0.6 degrees off X and Y) the model reaches LOCKED with FO_EST 19,000 LSB off. |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
-| Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. Both RAMs of the MUP's beat store (windows and outputs) now register their ports with one address and enable copy per six macros (`mup_store`, `mup_out_store`: +1,463.9 ps into the macros, was -231.8 ps on the 54-load nets). To keep the DD loop at 28 clocks the DD error is formed in the clock the output word arrives, as one 10x14-bit multiply-add and a saturation (bit-exact, `eq` and `eq_latency` pass), and no run times that path. The DMP's miss at SPC=4, NFFT=16 (-26.2 ps from the grid register through the scale select) was fixed with a scale register per polarization (+317.9 ps in `make synth SYN_UNIT=dvk_dmp`). The MEQ passes whole with its lanes as timing models (+300.0 ps), and the CDC bank passes (+822.1 ps). Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP's measure, the DMP, FE, FOE and RSM as whole units, the MUP's beat-number flops and DD multiply-add, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. The top has no netlist at any size: its reduced build at SPC=4, NFFT=16 was refused by the flow's memory check after 35 minutes (1,477 inferred memories, the largest a 10,240-bit CDC delay against the 4,096-bit limit) and was not repeated, so `make gate_x` and the top-level test on the netlist have not run. |
+| Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. Both RAMs of the MUP's beat store (windows and outputs) now register their ports with one address and enable copy per six macros (`mup_store`, `mup_out_store`: +1,463.9 ps into the macros, was -231.8 ps on the 54-load nets). To keep the DD loop at 28 clocks the DD error is formed in the clock the output word arrives, as one 10x14-bit multiply-add and a saturation (bit-exact, `eq` and `eq_latency` pass), and no run times that path. The DMP's miss at SPC=4, NFFT=16 (-26.2 ps from the grid register through the scale select) was fixed with a scale register per polarization (+317.9 ps in `make synth SYN_UNIT=dvk_dmp`). The MEQ passes whole with its lanes as timing models (+300.0 ps), and the CDC bank (+822.1 ps) and the DMP's measure (+459.1 ps, area script) pass. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP, FE, FOE and RSM as whole units, the MUP's beat-number flops and DD multiply-add, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. The top has no netlist at any size: its reduced build at SPC=4, NFFT=16 was refused by the flow's memory check after 35 minutes (1,477 inferred memories, the largest a 10,240-bit CDC delay against the 4,096-bit limit) and was not repeated, so `make gate_x` and the top-level test on the netlist have not run. |
 | Coverage (`make coverage`) | Lines of `rtl/` reach 89.6 %, below the 90 % target (`coverage_lines` in `dv/known_issues.txt`). The unhit lines have not been gone through one by one; among them are the dispersion scan's clamp, bad-trial and reuse-retry paths, which only `cdc_scan_n128` drives, by name outside CI. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
