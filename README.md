@@ -146,16 +146,17 @@ or not finished, is in `syn/README.rst`.
 |---|---|---|---|
 | gearbox | 378,504 | +268.1 | +662.6 |
 | MEQ lane | 218,828 | +345.9 | +1,064.0 |
+| MEQ whole, its 128 lanes as timing models | 85,293 | +300.0 | +300.0 |
 | MUP tap, alone and in context | 60,273, 62,392 | -11.8 (from an input), +226.4 | +419.8, +226.4 |
 | MUP track | 83,407 | +334.0 | +658.8 |
-| MUP beat store with registered ports (54 RAM macros; the earlier single store, see known issues) | 2,647 | +947.5 | +1,463.9 |
+| MUP window and output RAMs with registered ports (41 and 14 RAM macros) | 1,970, 692 | +947.5, +947.5 | +1,463.9, +1,463.9 |
 | MUP recentering and re-seed with the track (area script) | 85,610 | +339.2 | +668.4 |
 | CDC bank multiply, alone and in context | 6,958, 7,020 | -57.8 (from an input), +332.6 | +441.0, +332.6 |
 | FFT butterfly, alone and in context | 7,888, 4,567 | -79.6 (from the twiddle input), +330.3 | +322.5, +330.3 |
 | CDC coefficient lane | 7,068 | +110.7 | +502.2 |
 | TED (whole unit, area script) | 503,367 | +655.5 | +655.5 |
 | FRM correlator (popcounts as timing models) | 226,781 | +621.0 | +961.1 |
-| DMP dimension, scale | 4,758, 5,514 | +69.7, +276.9 | +463.0, +574.8 |
+| DMP dimension, scale, measure (area script) | 4,758, 5,514, 430,974 | +69.7, +276.9, +459.1 | +463.0, +574.8, +766.6 |
 | FOE lane (two clocks), FOE ramp lane | 3,588, 1,767 | +154.3, +554.9 | +687.2, +709.0 |
 | CPR metric, alone and behind the CPR's symbol input register | 45,401, 44,229 | -69.4 (from an input), +275.1 | +726.2, +275.1 |
 | CPR pilot-aided slot, interpolation, angle | 91,966, 49,238, 19,504 | +501.4, +507.8, +670.3 | +501.4, +507.8, +797.9 |
@@ -165,6 +166,7 @@ or not finished, is in `syn/README.rst`.
 | FRM hold (76 RAM macros) | 28,402 | +451.7 | +488.4 |
 | FRM alignment | 164,820 | +682.9 | +958.0 |
 | RSM Farrow lane (one of 516) | 7,287 | +430.1 | +430.1 |
+| CDC coefficient bank | 82,987 | +822.1 | +1,195.7 |
 
 ### Place and route
 
@@ -180,14 +182,17 @@ no row. The units, their sizes and the gate-level runs are described in
 |---|---|---|
 | Control unit | 41,073 (20 RAM macros) | Detailed routing, killed by the kernel's out-of-memory killer after 30 minutes (6.4 GB) at 10% of the first iteration, when the shared machine ran out of memory. Global routing had ended without overflow. The flow's repair after global routing found no setup violation but stopped at -64.9 ps hold on the write data of the snapshot RAM macros, unable to repair all hold violations. A second run with HOLD_SLACK_MARGIN = 80 ps repaired hold at clock-tree synthesis with 5,535 buffers but was still in the repair after global routing when this release closed, its worst hold at the write data of the snapshot RAM macros about 40 ps short of zero (-121 ps against the 80 ps margin) |
 | FE | 155,011 | Synthesis, then stopped in the floorplan |
-| DMP, TED, FOE, FRM | 116,612, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP misses setup before placement by 26.2 ps |
+| DMP, TED, FOE, FRM | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
 | CPR, MEQ, MUP | not known | Not run |
 
 `make gate_x GATE_UNIT=dvk_ctl GATE_BUILD=build_pnr` and the same for `dvk_dmp`:
 PRDATA, PREADY, PSLVERR and irq of the control unit's netlist, and TVALID and
 TUSER of the DMP's, are known in all 199 clocks after reset from an X start,
-with known inputs. The top has not been run (no netlist).
+with known inputs. The DMP's netlist after its scale register
+(`make gate_x GATE_UNIT=dvk_dmp GATE_BUILD=build_synth`) passes as well. The
+top has no netlist: `make synth SYN_UNIT=dvk_top SYN_MIN=1` at SPC=4, NFFT=16
+was refused by the flow's memory check after 35 minutes in Yosys (0.9 GB).
 
 ## Known issues
 
@@ -211,5 +216,5 @@ Each failing test below stays in the suite and is listed in
 | Monitors (`ctl_monitors`) | At P=8 with FOE_LEN at its reset value of 7 the coarse offset estimate of 16QAM spreads by about 7,000 LSB rms, and when it falls outside the fine loop's trend range (16,384 LSB at P=8) the loop creeps and the sequencer reaches LOCKED first: FO_EST is 7,300 LSB off at the first latch on DGD 0.5 at -0.6 degrees, and on that channel and on DGD 2 on the X and Y axes the phase search turned the known symbols of the first superframes after sync, so SNR_EST has no measure at the first latch in LOCKED. Both channels pass every check with FOE_LEN 10 (runs outside the test), whose reset value has not been changed. On 64QAM SNR_EST reads 1.6 and 1.8 dB below the Es/N0 on average against the 1 dB of the control chapter, because the corner points that it measures carry more of the clipping (0.83 dB without clipping). |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
-| Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. The MUP beat store's fix (the RAM wrapper's INPUT_REG, one copy of the address and enables per six macros, +1,463.9 ps in `mup_store`) was made on the single store of the earlier MUP. The MUP now keeps its windows and its outputs in two RAMs, neither with registered ports, so the failing path (-231.8 ps on the 54-load nets) is open again until the same change is made there, and the new stores have no figure. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP's measure, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory, and the DMP measure's run was lost after ABC. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. |
+| Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. Both RAMs of the MUP's beat store (windows and outputs) now register their ports with one address and enable copy per six macros (`mup_store`, `mup_out_store`: +1,463.9 ps into the macros, was -231.8 ps on the 54-load nets). To keep the DD loop at 28 clocks the DD error is formed in the clock the output word arrives, as one 10x14-bit multiply-add and a saturation (bit-exact, `eq` and `eq_latency` pass), and no run times that path. The DMP's miss at SPC=4, NFFT=16 (-26.2 ps from the grid register through the scale select) was fixed with a scale register per polarization (+317.9 ps in `make synth SYN_UNIT=dvk_dmp`). The MEQ passes whole with its lanes as timing models (+300.0 ps), and the CDC bank (+822.1 ps) and the DMP's measure (+459.1 ps, area script) pass. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP, FE, FOE and RSM as whole units, the MUP's beat-number flops and DD multiply-add, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. The top has no netlist at any size: its reduced build at SPC=4, NFFT=16 was refused by the flow's memory check after 35 minutes (1,477 inferred memories, the largest a 10,240-bit CDC delay against the 4,096-bit limit) and was not repeated, so `make gate_x` and the top-level test on the netlist have not run. |
 | Coverage (`make coverage`) | Lines of `rtl/` reach 89.6 %, below the 90 % target (`coverage_lines` in `dv/known_issues.txt`). The unhit lines have not been gone through one by one; among them are the dispersion scan's clamp, bad-trial and reuse-retry paths, which only `cdc_scan_n128` drives, by name outside CI. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
