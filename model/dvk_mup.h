@@ -27,6 +27,10 @@ constexpr int MUP_GAIN_DELAY = 7;   // gain estimate at the end of q + 7
 constexpr int MUP_LEVEL_DELAY = 10;  // quality average at the end of q + 10
 constexpr int MUP_LEVEL_RUN = 64;
 
+// low-pass start taps of XX and YY from P = 32 on, in MEQ tap units, summing to 1024
+constexpr int MUP_LOW_PASS_FROM = 32;
+constexpr int MUP_LOW_PASS[15] = {-1, -3, 13, 12, -65, -23, 309, 540, 309, -23, -65, 12, 13, -3, -1};
+
 inline int mup_algorithm(int seq_state, int mod) {
   const bool qpsk = mod == MOD_QPSK || mod == 3;
   if (seq_state == 4 || seq_state == 5) return EQ_CMA;
@@ -75,7 +79,11 @@ class Mup {
   void restart() {
     for (auto& f : master_)
       for (auto& t : f) t = {0, 0};
-    master_[0][7].re = master_[3][7].re = int64_t(1) << 22;
+    if (config_.spc >= MUP_LOW_PASS_FROM) {
+      for (int k = 0; k < MEQ_TAPS; ++k) master_[0][k].re = master_[3][k].re = int64_t(MUP_LOW_PASS[k]) * 4096;
+    } else {
+      master_[0][7].re = master_[3][7].re = int64_t(1) << 22;
+    }
     store_.assign(MUP_STORE, Entry{});
     pending_.clear();
     reads_.clear();

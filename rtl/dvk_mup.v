@@ -99,8 +99,6 @@ module dvk_mup #(
   localparam integer F_W = 15;
   localparam integer CNT_W = 7;
   localparam [CNT_W-1:0] CONV_COUNT = 7'd64;
-  localparam integer CENTRE = 7;
-  localparam integer SPIKE = 1024;
   localparam integer M_W = 24;
   localparam integer M_CPX = 2 * M_W;
   localparam integer OFS_W = 3;
@@ -117,6 +115,34 @@ module dvk_mup #(
   localparam integer VPROD_W = DVK_DQ_W + SCALE_W;
   localparam integer LCNT_W = 7;
   localparam [LCNT_W-1:0] LEVEL_RUN = 7'd64;
+
+  // Start taps of XX and YY. From P = 32 on they are a windowed
+  // root-raised-cosine at T/2 that sums to 1024, because there the taps adapt
+  // too rarely per symbol to close the band above 0.6/T, where the gradient
+  // only sees noise. Below P = 32 they are the centre spike.
+  localparam [0:0] LOW_PASS_START = SPC >= 32;
+
+  function integer start_tap;
+    input integer k;
+    input low_pass;
+    begin
+      if (!low_pass) begin
+        start_tap = (k == 7) ? 1024 : 0;
+      end else begin
+        case (k)
+          0, 14:   start_tap = -1;
+          1, 13:   start_tap = -3;
+          2, 12:   start_tap = 13;
+          3, 11:   start_tap = 12;
+          4, 10:   start_tap = -65;
+          5, 9:    start_tap = -23;
+          6, 8:    start_tap = 309;
+          7:       start_tap = 540;
+          default: start_tap = 0;
+        endcase
+      end
+    end
+  endfunction
 
   // reset copy
   reg rst_n_reg;
@@ -799,7 +825,7 @@ module dvk_mup #(
             .SHIFT_CMA(SHIFT_CMA),
             .SHIFT_DD (SHIFT_DD),
             .LEAK     (16),
-            .INIT_I   ((k == CENTRE && (f == 0 || f == 3)) ? SPIKE : 0)
+            .INIT_I   ((f == 0 || f == 3) ? start_tap(k, LOW_PASS_START) : 0)
         ) u_tap (
             .clk       (clk),
             .init      (clear),

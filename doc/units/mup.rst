@@ -89,8 +89,44 @@ M_f(k), real and imaginary parts 24-bit signed, with 1.0 = 2^21. The MEQ tap
 is T = rnd_sat(M, 12 bits, 12 bits), that is
 min(2047, max(-2048, floor((M + 2048) / 4096))) per part.
 
-Reset, ``acq_restart`` and the entry to SIGNAL set the centre spike:
-M_0(7) = M_3(7) = 2^22 (a tap of 1024, a gain of two), every other part zero.
+Reset, ``acq_restart`` and the entry to SIGNAL set the start taps. Every
+part is zero except the real parts of the XX and YY filters. Below P = 32
+these are the centre spike, M_0(7) = M_3(7) = 2^22 (a tap of 1024, a gain of
+two). From P = 32 on they are the low-pass start M_0(k) = M_3(k) = 4096·L(k)
+with
+
+============  ===  ===  ===  ===  ===  ===  ===  ===
+k             0    1    2    3    4    5    6    7
+L(k)          -1   -3   13   12   -65  -23  309  540
+============  ===  ===  ===  ===  ===  ===  ===  ===
+
+and L(14 - k) = L(k). L is a root-raised-cosine of roll-off 0.2 sampled at
+T/2 under a 17-point Hann window, scaled so that its taps add up to 1024.
+Its gain at the band centre is therefore two, as for the spike, and it falls
+to a quarter at 0.6/T and below 0.04 from 0.7/T on (frequencies in symbol
+rates).
+
+The low-pass start is needed because of the T/2 spacing. The signal
+occupies |f| < 0.6/T, and the band from there to 1/T holds only noise. In
+that band the gradient of every algorithm scales with the noise power, so
+the taps adapt there slower than in the signal band by about the SNR (25
+times for 16QAM at 13.7 dB, 90 times for 64QAM at 19.4 dB), and the leakage
+of 2^-16 per update is slower still. The taps keep the response they start
+with in that band for a long time, and its noise folds into the symbol-rate
+output. The spike passes that band at full gain. With one update per beat,
+the taps adapt P/8 times slower per symbol at P than at P = 8, and at P = 64
+the noise band stayed open for the whole of a 48-superframe run. This was
+most of the equalizer's loss with AWGN alone at P = 64 (Verification,
+section Penalty budget).
+
+At P = 8 the spike is kept. There the noise band closes within the
+acquisition (the 16QAM output with AWGN alone is the same from either
+start), while the low-pass start made the 64QAM gain loop less stable. In
+the equalizer test (``make test TEST=eq``, DGD and a rotating state at
+26 dB) 64QAM settled 1.3 dB lower from it (21.4 dB against 22.7 dB). In a
+24-superframe run of the reference model with AWGN alone at P = 8, outside
+the test suite, its 64QAM gain fell below 0.5 for the first half of the run.
+P = 16 has not been measured with either start.
 
 CMA and RDE error
 -----------------
@@ -436,7 +472,7 @@ Tap output
 ``m_tap_valid`` is asserted for one clock after every update, in clock E+6,
 and two clocks after a shift or re-seed (see below). It is also asserted in
 the first clock after reset and in the clock after ``acq_restart``, carrying
-the centre spike and offset zero. ``m_tap_offset`` changes only in a clock
+the start taps and offset zero. ``m_tap_offset`` changes only in a clock
 with ``m_tap_valid``. Reset and ``acq_restart`` clear
 every pipeline valid bit, so no update from an earlier beat is applied after
 either, and beats or decisions arriving in the ``acq_restart`` clock are
@@ -597,7 +633,8 @@ and N'_p is N_p shifted right by 2 and limited to 65535. A tap set is singular w
     D'^2_I + D'^2_Q < (N'_X N'_Y) \gg 4
 
 that is when the rows are less than about 14 degrees from parallel. The
-centre-spike taps give D' = 1024 and N' = 1024, far from the threshold.
+start taps sum to 1024 per row, as a single centre tap of 1024 would, and
+give D' = 1024 and N' = 1024, far from the threshold.
 
 A counter counts the results in a row that are singular while the decoded
 algorithm is CMA or RDE. A counting result that is not singular clears it,
@@ -643,8 +680,8 @@ still reach the new Y row for one loop latency, and are applied.
 
 The reversal keeps the two delays equal only if the X row's centroid already
 sits where the X row settles. At the start of the re-seed the X row is often
-still leaving the centre spike, and its residue at tap 7 pulls the centroid
-towards the centre. When the signal lies well between two symbol instants of
+still leaving its start taps, and their residue around tap 7 pulls the
+centroid towards the centre. When the signal lies well between two symbol instants of
 the window, the Y output can then settle one symbol away from the X output.
 For example, with 6 dB of PDL at 45 degrees and the signal 0.7 symbols late
 (``make test TEST=eq_reseed_delay``), the re-seed takes R = 14 from a centroid

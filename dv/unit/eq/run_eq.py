@@ -553,8 +553,9 @@ def check_pairing(args):
 
 
 def measure_latency(args, mode):
-    """Probe beats hold a constellation point on every on-time sample, so
-    their error is close to zero. An impulse covers exactly the centre samples of the
+    """Probe beats hold a constellation point on every sample, so that the
+    start taps, whose sum is a gain of two, give that point times two and the
+    error is close to zero. An impulse covers exactly the centre samples of the
     gradient lanes of beat `start`, so that beat is the first with a large
     gradient. The first later probe whose output moves shows the loop latency
     in clocks, because one beat is presented per clock."""
@@ -565,7 +566,7 @@ def measure_latency(args, mode):
     rx = np.zeros((2, 2 * spc * nbeat), complex)
     # The RDE probe is the 64QAM point 7+3j (output 196+84j): it lies on a ring whose radius equals
     # the CMA radius, so the ring term, the CMA quarter and the gain term from its decisions are zero.
-    rx[:, 0::2] = 98 + 42j if mode == STATE_RDE else 64 + 64j
+    rx[:, :] = 98 + 42j if mode == STATE_RDE else 64 + 64j
     first = 2 * spc * start - 12
     rx[:, first:first + 2 * grad] = 200 + 150j
     inp = os.path.join(args.work, "lat_%s.in" % mode)

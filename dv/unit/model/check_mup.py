@@ -86,7 +86,11 @@ def main():
     stream = [np.concatenate([p[:LANES] for p in beat_pairs]), np.concatenate([p[LANES:] for p in beat_pairs])]
     base = fill * LANES
     master = np.zeros((4, 15), complex)
-    master[0, 7] = master[3, 7] = 2 ** 22
+    # start taps from the MUP chapter, section Master taps
+    if SPC >= 32:
+        master[0] = master[3] = np.array([-1, -3, 13, 12, -65, -23, 309, 540, 309, -23, -65, 12, 13, -3, -1]) * 4096
+    else:
+        master[0, 7] = master[3, 7] = 2 ** 22
     sigma = 9 + int(math.log2(GRAD)) - 9
     errors = np.zeros((2, GRAD), complex)
     for p in range(2):
