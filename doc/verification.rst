@@ -445,7 +445,8 @@ written says so.
        limit of its own, so it fails only when its SNR estimate misses a
        synthetic stream's SNR by more than 0.15 dB, or when a run does not
        reach LOCKED or leaves a dump missing.
-     - written, fails, listed as a known issue
+     - written, passes at P = 64 (every row reaches LOCKED; 64QAM collapses
+       from the DGD row on, which the budget reports but does not fail)
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
@@ -494,12 +495,12 @@ process. On the shared machine a sweep took 33 minutes at P = 8 and 16
 minutes at P = 64, in which the collapsed 64QAM curves took only two points
 each. A sweep in which every curve crosses 2e-2 will take longer.
 
-The figures below come from today's model, which misses the target. At
-P = 64 the example channel never leaves EQ_CMA, because of the ADC clock
-offset alone, so the target itself has not been measured. The table gives
-the sweep at P = 64 without the clock offset (``ACC_ARGS='--without ppm'``)
-and at P = 8 and N = 128 on the whole example channel (``ACC_SPC=8
-ACC_NFFT=128``). Neither is the target's measurement.
+The figures below come from today's model, which misses the target. The
+first row is the target's measurement on the whole example channel at
+P = 64 and N = 256, with the MUP's low-pass start taps (MUP chapter, section
+Master taps). The other two rows are older sweeps before those taps, at
+P = 64 without the clock offset (``ACC_ARGS='--without ppm'``) and at P = 8
+and N = 128 (``ACC_SPC=8 ACC_NFFT=128``). P = 8 still starts from the spike.
 
 .. list-table:: SNR for a payload bit error rate of 2e-2, in dB above theory
    :header-rows: 1
@@ -510,7 +511,13 @@ ACC_NFFT=128``). Neither is the target's measurement.
      - 16QAM, floating-point model
      - 16QAM, blind search
      - 64QAM
-   * - P = 64, N = 256, without the clock offset
+   * - P = 64, N = 256, example channel
+     - 14.42 dB (+1.71)
+     - 13.96 dB (+1.25)
+     - 14.58 dB (+1.87)
+     - none up to +6 dB, where 75 % of the payload is erased (LOCKED left
+       three times in either model)
+   * - P = 64, N = 256, without the clock offset, spike start
      - 16.37 dB (+3.66)
      - 16.85 dB (+4.14)
      - 16.87 dB (+4.16)
@@ -521,6 +528,18 @@ ACC_NFFT=128``). Neither is the target's measurement.
      - 18.28 dB (+5.57)
      - none up to +6 dB, where the bit error rate is 0.22 with 39.8 %
        erased (floating-point model 0.12)
+
+Before the low-pass start the same sweep as the first row gave 14.45 dB
+(+1.74) with MODE.PILOTS set and 14.23 dB (+1.52) in the floating-point
+model. The floating-point model gained 0.27 dB. The bit-exact model's
+figure is set by one point. At +1.5 dB it erased 10.8 % of its payload
+(BER 7.0e-2), where the floating-point model erased 0.08 % (BER 1.7e-2), and
+the sweep takes the highest crossing that was measured. Its other points,
+3.2e-2 at +0.5 dB and 1.6e-2 at +1.75 dB, cross 2e-2 near +1.3 dB. So the
+gap of 0.46 dB between the models is that one event, not rounding, and the
+16QAM penalty without such events is about 1.3 dB against the 1.0 dB
+allowed. 64QAM stays collapsed, because the equalizer does not follow the
+rotating polarization state at P = 64 (see the budget below).
 
 Most of the 16QAM penalty is the equalizer's (see the budget below), and the
 rest of the curve is rough. At some points up to 4 dB above theory at
@@ -537,8 +556,8 @@ Penalty budget
 
 ``make test TEST=accuracy_budget`` adds the example's impairments one at a
 time, 1 dB above the SNR of the target, for 16QAM and 64QAM on both models
-with MODE.PILOTS set. Each run is 24 superframes long and is measured from
-its first LOCKED clock on. The rows add, in this order, AWGN, 1 % clipping,
+with MODE.PILOTS set. Each run is 48 superframes long (the P = 8 table below
+came from 24) and is measured from its first LOCKED clock on. The rows add, in this order, AWGN, 1 % clipping,
 the dispersion, the DGD with the rotating state, the phase noise with the
 frequency offset, and the ADC clock offset. The channel model always
 quantizes to 8 bits. In the first row the full scale is the largest sample,
@@ -577,10 +596,12 @@ laser phase noise and AWGN at 12 and 18 dB. It must come within 0.15 dB
 Today's figures are in the tables below, the bit-exact model first and the
 floating-point model in parentheses. The channel's SNR is 13.71 dB for
 16QAM and 19.43 dB for 64QAM. A bit error rate of 0.1 or more is given
-instead of a penalty, because the output has then collapsed. At P = 64 the
-row with the ADC clock offset never reaches LOCKED, so the target fails.
+instead of a penalty, because the output has then collapsed. The P = 64
+table is the model with the MUP's low-pass start taps, the P = 8 table the
+model before it (P = 8 still starts from the spike, and earlier fixes to the
+TED and the MUP's gain term came after it).
 
-.. list-table:: Penalty budget at P = 64, N = 256, 1 dB above the target's SNR (dB)
+.. list-table:: Penalty budget at P = 64, N = 256, 1 dB above the target's SNR, 48 superframes (dB)
    :header-rows: 1
    :widths: 22 13 13 13 13 13 13
 
@@ -592,49 +613,49 @@ row with the ADC clock offset never reaches LOCKED, so the target fails.
      - 64QAM CPR
      - 64QAM penalty
    * - AWGN alone
-     - 12.30 (12.30)
-     - 12.15 (12.15)
-     - 2.08 (1.96)
-     - 16.18 (16.16)
-     - 16.06 (16.04)
-     - BER 0.18 (0.16)
+     - 13.56 (13.56)
+     - 13.44 (13.45)
+     - 0.49 (0.41)
+     - 19.04 (19.05)
+     - 18.93 (18.95)
+     - 0.84 (0.71)
    * - + 1 % clipping
-     - 12.29 (12.30)
-     - 12.14 (12.15)
-     - 2.11 (1.98)
-     - 15.95 (16.02)
-     - 15.83 (15.90)
-     - BER 0.19 (0.17)
+     - 13.58 (13.58)
+     - 13.46 (13.47)
+     - 0.49 (0.41)
+     - 19.00 (19.01)
+     - 18.87 (18.89)
+     - 0.92 (0.78)
    * - + dispersion
-     - 12.28 (12.27)
-     - 12.13 (12.11)
-     - 2.10 (2.01)
-     - 15.50 (15.53)
-     - 15.38 (15.40)
-     - BER 0.29 (0.28)
+     - 13.45 (13.45)
+     - 13.32 (13.33)
+     - 0.62 (0.54)
+     - 18.63 (18.64)
+     - 18.49 (18.51)
+     - 1.85 (1.69)
    * - + DGD and rotation
-     - 3.74 (3.90)
-     - -0.38 (0.07)
-     - BER 0.42 (0.43)
-     - 4.63 (4.73)
-     - 1.73 (1.60)
-     - BER 0.50 (0.50)
+     - 12.90 (12.90)
+     - 12.75 (12.75)
+     - 1.19 (1.10)
+     - 6.51 (6.76)
+     - 3.99 (4.51)
+     - BER 0.47 (0.46)
    * - + phase noise and offset
-     - 4.68 (4.54)
-     - 4.81 (4.66)
-     - BER 0.34 (0.35)
-     - 3.77 (3.47)
-     - -12.92 (-12.84)
-     - BER 0.50 (0.50)
+     - 12.79 (12.78)
+     - 12.60 (12.59)
+     - 1.38 (1.28)
+     - 6.63 (6.63)
+     - 4.82 (4.52)
+     - BER 0.49 (0.47)
    * - + ADC clock offset
-     - no LOCKED
-     - no LOCKED
-     - no LOCKED
-     - no LOCKED
-     - no LOCKED
-     - no LOCKED
+     - 12.73 (12.73)
+     - 12.54 (12.54)
+     - 1.46 (1.34)
+     - 5.37 (5.38)
+     - 2.41 (2.12)
+     - BER 0.47 (0.47)
 
-.. list-table:: Penalty budget at P = 8, N = 128, 1 dB above the target's SNR (dB)
+.. list-table:: Penalty budget at P = 8, N = 128, 1 dB above the target's SNR, 24 superframes (dB)
    :header-rows: 1
    :widths: 22 13 13 13 13 13 13
 
@@ -688,19 +709,46 @@ row with the ADC clock offset never reaches LOCKED, so the target fails.
      - -0.24 (2.39)
      - BER 0.50 (0.50)
 
-Most of the penalty lies in the equalizer, and the floating-point model
-shows it as well, so it is the algorithm and not its rounding. With AWGN
-alone the 16QAM equalizer output is 0.7 dB (P = 8) and 1.4 dB (P = 64)
-below the channel, and the 64QAM output 3.3 dB (P = 64) and 8.6 dB (P = 8)
-below it, before any other impairment. The CPR then costs 0.15 to 0.3 dB.
-The bit error rate is worse again than the SNR after the CPR gives in
-theory, by about 0.25 dB at P = 8 and 0.5 dB at P = 64, where 0.4 % of the
-payload is erased and counts at half an error. Clipping 1 % of the samples
-costs 0.03 dB on 16QAM at P = 64, and the dispersion about as little. At
-P = 64 the DGD of two symbols with the rotating state takes the equalizer
-output to about 4 dB for both modulations, while at P = 8 it costs 0.18 dB
-on 16QAM. The phase noise and offset row at P = 8 is dominated by one lock
-loss of the bit-exact model (the floating-point model lost 0.02 dB there),
-and so is the clipping row, so a single 24-superframe run per row is too
-short to separate these small penalties from such events. The ADC clock
-offset costs 0.16 dB on 16QAM at P = 8.
+Before the low-pass start the equalizer held most of the penalty at
+P = 64, in both models. With AWGN alone its output lay 1.4 dB (16QAM) and
+3.3 to 4.0 dB (64QAM) below the channel, and the floating-point model showed
+the same. The float build's MUP adapts in integers like the fixed one, so
+the floating-point model could not separate the algorithm from the MUP's
+own rounding. The cause was the start from a centre spike: at T/2 the band
+above 0.6/T holds only noise, the taps there adapt with the noise power as
+their eigenvalue, and with one update per 64 symbols they kept the spike's
+full gain in that band for the whole run (MUP chapter, section Master taps).
+In scratch runs of the model, a DD step twice as large or up to 64 times
+smaller, no leakage or less leakage, a rounded step and no DD gain term
+each moved the 16QAM output by 0.15 dB or less. A blind step twice as
+large gained 0.5 dB on 16QAM and a leakage of 2^-11 per update 0.8 dB,
+because both close that band sooner. The low-pass start took the output to
+within 0.15 dB (16QAM) and 0.4 dB (64QAM) of the channel, and a smaller
+step in LOCKED added only 0.03 dB to it while it broke the 16QAM run on the
+whole channel, where the state rotates.
+
+With the low-pass start, AWGN alone costs 0.49 dB on 16QAM and 0.84 dB on
+64QAM at P = 64 (0.41 and 0.71 dB in the floating-point model), of which
+the equalizer takes 0.15 and 0.39 dB and the CPR 0.1 dB. The rest is the
+bit error rate of the LLRs against the SNR after the CPR, with 0.2 % of the
+payload erased and counted at half an error. Clipping costs nothing
+measurable on 16QAM and 0.08 dB on 64QAM, and the dispersion 0.13 dB on
+16QAM and 0.9 dB on 64QAM. The DGD of two symbols with the rotating state
+costs 0.57 dB on 16QAM, and the phase noise, the offset and the clock
+offset 0.27 dB more. So on the whole channel 16QAM is 1.46 dB (1.34 dB)
+above theory at this margin. 64QAM collapses from the DGD row on, in both
+models. In scratch runs of the model at P = 64, 64QAM with a DGD of two
+symbols and a fixed state stayed at 19.0 dB, while the rotating state alone
+(1e-5 rad per symbol, no DGD) took the equalizer output through 0.7 to
+16 dB and back, with the polarizations mixed at the low points. The MUP
+does not follow the rotation at P = 64, where it updates once per 64
+symbols. A DD step four times larger did not change this.
+
+At P = 8 (the older table) the 16QAM equalizer output is 0.7 dB below the
+channel with AWGN alone from either start, and 64QAM is limited by its
+gain loop (MUP chapter, section Gain estimate). The phase noise and offset
+row at P = 8 is dominated by one lock loss of the bit-exact model (the
+floating-point model lost 0.02 dB there), and so is the clipping row, so a
+single 24-superframe run per row is too short to separate these small
+penalties from such events. The ADC clock offset costs 0.16 dB on 16QAM at
+P = 8.
