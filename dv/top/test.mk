@@ -414,34 +414,65 @@ test-robust:
 
 # The product size, P=64 and N=256 (TOP_P64_SPC and TOP_P64_NFFT for another
 # size), on the example channel through LOCKED with the scoreboard and the
-# LLR check. Verilator needs most of this machine's memory at that size, so
-# the build takes TOP_P64_JOBS jobs and the test runs by name only.
-# TOP_P64_CHAN appends chan.py options, for example --ppm 0.
+# LLR check. As in the acquisition runs, the scoreboard reports the first
+# mismatch of every stream (LONG_SB_ARGS). TOP_P64_CHAN appends chan.py
+# options, for example --ppm 0.
+#
+# This build needs most of the shared machine, so it has its own directory
+# and cheaper options: no coverage (the run writes none), small C++ files and
+# functions, TOP_P64_JOBS jobs at nice 10, and each process held to
+# TOP_P64_VMEM kB of virtual memory, so that a build that outgrows the
+# machine fails instead of stalling everybody else. Verilator and the C++
+# compile run as two steps, because with --build Verilator keeps its own
+# memory (3.7 GB at P=16) through the whole compile. Verilator groups its
+# files into as many units as it has jobs, which at two jobs gives two units
+# too large to compile, so TOP_P64_GROUPS sets the count (4P by default). A
+# compile that was stopped resumes from the objects it left.
 TOP_P64_SPC ?= 64
 TOP_P64_NFFT ?= 256
 TOP_P64_JOBS ?= 2
+TOP_P64_VMEM ?= 12000000
+TOP_P64_OPT ?= -O1
+TOP_P64_SPLIT ?= 4000
+TOP_P64_SPLIT_CFUNCS ?= 500
+TOP_P64_GROUPS ?= $(shell expr 4 \* $(TOP_P64_SPC))
 TOP_P64_SUPERFRAMES ?= 48
 TOP_P64_CHAN ?=
-TOP_P64_BIN := $(call top_bin,$(TOP_P64_SPC),$(TOP_P64_NFFT),full)
+TOP_P64_DIR := $(BUILD)/top_long_p$(TOP_P64_SPC)_n$(TOP_P64_NFFT)
+TOP_P64_BIN := $(TOP_P64_DIR)/Vtb_top
 TOP_P64_VEC := $(BUILD)/vec_top_p$(TOP_P64_SPC)
 TOP_P64_RUN := $(BUILD)/run_top_p$(TOP_P64_SPC)
 TOP_TESTS += top_p64
 LONG_TESTS += top_p64
 .PHONY: test-top_p64
 
-$(if $(filter $(TOP_P64_SPC):$(TOP_P64_NFFT),$(TOP_SIZES)),,\
-  $(eval $(call TOP_BUILD_RULE,$(TOP_P64_SPC),$(TOP_P64_NFFT),full)))
-TOP_P64_FLAGS = $(subst -j 0,-j $(TOP_P64_JOBS),$(TOP_VERILATOR_FLAGS))
+TOP_P64_FLAGS := --main --exe --timing --assert -j $(TOP_P64_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  --output-split $(TOP_P64_SPLIT) --output-split-cfuncs $(TOP_P64_SPLIT_CFUNCS) --output-groups $(TOP_P64_GROUPS) \
+  -CFLAGS -I$(CURDIR)/dv/top -LDFLAGS -rdynamic -LDFLAGS -ldl
+
+$(TOP_P64_DIR)/verilated: $(RTL_F) $(RTL_SRC) $(TOP_TB_SRC) $(TOP_TB_CPP) dv/top/tb_fw.h
+	@mkdir -p $(TOP_P64_DIR)
+	rm -f $@
+	ulimit -v $(TOP_P64_VMEM) && nice -n 10 $(VERILATOR) $(TOP_P64_FLAGS) -Irtl -f $(RTL_F) $(TOP_TB_SRC) \
+	  $(addprefix $(CURDIR)/,$(TOP_TB_CPP)) --top-module tb_top -GSPC=$(TOP_P64_SPC) -GNFFT=$(TOP_P64_NFFT) \
+	  $(TOP_CFG_full) -Mdir $(TOP_P64_DIR) -o Vtb_top > $(TOP_P64_DIR)/build.log 2>&1 \
+	  || { tail -30 $(TOP_P64_DIR)/build.log; exit 1; }
+	touch $@
+
+$(TOP_P64_BIN): $(TOP_P64_DIR)/verilated
+	ulimit -v $(TOP_P64_VMEM) && nice -n 10 $(MAKE) -C $(TOP_P64_DIR) -f Vtb_top.mk -j $(TOP_P64_JOBS) \
+	  OPT_FAST=$(TOP_P64_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TOP_P64_OPT) Vtb_top > $(TOP_P64_DIR)/compile.log 2>&1 \
+	  || { tail -30 $(TOP_P64_DIR)/compile.log; exit 1; }
 
 test-top_p64:
-	$(call top_make,$(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/chain.so)
-	flock $(call top_lock,$(TOP_P64_BIN)) $(MAKE) -s $(TOP_P64_BIN) TOP_VERILATOR_FLAGS='$(TOP_P64_FLAGS)'
+	$(call top_make,$(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/chain.so $(TOP_P64_BIN))
 	@mkdir -p $(TOP_P64_RUN)
 	$(CHAN) $(call case_args,example) --seed 11 --superframes $(TOP_P64_SUPERFRAMES) --spc $(TOP_P64_SPC) \
 	  $(TOP_P64_CHAN) --out $(TOP_P64_VEC)
 	$(TOP_P64_BIN) +fw=$(BUILD)/fw/chain.so +spc=$(TOP_P64_SPC) +nfft=$(TOP_P64_NFFT) +cdc=1 +qam64=1 +snap=1 \
 	  +model=$(MODEL_SO) +vec=$(TOP_P64_VEC)/adc.txt +mod=$(call vec_mod,$(TOP_P64_VEC)) +cd_span=384 \
-	  +lock_by=$$(( 524288 / $(TOP_P64_SPC) )) +llr_dump=$(TOP_P64_RUN)/llr.txt $(SB_ARGS) \
+	  +lock_by=$$(( 524288 / $(TOP_P64_SPC) )) +llr_dump=$(TOP_P64_RUN)/llr.txt $(LONG_SB_ARGS) \
 	  +max_clocks=$$(( $(call vec_clocks,$(TOP_P64_VEC)) + 2000 ))
 	$(MODEL_TOOL) --vec $(TOP_P64_VEC) --out $(TOP_P64_RUN)/float --nfft $(TOP_P64_NFFT) \
 	  --mod $(call vec_mod,$(TOP_P64_VEC)) --float $(FLOAT_MODE) --cd-span 384 > $(TOP_P64_RUN)/float.log
