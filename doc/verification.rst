@@ -453,8 +453,9 @@ written says so.
        of payload, with the scoreboard and the LLR check of the other
        top-level tests. ``TOP_P64_SPC`` and ``TOP_P64_NFFT`` run another
        size and ``TOP_P64_CHAN`` appends ``chan.py`` options.
-     - written, never built: the Verilator build did not fit beside the
-       other jobs at P = 64 or at P = 16 (see README)
+     - written, fails, listed as a known issue: equal to the model at
+       P = 16 and N = 128 with the 64QAM bit error rate above 2e-2, and
+       the build at P = 64 does not fit beside the other jobs (see README)
 
 Accuracy
 --------

@@ -92,7 +92,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=model_robust` | Robustness target on the reference model (P=8, N=128, example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 528 superframes): pilot-aided QPSK reaches LOCKED only at clock 321,902 after nine EQ_CMA timeouts, leaves it 3 times, and 82 slipped or misaligned symbols leave unerased (50 wrong-sign LLRs). Blind 16QAM holds LOCKED for 4.25 million symbols. With the winner-jump flag at WJ_THR 6 none of its slipped symbols leaves unerased and no LLR is wrong at full magnitude, at a bit error rate of 3.85e-2 on the 28.7 % of the symbols from LOCKED on that are released, and the flag alone erases 12.7 % of the slots (about 31 % of those the checks would release). Without the flag 414 slipped symbols left unerased (721 wrong-sign LLRs). The flag's run was `check_robust.py --mods 16qam --pilots none` on a copy whose control model held CPR_CTRL at WJ_EN 1, WJ_THR 6. Pilot-aided 16QAM on the same channel has no slip and nothing uncorrected, bit error rate 4.27e-2 on 99.9 % released (that run with `check_robust.py --pilots qpsk,16qam`). The figures come from the script's steps run one at a time on the final model, not from one run of the target (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error). 16QAM with MODE.PILOTS reaches 2e-2 at 14.45 dB, 1.74 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.23 dB from the floating-point model (14.23 dB, 0.3 dB allowed). Blind 16QAM needs 14.82 dB. One pilot-aided 16QAM point (+1.5 dB) left LOCKED twice and erased 64 % of its bits, which the floating-point model did not. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 80 to 99 % of its bits (fails). 12 minutes on two processes |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR (table in the verification chapter). With AWGN alone the equalizer output is 1.4 dB (16QAM) and 3.3 dB (64QAM) below the channel at P=64, 0.7 and 8.6 dB at P=8, in both models; the CPR costs 0.15 to 0.3 dB more. At P=64 the DGD with the rotating state takes the equalizer output to about 4 dB and the clock offset stops the lock. 5 minutes at P=64 and 8 minutes at P=8 on two processes (fails) |
-| `make test TEST=top_p64` | Not run: the design at P=64, N=256 on the example channel with the scoreboard. Two build attempts at P=64 (with `TOP_P64_CHAN='--ppm 0'`, because the model does not lock with the clock offset there), with two jobs, `nice -n 10`, `ulimit -v 14000000` and a watchdog that stops the build when the machine's free memory runs out: the first stopped after 25 s while compiling the model's shared object, the second after 5 min 49 s inside Verilator's front end at 4.06 GB, both with under 250 MB left on the machine beside the other jobs. The second size, P=16 and N=128 (the smallest N that holds the example's 48 symbols of span at P=16), verilated in 4.5 minutes (3.7 GB) into 328 MB of C++ in 235 files, of which 17 were compiled after a further 16 minutes (the machine stalled for the last 11 of them) when it ran out of memory and the watchdog stopped the build. The model alone locks at that size on the full example channel (64QAM, LOCKED at clock 7,351 of 24,588) (fails) |
+| `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |
@@ -196,7 +196,7 @@ Each failing test below stays in the suite and is listed in
 | Issue | Reason |
 |---|---|
 | Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate) keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but its equalizer output stays about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`dr4` 3.78e-2, `shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses at 3 dB of PDL (2.14e-2, floating-point model 2.06e-2) and at 6 dB (5.41e-2, 5.07e-2), with no re-seed. The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_llr`, `model_lock_long`) turned stretches leave unerased, as before. |
-| Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the example channel now locks (the TED's frequency term no longer scales with P), and pilot-aided 16QAM misses theory by 1.74 dB and its floating-point model by 0.23 dB (`accuracy`). 64QAM leaves LOCKED in both models and never reaches 2e-2. The penalty budget (`accuracy_budget`, measured before the TED fix and the MUP gain term, and not rerun) puts most of the loss in the equalizer in both models: with AWGN alone its output lies 0.7 to 1.4 dB (16QAM) and 3.3 to 8.6 dB (64QAM) below the channel, and the DGD of two symbols with the rotating state collapsed it at P=64. The design has not been compared with the model at P=64 (`top_p64`): no top-level build at that size, or at P=16, finished on this machine beside the other jobs. |
+| Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the example channel now locks (the TED's frequency term no longer scales with P), and pilot-aided 16QAM misses theory by 1.74 dB and its floating-point model by 0.23 dB (`accuracy`). 64QAM leaves LOCKED in both models and never reaches 2e-2. The penalty budget (`accuracy_budget`, measured before the TED fix and the MUP gain term, and not rerun) puts most of the loss in the equalizer in both models: with AWGN alone its output lies 0.7 to 1.4 dB (16QAM) and 3.3 to 8.6 dB (64QAM) below the channel, and the DGD of two symbols with the rotating state collapsed it at P=64. At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM in `model_robust` leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. Pilot-aided beats carry no flag: pilot-aided QPSK at the SNR of the BER target still leaves 82 slipped or misaligned symbols unerased in `model_robust`, and `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). At the top level `acq` equals the model over 74,509 clocks and reaches LOCKED after 444,256 symbols, but the customer's vector ends too soon after it for any unerased 64QAM payload LLR to be checked. `los_relock` has not been rerun since these two changes; the model alone relocks 74,040 symbols after LOS clears on its vector with the scan's retry. At the product's N=256 the range holds no alias. |
