@@ -189,16 +189,20 @@ than a CI run. They run by name as shown below.
 `top_p64` runs the design at the product size, P=64 and N=256, on the
 example channel (48 superframes) with the scoreboard and the LLR check, and
 `TOP_P64_SPC` and `TOP_P64_NFFT` set another size. It is a long test too,
-and its build is made to fit beside other jobs on the shared machine. It
-has its own directory (`build/top_long_p<P>_n<N>`) and no coverage, runs
-Verilator and the C++ compile as two steps with two jobs at nice 10, limits
-each process to 12 GB of virtual memory (`TOP_P64_VMEM`) and groups the C++
-into 4P units (`TOP_P64_GROUPS`). Verilator groups its output into as many
-units as it has jobs, so with two jobs and `--build` the first attempts had
-to compile the evaluation code as two units of about 90 MB of C++ each, while
-Verilator kept its 3.7 GB. A compile that is stopped resumes from the objects it left. At P=16
-and N=128 Verilator takes 5.1 minutes and 3.7 GB for 352 MB of C++ in
-1,651 files, which two jobs compile in about 13 minutes in under 1 GB.
+and its build is kept small for the shared machine. It has its own
+directory (`build/top_long_p<P>_n<N>`) and no coverage, runs Verilator and
+the C++ compile as two steps with two jobs at nice 10, limits each process
+to 12 GB of virtual memory (`TOP_P64_VMEM`) and groups the C++ into 4P
+units (`TOP_P64_GROUPS`). Verilator groups its output into as many units as
+it has jobs, so with two jobs and `--build` the first attempts had to
+compile the evaluation code as two units (about 90 MB of C++ each at P=16
+without coverage), while Verilator kept its 3.7 GB. A compile that is
+stopped resumes from the objects it left.
+
+At P=16 and N=128 Verilator takes 5.1 minutes and 3.7 GB for 352 MB of C++
+in 1,651 files, which two jobs compile in about 13 minutes in under 1 GB.
+At P=64 Verilator alone held 9.7 GB two minutes in, more than the machine
+kept free beside the other jobs, and that build has not finished.
 
 ## Running
 
