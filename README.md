@@ -92,7 +92,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=model_robust` | Robustness target on the reference model (P=8, N=128, example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 528 superframes): pilot-aided QPSK reaches LOCKED only at clock 321,902 after nine EQ_CMA timeouts, leaves it 3 times, and 82 slipped or misaligned symbols leave unerased (50 wrong-sign LLRs). Blind 16QAM holds LOCKED for 4.25 million symbols. With the winner-jump flag at WJ_THR 6 none of its slipped symbols leaves unerased and no LLR is wrong at full magnitude, at a bit error rate of 3.85e-2 on the 28.7 % of the symbols from LOCKED on that are released, and the flag alone erases 12.7 % of the slots (about 31 % of those the checks would release). Without the flag 414 slipped symbols left unerased (721 wrong-sign LLRs). The flag's run was `check_robust.py --mods 16qam --pilots none` on a copy whose control model held CPR_CTRL at WJ_EN 1, WJ_THR 6. Pilot-aided 16QAM on the same channel has no slip and nothing uncorrected, bit error rate 4.27e-2 on 99.9 % released (that run with `check_robust.py --pilots qpsk,16qam`). The figures come from the script's steps run one at a time on the final model, not from one run of the target (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error). 16QAM with MODE.PILOTS reaches 2e-2 at 14.45 dB, 1.74 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.23 dB from the floating-point model (14.23 dB, 0.3 dB allowed). Blind 16QAM needs 14.82 dB. One pilot-aided 16QAM point (+1.5 dB) left LOCKED twice and erased 64 % of its bits, which the floating-point model did not. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 80 to 99 % of its bits (fails). 12 minutes on two processes |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR (table in the verification chapter). With AWGN alone the equalizer output is 1.4 dB (16QAM) and 3.3 dB (64QAM) below the channel at P=64, 0.7 and 8.6 dB at P=8, in both models; the CPR costs 0.15 to 0.3 dB more. At P=64 the DGD with the rotating state takes the equalizer output to about 4 dB and the clock offset stops the lock. 5 minutes at P=64 and 8 minutes at P=8 on two processes (fails) |
-| `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
+| `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |

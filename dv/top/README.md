@@ -201,8 +201,9 @@ stopped resumes from the objects it left.
 
 At P=16 and N=128 Verilator takes 5.1 minutes and 3.7 GB for 352 MB of C++
 in 1,651 files, which two jobs compile in about 13 minutes in under 1 GB.
-At P=64 Verilator alone held 9.7 GB two minutes in, more than the machine
-kept free beside the other jobs, and that build has not finished.
+At P=32 and N=256 Verilator reached 6.8 GB and had not finished after 9.6
+minutes, and at P=64 it held 9.7 GB two minutes in. Neither build has
+finished beside the other jobs on the shared machine.
 
 ## Running
 
