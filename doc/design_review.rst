@@ -102,9 +102,11 @@ last column says so.
        reverses about the first row's centroid.
      - ``frm`` checks offsets per polarization up to 8 symbols apart. The
        re-seed is modelled and compared in ``eq`` with 3 dB and 6 dB of PDL
-       at 45 degrees. ``eq_reseed_delay`` shows the second row settling one
-       symbol from the first when the signal arrives 0.7 symbols late. The
-       re-seed is off by default.
+       at 45 degrees. In ``eq_reseed_delay``, with the signal 0.7 symbols
+       late, a reversal point from the whole first row left the second row
+       one symbol away, so the point now comes from the first row's cross
+       filter. The re-seed is on by default and ``pdl45`` runs it at the top
+       level.
    * - DR-8
      - By stage count the equalizer loop was 37 clocks, over the 32 required.
      - Serious

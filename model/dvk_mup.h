@@ -1,6 +1,7 @@
 // Tap update engine: CMA, RDE and DD-LMS gradients, leakage, beat store, convergence flag,
 // tap-centroid recentering and the singular-row re-seed
 #pragma once
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdlib>
@@ -55,6 +56,7 @@ class Mup {
     int64_t clock = 0;  // clock of the result, 11 after the set was on the port
     int64_t sent = 0;
     int64_t m0[2] = {0, 0}, m1[2] = {0, 0};
+    int64_t cross_m0 = 0, cross_m1 = 0;  // filter 1 alone
     bool late = false, early = false, centred = false, singular = false;
   };
 
@@ -241,7 +243,10 @@ class Mup {
 
       if (reseed_start) {
         reseed_start_ = c;
-        reseed_point_ = reversal_point(result.m0[0], result.m1[0]);
+        // filter 1 never held the centre spike, so it shows where the X row is heading
+        const int row = reversal_point(result.m0[0], result.m1[0]);
+        const int cross = reversal_point(result.cross_m0, result.cross_m1);
+        reseed_point_ = std::max(row - 1, std::min(row + 1, cross));
       }
     }
 
@@ -519,6 +524,15 @@ class Mup {
         out.m1[p] += (k - centre) * energy;
       }
     }
+    for (int k = 0; k < MEQ_TAPS; ++k) {
+      int64_t energy = 0;
+      for (int axis = 0; axis < 2; ++axis) {
+        const int64_t coarse = floor_shift(part[1][k][axis], 4);
+        energy += coarse * coarse;
+      }
+      out.cross_m0 += energy;
+      out.cross_m1 += (k - centre) * energy;
+    }
     const int64_t m0 = out.m0[0] + out.m0[1], m1 = out.m1[0] + out.m1[1];
     out.late = m1 > 2 * m0;
     out.early = m1 < -2 * m0;
@@ -537,7 +551,7 @@ class Mup {
     return out;
   }
 
-  // twice the X row's centroid offset, rounded, added to 14
+  // twice a centroid offset, rounded, added to 14
   static int reversal_point(int64_t m0, int64_t m1) {
     const int mid = 2 * (MEQ_TAPS / 2);
     if (m0 == 0) return mid;

@@ -1,9 +1,10 @@
 // Recentering and re-seed decisions from the measures of every tap set the
 // MUP sends. A pair centroid beyond one symbol shifts all taps by two
 // positions and moves the window offset, and 256 singular results in a row
-// during CMA or RDE start a re-seed, whose reversal point comes from a short
-// restoring division. Each event changes an epoch bit, so that results of
-// tap sets from before the event are ignored.
+// during CMA or RDE start a re-seed. Its reversal point comes from two short
+// restoring divisions, one on the X row and one on its cross filter, which
+// never held the centre spike. Each event changes an epoch bit, so that
+// results of tap sets from before the event are ignored.
 module dvk_mup_centre #(
     parameter integer NTAP  = 15,
     parameter integer TAP_W = 12
@@ -48,6 +49,9 @@ module dvk_mup_centre #(
   wire [19:0] res_x_m0;
   wire [21:0] res_x_mag;
   wire res_x_neg;
+  wire [19:0] res_cross_m0;
+  wire [21:0] res_cross_mag;
+  wire res_cross_neg;
 
   dvk_mup_track #(
       .NTAP (NTAP),
@@ -66,7 +70,10 @@ module dvk_mup_centre #(
       .singular (res_singular),
       .x_m0     (res_x_m0),
       .x_mag    (res_x_mag),
-      .x_neg    (res_x_neg)
+      .x_neg    (res_x_neg),
+      .cross_m0 (res_cross_m0),
+      .cross_mag(res_cross_mag),
+      .cross_neg(res_cross_neg)
   );
 
   // A result counts only if no shift or re-seed has touched the master taps
@@ -130,15 +137,8 @@ module dvk_mup_centre #(
     end
   end
 
-  // re-seed: reversal point by restoring division, then the load
-  reg [DIV_W-1:0] div_rem_reg;
-  reg [DIV_W-1:0] div_base_reg;
-  reg [3:0] quot_reg;
-  reg div_zero_reg;
-  reg div_neg_reg;
+  // re-seed: reversal points by restoring division, then the load
   assign reseed_load = (reseed_step_reg == STEP_LOAD);
-  wire [DIV_W:0] div_trial = {1'b0, div_rem_reg} - {1'b0, div_base_reg};
-  wire div_fits = !div_trial[DIV_W];
 
   always @(posedge clk) begin
     if (clear) begin
@@ -152,23 +152,57 @@ module dvk_mup_centre #(
     end
   end
 
-  always @(posedge clk) begin
-    if (reseed_start) begin
-      div_rem_reg <= {1'b0, res_x_mag, 2'b00} + {5'd0, res_x_m0};
-      div_base_reg <= {1'b0, res_x_m0, 4'd0};
-      quot_reg <= 4'd0;
-      div_zero_reg <= (res_x_m0 == 20'd0);
-      div_neg_reg <= res_x_neg;
-    end else if (reseed_busy && !reseed_load) begin
-      div_rem_reg <= div_fits ? div_trial[DIV_W-1:0] : div_rem_reg;
-      div_base_reg <= div_base_reg >> 1;
-      quot_reg <= {quot_reg[2:0], div_fits};
-    end
-  end
+  // division 0 on the X row, division 1 on filter 1 alone
+  wire [19:0] div_m0[0:1];
+  wire [21:0] div_mag[0:1];
+  wire div_m1_neg[0:1];
+  wire [4:0] div_point[0:1];
 
-  wire [4:0] quot_clamped = (quot_reg > 4'd14) ? 5'd14 : {1'b0, quot_reg};
-  assign reseed_point = div_zero_reg ? MID_POINT :
-      (div_neg_reg ? MID_POINT - quot_clamped : MID_POINT + quot_clamped);
+  assign div_m0[0] = res_x_m0;
+  assign div_mag[0] = res_x_mag;
+  assign div_m1_neg[0] = res_x_neg;
+  assign div_m0[1] = res_cross_m0;
+  assign div_mag[1] = res_cross_mag;
+  assign div_m1_neg[1] = res_cross_neg;
+
+  genvar d;
+  generate
+    for (d = 0; d < 2; d = d + 1) begin : g_div
+      reg [DIV_W-1:0] rem_reg;
+      reg [DIV_W-1:0] base_reg;
+      reg [3:0] quot_reg;
+      reg zero_reg;
+      reg neg_reg;
+      wire [DIV_W:0] trial = {1'b0, rem_reg} - {1'b0, base_reg};
+      wire fits = !trial[DIV_W];
+
+      always @(posedge clk) begin
+        if (reseed_start) begin
+          rem_reg  <= {1'b0, div_mag[d], 2'b00} + {5'd0, div_m0[d]};
+          base_reg <= {1'b0, div_m0[d], 4'd0};
+          quot_reg <= 4'd0;
+          zero_reg <= (div_m0[d] == 20'd0);
+          neg_reg  <= div_m1_neg[d];
+        end else if (reseed_busy && !reseed_load) begin
+          rem_reg  <= fits ? trial[DIV_W-1:0] : rem_reg;
+          base_reg <= base_reg >> 1;
+          quot_reg <= {quot_reg[2:0], fits};
+        end
+      end
+
+      wire [4:0] quot_clamped = (quot_reg > 4'd14) ? 5'd14 : {1'b0, quot_reg};
+      assign div_point[d] = zero_reg ? MID_POINT :
+          (neg_reg ? MID_POINT - quot_clamped : MID_POINT + quot_clamped);
+    end
+  endgenerate
+
+  // the cross filter's point, kept within one tap of the X row's
+  wire [4:0] row_point = div_point[0];
+  wire [4:0] cross_point = div_point[1];
+  wire cross_above = (cross_point > row_point + 5'd1);
+  wire cross_below = (cross_point + 5'd1 < row_point);
+  assign reseed_point = cross_above ? row_point + 5'd1 :
+      (cross_below ? row_point - 5'd1 : cross_point);
 
   // events and their strobe
   reg event_reg;

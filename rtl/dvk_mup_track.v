@@ -1,8 +1,8 @@
 // Tap-energy moments and the band-centre determinant of one tap set. Every
 // set on the tap bus enters an 11-stage pipeline, and its results come out
 // together in the eleventh clock after it: the pair centroid against the
-// recentering bands, the X row's moments for the re-seed, and whether the
-// two rows are close to parallel.
+// recentering bands, the moments of the X row and of its cross filter for the
+// re-seed, and whether the two rows are close to parallel.
 module dvk_mup_track #(
     parameter integer NTAP  = 15,
     parameter integer TAP_W = 12
@@ -20,7 +20,10 @@ module dvk_mup_track #(
     output wire                      singular,
     output wire [              19:0] x_m0,
     output wire [              21:0] x_mag,
-    output wire                      x_neg
+    output wire                      x_neg,
+    output wire [              19:0] cross_m0,
+    output wire [              21:0] cross_mag,
+    output wire                      cross_neg
 );
 
   localparam integer STAGES = 11;
@@ -65,7 +68,7 @@ module dvk_mup_track #(
   reg [SQ_W-1:0] sq_i_reg[0:4*NTAP-1];
   reg [SQ_W-1:0] sq_q_reg[0:4*NTAP-1];
   reg [E_W-1:0] energy_reg[0:4*NTAP-1];
-  reg [ROW_W-1:0] row_reg[0:2*NTAP-1];
+  reg [ROW_W-1:0] row_reg[0:3*NTAP-1];
 
   genvar t;
   generate
@@ -95,17 +98,24 @@ module dvk_mup_track #(
         row_reg[t] <= {1'b0, energy_reg[2*ROW*NTAP+K]} + {1'b0, energy_reg[(2*ROW+1)*NTAP+K]};
       end
     end
+
+    // filter 1 alone as a third row
+    for (t = 0; t < NTAP; t = t + 1) begin : g_cross
+      always @(posedge clk) begin
+        row_reg[2*NTAP+t] <= {1'b0, energy_reg[NTAP+t]};
+      end
+    end
   endgenerate
 
-  // moments per row
-  reg signed [M1_W-1:0] m1_reg[0:1];
-  reg [M0_W-1:0] m0_reg[0:1];
-  reg [M0_W-1:0] m0_late_reg[0:1];
+  // moments per row, the third from filter 1 alone
+  reg signed [M1_W-1:0] m1_reg[0:2];
+  reg [M0_W-1:0] m0_reg[0:2];
+  reg [M0_W-1:0] m0_late_reg[0:2];
 
   genvar p;
   genvar j;
   generate
-    for (p = 0; p < 2; p = p + 1) begin : g_moment
+    for (p = 0; p < 3; p = p + 1) begin : g_moment
       reg signed [DIFF_W-1:0] diff_reg[1:CENTRE];
       reg signed [WT_W-1:0] weight_reg[1:CENTRE];
       wire signed [M1_W-1:0] weight_ext[1:CENTRE];
@@ -171,6 +181,9 @@ module dvk_mup_track #(
   reg [M0_W-1:0] x_m0_reg[0:2];
   reg [21:0] x_mag_reg[0:2];
   reg [2:0] x_neg_reg;
+  reg [M0_W-1:0] cross_m0_reg[0:2];
+  reg [21:0] cross_mag_reg[0:2];
+  reg [2:0] cross_neg_reg;
   reg late_reg;
   reg early_reg;
   reg centred_reg;
@@ -178,6 +191,8 @@ module dvk_mup_track #(
 
   wire signed [M1_W-1:0] x_m1 = m1_reg[0];
   wire signed [M1_W-1:0] x_m1_neg = -x_m1;
+  wire signed [M1_W-1:0] cross_m1 = m1_reg[2];
+  wire signed [M1_W-1:0] cross_m1_neg = -cross_m1;
   wire signed [CMP_W-1:0] m1_ext = {{(CMP_W - PAIR_M1_W) {pair_m1_reg[PAIR_M1_W-1]}}, pair_m1_reg};
   wire signed [CMP_W-1:0] m0_ext = {{(CMP_W - PAIR_M0_W) {1'b0}}, pair_m0_reg};
   wire signed [CMP_W-1:0] late_diff = m1_ext - (m0_ext <<< 1);
@@ -189,6 +204,7 @@ module dvk_mup_track #(
   // negated moment are sign bits only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [M1_W-1:0] x_abs = x_m1[M1_W-1] ? x_m1_neg : x_m1;
+  wire [M1_W-1:0] cross_abs = cross_m1[M1_W-1] ? cross_m1_neg : cross_m1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -207,6 +223,15 @@ module dvk_mup_track #(
     x_m0_reg[2] <= x_m0_reg[1];
     x_mag_reg[2] <= x_mag_reg[1];
     x_neg_reg[2] <= x_neg_reg[1];
+    cross_m0_reg[0] <= m0_late_reg[2];
+    cross_mag_reg[0] <= cross_abs[21:0];
+    cross_neg_reg[0] <= cross_m1[M1_W-1];
+    cross_m0_reg[1] <= cross_m0_reg[0];
+    cross_mag_reg[1] <= cross_mag_reg[0];
+    cross_neg_reg[1] <= cross_neg_reg[0];
+    cross_m0_reg[2] <= cross_m0_reg[1];
+    cross_mag_reg[2] <= cross_mag_reg[1];
+    cross_neg_reg[2] <= cross_neg_reg[1];
   end
 
   // band-centre response per filter
@@ -376,5 +401,8 @@ module dvk_mup_track #(
   assign x_m0 = x_m0_reg[2];
   assign x_mag = x_mag_reg[2];
   assign x_neg = x_neg_reg[2];
+  assign cross_m0 = cross_m0_reg[2];
+  assign cross_mag = cross_mag_reg[2];
+  assign cross_neg = cross_neg_reg[2];
 
 endmodule

@@ -611,18 +611,32 @@ Once started, the re-seed runs to its load even if the algorithm or
 cancel it.
 
 The re-seed reverses the Y row about the centroid of the X row, so that both
-outputs keep the same delay. From the X row's moments of the result that
-started it, with A = 4·abs(M1_X) + M0_X,
+outputs keep the same delay. For a pair of moments M0 and M1, with
+A = 4·abs(M1) + M0,
 
 .. math::
 
-    q = \min\left(14, \left\lfloor \frac{A}{2\, M0_X} \right\rfloor\right)
+    q = \min\left(14, \left\lfloor \frac{A}{2\, M0} \right\rfloor\right)
 
-is twice the centroid's distance from the centre, rounded. It is found by a
-restoring division with four quotient bits, one per clock in V+1 to V+4. The
-reversal point is R = 14 - q for a negative M1_X and R = 14 + q otherwise,
-and R = 14 when M0_X is zero. At the end of clock L = V + 5, for k = 0 to 14 and
-j = R - k:
+is twice the centroid's distance from the centre, rounded, and the point
+P(M0, M1) is 14 - q for a negative M1, 14 + q otherwise, and 14 when M0 is
+zero. We take P twice from the result that started the re-seed: R_X from the
+X row's moments M0_X and M1_X, and R_C from the moments of filter 1 alone
+(the X output's filter on the Y input), formed like M0_X and M1_X from e_1(k).
+Each is found by a restoring division with four quotient bits, one per clock
+in V+1 to V+4. The reversal point R is R_C limited to R_X - 1 to R_X + 1.
+
+Filter 1 is used because it never held the centre spike. When the re-seed
+starts, the X row is usually still leaving the spike, and the residue at tap
+7 of filter 0 pulls R_X towards 14. For example, with 6 dB of PDL at 45
+degrees and the signal 0.7 symbols late (``make test TEST=eq_reseed_delay``),
+the X row's centroid is -0.19 taps at the re-seed and about -0.5 taps once
+it has settled, so R_X is 14 where 13 is needed, and a Y row reversed about
+14 settles one symbol away from the X output. Filter 1 already sits where the
+row is heading and gives 13. The limit keeps the point near the whole row
+when the two filters of the row lie apart, as they do under DGD.
+
+At the end of clock L = V + 5, for k = 0 to 14 and j = R - k:
 
 .. math::
 
@@ -640,16 +654,3 @@ change, so ``eq_conv`` is low from L + 1 and the current algorithm has to
 settle again. With the rows orthogonal, D is close to N_X at the band centre,
 so the new set is not singular. Updates of beats filtered before the re-seed
 still reach the new Y row for one loop latency, and are applied.
-
-The reversal keeps the two delays equal only if the X row's centroid already
-sits where the X row settles. At the start of the re-seed the X row is often
-still leaving the centre spike, and its residue at tap 7 pulls the centroid
-towards the centre. When the signal lies well between two symbol instants of
-the window, the Y output can then settle one symbol away from the X output.
-For example, with 6 dB of PDL at 45 degrees and the signal 0.7 symbols late
-(``make test TEST=eq_reseed_delay``), the re-seed takes R = 14 from a centroid
-of -0.19 taps, while the settled X row has its centroid at -0.46 taps
-(R = 13), and the Y output ends one symbol earlier than the X output. The FRM
-accepts frame offsets of the two outputs up to 8 symbols apart (Frame sync and
-alignment, section Sync state machine), which covers this difference. No
-top-level run has shown it yet.

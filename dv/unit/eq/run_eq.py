@@ -220,13 +220,15 @@ def model_loop(args, inp, out, trace, mod, tag):
 
 def tap_measures(parts):
     """The mup chapter's measures of one tap set (120 parts from the trace, filter*15 + tap, I then Q),
-    written again here from the chapter: row moments of the taps shifted right by 4, and the singularity
-    test on the band-centre sums."""
+    written again here from the chapter: row moments of the taps shifted right by 4, the same moments of
+    filter 1 alone, and the singularity test on the band-centre sums."""
     taps = np.array(parts, dtype=np.int64).reshape(4, 15, 2)
     energy = np.sum((taps >> 4) ** 2, axis=2)
     rows = np.array([energy[0] + energy[1], energy[2] + energy[3]])
     m0 = rows.sum(axis=1)
     m1 = (rows * (np.arange(15) - 7)).sum(axis=1)
+    cross_m0 = int(energy[1].sum())
+    cross_m1 = int((energy[1] * (np.arange(15) - 7)).sum())
     h = [(int(a) >> 4, int(b) >> 4) for a, b in taps.sum(axis=1)]
     mul = lambda u, v: (u[0] * v[0] - u[1] * v[1], u[0] * v[1] + u[1] * v[0])
     first, second = mul(h[0], h[3]), mul(h[1], h[2])
@@ -234,7 +236,8 @@ def tap_measures(parts):
     det_i, det_q = sat(first[0] - second[0]), sat(first[1] - second[1])
     norm = [min(65535, (h[0][0] ** 2 + h[0][1] ** 2 + h[1][0] ** 2 + h[1][1] ** 2) >> 2),
             min(65535, (h[2][0] ** 2 + h[2][1] ** 2 + h[3][0] ** 2 + h[3][1] ** 2) >> 2)]
-    return {"m0": [int(v) for v in m0], "m1": [int(v) for v in m1], "pair_m0": int(m0.sum()),
+    return {"m0": [int(v) for v in m0], "m1": [int(v) for v in m1], "cross_m0": cross_m0, "cross_m1": cross_m1,
+            "pair_m0": int(m0.sum()),
             "pair_m1": int(m1.sum()), "singular": det_i ** 2 + det_q ** 2 < (norm[0] * norm[1]) >> 4}
 
 
@@ -242,7 +245,8 @@ def check_reseed_rule(trace, event_clock):
     """The re-seed that reseed_event reports in clock e was loaded at the end of L = e - 1 from the result
     of the set on the port in L - 16. That set must be singular, and the set on the port in L + 2 must hold
     the X row unchanged and the Y row reversed from it about R, with the negations as the chapter gives
-    them (the ones' complement of a master part rounds to minus the tap, or one less)."""
+    them (the ones' complement of a master part rounds to minus the tap, or one less). R is the point of
+    filter 1's moments, kept within one of the X row's point."""
     at = {row[0]: row for row in trace}
     # the bus only changes with a strobe, so the set on the port in clock e is the latest strobe up to e
     before = next((row for row in reversed(trace) if row[0] <= event_clock and row[8]), None)
@@ -250,9 +254,13 @@ def check_reseed_rule(trace, event_clock):
     if not (source and before and after and source[8] and after[8]):
         return False, "tap sets missing around the re-seed"
     meas = tap_measures(source[15:135])
-    m0x, m1x = meas["m0"][0], meas["m1"][0]
-    q = min(14, (4 * abs(m1x) + m0x) // (2 * m0x)) if m0x else 0
-    point = 14 - q if m1x < 0 else 14 + q
+
+    def centroid_point(m0, m1):
+        q = min(14, (4 * abs(m1) + m0) // (2 * m0)) if m0 else 0
+        return 14 - q if m1 < 0 else 14 + q
+
+    row = centroid_point(meas["m0"][0], meas["m1"][0])
+    point = max(row - 1, min(row + 1, centroid_point(meas["cross_m0"], meas["cross_m1"])))
     old = np.array(before[15:135]).reshape(4, 15, 2)
     new = np.array(after[15:135]).reshape(4, 15, 2)
     worst = 0
@@ -264,8 +272,8 @@ def check_reseed_rule(trace, event_clock):
         for f, (wi, wq) in zip((2, 3), want):
             worst = max(worst, abs(new[f, k, 0] - wi), abs(new[f, k, 1] - wq))
     ok = meas["singular"] and np.array_equal(new[:2], old[:2]) and worst <= 1
-    return ok, "set of clock %d singular %s, R %d, X row kept %s, Y row within %d LSB of the reversal" % (
-        event_clock - 17, meas["singular"], point, np.array_equal(new[:2], old[:2]), worst)
+    return ok, "set of clock %d singular %s, R %d (X row %d), X row kept %s, Y row within %d LSB of the reversal" % (
+        event_clock - 17, meas["singular"], point, row, np.array_equal(new[:2], old[:2]), worst)
 
 
 def polarization_fit(y, sym, first_out, count, spc):
