@@ -210,7 +210,16 @@ written says so.
      - unit
      - The re-seed with the signal 0.7 symbols late: both outputs must end
        on different polarizations at the same delay.
-     - written, fails, listed as a known issue
+     - see README
+   * - ``eq_hysteresis``
+     - unit
+     - Recentering on tap sets given by the test, one at a time, against the
+       model's MUP clock by clock: a late set shifts down, early sets that
+       follow before a set within half a symbol do not shift back, the same
+       the other way round, ``tap_limit`` at offset +2, no shift in hold or
+       with RECENTRE_EN low. The shifts must fall on exactly the results the
+       MUP chapter gives, so a missing block fails.
+     - see README
    * - ``eq_latency``
      - unit
      - Equalizer loop latency at P = 64 and P = 8 (DR-8).

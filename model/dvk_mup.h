@@ -111,8 +111,9 @@ class Mup {
     return out;
   }
 
-  // outputs of this clock, which depend on no input of this clock
-  Out present() {
+  // outputs of this clock, which depend on no input of this clock; a unit test of the recentering
+  // can have another set measured in place of the one on the port
+  Out present(const TapSet<V>* measured = nullptr) {
     const int64_t c = clock_;
     Out out;
     if (spike_pending_) {
@@ -125,7 +126,11 @@ class Mup {
       out.taps = outputs_.front().taps;
       outputs_.pop_front();
     }
-    if (out.taps.valid) measures_.push_back(measure(out.taps, c));
+    if (measured) {
+      if (measured->valid) measures_.push_back(measure(*measured, c));
+    } else if (out.taps.valid) {
+      measures_.push_back(measure(out.taps, c));
+    }
     out.eq_conv = count_ == 64;
     out.dropped = dropped_;
     out.tap_limit = limit_;

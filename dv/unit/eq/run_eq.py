@@ -731,6 +731,94 @@ def check_drift(args):
     return this_ok
 
 
+def check_hysteresis(args):
+    """Recentering on tap sets given by the test (dvk_mup_centre against the model's MUP in open loop). A
+    late set shifts the taps down, and an early set that follows before any set within half a symbol must
+    not shift them back, because the shift blocks the other direction. After a centred set the early one
+    shifts up and blocks down, so the next late set waits for the following centred set. Late sets at
+    offset +2 raise tap_limit, hold makes no shift but still releases, and a low RECENTRE_EN makes none.
+    The sets come one at a time, 20 clocks apart, so that each result counts.
+    Every output equals the model clock by clock."""
+    def tap_set(first):
+        # X row on filter 0 and Y row on filter 3, so the set is never singular
+        parts = [0] * 120
+        for tap in (first, first + 1) if first != 7 else (7,):
+            for f in (0, 3):
+                parts[2 * (f * 15 + tap)] = 512
+        return parts
+
+    shapes = {"centred": tap_set(7), "late": tap_set(10), "band": tap_set(8), "early": tap_set(3)}
+    # (clock, shape, algorithm, RECENTRE_EN); CMA is state 4 and algorithm 1, hold state 0 and algorithm 0
+    plan = [(0, "centred", 1, 1), (20, "late", 1, 1), (50, "band", 1, 1), (70, "early", 1, 1), (90, "early", 1, 1),
+            (110, "centred", 1, 1), (130, "early", 1, 1), (150, "late", 1, 1), (170, "late", 1, 1),
+            (190, "centred", 1, 1), (210, "late", 1, 1), (230, "late", 1, 1), (250, "late", 1, 1),
+            (270, "centred", 1, 1), (290, "early", 0, 1), (310, "centred", 0, 1), (330, "late", 1, 0),
+            (350, "early", 1, 1)]
+    blocked = {70, 90, 150, 170}
+    shifting = {20: 1, 130: -1, 210: 1, 230: 1, 350: -1}
+    limited = {250}
+    quiet = {50, 290, 330}
+    events = {clock: (shape, alg, recentre) for clock, shape, alg, recentre in plan}
+    length = 400
+    rtl_lines, model_lines = [], []
+    alg, recentre = 1, 1
+    for clock in range(length):
+        shape = None
+        if clock in events:
+            shape, alg, recentre = events[clock]
+        parts = shapes[shape] if shape else [0] * 120
+        valid = 1 if shape else 0
+        rtl_lines.append("%d %d 1 %d %s" % (alg, recentre, valid, " ".join(map(str, parts))))
+        model_lines.append("%d %d 1 %d %s" % (4 if alg else 0, recentre, valid, " ".join(map(str, parts))))
+    inp = os.path.join(args.work, "hysteresis.in")
+    with open(inp, "w") as handle:
+        handle.write("\n".join(rtl_lines) + "\n")
+    out = os.path.join(args.work, "hysteresis.out")
+    res = subprocess.run([args.bin, "+in=" + inp, "+out=" + out] + coverage_file("eq_hysteresis"),
+                         capture_output=True, text=True, timeout=100)
+    if res.returncode != 0:
+        print("hysteresis: testbench stopped: %s" % res.stderr.strip()[-400:])
+        return False
+    with open(out) as handle:
+        rtl = [[int(v) for v in line.split()] for line in handle]
+    rows = refmodel.run("mup_centre", args.spc, 0, model_lines, [], os.path.join(args.work, "hysteresis_model"))
+    if len(rtl) != length:
+        print("hysteresis: %d output lines for %d clocks" % (len(rtl), length))
+        return False
+
+    # the model's strobe and offset in clock c follow the RTL's event and offset register of c - 1
+    differ = []
+    for clock in range(1, length):
+        strobe, model_offset, limit, reseed = (int(v) for v in rows[clock][:4])
+        _, _, _, _, _, offset, event, rtl_limit, rtl_reseed = rtl[clock - 1]
+        if strobe != event or (strobe and model_offset != offset) or limit != rtl[clock][7] \
+                or reseed != rtl[clock][8]:
+            differ.append(clock)
+
+    # decisions in the clock of each set's result
+    wrong = []
+    for clock, shape, _, _ in plan:
+        _, down, up, _, _, _, _, _, _ = rtl[clock + 11]
+        moved = down - up
+        if clock in blocked or clock in quiet or clock in limited:
+            ok = moved == 0
+        elif clock in shifting:
+            ok = moved == shifting[clock]
+        else:
+            ok = moved == 0
+        if clock in limited:
+            ok = ok and rtl[clock + 12][7] == 1
+        if not ok:
+            wrong.append((clock, shape, moved))
+    shifts = [(row[0], row[1] - row[2]) for row in rtl if row[1] or row[2]]
+    this_ok = not differ and not wrong and len(shifts) == len(shifting)
+    print("hysteresis: shifts (clock, direction) %s; %d sets against the bands and the block, wrong %s; %d "
+          "clocks differ from the model%s: %s" % (
+              shifts, len(plan), wrong, len(differ), " (first at %d)" % differ[0] if differ else "",
+              "ok" if this_ok else "FAIL"))
+    return this_ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--bin", required=True)
@@ -738,14 +826,15 @@ def main():
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("checks", nargs="+",
-                        choices=["exact", "conv", "latency", "pairing", "fallback", "pdl", "pdl_late", "drift"])
+                        choices=["exact", "conv", "latency", "pairing", "fallback", "pdl", "pdl_late", "drift",
+                                 "hysteresis"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
         ok = {"exact": check_exact, "conv": check_conv, "latency": check_latency, "pairing": check_pairing,
               "fallback": check_fallback, "pdl": check_pdl, "pdl_late": check_pdl_late,
-              "drift": check_drift}[check](args) and ok
+              "drift": check_drift, "hysteresis": check_hysteresis}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))
         return 1

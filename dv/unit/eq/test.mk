@@ -1,6 +1,6 @@
 # MEQ/MUP unit tests: convergence, recentering, re-seed and the filter bit-exact against the reference model (eq), loop latency (eq_latency)
 
-UNIT_TESTS += eq eq_latency eq_reseed_delay
+UNIT_TESTS += eq eq_latency eq_reseed_delay eq_hysteresis
 
 EQ_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_meq_tree.v rtl/dvk_meq_lane.v rtl/dvk_meq.v \
 	rtl/dvk_mup_err.v rtl/dvk_mup_tap.v rtl/dvk_ram_1r1w.v rtl/dvk_mup_track.v rtl/dvk_mup_centre.v rtl/dvk_mup.v
@@ -16,7 +16,7 @@ $(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(E
 
 unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit)
 
-.PHONY: test-eq test-eq_latency test-eq_reseed_delay
+.PHONY: test-eq test-eq_latency test-eq_reseed_delay test-eq_hysteresis
 # both tests share the SPC=8 build, so it is made under a lock
 # At SPC=4 the history takes three beats, so its count is exercised, and the gradient has four
 # lanes. That build runs while the SPC=8 cases do.
@@ -46,3 +46,17 @@ test-eq_reseed_delay:
 	$(unit_model)
 	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_reseed_delay --spc 8 --seed $(SEED) pdl_late
+
+# the recentering's bands and its block of the other direction, on tap sets given by the test
+CENTRE_RTL := rtl/dvk_sat.v rtl/dvk_mup_track.v rtl/dvk_mup_centre.v
+
+$(BUILD)/eq_hysteresis/Vtb_centre: $(CENTRE_RTL) dv/unit/eq/tb_centre.sv
+	mkdir -p $(@D)
+	$(VERILATOR) $(EQ_VFLAGS) --top-module tb_centre --Mdir $(@D) -o Vtb_centre \
+	  $(CENTRE_RTL) dv/unit/eq/tb_centre.sv > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+test-eq_hysteresis:
+	$(unit_model)
+	$(MAKE) -s $(BUILD)/eq_hysteresis/Vtb_centre
+	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_hysteresis/Vtb_centre --work $(BUILD)/eq_hysteresis/run \
+	  --spc 8 hysteresis

@@ -577,6 +577,36 @@ static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
   return 0;
 }
 
+// MUP recentering and re-seed in open loop: the test gives the tap sets to measure, and no beat
+// reaches the MUP, so the master taps change only by its own shifts and re-seeds
+static int run_mup_centre(const Config& config, std::istream& in, std::ostream& out) {
+  Mup<Fixed> mup(config);
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    int state, recentre_en, reseed_en, valid;
+    fields >> state >> recentre_en >> reseed_en >> valid;
+    TapSet<Fixed::V> measured;
+    measured.valid = valid;
+    for (auto& t : measured.tap) {
+      long long re, im;
+      fields >> re >> im;
+      t = {Fixed::V(re), Fixed::V(im)};
+    }
+    if (!fields) {
+      std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
+      return 1;
+    }
+    auto result = mup.present(&measured);
+    mup.advance(state, config.mod, SymbolBeat<Fixed::V>{}, DecisionBeat<Fixed::V>{}, false, recentre_en, reseed_en);
+    out << int(result.taps.valid) << ' ' << result.taps.offset << ' ' << int(result.tap_limit) << ' '
+        << int(result.reseed_event);
+    end_line(out);
+  }
+  return 0;
+}
+
 static int run_ted(const Config& config, std::istream& in, std::ostream& out) {
   Ted ted(config);
   std::string line;
@@ -649,6 +679,7 @@ int main(int argc, char** argv) {
   if (unit == "foe") return use_float ? run_foe<Float>(config, in, out) : run_foe<Fixed>(config, in, out);
   if (unit == "cpr") return use_float ? run_cpr<Float>(config, in, out) : run_cpr<Fixed>(config, in, out);
   if (unit == "mup") return use_float ? run_mup<Float>(config, in, out) : run_mup<Fixed>(config, in, out);
+  if (unit == "mup_centre") return run_mup_centre(config, in, out);
   if (unit == "ted") return run_ted(config, in, out);
   if (unit == "meq") return use_float ? run_meq<Float>(config, in, out) : run_meq<Fixed>(config, in, out);
   if (unit == "gearbox") return run_gearbox(config, in, out);
