@@ -362,8 +362,8 @@ FOE_LEN             [3:0]    7               Coarse offset accumulation, log2 be
 PA_LEN              [3:0]    8               Pilot phase filter length, in pilots
 RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
 DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
-EQ_CTRL             [0]      0               RECENTRE_EN: the MUP may shift the taps
-EQ_CTRL             [1]      0               RESEED_EN: the MUP may re-seed the Y row
+EQ_CTRL             [0]      1               RECENTRE_EN: the MUP may shift the taps
+EQ_CTRL             [1]      1               RESEED_EN: the MUP may re-seed the Y row
 DQ_THR              [15:0]   3072            DQ_ENTER: highest decision-quality
                                              measure that lets FRAME and EQ_DD
                                              advance, 4,096 per D^2 (0.75 D^2)

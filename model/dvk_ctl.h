@@ -76,7 +76,7 @@ struct CtlOut {
   bool clip_clear[4] = {false, false, false, false};
   uint32_t mode = 0, cd_ctrl = 0, cd_span = 0, skew = 0, los_level = 64, tone_thr = 512, foe_len = 7, pa_len = 8;
   uint32_t cd_range = 0;
-  bool recentre_en = false, reseed_en = false;
+  bool recentre_en = true, reseed_en = true;
   bool wj_en = false;
   int wj_thr = 6;
 };
@@ -391,7 +391,7 @@ class Ctl {
       default: break;
     }
     static const uint32_t timeouts[8] = {256, 6000, 1024, 4096, 512, 1024, 768, 1024};
-    if (index == SHADOW_EQ_CTRL) return 0;
+    if (index == SHADOW_EQ_CTRL) return 0x3;
     if (index == 10 + ST_FO_COARSE - 1) return std::max<uint32_t>(timeouts[index - 10] * scale, 2048);
     if (index >= 10) return timeouts[index - 10] * scale;
     return 0;

@@ -145,6 +145,7 @@ module dvk_ctl_regs #(
   localparam [15:0] TONE_THR_RESET = (TONE_THR_FULL > 65535) ? 16'hFFFF : TONE_THR_FULL[15:0];
   localparam [3:0] FOE_LEN_RESET = 4'd7;
   localparam [3:0] PA_LEN_RESET = 4'd8;
+  localparam [1:0] EQ_CTRL_RESET = 2'b11;
   localparam integer RDE_DWELL_CLOCKS = 256 * SCALE;
   localparam integer DD_DWELL_CLOCKS = 256 * SCALE;
   localparam integer DQ_WIN_CLOCKS = 256 * SCALE;
@@ -335,7 +336,7 @@ module dvk_ctl_regs #(
       shd_pilots_reg <= 1'b0;
       shd_cd_mode_reg <= CD_MODE_RESET;
       shd_cd_range_reg <= 8'd0;
-      shd_eq_ctrl_reg <= 2'd0;
+      shd_eq_ctrl_reg <= EQ_CTRL_RESET;
       shd_cd_span_reg <= 12'd0;
       shd_skew_reg <= {(4 * SKEW_W) {1'b0}};
       shd_los_level_reg <= LOS_LEVEL_RESET;
@@ -411,7 +412,7 @@ module dvk_ctl_regs #(
       act_pilots_reg <= 1'b0;
       act_cd_mode_reg <= CD_MODE_RESET;
       act_cd_range_reg <= 8'd0;
-      act_eq_ctrl_reg <= 2'd0;
+      act_eq_ctrl_reg <= EQ_CTRL_RESET;
       act_cd_span_reg <= 12'd0;
       act_skew_reg <= {(4 * SKEW_W) {1'b0}};
       act_los_level_reg <= LOS_LEVEL_RESET;

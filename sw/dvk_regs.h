@@ -145,7 +145,7 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_CD_SCAN_RANGE(sym) (((uint32_t)(sym) & 0xFFu) << 8) /* whole symbols, 0 for the limit */
 #define DVK_CD_RANGE(v) (((v) >> 8) & 0xFFu)
 
-/* EQ_CTRL */
+/* EQ_CTRL, both set after reset */
 #define DVK_EQ_RECENTRE_EN (1u << 0)
 #define DVK_EQ_RESEED_EN (1u << 1)
 

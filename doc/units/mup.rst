@@ -22,7 +22,9 @@ window offset one symbol the other way. When both outputs have converged to
 the same input polarization, it re-seeds the Y row as the orthogonal of the X
 row. ``cfg_recentre_en`` and ``cfg_reseed_en`` allow the two. They are the
 RECENTRE_EN and RESEED_EN bits of EQ_CTRL (Interface, section Shadowed
-configuration), whose reset value decides whether either is on after reset.
+configuration), and both are set after reset, because the update engine
+needs them to keep the taps centred and to separate two outputs that have
+converged to one polarization.
 
 Ports
 -----
