@@ -435,9 +435,13 @@ written says so.
      - see README
    * - ``pdl45``
      - top
-     - 45-degree PDL axis at 3 dB and 6 dB: LOCKED, and both polarizations'
-       LLRs equal to the model and checked against the transmitted bits
-       (DR-7).
+     - A 45-degree polarization state with 3 dB and 6 dB of loss on one
+       transmitted polarization (DR-7). With EQ_CTRL cleared, both CPR
+       outputs in FRAME must carry the same transmitted polarization. With
+       EQ_CTRL at its reset value, RESEED_CNT must count a re-seed, the
+       outputs must carry different polarizations, and the run must reach
+       LOCKED with both polarizations' LLRs equal to the model and checked
+       against the transmitted bits.
      - written, fails, listed as a known issue
    * - ``accuracy``
      - model (long, by name)

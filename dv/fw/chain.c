@@ -63,6 +63,7 @@ void fw_main(void) {
   // ADC beat by which LOCKED must be reached, and the slips that must be counted
   uint32_t lock_by = tb_plusarg("lock_by", 0);
   uint32_t slips_min = tb_plusarg("slips_min", 0);
+  uint32_t reseeds_min = tb_plusarg("reseeds_min", 0);
   // snapshot tap to capture at the first LOCKED, none without +snap_src
   const char *snap_src = tb_plusarg_str("snap_src");
   // +pa_status: STATUS.PA_X and PA_Y follow the CPR's mode tag (blind before FRAME, pilot-aided in LOCKED)
@@ -133,4 +134,10 @@ void fw_main(void) {
   }
   TB_EXPECT(slips >= slips_min, "SLIP_CNT summed to %u over the run, at least %u slips were injected", slips,
             slips_min);
+  TB_EXPECT(reseeds >= reseeds_min, "RESEED_CNT summed to %u over the run, at least %u re-seeds wanted", reseeds,
+            reseeds_min);
+  if (tb_plusarg_str("reseeds_max")) {
+    TB_EXPECT(reseeds <= tb_plusarg("reseeds_max", 0), "RESEED_CNT summed to %u over the run, at most %u allowed",
+              reseeds, tb_plusarg("reseeds_max", 0));
+  }
 }

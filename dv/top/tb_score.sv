@@ -525,8 +525,32 @@ module tb_score #(
     end
   end
 
+  // The design's CPR output from FRAME on, for checks of which transmitted
+  // polarization each output carries. It is written with or without the model.
+  localparam logic [3:0] StateFrame = 4'd7;
+  int cpr_fd = 0;
+
+  initial begin
+    string path;
+    if ($value$plusargs("cpr_dump=%s", path)) begin
+      cpr_fd = $fopen(path, "w");
+      if (cpr_fd == 0) begin
+        $display("FAIL scoreboard: CPR dump %s not opened", path);
+        $fatal(1);
+      end
+      $fdisplay(cpr_fd, "# clock seq_state suspect words (pol*lanes+lane, {Q,I} 10-bit)");
+    end
+  end
+
+  always @(negedge clk) begin
+    if (cpr_fd != 0 && rst_n && cpr_sym_valid && seq_state >= StateFrame) begin
+      $fdisplay(cpr_fd, "%0d %0d %0d %h", clock, seq_state, cpr_sym_suspect, cpr_sym_data);
+    end
+  end
+
   final begin
     string text = "";
+    if (cpr_fd != 0) $fclose(cpr_fd);
     if (enabled) begin
       foreach (beats[stream]) text = {text, $sformatf(" %s %0d", stream, beats[stream])};
       $display("scoreboard: %0d clocks compared, valid beats matched:%s", compared, text);

@@ -260,7 +260,7 @@ CASE_16QAM_MODEL := --tone-thr $(CHAIN_TONE_THR)
 
 .PHONY: $(addprefix test-,slip shift offset_edge offset_edge_n128 ppm1000 pdl45)
 .PHONY: $(addprefix case-,slip shift_16qam shift_64qam shift_qpsk offset_pos offset_neg offset_pos_n128 offset_neg_n128)
-.PHONY: $(addprefix case-,ppm1000 pdl45_3db pdl45_6db min_16qam min_qpsk) test-min_chain
+.PHONY: $(addprefix case-,ppm1000 pdl45_3db pdl45_6db pdl45_3db_off pdl45_6db_off min_16qam min_qpsk) test-min_chain
 
 # Quarter turns of the carrier one symbol after a pilot and at symbol 8,170,
 # both after LOCKED. The firmware sums SLIP_CNT and wants both slips counted.
@@ -314,13 +314,30 @@ case-ppm1000:
 	$(call case_test,ppm1000,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +lock_by=$(lock_budget),$(CASE_16QAM_MODEL),,\
 	  python3 dv/top/beat_count.py --log $(call case_run,ppm1000)/sim.log --llr $(call case_run,ppm1000)/llr.txt)
 
-# 45-degree PDL axis at 3 dB and 6 dB, with recentering and the re-seed on
-# (EQ_CTRL = 3) in the design and in the floating-point model.
+# A 45-degree polarization state with 3 dB and 6 dB of loss on one
+# transmitted polarization, so both equalizer rows are drawn to the other one.
+# With EQ_CTRL cleared the two CPR outputs must carry the same transmitted
+# polarization. At its reset value EQ_CTRL lets the MUP re-seed, RESEED_CNT
+# must count it, the outputs must carry different polarizations and the LLRs
+# must pass the check. The floating-point model runs at the reset value too.
 test-pdl45:
-	$(call run_cases,pdl45_3db pdl45_6db)
+	$(call run_cases,pdl45_3db_off pdl45_6db_off pdl45_3db pdl45_6db)
 
 case-pdl45_3db case-pdl45_6db: case-%:
-	$(call case_test,$*,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +eq_ctrl=3 +lock_by=$(lock_budget),$(CASE_16QAM_MODEL) --eq-ctrl 3,)
+	$(call case_test,$*,$(TOP_FULL),$(NFFT),$(CASE_16QAM_ARGS) +reseeds_min=1 +lock_by=$(lock_budget) \
+	  +cpr_dump=$(call case_run,$*)/cpr_design.txt,$(CASE_16QAM_MODEL),,\
+	  python3 dv/top/cpr_pols.py --cpr $(call case_run,$*)/cpr_design.txt --vec $(call case_vec,$*) \
+	    --spc $(SPC) --expect apart)
+
+case-pdl45_3db_off case-pdl45_6db_off: case-%_off:
+	$(call top_make,$(call case_vec,$*)/header.json $(MODEL_SO) $(BUILD)/fw/chain.so $(TOP_FULL))
+	@mkdir -p $(call case_run,$*_off)
+	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(TOP_ARGS_full) $(call cov_file,top_case_$*_off) +model=$(MODEL_SO) \
+	  +vec=$(call case_vec,$*)/adc.txt +mod=$(call vec_mod,$(call case_vec,$*)) $(CASE_16QAM_ARGS) \
+	  +eq_ctrl=0 +reseeds_max=0 +cpr_dump=$(call case_run,$*_off)/cpr_design.txt $(SB_ARGS) \
+	  +max_clocks=$$(( $(call vec_clocks,$(call case_vec,$*)) + 2000 ))
+	python3 dv/top/cpr_pols.py --cpr $(call case_run,$*_off)/cpr_design.txt --vec $(call case_vec,$*) \
+	  --spc $(SPC) --expect same
 
 # The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
 # dispersion to LOCKED, with the scoreboard's model in the same build.
