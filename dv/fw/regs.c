@@ -99,6 +99,7 @@ static uint32_t reset_value(const struct reg *r) {
     case DVK_PA_LEN: return 8;
     case DVK_RDE_DWELL: return 256 * scale;
     case DVK_DD_DWELL: return 256 * scale;
+    case DVK_EQ_CTRL: return DVK_EQ_RECENTRE_EN | DVK_EQ_RESEED_EN;
     case DVK_DQ_THR: return DVK_DQ_THR_FIELD(3072, 3584);
     case DVK_DQ_WIN: return 256 * scale;
     case DVK_CPR_CTRL: return DVK_CPR_WJ_EN | DVK_CPR_WJ_THR(has_qam64 ? 6 : 3);
