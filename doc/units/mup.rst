@@ -563,7 +563,11 @@ the window then starts two elements later, so tap 7 reads the sample that
 tap 9 read before. Only the part of the output that came from taps 0 and 1
 is lost. The band between one and two taps and the blocked direction are the
 hysteresis: a shift moves the centroid by two taps, and it cannot shift back
-before the centroid has settled within half a symbol.
+before the centroid has settled within half a symbol. Updates move the taps
+only a little, so a centroid that drifts from one side to the other passes
+through the release band on the way. The block therefore acts only when the
+centroid jumps, as it can at a re-seed, and ``make test TEST=eq_hysteresis``
+gives the recentering such jumps directly.
 
 The shifted taps and the new offset go out together with ``m_tap_valid`` in
 clock X + 2, so they change between two beats. Any update that reaches the
