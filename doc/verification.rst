@@ -210,7 +210,16 @@ written says so.
      - unit
      - The re-seed with the signal 0.7 symbols late: both outputs must end
        on different polarizations at the same delay.
-     - written, fails, listed as a known issue
+     - see README
+   * - ``eq_hysteresis``
+     - unit
+     - Recentering on tap sets given by the test, one at a time, against the
+       model's MUP clock by clock: a late set shifts down, early sets that
+       follow before a set within half a symbol do not shift back, the same
+       the other way round, ``tap_limit`` at offset +2, no shift in hold or
+       with RECENTRE_EN low. The shifts must fall on exactly the results the
+       MUP chapter gives, so a missing block fails.
+     - see README
    * - ``eq_latency``
      - unit
      - Equalizer loop latency at P = 64 and P = 8 (DR-8).
@@ -431,9 +440,13 @@ written says so.
      - see README
    * - ``pdl45``
      - top
-     - 45-degree PDL axis at 3 dB and 6 dB: LOCKED, and both polarizations'
-       LLRs equal to the model and checked against the transmitted bits
-       (DR-7).
+     - A 45-degree polarization state with 3 dB and 6 dB of loss on one
+       transmitted polarization (DR-7). With EQ_CTRL cleared, both CPR
+       outputs in FRAME must carry the same transmitted polarization. With
+       EQ_CTRL at its reset value, RESEED_CNT must count a re-seed, the
+       outputs must carry different polarizations, and the run must reach
+       LOCKED with both polarizations' LLRs equal to the model and checked
+       against the transmitted bits.
      - written, fails, listed as a known issue
    * - ``accuracy``
      - model (long, by name)
