@@ -112,6 +112,36 @@ def user_counts(merged):
     return counts
 
 
+def line_points(merged):
+    """Line points of each rtl/ file: total, hit, and the lines of every point not hit."""
+    files = {}
+    with open(merged, encoding="latin-1") as handle:
+        for line in handle:
+            match = re.fullmatch(r"C '(.*)' (\d+)\n?", line)
+            if not match:
+                continue
+            fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:])
+            if fields.get("t") != "line":
+                continue
+            entry = files.setdefault(fields.get("f", ""), [0, 0, []])
+            entry[0] += 1
+            if int(match.group(2)):
+                entry[1] += 1
+            else:
+                entry[2].append(fields.get("S") or fields.get("l", "?"))
+    return files
+
+
+def print_unhit(merged):
+    files = line_points(merged)
+    print("line points of rtl/ by file: not hit, total, and the lines of each point not hit")
+    for name in sorted(files, key=lambda n: files[n][1] - files[n][0]):
+        total, hit, missed = files[name]
+        if missed:
+            missed.sort(key=lambda lines: int(re.match(r"\d*", lines).group() or 0))
+            print(f"  {name:28s} {total - hit:4d} of {total:4d}  " + " ".join(missed))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, help="folder of the runs' coverage files")
@@ -120,6 +150,7 @@ def main():
     parser.add_argument("--known", default=os.path.join(ROOT, "dv/known_issues.txt"))
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
+    parser.add_argument("--unhit", action="store_true", help="list the line points not hit, by file")
     args = parser.parse_args()
 
     runs = sorted(glob.glob(os.path.join(args.dir, "*.dat")))
@@ -170,6 +201,8 @@ def main():
     for label in sorted(labels):
         state = "hit" if counts.get(label, 0) else "NOT HIT"
         print(f"  {label:36s} {state:8s} {counts.get(label, 0):10d}  {labels[label][0]}:{labels[label][1]}")
+    if args.unhit:
+        print_unhit(merged)
 
     # Each miss fails the target unless dv/known_issues.txt lists it, as make test does with failing tests.
     listed = known_issues(args.known)
