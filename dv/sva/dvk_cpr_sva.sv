@@ -17,7 +17,9 @@ module dvk_cpr_sva #(
     input wire m_dec_valid,
     input wire [12:0] m_dec_beat,
     input wire m_res_valid,
-    input wire [1:0] mod_reg
+    input wire [1:0] mod_reg,
+    input wire wj_en_reg,
+    input wire [4:0] wj_thr_reg
 );
 
   // From power-up the unit's state is random until it has applied reset, at
@@ -119,6 +121,10 @@ module dvk_cpr_sva #(
   // nothing valid right after reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> ##2 (!m_sym_valid && !m_dec_valid));
+
+  // reset clears the registered CPR_CTRL (CPR chapter, Winner-jump flag)
+  a_wj_reset :
+  assert property (@(posedge clk) !rst_n |-> ##2 (!wj_en_reg && (wj_thr_reg == 5'd0)));
 
   // beat numbers count up by one per valid beat and start at zero
   a_sym_first :

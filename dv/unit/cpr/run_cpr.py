@@ -291,9 +291,14 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
     if binary is None:
         print(f"{name}: model only, no testbench binary")
     else:
-        subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000",
-                        *coverage_file(f"cpr_b{tests}_{name}")], check=True,
-                       stdout=subprocess.DEVNULL)
+        run = subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000",
+                              *coverage_file(f"cpr_b{tests}_{name}")],
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        # an assertion or the watchdog stops the testbench
+        if run.returncode != 0:
+            print("\n".join(run.stdout.splitlines()[-10:]))
+            print(f"FAIL cpr {name}: testbench stopped with status {run.returncode}")
+            sys.exit(1)
     lat_dec, lat_main = latencies(tests)
     main = by_beat(exp_main, restart, restart_clock)
     dec = by_beat(exp_dec, restart, restart_clock)
