@@ -22,9 +22,10 @@ TOLERANCE = 16
 
 # name: FFT size, source, channel span (symbols), offset (Hz), CD_SPAN, CD_RANGE, expected result, clocks
 CASES = {
-    "flat": (32, "chan", 0, 0.0, 0, 0, "done", 11000),
+    "flat": (32, "chan", 0, 0.0, 0, 0, "done", 11400),
     "pos6": (32, "chan", 6, 1e9, 0, 0, "done", 9000),
-    "notone": (32, "noise", None, 0.0, 0, 0, "fail", 9000),
+    "notone": (32, "noise", None, 0.0, 0, 16, "fail", 9000),
+    "gap": (32, "chan", 0, 0.0, 0, 0, "fail", 8600),
     "span48": (128, "chan", 48, 0.0, 256, 28, "done", 17000),
     "span48_whole": (128, "chan", 48, 2e9, 0, 0, "done", 18600),
     "span48_alias": (128, "chan", 48, 2e9, 0, 0, "alias", 18600),
@@ -32,14 +33,24 @@ CASES = {
 # Cases whose channel vector is shorter than the run. Beyond it the last
 # REPEAT clocks of beats are sent again, so that span48_whole keeps the
 # realization on which the sweep finds the span itself.
-VECTOR_CLOCKS = {"span48_whole": 17000}
+VECTOR_CLOCKS = {"span48_whole": 17000, "flat": 11000}
 REPEAT = 4000
+# A stretch without input cuts the trial in progress short, so the scan must
+# fail. The range of notone reaches past the limit on both sides, where the
+# trials are clamped to the same grid as with no range at all.
+GAPS = {"gap": (2400, 3000)}
 # Runs that restart acquisition part-way through a scan and then scan again
 RESTART = {"flat": 3000}
 # Sequencer states after the scan has decided, from the given clock on, and
 # what each later entry to CD_SCAN must load: the winner's alias after EQ_CMA
-# failed on the winner, the span of the last LOCKED, or a new sweep.
+# failed on the winner, the span that last got past EQ_CMA, or a new sweep.
 WALKS = {
+    "flat": [(9700, ST_TIMING, None), (9800, ST_EQ_CMA, None), (9900, ST_FO_COARSE, None),
+             (10000, ST_SIGNAL, None), (10020, ST_CD_SCAN, "reuse"), (10200, ST_TIMING, None),
+             (10300, ST_EQ_CMA, None), (10400, ST_FO_COARSE, None), (10500, ST_LOCKED, None),
+             (10600, ST_TIMING, None), (10700, ST_EQ_CMA, None), (10800, ST_SIGNAL, None),
+             (10820, ST_CD_SCAN, "reuse"), (11000, ST_TIMING, None), (11100, ST_EQ_CMA, None),
+             (11200, ST_SIGNAL, None), (11220, ST_CD_SCAN, "sweep")],
     "span48": [(13000, ST_TIMING, None), (13100, ST_EQ_CMA, None), (13300, ST_SIGNAL, None),
                (13320, ST_CD_SCAN, "sweep")],
     "span48_whole": [(16000, ST_TIMING, None), (16100, ST_EQ_CMA, None), (16300, ST_SIGNAL, None),
@@ -113,18 +124,21 @@ def generate(args):
     model_lines, hex_lines = [], []
     for clock in range(clocks):
         state = ST_IDLE if clock < SIGNAL_AT else (ST_SIGNAL if clock < SCAN_AT else ST_CD_SCAN)
-        for at, walk_state, _ in WALKS.get(args.case, []):
-            if clock >= at:
-                state = walk_state
         restart = 0
         if restart_at is not None and clock >= restart_at:
             restart = int(clock == restart_at)
             state = ST_SIGNAL if clock < restart_at + 40 else ST_CD_SCAN
+        for at, walk_state, _ in WALKS.get(args.case, []):
+            if clock >= at:
+                state = walk_state
         source_clock = clock
         while source_clock >= vector_clocks:
             source_clock -= REPEAT
         suspect, data = beats.get(source_clock, (0, "0" * 160))
         valid = int(source_clock in beats)
+        gap = GAPS.get(args.case)
+        if gap is not None and gap[0] <= clock < gap[1]:
+            suspect, data, valid = 0, "0" * 160, 0
         model_lines.append(f"{valid} {suspect} {restart} {state} {CD_SCAN} {cd_span} {cd_range} {TONE_THR} {data}")
         value = restart
         for field, width in ((state, 4), (CD_SCAN, 2), (cd_span & 0xFFF, 12), (cd_range, 8), (TONE_THR, 16),

@@ -37,7 +37,7 @@ endef
 
 .PHONY: test-cdc_scan test-cdc_scan_span6 test-cdc_scan_n128
 test-cdc_scan:
-	$(call cdc_scan_run,32,flat notone)
+	$(call cdc_scan_run,32,flat notone gap)
 	@echo "PASS cdc_scan (N=32)"
 
 test-cdc_scan_span6:
