@@ -23,12 +23,15 @@ as concurrent SVA in a bound checker that runs in simulation.
 One-line faults are planted in copies of the RTL to check that the tests
 can find bugs. Thirty lines were drawn once with ``shuf`` across the units,
 half of them in control logic, by ``dv/mutants/draw.py``, and later draws
-only add rows, such as the four on the CPR's pilot-aided path and the TED's
-gear shift. The table in ``dv/mutants/table.tsv`` names the test that runs
-against each row. A mutant
-counts as killed only when that test's simulation fails (an assertion, a
-mismatch or the cycle watchdog). A build error or a wall-clock time-out is
-not a kill.
+only add rows on paths that no row covered: four on the CPR's pilot-aided
+path and the TED's gear shift, and eleven on the CPR's winner-jump flag, the
+MUP's decision-aided gain term and decision-quality measure, and the
+sequencer's decision-quality rules. The table in ``dv/mutants/table.tsv``
+names the test that runs against each row. A mutant counts as killed only
+when that test's simulation fails (an assertion, a mismatch or the cycle
+watchdog). A build error or a wall-clock time-out is not a kill. A mutant
+that no test can kill is proved equivalent to the design, and at most two
+survivors may be waived with their reason.
 
 The channel vectors that the top-level tests make are written down as
 ``chan.py`` arguments, one case per file in ``dv/tests/cases``. After every
@@ -56,9 +59,15 @@ is in ``build/coverage/merged.dat`` and the annotated sources in
 ``build/coverage/annotate``, where an uncovered point is marked with ``%``.
 Verilator gives points only to elaborated code, so a generate branch that no
 build of the suite elaborates (the product size's wide branches, for example)
-is neither counted nor reported as missed. Lines left out of the figures are
-listed with their reason in ``dv/cov/exclusions.txt``. Building with coverage can be turned off with
-``COVERAGE=0``, which the mutant runner does.
+is neither counted nor reported as missed. Verilator does give points to the
+bodies of constant functions, although only elaboration runs them: the FFT's
+generated twiddle table and its bit reversal, and the level counts of the
+adder tree, 266 line points in all. No simulation can reach them, so they are
+left out, and every line left out of the figures is listed with its reason
+in ``dv/cov/exclusions.txt``. Building with coverage can be turned off with
+``COVERAGE=0``, which the mutant runner does. ``python3 dv/cov/coverage.py
+--dir build/cov --out build/coverage --unhit`` also lists the line points
+that no run hit, file by file.
 
 The cover points are ``cover property`` statements whose labels begin with
 ``c_``, one per item below, and ``make coverage`` lists each as hit or not.
@@ -145,8 +154,13 @@ written says so.
    * - ``cdc_scan``, ``cdc_scan_span6``
      - unit
      - The CDC and TED wired as in the top, clock by clock against the
-       model through a blind scan: no dispersion with a restart and a second
-       scan, white noise giving cd_fail, and a +6-symbol channel, at N = 32.
+       model through a blind scan at N = 32: no dispersion with a restart
+       and a second scan, then a walk through the sequencer states that
+       reloads the span after FO_COARSE and after LOCKED and sweeps again
+       after a reload that did not lock, white noise giving cd_fail with a
+       range past the span limit on both sides, a stretch without input
+       that cuts a trial short and must give cd_fail, and a +6-symbol
+       channel.
      - ``cdc_scan`` see README, ``cdc_scan_span6`` fails, listed as a known
        issue
    * - ``cdc_scan_n128``, ``model_scan``, ``cdc_os_floor``
