@@ -22,7 +22,9 @@ and keep the order of the unit's shuffled pool. The first draw skipped wires
 declared with their assignment, because the width of such a line may hold an
 operator too. ``--wires`` takes them, mutated right of the ``=``, which the
 TED's gear shift needed (M36, M37). M34 and M35 were drawn from the CPR's
-pilot-aided files.
+pilot-aided files. M38 to M48 were drawn with ``--match`` for the CPR's
+winner-jump flag, the MUP's decision-aided gain term and decision-quality
+measure, and the control unit's decision-quality rules.
 
 .. code-block:: sh
 
@@ -56,6 +58,17 @@ not converge. The mutation adds one pass of a loop that only writes elements
 past the declared arrays, which Verilog ignores.
 M16 and M33 are proved the same way (M33 adds one pass of a pipeline loop
 that writes past the end of its array).
+
+M46 and M48 set a decision-quality flag in reset (the sequencer's collapse
+flag and the control unit's sampled bad-measure flag). Reset also puts the
+sequencer in IDLE, and it reads either flag only in EQ_DD and LOCKED, so the
+flag is gone before it can matter. The two copies of the flag do differ in
+every clock of reset, so their proofs leave it unmatched (``M46.blacklist``,
+``M48.blacklist``) and prove the rest over two clocks.
+M48's proof keeps the snapshot RAM a black box on both sides, which
+``equiv_struct -icells`` pairs, because Yosys's SAT passes cannot take the
+memory. The same script fails, as it must, on a copy of the control unit
+with ``>=`` in place of ``>`` in the flag's compare.
 
 Retired rows
 ------------
