@@ -95,7 +95,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=top_p64` | Not run: the design at P=64, N=256 on the example channel with the scoreboard. Two build attempts at P=64 (with `TOP_P64_CHAN='--ppm 0'`, because the model does not lock with the clock offset there), with two jobs, `nice -n 10`, `ulimit -v 14000000` and a watchdog that stops the build when the machine's free memory runs out: the first stopped after 25 s while compiling the model's shared object, the second after 5 min 49 s inside Verilator's front end at 4.06 GB, both with under 250 MB left on the machine beside the other jobs. The second size, P=16 and N=128 (the smallest N that holds the example's 48 symbols of span at P=16), verilated in 4.5 minutes (3.7 GB) into 328 MB of C++ in 235 files, of which 17 were compiled after a further 16 minutes (the machine stalled for the last 11 of them) when it ran out of memory and the watchdog stopped the build. The model alone locks at that size on the full example channel (64QAM, LOCKED at clock 7,351 of 24,588) (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
-| `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan) and white noise (cd_fail) |
+| `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan, then a walk back to CD_SCAN that reloads -1 symbol after FO_COARSE and again after LOCKED, and sweeps again after a reload that did not lock; 11,400 clocks), white noise with a range past the span limit on both sides (cd_fail), and 600 clocks without input that cut a trial short (cd_fail over 8,600 clocks, where the same case without the stretch finds -1 symbol, run by hand) |
 | `make test TEST=cdc_scan_n128` | Equal to the model in every clock of three runs at N=128 (17,000, 18,600 and 18,600 clocks): the sweep finds +47 symbols for the example's +48, and after a walk back to CD_SCAN the alias retry and the reuse of a span that got past EQ_CMA load what the CDC chapter gives |
 | `make test TEST=model_acq_scan` | Reference model, blind scan on the example channel, 20 seeds at P=8, N=128: LOCKED within 2^19 symbols on 20 of 20. 11 seeds whose sweep found the span lock in 172,296 to 188,688 symbols, 9 that picked the alias lock after the alias retry in 434,568 to 450,960 |
 | `make test TEST=model_ppm_p64` | Reference model at P=64, N=256 with the span set: LOCKED 76,608 to 207,808 symbols after LOS clears on the example channel at 0, +500 and +1,000 ppm (seeds 1 to 3), and 158,528 to 183,232 on the acquisition target's channel at +500 and +1,000 ppm (seeds 11 and 12), against the 2^19 budget. The 64-word mean step stays within 5 % of the channel's from 1,512 to 1,650 words after TIMING begins at +500 ppm and 1,728 to 1,899 at +1,000 ppm |
@@ -110,7 +110,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
-| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back. `make test TEST=cpr SPC=64` passes as well, its directed case reading the winners of all 64 lanes from the model |
+| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back. `make test TEST=cpr SPC=64` passes as well, its directed case reading the winners of all 64 lanes from the model. The bound checker also holds the chapter's rule that reset clears the registered CPR_CTRL (passed at SPC=8 after it was added) |
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
 | `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
 | `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 50,278 over 11 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them); none of 337,202 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. P=4 and P=64 passed when run by hand before the winner-jump scenario was added |
@@ -129,8 +129,8 @@ of the requirements have not been met (see known issues).
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED, every stream equal to the model: QPSK 3.66e-3 and 16QAM (blind) 8.64e-3 on the unerased symbols with no wrong LLR at full magnitude, but 64QAM 4.93e-2 (floating-point model 4.84e-2), above 2e-2 (fails) |
 | `make test` | 43 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
-| `make mutants` | 34 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on 21 December 2026 before the last merges; M23 and M35 waived with their reasons in `dv/mutants/waived.txt`). M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift. No row covers the winner-jump flag, the MUP's gain term or the decision-quality rules. These are deliberate test bugs, each applied to a copy |
-| `make coverage` | Over every CI test of both builds on a clean clone: 89.6 % of the lines of `rtl/` (2,586 of 2,885) against the 90 % target (listed as a known issue), 98.1 % of the branches (1,001 of 1,020), and 109 of 109 cover points hit. No exclusion |
+| `make mutants` | 34 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on 21 December 2026 before the last merges; M23 and M35 waived with their reasons in `dv/mutants/waived.txt`). M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift. M38 to M48 cover the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules, and were run on their own with `run.py --ids`, not yet in a clean-clone `make mutants`: M39 to M45 and M47 killed by `cpr`, `eq` and `ctl_unit`, M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy, M46 and M48 proved equivalent (`make -f dv/mutants/eqy/eqy.mk eqy-M46 eqy-M48`). These are deliberate test bugs, each applied to a copy |
+| `make coverage` | Over every CI test of both builds on a clean clone: 89.6 % of the lines of `rtl/` (2,586 of 2,885) against the 90 % target (listed as a known issue), 98.1 % of the branches (1,001 of 1,020), and 109 of 109 cover points hit, with no exclusion. The 266 line points of constant functions that only elaboration runs, all unhit there, are now left out (`dv/cov/exclusions.txt`), and `cdc_scan` now hits three more (the scan's clamp both ways and the retry load). The figures with these changes have not been measured over the whole suite |
 | `.ci/run` | 21 minutes 47 seconds on a clean clone on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests, while an accuracy sweep (two processes at the lowest priority) and a layout run (two cores) ran beside it |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
@@ -210,4 +210,4 @@ Each failing test below stays in the suite and is listed in
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
 | Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. The MUP beat store's fix (the RAM wrapper's INPUT_REG, one copy of the address and enables per six macros, +1,463.9 ps in `mup_store`) was made on the single store of the earlier MUP. The MUP now keeps its windows and its outputs in two RAMs, neither with registered ports, so the failing path (-231.8 ps on the 54-load nets) is open again until the same change is made there, and the new stores have no figure. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the CDC bank, the MEQ at full width, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP's measure, the DMP, FE, FOE and RSM as whole units, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory, and the DMP measure's run was lost after ABC. Parts of a unit without a module of their own (the MUP's beat-number flops beside its store, the MEQ's output stage) are in no slice. |
-| Coverage (`make coverage`) | Lines of `rtl/` reach 89.6 %, below the 90 % target (`coverage_lines` in `dv/known_issues.txt`). The unhit lines have not been gone through one by one; among them are the dispersion scan's clamp, bad-trial and reuse-retry paths, which only `cdc_scan_n128` drives, by name outside CI. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
+| Coverage (`make coverage`) | Lines of `rtl/` reached 89.6 % in the last clean-clone run, below the 90 % target (`coverage_lines` in `dv/known_issues.txt`). Of its 299 unhit line points, 266 lie in constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and `dv/cov/exclusions.txt` now leaves them out. `cdc_scan` now reaches the scan's clamp and reuse retry and cuts a trial short. No full `make test` has been run since, so the figure with both changes is not measured, and the remaining 30 or so unhit points have not all been named: those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
