@@ -130,7 +130,7 @@ formal: $(addprefix formal-,$(FORMAL_TESTS))
 
 # deliberate test bugs of the units whose own tests pass, each on a copy
 mutants:
-	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --jobs $(MUTANT_JOBS) --timeout 1800
 
 # OpenROAD flow on ASAP7, one unit or sub-module at a time (outside CI)
 FLOW_HOME ?= /opt/orfs/flow
