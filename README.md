@@ -164,6 +164,7 @@ or not finished, is in `syn/README.rst`.
 | CPR pilot-aided slot, interpolation, angle | 91,966, 49,238, 19,504 | +501.4, +507.8, +670.3 | +501.4, +507.8, +797.9 |
 | CPR minimum, prefix, window, unwrap | 3,246 to 15,243 | +406.3 to +887.2 | +753.5 to +1,274.0 |
 | Control unit (112 RAM macros) | 70,096 | +131.7 | +131.7 |
+| Control unit DGD estimate, with the framer's offsets | 32,459 | +166.2 | +166.2 |
 | CPR pilot-aided rotator (one of 128) | 4,749 | +394.4 | +573.4 |
 | FRM hold (76 RAM macros) | 28,402 | +451.7 | +488.4 |
 | FRM alignment | 164,820 | +682.9 | +958.0 |
@@ -182,7 +183,7 @@ no row. The units, their sizes and the gate-level runs are described in
 
 | Unit | Cells after synthesis | How far `make pnr` got |
 |---|---|---|
-| Control unit | 41,073 (20 RAM macros) | Detailed routing, killed by the kernel's out-of-memory killer after 30 minutes (6.4 GB) at 10% of the first iteration, when the shared machine ran out of memory. Global routing had ended without overflow. The flow's repair after global routing found no setup violation but stopped at -64.9 ps hold on the write data of the snapshot RAM macros, unable to repair all hold violations. A second run with HOLD_SLACK_MARGIN = 80 ps repaired hold at clock-tree synthesis with 5,535 buffers but was still in the repair after global routing when this release closed, its worst hold at the write data of the snapshot RAM macros about 40 ps short of zero (-121 ps against the 80 ps margin) |
+| Control unit | 42,317 (20 RAM macros) | Third run: clock-tree synthesis repaired hold with 584 buffers to +0.04 ps, but the repair after global routing stopped at -75.4 ps hold on the write data of the snapshot RAM macros after 121 more buffers and 44 minutes, and detailed placement then failed on two of those buffers beside the macros (DPL-0036), 1 hour 16 minutes into global routing. The first run (41,073 cells) was killed by the out-of-memory killer in detailed routing, with -64.9 ps hold left at the same pins, and the second (HOLD_SLACK_MARGIN = 80 ps) was stopped in the same repair at -121 ps against its margin |
 | FE | 155,011 | Synthesis, then stopped in the floorplan |
 | DMP, TED, FOE, FRM | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
