@@ -26,7 +26,8 @@ half of them in control logic, by ``dv/mutants/draw.py``, and later draws
 only add rows on paths that no row covered: four on the CPR's pilot-aided
 path and the TED's gear shift, and eleven on the CPR's winner-jump flag, the
 MUP's decision-aided gain term and decision-quality measure, and the
-sequencer's decision-quality rules. The table in ``dv/mutants/table.tsv``
+sequencer's decision-quality rules, and one that replaced a row whose line
+was rewritten. The table in ``dv/mutants/table.tsv``
 names the test that runs against each row. A mutant counts as killed only
 when that test's simulation fails (an assertion, a mismatch or the cycle
 watchdog). A build error or a wall-clock time-out is not a kill. A mutant

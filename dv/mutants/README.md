@@ -24,7 +24,9 @@ operator too. ``--wires`` takes them, mutated right of the ``=``, which the
 TED's gear shift needed (M36, M37). M34 and M35 were drawn from the CPR's
 pilot-aided files. M38 to M48 were drawn with ``--match`` for the CPR's
 winner-jump flag, the MUP's decision-aided gain term and decision-quality
-measure, and the control unit's decision-quality rules.
+measure, and the control unit's decision-quality rules. M41 was retired with
+its line when the DD gain term became one multiply-add after the output RAM,
+and M49 was drawn on that multiply-add.
 
 .. code-block:: sh
 
