@@ -184,7 +184,7 @@ no row. The units, their sizes and the gate-level runs are described in
 | Unit | Cells after synthesis | How far `make pnr` got |
 |---|---|---|
 | Control unit | 42,317 (20 RAM macros) | Third run: clock-tree synthesis repaired hold with 584 buffers to +0.04 ps, but the repair after global routing stopped at -75.4 ps hold on the write data of the snapshot RAM macros after 121 more buffers and 44 minutes, and detailed placement then failed on two of those buffers beside the macros (DPL-0036), 1 hour 16 minutes into global routing. The first run (41,073 cells) was killed by the out-of-memory killer in detailed routing, with -64.9 ps hold left at the same pins, and the second (HOLD_SLACK_MARGIN = 80 ps) was stopped in the same repair at -121 ps against its margin |
-| Control unit without the snapshot (SNAP_EN = 0) | 36,967 (no RAM macro) | No hold violation after clock-tree synthesis or after global routing, and the repair after global routing left one setup path at -0.5 ps (in the DGD estimate as it was before its last change). Detailed routing reached 80 % of its first iteration with 4,760 violations after 20 minutes at 9.4 GB, and was stopped by us to leave the machine's memory to a CI run |
+| Control unit without the snapshot (`make pnr SYN_UNIT=dvk_ctl SYN_SIZES='SPC 4 NFFT 16 SNAP_EN 0'`) | 36,967 (no RAM macro) | No hold violation after clock-tree synthesis or after global routing, and the repair after global routing left one setup path at -0.5 ps (in the DGD estimate as it was before its last change). Detailed routing reached 80 % of its first iteration with 4,760 violations after 20 minutes at 9.4 GB, and was stopped by us to leave the machine's memory to a CI run |
 | FE | 155,011 | Synthesis, then stopped in the floorplan |
 | DMP, TED, FOE, FRM | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
