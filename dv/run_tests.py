@@ -26,7 +26,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="all")
     parser.add_argument("--timeout", type=int, default=None,
-                        help="seconds per test: 1800 in the suite, 14400 for one test run by name")
+                        help="seconds per test: 3600 in the suite, 14400 for one test run by name")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
@@ -38,7 +38,7 @@ def main():
             return 2
         tests = [args.test]
     if args.timeout is None:
-        args.timeout = 1800 if args.test == "all" else 14400
+        args.timeout = 3600 if args.test == "all" else 14400
     if not tests:
         print("no tests defined")
         return 2

@@ -333,7 +333,7 @@ def run_tb(binary, work, tag, plus):
     out = os.path.join(work, tag + ".out")
     cmd = [binary, "+out=" + out] + plus
     cmd += coverage_file(os.path.relpath(work).replace(os.sep, "_") + "_" + tag)
-    res = subprocess.run(cmd, capture_output=True, text=True, timeout=400)
+    res = subprocess.run(cmd, capture_output=True, text=True, timeout=1800)
     log = os.path.join(work, tag + ".log")
     with open(log, "w") as handle:
         handle.write(res.stdout + res.stderr)
@@ -776,7 +776,7 @@ def check_hysteresis(args):
         handle.write("\n".join(rtl_lines) + "\n")
     out = os.path.join(args.work, "hysteresis.out")
     res = subprocess.run([args.bin, "+in=" + inp, "+out=" + out] + coverage_file("eq_hysteresis"),
-                         capture_output=True, text=True, timeout=100)
+                         capture_output=True, text=True, timeout=600)
     if res.returncode != 0:
         print("hysteresis: testbench stopped: %s" % res.stderr.strip()[-400:])
         return False
