@@ -131,10 +131,10 @@ of the requirements have not been met (see known issues).
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED within the budget, no unerased LLR wrong at full magnitude, but a payload bit error rate of 3.78e-2 on 324,579 unerased symbols (floating-point model 3.29e-2), above 2e-2 (fails) |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED, every stream equal to the model: QPSK 3.66e-3 and 16QAM (blind) 8.64e-3 on the unerased symbols with no wrong LLR at full magnitude, but 64QAM 4.93e-2 (floating-point model 4.84e-2), above 2e-2 (fails) |
-| `make test` | 43 passed, 0 failed, and the 10 listed known issues failed (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `eq_reseed_delay`, `model_llr`, `fw_customer`, `dr4`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
-| `make mutants` | 34 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived (M11 by eqy, M16, M30 and M33 by the Yosys equivalence proofs in `dv/mutants/eqy`, which run outside CI and were run again on 21 December 2026 before the last merges; M23 and M35 waived with their reasons in `dv/mutants/waived.txt`). M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift. M38 to M48 cover the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules, and were run on their own with `run.py --ids`, not yet in a clean-clone `make mutants`: M39 to M45 and M47 killed by `cpr`, `eq` and `ctl_unit`, M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy, M46 and M48 proved equivalent (`make -f dv/mutants/eqy/eqy.mk eqy-M46 eqy-M48`). These are deliberate test bugs, each applied to a copy |
-| `make coverage` | Over every CI test of both builds on a clean clone: 89.6 % of the lines of `rtl/` (2,586 of 2,885) against the 90 % target (listed as a known issue), 98.1 % of the branches (1,001 of 1,020), and 109 of 109 cover points hit, with no exclusion. The 266 line points of constant functions that only elaboration runs, all unhit there, are now left out (`dv/cov/exclusions.txt`), and `cdc_scan` now hits three more (the scan's clamp both ways and the retry load). The figures with these changes have not been measured over the whole suite |
-| `.ci/run` | 21 minutes 47 seconds on a clean clone on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests, while an accuracy sweep (two processes at the lowest priority) and a layout run (two cores) ran beside it |
+| `make test` | 45 passed, 0 failed, and the 9 listed known issues failed (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_llr`, `fw_customer`, `dr4`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
+| `make mutants` | 45 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI and was run again on 21 December 2026 on the final RTL. M23 and M35 are waived with their reasons in `dv/mutants/waived.txt`. M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift, and M38 to M49 the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules (M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy; M41 retired with its line, M49 in its place). These are deliberate test bugs, each applied to a copy |
+| `make coverage` | Over every CI test of both builds on a clean clone: 98.6 % of the lines of `rtl/` (2,614 of 2,651), 98.3 % of the branches (1,020 of 1,038), and 109 of 109 cover points hit. The 266 line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts) are left out with that reason in `dv/cov/exclusions.txt`; without that exclusion the lines would be at 89.6 % (2,614 of 2,917) |
+| `.ci/run` | 26 minutes 29 seconds on a clean clone on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -221,4 +221,4 @@ Each failing test below stays in the suite and is listed in
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
 | Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. Both RAMs of the MUP's beat store (windows and outputs) now register their ports with one address and enable copy per six macros (`mup_store`, `mup_out_store`: +1,463.9 ps into the macros, was -231.8 ps on the 54-load nets). To keep the DD loop at 28 clocks the DD error is formed in the clock the output word arrives, as one 10x14-bit multiply-add and a saturation (bit-exact, `eq` and `eq_latency` pass), and no run times that path. The DMP's miss at SPC=4, NFFT=16 (-26.2 ps from the grid register through the scale select) was fixed with a scale register per polarization (+317.9 ps in `make synth SYN_UNIT=dvk_dmp`). The MEQ passes whole with its lanes as timing models (+300.0 ps), and the CDC bank (+822.1 ps) and the DMP's measure (+459.1 ps, area script) pass. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP, FE, FOE and RSM as whole units, the MUP's beat-number flops and DD multiply-add, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. The top has no netlist at any size: its reduced build at SPC=4, NFFT=16 was refused by the flow's memory check after 35 minutes (1,477 inferred memories, the largest a 10,240-bit CDC delay against the 4,096-bit limit) and was not repeated, so `make gate_x` and the top-level test on the netlist have not run. |
-| Coverage (`make coverage`) | Lines of `rtl/` reached 89.6 % in the last clean-clone run, below the 90 % target (`coverage_lines` in `dv/known_issues.txt`). Of its 299 unhit line points, 266 lie in constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and `dv/cov/exclusions.txt` now leaves them out. `cdc_scan` now reaches the scan's clamp and reuse retry and cuts a trial short. No full `make test` has been run since, so the figure with both changes is not measured, and the remaining 30 or so unhit points have not all been named: those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
+| Coverage (`make coverage`) | The 37 line points still unhit in CI have not all been named. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
