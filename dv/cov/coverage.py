@@ -98,37 +98,37 @@ def cover_labels():
     return labels
 
 
-def user_counts(merged):
-    counts = {}
+def points(merged):
+    """Each point of the merged file as its fields and its count."""
     with open(merged, encoding="latin-1") as handle:
         for line in handle:
             match = re.fullmatch(r"C '(.*)' (\d+)\n?", line)
-            if not match:
-                continue
-            fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:])
-            if fields.get("t") == "user":
-                label = fields.get("o", "")
-                counts[label] = counts.get(label, 0) + int(match.group(2))
+            if match:
+                fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:])
+                yield fields, int(match.group(2))
+
+
+def user_counts(merged):
+    counts = {}
+    for fields, count in points(merged):
+        if fields.get("t") == "user":
+            label = fields.get("o", "")
+            counts[label] = counts.get(label, 0) + count
     return counts
 
 
 def line_points(merged):
     """Line points of each rtl/ file: total, hit, and the lines of every point not hit."""
     files = {}
-    with open(merged, encoding="latin-1") as handle:
-        for line in handle:
-            match = re.fullmatch(r"C '(.*)' (\d+)\n?", line)
-            if not match:
-                continue
-            fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:])
-            if fields.get("t") != "line":
-                continue
-            entry = files.setdefault(fields.get("f", ""), [0, 0, []])
-            entry[0] += 1
-            if int(match.group(2)):
-                entry[1] += 1
-            else:
-                entry[2].append(fields.get("S") or fields.get("l", "?"))
+    for fields, count in points(merged):
+        if fields.get("t") != "line":
+            continue
+        entry = files.setdefault(fields.get("f", ""), [0, 0, []])
+        entry[0] += 1
+        if count:
+            entry[1] += 1
+        else:
+            entry[2].append(fields.get("S") or fields.get("l", "?"))
     return files
 
 
