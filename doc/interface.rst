@@ -364,6 +364,9 @@ RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
 DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
 EQ_CTRL             [0]      1               RECENTRE_EN: the MUP may shift the taps
 EQ_CTRL             [1]      1               RESEED_EN: the MUP may re-seed the Y row
+EQ_CTRL             [2]      1               TRACK_EN: the MUP may use its
+                                             second-order tap tracking in EQ_DD
+                                             and LOCKED
 DQ_THR              [15:0]   3072            DQ_ENTER: highest decision-quality
                                              measure that lets FRAME and EQ_DD
                                              advance, 4,096 per D^2 (0.75 D^2)

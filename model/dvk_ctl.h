@@ -84,7 +84,7 @@ struct CtlOut {
   bool clip_clear[4] = {false, false, false, false};
   uint32_t mode = 0, cd_ctrl = 0, cd_span = 0, skew = 0, los_level = 64, tone_thr = 512, foe_len = 7, pa_len = 8;
   uint32_t cd_range = 0;
-  bool recentre_en = true, reseed_en = true;
+  bool recentre_en = true, reseed_en = true, track_en = true;
   bool wj_en = false;
   int wj_thr = 6;
 };
@@ -383,7 +383,7 @@ class Ctl {
   }
 
   static uint32_t shadow_mask(int index) {
-    if (index == SHADOW_EQ_CTRL) return 0x3;
+    if (index == SHADOW_EQ_CTRL) return 0x7;
     if (index == SHADOW_DQ_THR) return 0xFFFFFFFF;
     if (index == SHADOW_DQ_WIN) return 0xFFFFF;
     if (index == SHADOW_CPR_CTRL) return 0x1F01;
@@ -404,7 +404,7 @@ class Ctl {
       default: break;
     }
     static const uint32_t timeouts[8] = {256, 6000, 1024, 4096, 512, 1024, 768, 1024};
-    if (index == SHADOW_EQ_CTRL) return 0x3;
+    if (index == SHADOW_EQ_CTRL) return 0x7;
     if (index == 10 + ST_FO_COARSE - 1) return std::max<uint32_t>(timeouts[index - 10] * scale, 2048);
     if (index >= 10) return timeouts[index - 10] * scale;
     return 0;
@@ -456,6 +456,7 @@ class Ctl {
     out.cd_range = config_.cdc_en ? (active_[1] >> 8) & 0xFF : 0;
     out.recentre_en = active_[SHADOW_EQ_CTRL] & 1;
     out.reseed_en = (active_[SHADOW_EQ_CTRL] >> 1) & 1;
+    out.track_en = (active_[SHADOW_EQ_CTRL] >> 2) & 1;
     out.wj_en = active_[SHADOW_CPR_CTRL] & 1;
     out.wj_thr = int((active_[SHADOW_CPR_CTRL] >> 8) & 31);
     out.cd_span = config_.cdc_en ? active_[2] : 0;

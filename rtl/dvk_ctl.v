@@ -32,6 +32,7 @@ module dvk_ctl #(
     cfg_pa_len,
     cfg_recentre_en,
     cfg_reseed_en,
+    cfg_track_en,
     cfg_wj_en,
     cfg_wj_thr,
     force_erase,
@@ -97,6 +98,7 @@ module dvk_ctl #(
   output wire [4-1:0] cfg_pa_len;
   output wire cfg_recentre_en;
   output wire cfg_reseed_en;
+  output wire cfg_track_en;
   output wire cfg_wj_en;
   output wire [5-1:0] cfg_wj_thr;
   output wire force_erase;
@@ -396,6 +398,7 @@ module dvk_ctl #(
       .act_cd_range   (cfg_cd_range),
       .act_recentre_en(cfg_recentre_en),
       .act_reseed_en  (cfg_reseed_en),
+      .act_track_en   (cfg_track_en),
       .act_cd_span    (cfg_cd_span),
       .act_skew       (cfg_skew),
       .act_los_level  (cfg_los_level),

@@ -32,6 +32,7 @@ module dvk_ctl_regs #(
     output wire [         7:0] act_cd_range,
     output wire                act_recentre_en,
     output wire                act_reseed_en,
+    output wire                act_track_en,
     output wire [        11:0] act_cd_span,
     output wire [        19:0] act_skew,
     output wire [        15:0] act_los_level,
@@ -145,7 +146,7 @@ module dvk_ctl_regs #(
   localparam [15:0] TONE_THR_RESET = (TONE_THR_FULL > 65535) ? 16'hFFFF : TONE_THR_FULL[15:0];
   localparam [3:0] FOE_LEN_RESET = 4'd7;
   localparam [3:0] PA_LEN_RESET = 4'd8;
-  localparam [1:0] EQ_CTRL_RESET = 2'b11;
+  localparam [2:0] EQ_CTRL_RESET = 3'b111;
   localparam integer RDE_DWELL_CLOCKS = 256 * SCALE;
   localparam integer DD_DWELL_CLOCKS = 256 * SCALE;
   localparam integer DQ_WIN_CLOCKS = 256 * SCALE;
@@ -287,7 +288,7 @@ module dvk_ctl_regs #(
   reg shd_pilots_reg;
   reg [1:0] shd_cd_mode_reg;
   reg [7:0] shd_cd_range_reg;
-  reg [1:0] shd_eq_ctrl_reg;
+  reg [2:0] shd_eq_ctrl_reg;
   reg [11:0] shd_cd_span_reg;
   reg [4*SKEW_W-1:0] shd_skew_reg;
   reg [15:0] shd_los_level_reg;
@@ -307,7 +308,7 @@ module dvk_ctl_regs #(
   reg act_pilots_reg;
   reg [1:0] act_cd_mode_reg;
   reg [7:0] act_cd_range_reg;
-  reg [1:0] act_eq_ctrl_reg;
+  reg [2:0] act_eq_ctrl_reg;
   reg [11:0] act_cd_span_reg;
   reg [4*SKEW_W-1:0] act_skew_reg;
   reg [15:0] act_los_level_reg;
@@ -361,7 +362,7 @@ module dvk_ctl_regs #(
         shd_cd_range_reg <= s_apb_pwdata[15:8];
       end
       if (hit_eq_ctrl) begin
-        shd_eq_ctrl_reg <= s_apb_pwdata[1:0];
+        shd_eq_ctrl_reg <= s_apb_pwdata[2:0];
       end
       if (hit_cd_span) begin
         shd_cd_span_reg <= s_apb_pwdata[11:0];
@@ -610,7 +611,7 @@ module dvk_ctl_regs #(
     read_word = read_word | ({DATA_W{hit_int_enable}} & {{(DATA_W - NINT) {1'b0}}, int_enable_reg});
     read_word = read_word | ({DATA_W{hit_mode}} & {27'd0, shd_pilots_reg, 2'd0, shd_mod_reg});
     read_word = read_word | ({DATA_W{hit_cd_ctrl}} & {16'd0, shd_cd_range_reg, 6'd0, shd_cd_mode_reg});
-    read_word = read_word | ({DATA_W{hit_eq_ctrl}} & {30'd0, shd_eq_ctrl_reg});
+    read_word = read_word | ({DATA_W{hit_eq_ctrl}} & {29'd0, shd_eq_ctrl_reg});
     read_word = read_word | ({DATA_W{hit_dq_thr}} & {shd_dq_collapse_reg, shd_dq_enter_reg});
     read_word = read_word | ({DATA_W{hit_dq_win}} & {{(DATA_W - TIME_W) {1'b0}}, shd_dq_win_reg});
     read_word = read_word | ({DATA_W{hit_cpr_ctrl}} & {19'd0, shd_wj_thr_reg, 7'd0, shd_wj_en_reg});
@@ -671,6 +672,7 @@ module dvk_ctl_regs #(
   assign act_cd_range = act_cd_range_reg;
   assign act_recentre_en = act_eq_ctrl_reg[0];
   assign act_reseed_en = act_eq_ctrl_reg[1];
+  assign act_track_en = act_eq_ctrl_reg[2];
   assign act_cd_span = act_cd_span_reg;
   assign act_skew = act_skew_reg;
   assign act_los_level = act_los_level_reg;

@@ -151,6 +151,10 @@ module dvk_top #(
   wire mup_reseed_event;
   wire cfg_recentre_en;
   wire cfg_reseed_en;
+  // no unit takes the tracking enable yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cfg_track_en;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mup_dq_valid;
   wire [DVK_DQ_W-1:0] mup_dq_level;
 
@@ -514,6 +518,7 @@ module dvk_top #(
       .cfg_pa_len     (cfg_pa_len),
       .cfg_recentre_en(cfg_recentre_en),
       .cfg_reseed_en  (cfg_reseed_en),
+      .cfg_track_en   (cfg_track_en),
       .cfg_wj_en      (cfg_wj_en),
       .cfg_wj_thr     (cfg_wj_thr),
       .force_erase    (force_erase),

@@ -145,9 +145,10 @@ uint32_t dvk_rd(uint32_t addr);
 #define DVK_CD_SCAN_RANGE(sym) (((uint32_t)(sym) & 0xFFu) << 8) /* whole symbols, 0 for the limit */
 #define DVK_CD_RANGE(v) (((v) >> 8) & 0xFFu)
 
-/* EQ_CTRL, both set after reset */
+/* EQ_CTRL, all set after reset */
 #define DVK_EQ_RECENTRE_EN (1u << 0)
 #define DVK_EQ_RESEED_EN (1u << 1)
+#define DVK_EQ_TRACK_EN (1u << 2)
 
 /* DQ_THR and DQ_WIN: decision-quality measure, 4096 per D^2 */
 #define DVK_DQ_ONE 4096u

@@ -44,7 +44,7 @@ static const struct reg regs[] = {
     {"PA_LEN", DVK_PA_LEN, RW, 0xFu, 0},
     {"RDE_DWELL", DVK_RDE_DWELL, RW, 0xFFFFFu, 0},
     {"DD_DWELL", DVK_DD_DWELL, RW, 0xFFFFFu, 0},
-    {"EQ_CTRL", DVK_EQ_CTRL, RW, 0x3u, 0},
+    {"EQ_CTRL", DVK_EQ_CTRL, RW, 0x7u, 0},
     {"DQ_THR", DVK_DQ_THR, RW, 0xFFFFFFFFu, 0},
     {"DQ_WIN", DVK_DQ_WIN, RW, 0xFFFFFu, 0},
     {"CPR_CTRL", DVK_CPR_CTRL, RW, 0x1F01u, 0},
@@ -99,7 +99,7 @@ static uint32_t reset_value(const struct reg *r) {
     case DVK_PA_LEN: return 8;
     case DVK_RDE_DWELL: return 256 * scale;
     case DVK_DD_DWELL: return 256 * scale;
-    case DVK_EQ_CTRL: return DVK_EQ_RECENTRE_EN | DVK_EQ_RESEED_EN;
+    case DVK_EQ_CTRL: return DVK_EQ_RECENTRE_EN | DVK_EQ_RESEED_EN | DVK_EQ_TRACK_EN;
     case DVK_DQ_THR: return DVK_DQ_THR_FIELD(3072, 3584);
     case DVK_DQ_WIN: return 256 * scale;
     case DVK_CPR_CTRL: return DVK_CPR_WJ_EN | DVK_CPR_WJ_THR(has_qam64 ? 6 : 3);

@@ -122,7 +122,7 @@ int main(int argc, char** argv) {
         << int(r.force_erase) << ' ' << int(r.acq_restart) << ' ' << clear << ' ' << (r.mode & 3) << ' '
         << ((r.mode >> 4) & 1) << ' ' << r.cd_ctrl << ' ' << r.cd_span << ' ' << r.cd_range << ' ' << r.skew << ' '
         << r.los_level << ' ' << r.tone_thr << ' ' << r.foe_len << ' ' << r.pa_len << ' ' << int(r.recentre_en) << ' '
-        << int(r.reseed_en) << ' ' << int(r.wj_en) << ' ' << r.wj_thr << ' ' << flags_before << '\n';
+        << int(r.reseed_en) << ' ' << int(r.track_en) << ' ' << int(r.wj_en) << ' ' << r.wj_thr << ' ' << flags_before << '\n';
     ++clock;
   }
   return 0;

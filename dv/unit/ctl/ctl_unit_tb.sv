@@ -79,7 +79,7 @@ module ctl_unit_tb;
 
   wire [31:0] prdata;
   wire pready, pslverr, irq, acq_restart, cfg_pilots, force_erase;
-  wire cfg_recentre_en, cfg_reseed_en, cfg_wj_en;
+  wire cfg_recentre_en, cfg_reseed_en, cfg_track_en, cfg_wj_en;
   wire [4:0] cfg_wj_thr;
   wire [3:0] seq_state, clip_clear, cfg_foe_len, cfg_pa_len;
   wire [1:0] cfg_mod, cfg_cd_mode;
@@ -135,6 +135,7 @@ module ctl_unit_tb;
       .cfg_pa_len     (cfg_pa_len),
       .cfg_recentre_en(cfg_recentre_en),
       .cfg_reseed_en  (cfg_reseed_en),
+      .cfg_track_en   (cfg_track_en),
       .cfg_wj_en      (cfg_wj_en),
       .cfg_wj_thr     (cfg_wj_thr),
       .force_erase    (force_erase),
@@ -242,11 +243,11 @@ module ctl_unit_tb;
     else $fwrite(trace_fd, " -");
     $fwrite(
         trace_fd,
-        " | %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d | %0d %0d\n",
+        " | %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d | %0d %0d\n",
         prdata, pready, pslverr, irq, seq_state, force_erase, acq_restart, clip_clear, cfg_mod,
         cfg_pilots, cfg_cd_mode, cfg_cd_span, cfg_cd_range, cfg_skew, cfg_los_level, cfg_tone_thr,
-        cfg_foe_len, cfg_pa_len, cfg_recentre_en, cfg_reseed_en, cfg_wj_en, cfg_wj_thr,
-        cov_snap_start, cov_snap_busy);
+        cfg_foe_len, cfg_pa_len, cfg_recentre_en, cfg_reseed_en, cfg_track_en, cfg_wj_en,
+        cfg_wj_thr, cov_snap_start, cov_snap_busy);
   end
 
   final begin
@@ -406,8 +407,11 @@ module ctl_unit_tb;
     for (int s = 0; s < 4; s++) wr(A_SNAP_CTRL, 32'(s));
     rd(A_SNAP_CTRL);
     wr(A_SNAP_CTRL, 0);
-    wr(A_EQ_CTRL, 3);
-    rd(A_EQ_CTRL);
+    for (int e = 0; e < 8; e++) begin
+      wr(A_EQ_CTRL, 32'hFFFF_FFF8 | 32'(e));
+      rd(A_EQ_CTRL);
+    end
+    wr(A_EQ_CTRL, 7);
   endtask
 
   // shadow and active set, COMMIT next to writes
@@ -432,6 +436,20 @@ module ctl_unit_tb;
     wr(A_ACQ, COMMIT);
     wr(A_ACQ, START | COMMIT);
     wr(A_ACQ, STOP);
+    clocks(2);
+
+    // TRACK_EN alone through COMMIT and ACQ_START, both ways
+    wr(A_EQ_CTRL, 32'h4);
+    wr(A_ACQ, COMMIT);
+    wr(A_EQ_CTRL, 32'h0);
+    rd(A_EQ_CTRL);
+    wr(A_ACQ, COMMIT);
+    wr(A_EQ_CTRL, 32'h4);
+    wr(A_ACQ, START);
+    wr(A_EQ_CTRL, 32'h0);
+    wr(A_ACQ, START);
+    wr(A_EQ_CTRL, 32'h7);
+    wr(A_ACQ, STOP | COMMIT);
     clocks(2);
   endtask
 

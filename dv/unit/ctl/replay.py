@@ -7,7 +7,7 @@ import sys
 
 OUTPUTS = ("prdata", "pready", "pslverr", "irq", "seq_state", "force_erase", "acq_restart", "clip_clear", "cfg_mod",
            "cfg_pilots", "cfg_cd_mode", "cfg_cd_span", "cfg_cd_range", "cfg_skew", "cfg_los_level", "cfg_tone_thr",
-           "cfg_foe_len", "cfg_pa_len", "cfg_recentre_en", "cfg_reseed_en", "cfg_wj_en", "cfg_wj_thr")
+           "cfg_foe_len", "cfg_pa_len", "cfg_recentre_en", "cfg_reseed_en", "cfg_track_en", "cfg_wj_en", "cfg_wj_thr")
 INPUTS = ("rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "flags", "fo_est", "cd_est", "mon_valid",
           "sig_pow", "noise_var", "clip0", "clip1", "clip2", "clip3", "dq_valid", "dq_level", "pa_mode",
           "tb_offset0", "tb_offset1")
@@ -23,7 +23,7 @@ F_QUALITY, F_TIMEOUT, F_HELD, F_READY = 1, 2, 4, 8
 A_BUILD, A_STATUS, A_ACQ, A_INT_STATUS, A_INT_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
 A_MODE, A_CD_CTRL, A_CD_SPAN, A_SKEW = 0x020, 0x024, 0x028, 0x02C
 A_SNR, A_FO, A_CD_EST, A_DGD, A_SLIP, A_RETRY, A_RESEED = 0x100, 0x104, 0x108, 0x10C, 0x110, 0x114, 0x118
-A_DQ_THR, A_DQ_WIN, A_CPR_CTRL, A_DQ_CNT, A_PA_LEN = 0x04C, 0x050, 0x054, 0x11C, 0x03C
+A_DQ_THR, A_DQ_WIN, A_CPR_CTRL, A_DQ_CNT, A_PA_LEN, A_EQ_CTRL = 0x04C, 0x050, 0x054, 0x11C, 0x03C, 0x048
 A_CLIP = (0x120, 0x124, 0x128, 0x12C)
 A_SNAP_CTRL, A_SNAP_ADDR, A_SNAP_DATA = 0x200, 0x204, 0x208
 SHADOWED = (0x020, 0x024, 0x028, 0x02C, 0x030, 0x034, 0x038, 0x03C, 0x040, 0x044, 0x048, 0x04C, 0x050, 0x054)
@@ -268,6 +268,22 @@ def coverage(rows, model, cdc, qam64, snap):
          any(model[c]["acq_restart"] and model[c]["cfg_pa_len"] != model[c - 1]["cfg_pa_len"]
              for c in range(1, len(model))))
     seen("CPR_CTRL through COMMIT", any(model[c]["cfg_wj_en"] for c in range(len(model))))
+
+    # EQ_CTRL.TRACK_EN: its reset value read back, both values read, and both ways through COMMIT and ACQ_START
+    eq_ctrl_reads = [(c, d) for c, _, a, w, _, e, d in transfers if a == A_EQ_CTRL and not w and not e]
+    eq_ctrl_writes = [c for c, _, a, w, _, e, _ in transfers if a == A_EQ_CTRL and w and not e]
+    resets = [c for c in range(len(rows)) if not rows[c][0]["rst_n"]]
+    seen("EQ_CTRL read at its reset value with TRACK_EN set",
+         any(d & 7 == 7 and any(r < c and not any(r < w < c for w in eq_ctrl_writes) for r in resets)
+             for c, d in eq_ctrl_reads))
+    for value in (0, 1):
+        seen(f"EQ_CTRL read with TRACK_EN {value}", any(d >> 2 & 1 == value for _, d in eq_ctrl_reads))
+    for name, test in (("COMMIT", lambda d: d & 4 and not d & 1), ("ACQ_START", lambda d: d & 1)):
+        for before, after in ((1, 0), (0, 1)):
+            seen(f"TRACK_EN from {before} to {after} through {name}",
+                 action_with(A_ACQ, 1, lambda act, d: test(d) and act + 1 < len(model)
+                             and model[act]["cfg_track_en"] == before and model[act + 1]["cfg_track_en"] == after
+                             and model[act]["cfg_recentre_en"] == model[act + 1]["cfg_recentre_en"]))
 
     # accesses around the release of reset: the setup clock relative to the first clock with rst_n high
     releases = [c for c in range(1, len(rows)) if rows[c][0]["rst_n"] and not rows[c - 1][0]["rst_n"]]
