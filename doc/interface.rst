@@ -357,8 +357,8 @@ SKEW                [20:16]  0               YI skew
 SKEW                [28:24]  0               YQ skew
 LOS_LEVEL           [15:0]   64              LOS power level, FE power meter units
 TONE_THR            [15:0]   N/2 or N        Timing-lock threshold on the tone metric
-FOE_LEN             [3:0]    7               Coarse offset accumulation, log2 beats,
-                                             values above 10 act as 10
+FOE_LEN             [3:0]    13 - log2 P,    Coarse offset accumulation, log2 beats,
+                             at most 10      values above 10 act as 10
 PA_LEN              [3:0]    8               Pilot phase filter length, in pilots
 RDE_DWELL           [19:0]   256 x 64/P      EQ_RDE dwell, clocks
 DD_DWELL            [19:0]   256 x 64/P      EQ_DD qualification dwell, clocks
@@ -392,11 +392,14 @@ TIMEOUT_EQ_DD       [19:0]   1024 x 64/P     Timeout, clocks
 
 The acquisition budget is counted in symbols, so the reset values of the
 dwells and timeouts scale with 64/P (at P=8, TIMEOUT_FRAME resets to 6,144).
-The coarse offset estimate counts beats instead, up to 1,024 of them, so
-TIMEOUT_FO_COARSE resets to the larger of 512 x 64/P and 2,048 (2,048 at P=64,
-4,096 at P=8). TONE_THR resets to about a quarter of the tone metric of a clean
-signal at the build's N, which is N/2 when log2 N is even and N when it is
-odd (32 at N=32, 128 at N=128 and N=256).
+FOE_LEN follows the same rule, so the coarse offset estimate averages
+2^FOE_LEN x P = 8,192 symbols at every P from 8 to 64 (FOE_LEN 7 at P=64, 10
+at P=8), and at P=4 the limit of 10 leaves it 4,096 symbols. The estimate
+counts beats, up to 1,024 of them, so TIMEOUT_FO_COARSE resets to the larger
+of 512 x 64/P and 2,048 (2,048 at P=64, 4,096 at P=8). TONE_THR resets to
+about a quarter of the tone metric of a clean signal at the build's N, which
+is N/2 when log2 N is even and N when it is odd (32 at N=32, 128 at N=128 and
+N=256).
 The 20-bit field is the hardware upper bound of every timeout and dwell,
 1,048,575 clocks. The dwell and timeout rules are given in the control
 chapter.

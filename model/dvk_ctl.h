@@ -396,7 +396,7 @@ class Ctl {
     switch (index) {
       case 4: return 64;
       case 5: return floor_log2(uint64_t(config_.nfft)) % 2 ? config_.nfft : config_.nfft / 2;
-      case 6: return 7;
+      case 6: return uint32_t(std::min(10, 13 - floor_log2(uint64_t(config_.spc))));
       case 7: return 8;
       case 8: case 9: case SHADOW_DQ_WIN: return 256 * scale;
       case SHADOW_DQ_THR: return 3072 | 3584u << 16;

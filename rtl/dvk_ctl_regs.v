@@ -144,7 +144,9 @@ module dvk_ctl_regs #(
   // 2^-floor(log2(NFFT)/2). Half the metric is too close to its spread at N=32.
   localparam integer TONE_THR_FULL = ($clog2(NFFT) % 2 != 0) ? NFFT : NFFT / 2;
   localparam [15:0] TONE_THR_RESET = (TONE_THR_FULL > 65535) ? 16'hFFFF : TONE_THR_FULL[15:0];
-  localparam [3:0] FOE_LEN_RESET = 4'd7;
+  // 8,192 symbols at every P from 8 to 64, 1,024 beats at most
+  localparam integer FOE_LEN_FULL = (13 - $clog2(SPC) > 10) ? 10 : 13 - $clog2(SPC);
+  localparam [3:0] FOE_LEN_RESET = FOE_LEN_FULL[3:0];
   localparam [3:0] PA_LEN_RESET = 4'd8;
   localparam [2:0] EQ_CTRL_RESET = 3'b111;
   localparam integer RDE_DWELL_CLOCKS = 256 * SCALE;

@@ -95,7 +95,7 @@ static uint32_t reset_value(const struct reg *r) {
              (has_qam64 ? DVK_BUILD_QAM64 : 0) | (has_snap ? DVK_BUILD_SNAP : 0) | DVK_BUILD_DGD;
     case DVK_LOS_LEVEL: return 64;
     case DVK_TONE_THR: return tone_thr_reset();
-    case DVK_FOE_LEN: return 7;
+    case DVK_FOE_LEN: return log2_of((uint32_t)spc) > 3 ? 13 - log2_of((uint32_t)spc) : 10;
     case DVK_PA_LEN: return 8;
     case DVK_RDE_DWELL: return 256 * scale;
     case DVK_DD_DWELL: return 256 * scale;

@@ -93,7 +93,7 @@ def main():
     # reset values
     reads = {name: bench.read(name) for name in REG if name not in ("ACQ_CTRL", "SNAP_DATA")}
     tone_thr = NFFT if int(math.log2(NFFT)) % 2 else NFFT // 2
-    expect = {"BUILD": SPC | NFFT << 8 | 1 << 24 | 1 << 25 | 1 << 26 | 1 << 27, "LOS_LEVEL": 64, "TONE_THR": tone_thr, "FOE_LEN": 7,
+    expect = {"BUILD": SPC | NFFT << 8 | 1 << 24 | 1 << 25 | 1 << 26 | 1 << 27, "LOS_LEVEL": 64, "TONE_THR": tone_thr, "FOE_LEN": min(10, 13 - int(math.log2(SPC))),
               "PA_LEN": 8, "RDE_DWELL": 256 * scale, "DD_DWELL": 256 * scale, "TIMEOUT_SIGNAL": 256 * scale,
               "TIMEOUT_CD_SCAN": 6000 * scale, "TIMEOUT_TIMING": 1024 * scale, "TIMEOUT_EQ_CMA": 4096 * scale,
               "TIMEOUT_FO_COARSE": max(512 * scale, 2048), "TIMEOUT_EQ_RDE": 1024 * scale, "TIMEOUT_FRAME": 768 * scale,
