@@ -77,6 +77,7 @@ rtl/dvk_ctl_snr.v
 rtl/dvk_ctl_seq.v
 rtl/dvk_ctl_dgd.v
 rtl/dvk_ctl_snap.v
+rtl/dvk_ctl_cfg.v
 rtl/dvk_ctl_regs.v
 rtl/dvk_ctl.v
 rtl/dvk_top.v

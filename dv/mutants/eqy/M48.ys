@@ -4,14 +4,14 @@
 # differ in it in every clock of reset, and equiv_struct leaves the cells that
 # drive it alone. The snapshot RAM stays a black box on both sides, which
 # equiv_struct pairs, because the SAT passes cannot take the memory.
-read_slang -I rtl rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_ctl_log2.v rtl/dvk_ctl_snr.v rtl/dvk_ctl_seq.v rtl/dvk_ctl_regs.v rtl/dvk_ctl_dgd.v rtl/dvk_ctl_snap.v rtl/dvk_ram_1r1w.v rtl/dvk_ctl.v --top dvk_ctl --blackboxed-module dvk_ram_1r1w
+read_slang -I rtl rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_ctl_log2.v rtl/dvk_ctl_snr.v rtl/dvk_ctl_seq.v rtl/dvk_ctl_cfg.v rtl/dvk_ctl_regs.v rtl/dvk_ctl_dgd.v rtl/dvk_ctl_snap.v rtl/dvk_ram_1r1w.v rtl/dvk_ctl.v --top dvk_ctl --blackboxed-module dvk_ram_1r1w
 prep -top dvk_ctl
 memory
 flatten
 opt_clean
 rename -top gold
 design -stash gold
-read_slang -I rtl rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_ctl_log2.v rtl/dvk_ctl_snr.v rtl/dvk_ctl_seq.v rtl/dvk_ctl_regs.v rtl/dvk_ctl_dgd.v rtl/dvk_ctl_snap.v rtl/dvk_ram_1r1w.v build/eqy/M48/dvk_ctl.v --top dvk_ctl --blackboxed-module dvk_ram_1r1w
+read_slang -I rtl rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_ctl_log2.v rtl/dvk_ctl_snr.v rtl/dvk_ctl_seq.v rtl/dvk_ctl_cfg.v rtl/dvk_ctl_regs.v rtl/dvk_ctl_dgd.v rtl/dvk_ctl_snap.v rtl/dvk_ram_1r1w.v build/eqy/M48/dvk_ctl.v --top dvk_ctl --blackboxed-module dvk_ram_1r1w
 prep -top dvk_ctl
 memory
 flatten

@@ -4,7 +4,7 @@ UNIT_TESTS += ctl_unit
 
 CTL_UNIT_DIR := $(BUILD)/ctl_unit
 CTL_UNIT_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_ctl_log2.v rtl/dvk_ctl_snr.v \
-  rtl/dvk_ctl_seq.v rtl/dvk_ctl_regs.v rtl/dvk_ram_1r1w.v rtl/dvk_ctl_dgd.v rtl/dvk_ctl_snap.v rtl/dvk_ctl.v
+  rtl/dvk_ctl_seq.v rtl/dvk_ctl_cfg.v rtl/dvk_ctl_regs.v rtl/dvk_ram_1r1w.v rtl/dvk_ctl_dgd.v rtl/dvk_ctl_snap.v rtl/dvk_ctl.v
 CTL_UNIT_SRC := $(CTL_UNIT_RTL) dv/sva/dvk_ctl_sva.sv dv/unit/ctl/ctl_unit_tb.sv
 CTL_UNIT_VL := verilator --binary --assert --timing $(COV_VFLAGS) -j 0 -CFLAGS -O0 -Wno-fatal -Wno-lint \
   -Wno-style -Irtl --top-module ctl_unit_tb
