@@ -72,19 +72,10 @@ class Dmp {
   void reset() {
     pipe_.clear();
     for (int p = 0; p < 2; ++p) {
-      err_[p] = pow_[p] = 0;
-      count_[p] = 0;
-      var_[p] = 1024;
-      sig_[p] = 0;
-      pending_var_[p] = 1024;
-      pending_sig_[p] = 0;
-      scale_[p] = pending_scale_[p] = initial_scale();
-      out_sig_[p] = 0;
-      out_var_[p] = 1024;
-      mon_err_[p] = mon_pow_[p] = 0;
-      mon_count_[p] = 0;
-      mon_var_[p] = pending_mon_var_[p] = out_mon_var_[p] = 1024;
-      mon_sig_[p] = pending_mon_sig_[p] = out_mon_sig_[p] = 0;
+      llr_est_[p] = Estimate{initial_scale()};
+      mon_est_[p] = Estimate{initial_scale()};
+      out_sig_[p] = out_mon_sig_[p] = 0;
+      out_var_[p] = out_mon_var_[p] = 1024;
     }
     since_start_ = -1;
   }
@@ -124,8 +115,8 @@ class Dmp {
 
   void set_modulation(int mod) { config_.mod = mod; }
 
-  V scale(int pol) const { return scale_[pol]; }
-  V variance(int pol) const { return var_[pol]; }
+  V scale(int pol) const { return llr_est_[pol].scale; }
+  V variance(int pol) const { return llr_est_[pol].var; }
 
   int modulation() const {
     int mod = config_.mod;
@@ -158,6 +149,45 @@ class Dmp {
   }
 
  private:
+  // One measure of the known symbols of a superframe: the sums, the result
+  // closed at frame start and the values taken at the update beat. The LLR
+  // scale counts only released symbols, the monitor every known one.
+  struct Estimate {
+    V err = 0, pow = 0;
+    int count = 0;
+    V var = 1024, sig = 0, scale = 0;
+    V pending_var = 1024, pending_sig = 0, pending_scale = 0;
+
+    explicit Estimate(V initial = 0) : scale(initial), pending_scale(initial) {}
+  };
+
+  void close(Estimate& e) const {
+    if (e.count >= DMP_MIN_COUNT) {
+      e.pending_var = mean_of(e.err, e.count);
+      if (e.pending_var == 0) e.pending_var = 1;
+      e.pending_sig = mean_of(e.pow, e.count);
+      e.pending_scale = scale_from(e.pending_var);
+    } else {
+      e.pending_var = e.var;
+      e.pending_sig = e.sig;
+      e.pending_scale = e.scale;
+    }
+    e.err = e.pow = 0;
+    e.count = 0;
+  }
+
+  static void take(Estimate& e) {
+    e.var = e.pending_var;
+    e.sig = e.pending_sig;
+    e.scale = e.pending_scale;
+  }
+
+  static void add(Estimate& e, V error, V power) {
+    e.err += error;
+    e.pow += power;
+    ++e.count;
+  }
+
   struct Stage {
     bool valid = false;
     bool mon = false;
@@ -180,28 +210,8 @@ class Dmp {
     // close the measurement on frame start
     if (in.start) {
       for (int p = 0; p < 2; ++p) {
-        if (count_[p] >= DMP_MIN_COUNT) {
-          pending_var_[p] = mean_of(err_[p], count_[p]);
-          if (pending_var_[p] == 0) pending_var_[p] = 1;
-          pending_sig_[p] = mean_of(pow_[p], count_[p]);
-          pending_scale_[p] = scale_from(pending_var_[p]);
-        } else {
-          pending_var_[p] = var_[p];
-          pending_sig_[p] = sig_[p];
-          pending_scale_[p] = scale_[p];
-        }
-        err_[p] = pow_[p] = 0;
-        count_[p] = 0;
-        if (mon_count_[p] >= DMP_MIN_COUNT) {
-          pending_mon_var_[p] = mean_of(mon_err_[p], mon_count_[p]);
-          if (pending_mon_var_[p] == 0) pending_mon_var_[p] = 1;
-          pending_mon_sig_[p] = mean_of(mon_pow_[p], mon_count_[p]);
-        } else {
-          pending_mon_var_[p] = mon_var_[p];
-          pending_mon_sig_[p] = mon_sig_[p];
-        }
-        mon_err_[p] = mon_pow_[p] = 0;
-        mon_count_[p] = 0;
+        close(llr_est_[p]);
+        close(mon_est_[p]);
       }
       since_start_ = 0;
     } else if (since_start_ >= 0) {
@@ -211,15 +221,12 @@ class Dmp {
     // new scale from beat 32 on
     if (since_start_ == DMP_UPDATE_BEAT) {
       for (int p = 0; p < 2; ++p) {
-        var_[p] = pending_var_[p];
-        sig_[p] = pending_sig_[p];
-        scale_[p] = pending_scale_[p];
-        stage.sig[p] = sig_[p];
-        stage.var[p] = var_[p];
-        mon_var_[p] = pending_mon_var_[p];
-        mon_sig_[p] = pending_mon_sig_[p];
-        stage.mon_sig[p] = mon_sig_[p];
-        stage.mon_var[p] = mon_var_[p];
+        take(llr_est_[p]);
+        take(mon_est_[p]);
+        stage.sig[p] = llr_est_[p].sig;
+        stage.var[p] = llr_est_[p].var;
+        stage.mon_sig[p] = mon_est_[p].sig;
+        stage.mon_var[p] = mon_est_[p].var;
       }
       stage.mon = true;
       since_start_ = -1;
@@ -235,13 +242,8 @@ class Dmp {
         V ei = in.sym[idx].re - ci, eq = in.sym[idx].im - cq;
         const V error = ei * ei + eq * eq;
         const V power = in.sym[idx].re * in.sym[idx].re + in.sym[idx].im * in.sym[idx].im;
-        mon_err_[p] += error;
-        mon_pow_[p] += power;
-        ++mon_count_[p];
-        if (in.erase[idx]) continue;
-        err_[p] += error;
-        pow_[p] += power;
-        ++count_[p];
+        add(mon_est_[p], error, power);
+        if (!in.erase[idx]) add(llr_est_[p], error, power);
       }
     }
 
@@ -257,8 +259,8 @@ class Dmp {
           continue;
         }
         for (int b = 0; b < bits; ++b) {
-          stage.beat.llr[idx * LLR_SLOTS + b] = llr(dmp_metric<A>(in.sym[idx].re, bits, b, d), scale_[p]);
-          stage.beat.llr[idx * LLR_SLOTS + bits + b] = llr(dmp_metric<A>(in.sym[idx].im, bits, b, d), scale_[p]);
+          stage.beat.llr[idx * LLR_SLOTS + b] = llr(dmp_metric<A>(in.sym[idx].re, bits, b, d), llr_est_[p].scale);
+          stage.beat.llr[idx * LLR_SLOTS + bits + b] = llr(dmp_metric<A>(in.sym[idx].im, bits, b, d), llr_est_[p].scale);
         }
       }
     }
@@ -269,14 +271,8 @@ class Dmp {
 
   Config config_;
   std::deque<Stage> pipe_;
-  V err_[2], pow_[2];
-  int count_[2];
-  V var_[2], sig_[2], scale_[2];
-  V pending_var_[2], pending_sig_[2], pending_scale_[2];
-  V out_sig_[2], out_var_[2];
-  V mon_err_[2], mon_pow_[2];
-  int mon_count_[2];
-  V mon_var_[2], mon_sig_[2], pending_mon_var_[2], pending_mon_sig_[2], out_mon_var_[2], out_mon_sig_[2];
+  Estimate llr_est_[2], mon_est_[2];
+  V out_sig_[2], out_var_[2], out_mon_sig_[2], out_mon_var_[2];
   int since_start_;
 };
 

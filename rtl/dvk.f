@@ -71,6 +71,7 @@ rtl/dvk_dmp_dim.v
 rtl/dvk_dmp_meas.v
 rtl/dvk_dmp_recip_rom.v
 rtl/dvk_dmp_scale.v
+rtl/dvk_dmp_estimate.v
 rtl/dvk_dmp.v
 rtl/dvk_ctl_log2.v
 rtl/dvk_ctl_snr.v

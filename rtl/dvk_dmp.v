@@ -171,45 +171,12 @@ module dvk_dmp #(
     end
   end
 
-  // measurement and scale per polarization
-  wire [1:0] meas_valid;
-  wire [ACC_W-1:0] meas_err[0:1];
-  wire [ACC_W-1:0] meas_pow[0:1];
-  wire [CNT_W-1:0] meas_count[0:1];
-  wire [1:0] new_valid;
-  wire [1:0] new_update;
-  wire [DVK_POW_W-1:0] new_var[0:1];
-  wire [DVK_POW_W-1:0] new_pow[0:1];
-  wire [SCALE_W-1:0] new_scale[0:1];
-  reg [1:0] new_ready_reg;
-  reg [1:0] new_update_reg;
-  reg [DVK_POW_W-1:0] new_var_reg[0:1];
-  reg [DVK_POW_W-1:0] new_pow_reg[0:1];
-  reg [SCALE_W-1:0] new_scale_reg[0:1];
-  reg [DVK_POW_W-1:0] var_reg[0:1];
-  reg [DVK_POW_W-1:0] pow_reg[0:1];
-  reg [SCALE_W-1:0] scale_reg[0:1];
-  reg [1:0] scale_init_reg;
+  // LLR scale and SNR monitor per polarization
+  wire [1:0] take;
+  wire [SCALE_W-1:0] scale[0:1];
+  wire [SCALE_W-1:0] next_scale[0:1];
+  wire [1:0] scale_init;
   reg [SCALE_W-1:0] scale_use_reg[0:1];
-  wire [1:0] mon_meas_valid;
-  wire [ACC_W-1:0] mon_meas_err[0:1];
-  wire [ACC_W-1:0] mon_meas_pow[0:1];
-  wire [CNT_W-1:0] mon_meas_count[0:1];
-  wire [1:0] mon_new_valid;
-  wire [1:0] mon_new_update;
-  wire [DVK_POW_W-1:0] mon_new_var[0:1];
-  wire [DVK_POW_W-1:0] mon_new_pow[0:1];
-  reg [1:0] mon_ready_reg;
-  reg [1:0] mon_update_reg;
-  reg [DVK_POW_W-1:0] mon_next_var_reg[0:1];
-  reg [DVK_POW_W-1:0] mon_next_pow_reg[0:1];
-  reg [DVK_POW_W-1:0] mon_var_reg[0:1];
-  reg [DVK_POW_W-1:0] mon_pow_reg[0:1];
-
-  // the monitor has no LLR scale
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SCALE_W-1:0] mon_new_scale[0:1];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // the apply beat sits in the stage ahead of the scale multiply
   wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
@@ -217,80 +184,34 @@ module dvk_dmp #(
   genvar p;
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_pol
-      dvk_dmp_meas #(
-          .SPC  (SPC),
-          .SYM_W(DVK_SYM_W),
-          .AMP_W(GRID_W),
-          .ACC_W(ACC_W),
-          .CNT_W(CNT_W)
-      ) u_meas (
-          .clk      (clk),
-          .clear    (clear),
-          .s_valid  (in_valid_reg),
-          .s_start  (in_start_reg),
-          .s_data   (in_data_reg[p*SPC*CPLX_W+:SPC*CPLX_W]),
-          .s_count  (in_count_reg[p*SPC+:SPC]),
-          .s_ref    (in_ref_reg[p*2*SPC+:2*SPC]),
-          .corner   (corner_reg),
-          .m_valid  (meas_valid[p]),
-          .m_err_sum(meas_err[p]),
-          .m_pow_sum(meas_pow[p]),
-          .m_count  (meas_count[p])
-      );
-
-      dvk_dmp_scale #(
+      dvk_dmp_estimate #(
+          .SPC      (SPC),
+          .SYM_W    (DVK_SYM_W),
+          .GRID_W   (GRID_W),
           .ACC_W    (ACC_W),
           .CNT_W    (CNT_W),
           .POW_W    (DVK_POW_W),
-          .GRID_W   (GRID_W),
-          .MIN_COUNT(64)
-      ) u_scale (
-          .clk        (clk),
-          .clear      (clear),
-          .s_valid    (meas_valid[p]),
-          .s_err_sum  (meas_err[p]),
-          .s_pow_sum  (meas_pow[p]),
-          .s_count    (meas_count[p]),
-          .grid       (grid_reg),
-          .m_valid    (new_valid[p]),
-          .m_update   (new_update[p]),
-          .m_noise_var(new_var[p]),
-          .m_sig_pow  (new_pow[p]),
-          .m_scale    (new_scale[p])
+          .SCALE_W  (SCALE_W),
+          .MIN_COUNT(64),
+          .VAR_INIT (VAR_INIT)
+      ) u_llr (
+          .clk       (clk),
+          .clear     (clear),
+          .apply     (apply),
+          .s_valid   (in_valid_reg),
+          .s_start   (in_start_reg),
+          .s_data    (in_data_reg[p*SPC*CPLX_W+:SPC*CPLX_W]),
+          .s_count   (in_count_reg[p*SPC+:SPC]),
+          .s_ref     (in_ref_reg[p*2*SPC+:2*SPC]),
+          .corner    (corner_reg),
+          .grid      (grid_reg),
+          .take      (take[p]),
+          .noise_var (noise_var[p*DVK_POW_W+:DVK_POW_W]),
+          .sig_pow   (sig_pow[p*DVK_POW_W+:DVK_POW_W]),
+          .scale     (scale[p]),
+          .next_scale(next_scale[p]),
+          .scale_init(scale_init[p])
       );
-
-      // hold the finished result until the apply beat
-      always @(posedge clk) begin
-        if (clear) begin
-          new_ready_reg[p] <= 1'b0;
-        end else if (new_valid[p]) begin
-          new_ready_reg[p] <= 1'b1;
-        end else if (apply) begin
-          new_ready_reg[p] <= 1'b0;
-        end
-        if (new_valid[p]) begin
-          new_update_reg[p] <= new_update[p];
-          new_var_reg[p] <= new_var[p];
-          new_pow_reg[p] <= new_pow[p];
-          new_scale_reg[p] <= new_scale[p];
-        end
-      end
-
-      wire take = apply & new_ready_reg[p] & new_update_reg[p];
-
-      always @(posedge clk) begin
-        if (clear) begin
-          var_reg[p] <= VAR_INIT;
-          pow_reg[p] <= {DVK_POW_W{1'b0}};
-          scale_reg[p] <= {SCALE_W{1'b0}};
-          scale_init_reg[p] <= 1'b1;
-        end else if (take) begin
-          var_reg[p] <= new_var_reg[p];
-          pow_reg[p] <= new_pow_reg[p];
-          scale_reg[p] <= new_scale_reg[p];
-          scale_init_reg[p] <= 1'b0;
-        end
-      end
 
       // The multipliers take the scale from a register of its own, loaded with
       // what the select of scale, grid and init flag gives one clock later, so
@@ -298,87 +219,51 @@ module dvk_dmp #(
       always @(posedge clk) begin
         if (clear) begin
           scale_use_reg[p] <= {4'b0000, grid_next, 4'b0000};
-        end else if (take) begin
-          scale_use_reg[p] <= new_scale_reg[p];
+        end else if (take[p]) begin
+          scale_use_reg[p] <= next_scale[p];
         end else begin
-          scale_use_reg[p] <= scale_init_reg[p] ? {4'b0000, grid_next, 4'b0000} : scale_reg[p];
+          scale_use_reg[p] <= scale_init[p] ? {4'b0000, grid_next, 4'b0000} : scale[p];
         end
       end
-
-      assign sig_pow[p*DVK_POW_W+:DVK_POW_W]   = pow_reg[p];
-      assign noise_var[p*DVK_POW_W+:DVK_POW_W] = var_reg[p];
 
       // The monitor measures every known symbol in sync, also those that the
       // framer has not released yet, so that SNR_EST has a measure by LOCKED.
-      dvk_dmp_meas #(
-          .SPC  (SPC),
-          .SYM_W(DVK_SYM_W),
-          .AMP_W(GRID_W),
-          .ACC_W(ACC_W),
-          .CNT_W(CNT_W)
-      ) u_mon_meas (
-          .clk      (clk),
-          .clear    (clear),
-          .s_valid  (in_valid_reg),
-          .s_start  (in_start_reg),
-          .s_data   (in_data_reg[p*SPC*CPLX_W+:SPC*CPLX_W]),
-          .s_count  (in_known_reg[p*SPC+:SPC]),
-          .s_ref    (in_ref_reg[p*2*SPC+:2*SPC]),
-          .corner   (corner_reg),
-          .m_valid  (mon_meas_valid[p]),
-          .m_err_sum(mon_meas_err[p]),
-          .m_pow_sum(mon_meas_pow[p]),
-          .m_count  (mon_meas_count[p])
-      );
+      // Its scale and take go nowhere.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire mon_take;
+      wire [SCALE_W-1:0] mon_scale;
+      wire [SCALE_W-1:0] mon_next_scale;
+      wire mon_scale_init;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      dvk_dmp_scale #(
+      dvk_dmp_estimate #(
+          .SPC      (SPC),
+          .SYM_W    (DVK_SYM_W),
+          .GRID_W   (GRID_W),
           .ACC_W    (ACC_W),
           .CNT_W    (CNT_W),
           .POW_W    (DVK_POW_W),
-          .GRID_W   (GRID_W),
-          .MIN_COUNT(64)
-      ) u_mon_scale (
-          .clk        (clk),
-          .clear      (clear),
-          .s_valid    (mon_meas_valid[p]),
-          .s_err_sum  (mon_meas_err[p]),
-          .s_pow_sum  (mon_meas_pow[p]),
-          .s_count    (mon_meas_count[p]),
-          .grid       (grid_reg),
-          .m_valid    (mon_new_valid[p]),
-          .m_update   (mon_new_update[p]),
-          .m_noise_var(mon_new_var[p]),
-          .m_sig_pow  (mon_new_pow[p]),
-          .m_scale    (mon_new_scale[p])
+          .SCALE_W  (SCALE_W),
+          .MIN_COUNT(64),
+          .VAR_INIT (VAR_INIT)
+      ) u_mon (
+          .clk       (clk),
+          .clear     (clear),
+          .apply     (apply),
+          .s_valid   (in_valid_reg),
+          .s_start   (in_start_reg),
+          .s_data    (in_data_reg[p*SPC*CPLX_W+:SPC*CPLX_W]),
+          .s_count   (in_known_reg[p*SPC+:SPC]),
+          .s_ref     (in_ref_reg[p*2*SPC+:2*SPC]),
+          .corner    (corner_reg),
+          .grid      (grid_reg),
+          .take      (mon_take),
+          .noise_var (mon_noise_var[p*DVK_POW_W+:DVK_POW_W]),
+          .sig_pow   (mon_sig_pow[p*DVK_POW_W+:DVK_POW_W]),
+          .scale     (mon_scale),
+          .next_scale(mon_next_scale),
+          .scale_init(mon_scale_init)
       );
-
-      always @(posedge clk) begin
-        if (clear) begin
-          mon_ready_reg[p] <= 1'b0;
-        end else if (mon_new_valid[p]) begin
-          mon_ready_reg[p] <= 1'b1;
-        end else if (apply) begin
-          mon_ready_reg[p] <= 1'b0;
-        end
-        if (mon_new_valid[p]) begin
-          mon_update_reg[p]   <= mon_new_update[p];
-          mon_next_var_reg[p] <= mon_new_var[p];
-          mon_next_pow_reg[p] <= mon_new_pow[p];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (clear) begin
-          mon_var_reg[p] <= VAR_INIT;
-          mon_pow_reg[p] <= {DVK_POW_W{1'b0}};
-        end else if (apply & mon_ready_reg[p] & mon_update_reg[p]) begin
-          mon_var_reg[p] <= mon_next_var_reg[p];
-          mon_pow_reg[p] <= mon_next_pow_reg[p];
-        end
-      end
-
-      assign mon_sig_pow[p*DVK_POW_W+:DVK_POW_W]   = mon_pow_reg[p];
-      assign mon_noise_var[p*DVK_POW_W+:DVK_POW_W] = mon_var_reg[p];
     end
   endgenerate
 

@@ -13,7 +13,7 @@ slice_cpr_pa_slot = dvk_cpr_pa_slot dvk_cpr dvk_cpr.u_pa.g_pol[0].u_slot
 slice_cpr_pa_angle = dvk_cpr_pa_angle dvk_cpr dvk_cpr.u_pa.g_pol[0].u_angle
 slice_cpr_pa_interp = dvk_cpr_pa_interp dvk_cpr dvk_cpr.u_pa.g_pol[0].u_interp
 slice_frm_corr = dvk_frm_corr dvk_frm dvk_frm.g_corr[0].u_corr
-slice_dmp_scale = dvk_dmp_scale dvk_dmp dvk_dmp.g_pol[0].u_scale
+slice_dmp_scale = dvk_dmp_scale dvk_dmp dvk_dmp.g_pol[0].u_llr.u_scale
 slice_dmp_dim = dvk_dmp_dim dvk_dmp dvk_dmp.g_sym[0].u_dim_i
 slice_fft_bfly = dvk_cdc_bfly dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly
 slice_cdc_cmul = dvk_cdc_cmul dvk_cdc dvk_cdc.g_comp.g_pol_comp[0].g_bin[0].u_cmul
@@ -31,7 +31,7 @@ slice_frm_hold = dvk_frm_hold dvk_frm dvk_frm.g_checks.u_hold
 slice_rsm_farrow = dvk_rsm_farrow dvk_rsm dvk_rsm.g_lane[0].g_part[0].u_farrow
 slice_mup_centre = dvk_mup_centre dvk_mup dvk_mup.u_centre
 slice_cdc_bank = dvk_cdc_bank dvk_cdc dvk_cdc.g_comp.u_bank
-slice_dmp_meas = dvk_dmp_meas dvk_dmp dvk_dmp.g_pol[0].u_meas
+slice_dmp_meas = dvk_dmp_meas dvk_dmp dvk_dmp.g_pol[0].u_llr.u_meas
 slice_foe_coarse = dvk_foe_coarse dvk_foe dvk_foe.u_coarse
 
 # Context wrappers (syn/context) around a slice instance, with its parameters

@@ -149,7 +149,11 @@ its reset values (signal power 0, no SNR) until after the sequencer has
 reached LOCKED. The monitor's measure of the first superframe after sync is
 ready long before. It has its own sums, count, means and 64-symbol minimum,
 and it takes effect on the same beat with index 32 and leaves with the same
-``mon_valid`` pulse. Its reset and ``acq_restart`` values are those of the
+``mon_valid`` pulse. Both measures of a polarization are instances of one
+module, ``dvk_dmp_estimate``, which sums the symbols, turns the closed sums
+into the means and the scale and holds them until the beat with index 32.
+The two differ only in the symbols they count, and the monitor's scale goes
+unused. Its reset and ``acq_restart`` values are those of the
 counted measure (variance 1024, signal power 0).
 
 The price is that the monitor also measures the known symbols that the FRM

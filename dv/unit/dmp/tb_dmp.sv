@@ -134,7 +134,7 @@ module tb_dmp;
     rst_n_q2  <= rst_n_q1;
     if (restart_q || !rst_n_q2) begin
       clear_checks <= clear_checks + 1;
-      if (dut.g_pol[0].u_meas.m_valid !== 1'b0 || dut.g_pol[1].u_meas.m_valid !== 1'b0) begin
+      if (dut.g_pol[0].u_llr.u_meas.m_valid !== 1'b0 || dut.g_pol[1].u_llr.u_meas.m_valid !== 1'b0) begin
         errors <= errors + 1;
         $display("ERROR cycle %0d: measurement handed over in the clock after reset or restart",
                  cycle);

@@ -1,7 +1,7 @@
 # DMP unit test: LLRs, erasures, packing and noise variance against the reference model
 UNIT_TESTS += dmp
 
-DMP_SRC := rtl/dvk_dmp.v rtl/dvk_dmp_dim.v rtl/dvk_dmp_meas.v rtl/dvk_dmp_scale.v \
+DMP_SRC := rtl/dvk_dmp.v rtl/dvk_dmp_estimate.v rtl/dvk_dmp_dim.v rtl/dvk_dmp_meas.v rtl/dvk_dmp_scale.v \
   rtl/dvk_dmp_tree.v rtl/dvk_dmp_recip_rom.v rtl/dvk_rnd_sat.v rtl/dvk_sat.v
 DMP_TB := dv/unit/dmp/tb_dmp.sv dv/sva/dvk_dmp_sva.sv
 # the builds run side by side and without C++ optimization, the simulations are short
