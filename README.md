@@ -82,7 +82,7 @@ The customer's runs are `python3 model/chan.py ... --out build/vec`,
 All figures are at SPC=8 on seed 1 unless the row says otherwise, and come
 from the make target named in the row. FOE_LEN now resets to 10 at P=8
 (it was 7), which lengthens FO_COARSE by about 900 clocks. Only `ctl_unit`,
-`ctl_monitors`, `top_chain`, `regs`, `foe` and `model_ctl` have been rerun since, and the
+`ctl_monitors`, `top_chain`, `regs`, `seq`, `quality`, `foe` and `model_ctl` have been rerun since, and the
 other rows at P=8 and P=16 keep the figures of the earlier value. The accuracy and robustness targets
 of the requirements have not been met (see known issues).
 
