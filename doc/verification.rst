@@ -447,6 +447,19 @@ written says so.
        printed without a limit. ``--superframes`` runs a shorter piece and
        ``--margin`` a higher SNR, and both fail the length check.
      - written, fails, listed as a known issue
+   * - ``model_slots``, ``model_slots_64qam``
+     - model
+     - The reference model on the example channel for 32 superframes, P
+       from ``SPC``, FRM checks on, 16QAM and 64QAM. From two superframes
+       after LOCKED on, the MEQ and framer outputs are aligned with the
+       transmitted symbols, and the RMS radial error of the payload is taken
+       per slot, with one gain per polarization and superframe. Slots 2 to 7
+       must be within 5 % of the mean of slots 8 to 255, with at least 1,000
+       payload symbols in every slot. The AGC gain per slot (from the FE
+       output and ADC powers of each beat), the erased share and the
+       unerased bit error rate of both groups of slots are printed.
+     - ``model_slots`` passes, ``model_slots_64qam`` fails, listed
+       as a known issue
    * - ``min_chain``
      - top
      - The build without CDC, 64QAM and snapshot: QPSK and 16QAM without

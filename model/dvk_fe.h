@@ -34,6 +34,10 @@ class Fe {
     l2_ = floor_log2(uint64_t(lanes_));
     fill_ = (16 + lanes_ - 1) / lanes_;
     join_ = std::max(10, l2_ + 6);
+    // loop registers carry 7 - L2 more fraction bits below P=64
+    extra_ = std::max(0, 7 - l2_);
+    gain_top_ = (int64_t(32768) << extra_) - 1;
+    c1_top_ = int64_t(32767) << extra_;
     reset();
   }
 
@@ -85,11 +89,11 @@ class Fe {
   void load_loops() {
     for (int i = 0; i < 4; ++i) {
       dc_[i] = 0;
-      gain_[i] = 4096;
+      gain_[i] = V(4096) * V(int64_t(1) << extra_);
     }
     for (int p = 0; p < 2; ++p) {
       c1_[p] = 0;
-      c2_[p] = 16384;
+      c2_[p] = V(16384) * V(int64_t(1) << extra_);
     }
     hold_ = FE_HOLD;
     settled_run_ = 0;
@@ -302,12 +306,12 @@ class Fe {
       V sum = 0;
       beat.d[t].resize(lanes_);
       for (int l = 0; l < lanes_; ++l) {
-        beat.d[t][l] = A::sat(V(16 * beat.x[t][l]) - A::asr(dc_[t], 8), 14);
+        beat.d[t][l] = A::sat(V(16 * beat.x[t][l]) - A::asr(dc_[t], 8 + extra_), 14);
         sum += V(beat.x[t][l]);
       }
       V step = A::asr(sum * V(int64_t(1) << (12 - l2_)), 4);
       updates_.emplace(beat.clock + 3 + l2_, [t, step](Fe& fe) {
-        fe.dc_[t] = A::sat(fe.dc_[t] - A::asr(fe.dc_[t], 4) + step, 21);
+        fe.dc_[t] = A::sat(fe.dc_[t] - A::asr(fe.dc_[t], 4 + fe.extra_) + step, 21 + fe.extra_);
       });
     }
   }
@@ -318,12 +322,12 @@ class Fe {
       V sum = 0;
       beat.z[t].resize(lanes_);
       for (int l = 0; l < lanes_; ++l) {
-        beat.z[t][l] = A::rnd_sat(beat.d[t][l] * gain_[t], 16, 10);
+        beat.z[t][l] = A::rnd_sat(beat.d[t][l] * A::asr(gain_[t], extra_), 16, 10);
         sum += beat.z[t][l] * beat.z[t][l];
       }
       V step = A::asr(sum, l2_ + 5);
       updates_.emplace(beat.clock + 7 + l2_, [t, step](Fe& fe) {
-        fe.gain_[t] = A::lim(fe.gain_[t] + 128 - step, 0, 32767);
+        fe.gain_[t] = A::lim(fe.gain_[t] + 128 - step, 0, V(fe.gain_top_));
       });
     }
   }
@@ -333,7 +337,7 @@ class Fe {
     for (int p = 0; p < 2; ++p) {
       beat.v[p].resize(lanes_);
       for (int l = 0; l < lanes_; ++l) {
-        V v14 = beat.z[2 * p + 1][l] * 16384 - c1_[p] * beat.z[2 * p][l];
+        V v14 = beat.z[2 * p + 1][l] * 16384 - A::asr(c1_[p], extra_) * beat.z[2 * p][l];
         beat.v[p][l] = A::rnd_sat(v14, 14, 12);
       }
     }
@@ -345,15 +349,15 @@ class Fe {
       V cross = 0, power = 0;
       beat.q[p].resize(lanes_);
       for (int l = 0; l < lanes_; ++l) {
-        beat.q[p][l] = A::rnd_sat(c2_[p] * beat.v[p][l], 14, 10);
+        beat.q[p][l] = A::rnd_sat(A::asr(c2_[p], extra_) * beat.v[p][l], 14, 10);
         cross += beat.z[2 * p][l] * beat.q[p][l];
         power += beat.q[p][l] * beat.q[p][l];
       }
       V step1 = A::asr(cross, l2_ + 3);
       V step2 = A::asr(power, l2_ + 4);
       updates_.emplace(beat.clock + 12 + l2_, [p, step1, step2](Fe& fe) {
-        fe.c1_[p] = A::lim(fe.c1_[p] + step1, -32767, 32767);
-        fe.c2_[p] = A::lim(fe.c2_[p] + 256 - step2, 0, 32767);
+        fe.c1_[p] = A::lim(fe.c1_[p] + step1, V(-fe.c1_top_), V(fe.c1_top_));
+        fe.c2_[p] = A::lim(fe.c2_[p] + 256 - step2, 0, V(fe.gain_top_));
       });
     }
   }
@@ -370,7 +374,8 @@ class Fe {
   };
 
   Config config_;
-  int lanes_, l2_, fill_, join_;
+  int lanes_, l2_, fill_, join_, extra_;
+  int64_t gain_top_, c1_top_;
   int64_t clock_ = 0;
   int64_t raw_count_ = 0;
   std::vector<int> history_[4];

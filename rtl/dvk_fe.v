@@ -52,8 +52,12 @@ module dvk_fe #(
   localparam integer HIST_BEATS = (HIST + LANES - 1) / LANES;
   localparam integer WIN = HIST + LANES;
   localparam integer D_W = 14;
-  localparam integer DC_W = 21;
-  localparam integer G_W = 16;
+  // Below P=64 the loop registers carry extra low bits, so that every loop
+  // keeps the time constant in symbols that it has at P=64.
+  localparam integer EXTRA_W = (L2 < 7) ? 7 - L2 : 0;
+  localparam integer DC_W = 21 + EXTRA_W;
+  localparam integer USE_W = 16;
+  localparam integer G_W = USE_W + EXTRA_W;
   localparam integer Z_W = DVK_SMP_W;
   localparam integer SQ_W = 2 * Z_W;
   localparam integer ZSUM_W = SQ_W + 1 + L2;
@@ -71,11 +75,14 @@ module dvk_fe #(
   localparam integer SUS_PAD = JOIN - AT_SUS;
   localparam integer DATA_PAD = JOIN - 10;
   localparam integer BURST = 2 * SPC;
-  localparam signed [G_W+2:0] LIMIT = 19'sd32767;
+  localparam signed [G_W+2:0] GAIN_LIMIT = (32768 << EXTRA_W) - 1;
+  localparam signed [G_W+2:0] C1_LIMIT = 32767 << EXTRA_W;
+  localparam signed [G_W+2:0] GAIN_STEP = 128;
+  localparam signed [G_W+2:0] C2_STEP = 256;
   localparam [3:0] DEBOUNCE_LAST = 4'd15;
   localparam [6:0] SETTLE_LAST = 7'd95;
-  localparam signed [G_W-1:0] GAIN_INIT = 16'sd4096;
-  localparam signed [G_W-1:0] C2_INIT = 16'sd16384;
+  localparam signed [G_W-1:0] GAIN_INIT = 4096 << EXTRA_W;
+  localparam signed [G_W-1:0] C2_INIT = 16384 << EXTRA_W;
   localparam signed [4:0] SKEW_MAX = 5'sd8;
   localparam [ADC_W-1:0] CODE_LOW = 8'h80;
   localparam [ADC_W-1:0] CODE_HIGH = 8'h7F;
@@ -185,10 +192,11 @@ module dvk_fe #(
         wire signed [ADC_W-1:0] x = x_reg[lane*ADC_W+:ADC_W];
         wire signed [D_W-1:0] x_scaled = {{(D_W - ADC_W - 4) {x[ADC_W-1]}}, x, 4'd0};
         wire signed [DC_W-1:0] dc_now = dc_reg[trib];
-        wire signed [D_W-1:0] dc_part = {dc_now[DC_W-1], dc_now[DC_W-1:8]};
+        wire signed [D_W-1:0] dc_part = {dc_now[DC_W-1], dc_now[DC_W-1:8+EXTRA_W]};
         wire signed [D_W-1:0] d = d_reg[lane*D_W+:D_W];
         wire signed [31:0] d_wide = {{(32 - D_W) {d[D_W-1]}}, d};
-        wire signed [31:0] g_wide = {{(32 - G_W) {gain_reg[trib][G_W-1]}}, gain_reg[trib]};
+        wire signed [USE_W-1:0] g_now = gain_reg[trib][G_W-1:EXTRA_W];
+        wire signed [31:0] g_wide = {{(32 - USE_W) {g_now[USE_W-1]}}, g_now};
         wire [Z_W-1:0] z_next;
         wire signed [Z_W-1:0] z = z_reg[lane*Z_W+:Z_W];
         wire signed [SQ_W-1:0] z_sq = z * z;
@@ -283,14 +291,14 @@ module dvk_fe #(
     for (i2 = 0; i2 < 4; i2 = i2 + 1) begin
       x_total = x_sum[i2*XSUM_W+:XSUM_W];
       dc_mean = {{(DC_W - XSUM_W - 12 + L2) {x_total[XSUM_W-1]}}, x_total, {(12 - L2) {1'b0}}};
-      dc_next[i2] = dc_reg[i2] - (dc_reg[i2] >>> 4) + (dc_mean >>> 4);
+      dc_next[i2] = dc_reg[i2] - (dc_reg[i2] >>> (4 + EXTRA_W)) + (dc_mean >>> 4);
       z_total = z_sum[i2*ZSUM_W+:ZSUM_W];
-      z_mean = {3'b000, z_total[ZSUM_W-1:L2+5]};
-      gain_sum = {{3{gain_reg[i2][G_W-1]}}, gain_reg[i2]} + 19'sd128 - z_mean;
+      z_mean = {{(3 + EXTRA_W) {1'b0}}, z_total[ZSUM_W-1:L2+5]};
+      gain_sum = {{3{gain_reg[i2][G_W-1]}}, gain_reg[i2]} + GAIN_STEP - z_mean;
       if (gain_sum < 0) begin
         gain_next[i2] = {G_W{1'b0}};
-      end else if (gain_sum > LIMIT) begin
-        gain_next[i2] = LIMIT[G_W-1:0];
+      end else if (gain_sum > GAIN_LIMIT) begin
+        gain_next[i2] = GAIN_LIMIT[G_W-1:0];
       end else begin
         gain_next[i2] = gain_sum[G_W-1:0];
       end
@@ -321,7 +329,7 @@ module dvk_fe #(
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         wire signed [Z_W-1:0] z_i = z_all[((2*pol)*LANES+lane)*Z_W+:Z_W];
         wire signed [Z_W-1:0] z_q = z_all[((2*pol+1)*LANES+lane)*Z_W+:Z_W];
-        wire signed [25:0] c1_wide = {{10{c1_reg[pol][G_W-1]}}, c1_reg[pol]};
+        wire signed [25:0] c1_wide = {{10{c1_reg[pol][G_W-1]}}, c1_reg[pol][G_W-1:EXTRA_W]};
         wire signed [25:0] zi_wide = {{(26 - Z_W) {z_i[Z_W-1]}}, z_i};
         wire signed [Z_W-1:0] q6 = q6_reg[lane*Z_W+:Z_W];
         wire signed [27:0] q6_scaled = {{(14 - Z_W) {q6[Z_W-1]}}, q6, 14'd0};
@@ -330,7 +338,7 @@ module dvk_fe #(
         wire [V_W-1:0] v_next;
         wire signed [V_W-1:0] v = v_reg[lane*V_W+:V_W];
         wire signed [27:0] v_wide = {{(28 - V_W) {v[V_W-1]}}, v};
-        wire signed [27:0] c2_wide = {{12{c2_reg[pol][G_W-1]}}, c2_reg[pol]};
+        wire signed [27:0] c2_wide = {{12{c2_reg[pol][G_W-1]}}, c2_reg[pol][G_W-1:EXTRA_W]};
         wire [Z_W-1:0] q_next;
         wire signed [Z_W-1:0] i_out = i10_reg[lane*Z_W+:Z_W];
         wire signed [Z_W-1:0] q_out = q10_reg[lane*Z_W+:Z_W];
@@ -417,7 +425,7 @@ module dvk_fe #(
       qq_total = qq_sum[i3*ZSUM_W+:ZSUM_W];
       c1_step = iq_total >>> (L2 + 3);
       c1_sum[i3] = $signed({{3{c1_reg[i3][G_W-1]}}, c1_reg[i3]}) + c1_step[G_W+2:0];
-      c2_sum[i3] = {{3{c2_reg[i3][G_W-1]}}, c2_reg[i3]} + 19'sd256 - {2'b00, qq_total[ZSUM_W-1:L2+4]};
+      c2_sum[i3] = {{3{c2_reg[i3][G_W-1]}}, c2_reg[i3]} + C2_STEP - {{(2 + EXTRA_W) {1'b0}}, qq_total[ZSUM_W-1:L2+4]};
     end
   end
 
@@ -428,17 +436,17 @@ module dvk_fe #(
         c1_reg[i4] <= {G_W{1'b0}};
         c2_reg[i4] <= C2_INIT;
       end else if (data_valid_reg[11+L2]) begin
-        if (c1_sum[i4] > LIMIT) begin
-          c1_reg[i4] <= LIMIT[G_W-1:0];
-        end else if (c1_sum[i4] < -LIMIT) begin
-          c1_reg[i4] <= -LIMIT[G_W-1:0];
+        if (c1_sum[i4] > C1_LIMIT) begin
+          c1_reg[i4] <= C1_LIMIT[G_W-1:0];
+        end else if (c1_sum[i4] < -C1_LIMIT) begin
+          c1_reg[i4] <= -C1_LIMIT[G_W-1:0];
         end else begin
           c1_reg[i4] <= c1_sum[i4][G_W-1:0];
         end
         if (c2_sum[i4] < 0) begin
           c2_reg[i4] <= {G_W{1'b0}};
-        end else if (c2_sum[i4] > LIMIT) begin
-          c2_reg[i4] <= LIMIT[G_W-1:0];
+        end else if (c2_sum[i4] > GAIN_LIMIT) begin
+          c2_reg[i4] <= GAIN_LIMIT[G_W-1:0];
         end else begin
           c2_reg[i4] <= c2_sum[i4][G_W-1:0];
         end

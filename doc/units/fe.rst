@@ -38,14 +38,14 @@ Stage   Content
 ======  ===================================================================
 1       input register (valid is reset)
 2       skewed samples, clip flags and squares of the raw codes
-3       DC removed, d = 16x - (dc >>> 8), 14 bits, 1/16 code per LSB
-4       AGC product d·g
-5       z = rnd_sat(d·g, 16, 10)
-6       c1·zI
-7       v14 = zQ·2^14 - c1·zI
+3       DC removed, d = 16x - (dc >>> (8+E)), 14 bits, 1/16 code per LSB
+4       AGC product d·(g >>> E)
+5       z = rnd_sat(d·(g >>> E), 16, 10)
+6       (c1 >>> E)·zI
+7       v14 = zQ·2^14 - (c1 >>> E)·zI
 8       v = rnd_sat(v14, 14, 12)
-9       c2·v
-10      Q' = rnd_sat(c2·v, 14, 10), I' = zI
+9       (c2 >>> E)·v
+10      Q' = rnd_sat((c2 >>> E)·v, 14, 10), I' = zI
 ======  ===================================================================
 
 rnd_sat(a, s, w) is round half up by s bits, then saturation to w signed bits
@@ -74,22 +74,60 @@ initial values, and ``acq_restart`` wins over an update in the same clock.
 Beats already past stage 2 are not dropped by ``acq_restart`` and use the
 reloaded values.
 
-========  ====================================================  =======  =========
-Register  Update                                                Initial  Used in
-========  ====================================================  =======  =========
-dc        dc - (dc >>> 4) + ((Σx·2^(12-L2)) >>> 4), 21 bits     0        stage 2→3
-g         clamp(g + 128 - ((Σz²) >>> (L2+5)), 0, 32767)         4096     stage 3→4
-c1        clamp(c1 + ((ΣI'Q') >>> (L2+3)), -32767, 32767)        0        stage 5→6
-c2        clamp(c2 + 256 - ((ΣQ'²) >>> (L2+4)), 0, 32767)       16384    stage 8→9
-========  ====================================================  =======  =========
+========  ===============================================================  ==========  =========
+Register  Update                                                           Initial     Used in
+========  ===============================================================  ==========  =========
+dc        dc - (dc >>> (4+E)) + ((Σx·2^(12-L2)) >>> 4), 21+E bits          0           stage 2→3
+g         clamp(g + 128 - ((Σz²) >>> (L2+5)), 0, 2^(15+E) - 1)             4096·2^E    stage 3→4
+c1        clamp(c1 + ((ΣI'Q') >>> (L2+3)), -32767·2^E, 32767·2^E)          0           stage 5→6
+c2        clamp(c2 + 256 - ((ΣQ'²) >>> (L2+4)), 0, 2^(15+E) - 1)           16384·2^E   stage 8→9
+========  ===============================================================  ==========  =========
+
+E = max(0, 7 - L2) is the number of extra low bits that every loop register
+carries below P=64 (3 at P=8, 0 at P=64). The stages use the register
+shifted right by E (by 8+E for dc), so the value used has the range and
+scale it has at P=64, and each update moves it 2^E times less.
 
 The sums run over the 2P lanes of one tributary (dc, g) or one polarization
 (c1, c2) of one beat. Σx is the tree over the skewed codes of stage 2 and
 updates dc in stage 2+L2+1. Σz² is formed from stage 5 and updates g in
 stage 6+L2+1. ΣI'Q' and ΣQ'² are formed from stage 10 and update c1 and c2
-in stage 11+L2+1. The gain g is unsigned with 12 fraction bits, c1 is signed
-and c2 unsigned with 14 fraction bits. With the ADC at its usual level every
-loop has a time constant of about 16 to 32 beats.
+in stage 11+L2+1. The gain g is unsigned with 12+E fraction bits, c1 is signed
+and c2 unsigned with 14+E fraction bits. With the ADC at its usual level every
+loop has a time constant of about 16 to 32 beats at P=64, that is 1,024 to
+2,048 symbols, and E keeps that time in symbols at smaller P.
+
+The time constant is chosen against the training word. Its 64 corner symbols
+carry 1.8 (16QAM) and 2.3 (64QAM) times the mean payload energy, and a loop
+that settles within a few hundred symbols follows the word and then recovers
+over the slots after it. The slot here is the framer's, the 32 symbols from
+one pilot to the next. Because the equalizer does not follow a gain step of
+that length, the dip reaches the decisions.
+
+Before the extra bits the loops had 16 to 32 beats at every P, which is 128
+to 256 symbols at P=8. On the example channel at P=8 (``make test
+TEST=model_slots`` and ``model_slots_64qam``) the gain of the FE, its output
+over its input level per beat, then fell after each training word to 0.85 of
+its mean in slot 4 (16QAM). The Q tributaries lost more than the I
+tributaries (0.88 against 0.92 over slots 2 to 7), because c2 follows the
+same power on top of the AGC. The RMS radial error of the payload in slots 2
+to 7, against the transmitted symbols, was 1.28 (16QAM) and 1.96 (64QAM)
+times that of slots 8 to 255 at the MEQ output, and the same at the framer
+output. For 16QAM 29 % of the payload in those slots was erased (3 %
+elsewhere), and the unerased bit error rate there was 2.0e-2 against 9.8e-3.
+The fast loops also added gain noise to every slot.
+
+With E = 3 at P=8 the lowest slot's gain is 0.975 (16QAM) and 0.962 (64QAM)
+of the mean, and the ratio of the radial errors is 1.02 and 1.11. For 16QAM
+the radial error of slots 8 to 255 fell from 0.216 to 0.195 of the point
+spacing 2D, no payload of slots 2 to 7 is erased, and the unerased bit error
+rate is 5.7e-3 there and 5.2e-3 elsewhere. The remaining 64QAM excess sits
+mostly in slot 2 (0.32 against 0.25 of 2D). There the ADC clipped the word's
+corners at the example's 1 % clipping, and the dispersion compensation
+spreads that distortion over the following symbols. Without clipping the
+ratio is 1.04 (``check_slots.py --mods 64qam --clip 0``). The dip that is
+left has the P=64 time constant, and at P=64, where E = 0, the design is
+unchanged.
 
 Clip counters
 -------------
@@ -159,9 +197,13 @@ been simulated, P=4 and P=64 have been linted only.
 Verification
 ------------
 
-The ``fe`` test runs at P=8 against a clock-stepped NumPy model of this
-chapter and compares every output beat, the suspect bit, ``los``,
+The ``fe`` test runs at P=8 against the reference model and compares every output beat, the suspect bit, ``los``,
 ``fe_settled`` and the clip counters bit for bit. It covers skew of every
 tributary, DC and AGC convergence, I/Q correlation, clip counts with a clear
 colliding with an increment, LOS debounce and a power drop at every position
 in a beat (every one of the 16 lanes at P=8).
+
+``model_slots`` and ``model_slots_64qam`` run the whole reference model on
+the example channel and hold the radial error of the payload in slots 2 to 7
+within 5 % of the rest of the superframe, which a loop that follows the
+training word fails (see Loops).

@@ -157,3 +157,15 @@ test-accuracy:
 test-accuracy_budget:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_budget.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(BUDGET_ARGS)
+
+# radial error per slot of the superframe on the example channel, P from SPC
+UNIT_TESTS += model_slots
+TOP_TESTS += model_slots_64qam
+
+test-model_slots:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_slots.py --mods 16qam --nfft $(MODEL_ROBUST_NFFT) --name model_slots
+
+test-model_slots_64qam:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_slots.py --mods 64qam --nfft $(MODEL_ROBUST_NFFT) --name model_slots_64qam
