@@ -449,8 +449,8 @@ written says so.
      - written, fails, listed as a known issue
    * - ``model_slots``, ``model_slots_64qam``
      - model
-     - The reference model on the example channel for 32 superframes, P
-       from ``SPC``, FRM checks on, 16QAM and 64QAM. From two superframes
+     - The reference model on the example channel for 32 superframes (64 at
+       P = 64), P from ``SPC``, FRM checks on, 16QAM and 64QAM. From two superframes
        after LOCKED on, the MEQ and framer outputs are aligned with the
        transmitted symbols, and the RMS radial error of the payload is taken
        per slot, with one gain per polarization and superframe. Slots 2 to 7

@@ -126,8 +126,14 @@ mostly in slot 2 (0.32 against 0.25 of 2D). There the ADC clipped the word's
 corners at the example's 1 % clipping, and the dispersion compensation
 spreads that distortion over the following symbols. Without clipping the
 ratio is 1.04 (``check_slots.py --mods 64qam --clip 0``). The dip that is
-left has the P=64 time constant, and at P=64, where E = 0, the design is
-unchanged.
+left has the P=64 time constant.
+
+At P=64, where E = 0, nothing changed. A gain update reaches the samples
+4+L2 beats after the beat it was measured on, which is 704 symbols at P=64
+against 64 at P=8, so there the word's effect on the gain starts near slot
+22 rather than right after the word. With ``SPC=64 NFFT=256`` (64 superframes) the 16QAM gain
+over slots 2 to 7 is within 1 % of its mean, its lowest slot is slot 31 at
+0.98, and the radial error ratio is 1.00.
 
 Clip counters
 -------------

@@ -158,14 +158,16 @@ test-accuracy_budget:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_budget.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(BUDGET_ARGS)
 
-# radial error per slot of the superframe on the example channel, P from SPC
+# radial error per slot of the superframe on the example channel, P from SPC;
+# P=64 locks later in superframes and takes twice the length
+MODEL_SLOTS_ARGS = --nfft $(MODEL_ROBUST_NFFT) --superframes $(if $(filter 64,$(SPC)),64,32)
 UNIT_TESTS += model_slots
 TOP_TESTS += model_slots_64qam
 
 test-model_slots:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
-	python3 dv/unit/model/check_slots.py --mods 16qam --nfft $(MODEL_ROBUST_NFFT) --name model_slots
+	python3 dv/unit/model/check_slots.py --mods 16qam $(MODEL_SLOTS_ARGS) --name model_slots
 
 test-model_slots_64qam:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
-	python3 dv/unit/model/check_slots.py --mods 64qam --nfft $(MODEL_ROBUST_NFFT) --name model_slots_64qam
+	python3 dv/unit/model/check_slots.py --mods 64qam $(MODEL_SLOTS_ARGS) --name model_slots_64qam
