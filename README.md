@@ -80,15 +80,16 @@ The customer's runs are `python3 model/chan.py ... --out build/vec`,
 ## Measured results
 
 All figures are at SPC=8 on seed 1 unless the row says otherwise, and come
-from the make target named in the row. FOE_LEN now resets to 10 at P=8
-(it was 7), which lengthens FO_COARSE by about 900 clocks. Only `ctl_unit`,
-`ctl_monitors`, `top_chain`, `regs`, `seq`, `quality`, `foe` and `model_ctl` have been rerun since, and the
-other rows at P=8 and P=16 keep the figures of the earlier value. The accuracy and robustness targets
-of the requirements have not been met (see known issues).
+from the make target named in the row. The accuracy and robustness targets
+of the requirements have not been met (see known issues). Two changes alter
+every P=8 run: the FE's loops now keep their P=64 time constant in symbols
+(FE chapter, Loops), and FOE_LEN resets to 13 - log2(P), 10 at P=8 (it was 7),
+which lengthens FO_COARSE by about 900 clocks. Rows that do not say they were
+measured after both keep the figures of the earlier design.
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 33,642 clocks through LOCKED (16QAM with MODE.PILOTS, N=32; FO_COARSE lasts 1,092 clocks with FOE_LEN at its reset value of 10). LLR bit error rate 9.33e-3 on the 14 % of symbols left unerased (floating-point model 9.16e-3), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 32,550 clocks through LOCKED (16QAM with MODE.PILOTS, N=32). LLR bit error rate 5.20e-3 on the 26 % of symbols left unerased (floating-point model 5.12e-3; 9.92e-3 and 9.39e-3 before the FE's loops kept their P=64 time constant), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): every modulation locks within the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.16 and 0.47 for 16QAM and 64QAM, whose turned stretches leave unerased without the checks (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
@@ -96,6 +97,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps. 16QAM with MODE.PILOTS reaches 2e-2 at 14.42 dB, 1.71 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.46 dB from the floating-point model (13.96 dB, +1.25 dB; 0.3 dB allowed, fails). The bit-exact figure is set by one point (+1.5 dB) that erased 10.8 % of its payload, and its other points cross near +1.3 dB. Blind 16QAM needs 14.58 dB. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 75 to 99 % of its bits (fails). 40 minutes on two processes beside other jobs |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (table in the verification chapter). At P=64 with the MUP's low-pass start taps, AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.49 and 0.84 dB of required SNR (floating-point model 0.41 and 0.71 dB). On the whole channel 16QAM costs 1.46 dB (1.34 dB). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 5 to 7 dB). Every row reaches LOCKED (passes). 19 minutes on two processes beside other jobs; P=8 not rerun |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
+| `make test TEST=model_slots` | Reference model on the example channel at P=8, N=128 (32 superframes, FRM checks on, blind search): RMS radial error of the 16QAM payload in slots 2 to 7 after the training word 0.199 of the point spacing against 0.195 in slots 8 to 255, at the MEQ output and at the framer output (ratio 1.02, limit 1.05). No payload of slots 2 to 7 erased, unerased bit error rate 5.7e-3 there and 5.2e-3 elsewhere. With the FE loops as they were before, the ratio was 1.28, 29 % of that payload was erased, and the rest of the superframe had 0.216 at 9.8e-3. `model_slots_64qam` gives 1.11 (was 1.96) and 12,071 of 13,732 slots released (was 268 of 13,220), most of the excess in slot 2 from the ADC clipping of the training word, 1.04 without clipping (fails, see known issues). At P=64, N=256 (`SPC=64 NFFT=256`, 64 superframes), where the FE is unchanged, 16QAM gives 0.202 against 0.202 (ratio 1.00) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan, then a walk back to CD_SCAN that reloads -1 symbol after FO_COARSE and again after LOCKED, and sweeps again after a reload that did not lock; 11,400 clocks), white noise with a range past the span limit on both sides (cd_fail), and 600 clocks without input that cut a trial short (cd_fail over 8,600 clocks, where the same case without the stretch finds -1 symbol, run by hand) |
@@ -124,16 +126,16 @@ of the requirements have not been met (see known issues).
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
-| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,087 clocks, both slips counted, no slipped symbol unerased, LLR bit error rate 9.04e-3 on the 45 % of symbols left unerased, no wrong LLR at full magnitude (floating-point model 0; 11 against 6 without the flag). Run on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6; on this branch alone the firmware's CPR_CTRL write meets no register (fails) |
+| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,081 clocks, SLIP_CNT 4, no slipped symbol unerased, LLR bit error rate 4.42e-3 on the 63 % of symbols left unerased (floating-point model 4.24e-3), no wrong LLR at full magnitude (floating-point model 0). Before the FE's loops kept their P=64 time constant, on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6: 9.04e-3 on 45 %, 11 wrong LLRs at full magnitude against 6 without the flag |
 | `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,143 and 10,959 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (19 of 19 and 7 of 7), never before FRAME, equal to the model at every read. Run on a copy with the two STATUS bits wired as the interface chapter gives them; on this branch alone they read 0 (fails) |
 | `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED with every stream equal to the model over 13,649 clocks each; LLR bit error rate 9.94e-3 and 3.71e-3, no wrong LLR at full magnitude |
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
-| `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan |
+| `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan. Since the FE's loops keep their P=64 time constant at P=8, the scan on noise leaves CD_SCAN to TIMING after 6,616 clocks instead, with no stream differing from the model (fails, see known issues) |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 9.97e-3 on the unerased symbols, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
-| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED within the budget, no unerased LLR wrong at full magnitude, but a payload bit error rate of 3.78e-2 on 324,579 unerased symbols (floating-point model 3.29e-2), above 2e-2 (fails) |
+| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED within the budget, no unerased LLR wrong at full magnitude, and a payload bit error rate of 1.28e-2 on 641,552 unerased symbols (floating-point model 1.18e-2), below 2e-2. Before the FE's loops kept their P=64 time constant it was 3.78e-2 on 324,579 (fails then) |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
-| `make test TEST=shift` | A gained and a lost symbol in LOCKED, every stream equal to the model: QPSK 3.66e-3 and 16QAM (blind) 8.64e-3 on the unerased symbols with no wrong LLR at full magnitude, but 64QAM 4.93e-2 (floating-point model 4.84e-2), above 2e-2 (fails) |
+| `make test TEST=shift` | A gained and a lost symbol in LOCKED. After the FE's loops kept their P=64 time constant: QPSK 3.19e-3 and 64QAM 1.93e-2 (floating-point model 1.64e-2) on the unerased symbols with no wrong LLR at full magnitude and every stream equal to the model, but in the 16QAM case (blind, 5.03e-3) the design's FRM output differs from the model from clock 13,247, a quarter turn on lane 0 of X, with the CPR output and every stream before it equal (fails, see known issues). Before that change every stream was equal and 64QAM failed at 4.93e-2 |
 | `make test` | 45 passed, 0 failed, and the 9 listed known issues failed (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_llr`, `fw_customer`, `dr4`, `shift`, `offset_edge`, `pdl45`), on a clean clone with `.ci/run` |
 | `make mutants` | 45 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI and was run again on 21 December 2026 on the final RTL. M23 and M35 are waived with their reasons in `dv/mutants/waived.txt`. M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift, and M38 to M49 the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules (M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy; M41 retired with its line, M49 in its place). These are deliberate test bugs, each applied to a copy |
 | `make coverage` | Over every CI test of both builds on a clean clone: 98.6 % of the lines of `rtl/` (2,614 of 2,651), 98.3 % of the branches (1,020 of 1,038), and 109 of 109 cover points hit. The 266 line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts) are left out with that reason in `dv/cov/exclusions.txt`; without that exclusion the lines would be at 89.6 % (2,614 of 2,917) |
@@ -208,9 +210,12 @@ Each failing test below stays in the suite and is listed in
 
 | Issue | Reason |
 |---|---|
-| Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate) keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but its equalizer output stays about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`dr4` 3.78e-2, `shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_llr`, `model_lock_long`) turned stretches leave unerased, as before. |
+| Accuracy target not met (`fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate) keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but its equalizer output stays about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols; the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_llr`, `model_lock_long`) turned stretches leave unerased, as before. |
 | Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM still misses theory by 1.71 dB and its floating-point model by 0.46 dB, the gap being one bit-exact point that erased 10.8 % of its payload (`accuracy`); the floating-point model is 1.25 dB above theory. 64QAM collapses as soon as the polarization state rotates: in scratch model runs the equalizer does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols), while a fixed state with the DGD of two symbols keeps 19.0 dB. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
-| Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
+| Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
+| Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
+| FRM design and model part in `shift` | After the FE's loops kept their P=64 time constant at P=8, the 16QAM case of `shift` (a gained and a lost symbol in LOCKED, blind search) runs a new trajectory, and from clock 13,247 (beat 12,902) the design's FRM output on lane 0 of X is a quarter turn from the model's, expected (-40, 0) and got (0, -40). Every stream before it, the CPR output and its jump flags included, is equal up to that clock, so the FRM's design and model part on the same input. A quarter turn is the step of the FRM's slip correction, but the cause has not been traced. Which side the FRM chapter supports has not been worked out, and the FRM has not been changed. |
+| Blind scan on noise after the FE change (`scan_noise`) | At P=8 the FE's loops are now 8 times slower in beats than before, and on the noise of `scan_noise` the blind scan leaves CD_SCAN to TIMING after 6,616 clocks instead of raising CD_FAIL, so INT_STATUS.CD_FAIL stays clear. The design equals the model in every clock, so the scan's rule itself sees a peak. The cause has not been traced. A likely one is that `fe_settled` still rises 96 beats after LOS clears, when the loops at P=8 have moved only about a third of the way, so the first trials of the scan see a level that is still changing. Counting 96·2^E beats for `fe_settled` (FE chapter, Loops) would test that and has not been tried. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). At the product's N=256 the range holds no alias. |
 | QPSK acquisition at the SNR of the BER target (`model_robust`) | The MUP's CMA threshold for `eq_conv` is 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). At 6.25 dB the mean dispersion of an ideal output is about 1.5 times that (a NumPy estimate, not a model run), so the flag can only rise on a lucky stretch. At P=64 and N=256 pilot-aided QPSK never leaves EQ_CMA in 4.7 million symbols, and at P=8 it got through after nine timeouts. A threshold for the BER target's SNR would sit about 10 % below the dispersion of a fully mixed output. The MUP has not been changed. |
