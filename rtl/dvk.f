@@ -30,6 +30,10 @@ rtl/dvk_mup_err.v
 rtl/dvk_mup_tap.v
 rtl/dvk_mup_track.v
 rtl/dvk_mup_centre.v
+rtl/dvk_mup_dd.v
+rtl/dvk_mup_quality.v
+rtl/dvk_mup_update.v
+rtl/dvk_mup_conv.v
 rtl/dvk_mup.v
 rtl/dvk_foe_sincos.v
 rtl/dvk_foe_atan.v

@@ -1,7 +1,7 @@
 # Sub-modules synthesized alone: module, unit, instance in the unit
 slice_gearbox = dvk_rsm_gearbox dvk_rsm dvk_rsm.u_gearbox
 slice_meq_lane = dvk_meq_lane dvk_meq dvk_meq.g_out[0].g_lane[0].u_lane
-slice_mup_tap = dvk_mup_tap dvk_mup dvk_mup.g_filter[0].g_tap[0].u_tap
+slice_mup_tap = dvk_mup_tap dvk_mup dvk_mup.u_update.g_filter[0].g_tap[0].u_tap
 slice_cpr_metric = dvk_cpr_metric dvk_cpr dvk_cpr.g_mpol[0].g_mlane[0].u_metric
 slice_cpr_prefix = dvk_cpr_prefix dvk_cpr dvk_cpr.g_wpol[0].g_wtest[0].u_prefix
 slice_cpr_window = dvk_cpr_window dvk_cpr dvk_cpr.g_wpol[0].g_wtest[0].u_window
@@ -37,5 +37,5 @@ slice_foe_coarse = dvk_foe_coarse dvk_foe dvk_foe.u_coarse
 # Context wrappers (syn/context) around a slice instance, with its parameters
 slice_fft_bfly_context = dvk_cdc_bfly_context dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly
 slice_cdc_cmul_context = dvk_cdc_cmul_context dvk_cdc dvk_cdc.g_comp.g_pol_comp[0].g_bin[0].u_cmul
-slice_mup_tap_context = dvk_mup_tap_context dvk_mup dvk_mup.g_filter[0].g_tap[0].u_tap
+slice_mup_tap_context = dvk_mup_tap_context dvk_mup dvk_mup.u_update.g_filter[0].g_tap[0].u_tap
 slice_cpr_metric_context = dvk_cpr_metric_context dvk_cpr dvk_cpr.g_mpol[0].g_mlane[0].u_metric

@@ -3,7 +3,8 @@
 UNIT_TESTS += eq eq_latency eq_reseed_delay eq_hysteresis
 
 EQ_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_meq_tree.v rtl/dvk_meq_lane.v rtl/dvk_meq.v \
-	rtl/dvk_mup_err.v rtl/dvk_mup_tap.v rtl/dvk_ram_1r1w.v rtl/dvk_mup_track.v rtl/dvk_mup_centre.v rtl/dvk_mup.v
+	rtl/dvk_mup_err.v rtl/dvk_mup_tap.v rtl/dvk_ram_1r1w.v rtl/dvk_mup_track.v rtl/dvk_mup_centre.v \
+	rtl/dvk_mup_dd.v rtl/dvk_mup_quality.v rtl/dvk_mup_update.v rtl/dvk_mup_conv.v rtl/dvk_mup.v
 EQ_SVA := dv/sva/dvk_meq_sva.sv dv/sva/dvk_mup_sva.sv
 # Flat build: hierarchical blocks were verilated but the top still carried
 # the full lane code, so they only added time.
