@@ -25,8 +25,13 @@ constexpr int MUP_RESEED_CLOCKS = 5;
 constexpr int MUP_RESEED_RUN = 256;
 constexpr int MUP_OFFSET_MAX = 2;
 constexpr int MUP_GAIN_DELAY = 7;   // gain estimate at the end of q + 7
-constexpr int MUP_LEVEL_DELAY = 10;  // quality average at the end of q + 10
+constexpr int MUP_LEVEL_DELAY = 11;  // quality average at the end of q + 11
 constexpr int MUP_LEVEL_RUN = 64;
+constexpr int MUP_SCALE_ONE = 4096;
+
+// velocity of the DD taps: 8 fraction bits below the master tap's LSB, 24 bits in all
+constexpr int MUP_VELOCITY_FRACTION = 8;
+constexpr int MUP_VELOCITY_WIDTH = 24;
 
 // low-pass start taps of XX and YY from P = 32 on, in MEQ tap units, summing to 1024
 constexpr int MUP_LOW_PASS_FROM = 32;
@@ -81,6 +86,7 @@ class Mup {
   void restart() {
     for (auto& f : master_)
       for (auto& t : f) t = {0, 0};
+    clear_velocity();
     if (config_.spc >= MUP_LOW_PASS_FROM) {
       for (int k = 0; k < MEQ_TAPS; ++k) master_[0][k].re = master_[3][k].re = int64_t(MUP_LOW_PASS[k]) * 4096;
     } else {
@@ -106,6 +112,11 @@ class Mup {
     clear_quality();
   }
 
+  void clear_velocity() {
+    for (auto& f : velocity_)
+      for (auto& t : f) t = {0, 0};
+  }
+
   void clear_quality() {
     gains_.clear();
     levels_.clear();
@@ -118,6 +129,10 @@ class Mup {
     advance(seq_state, mod, sym, dec, acq_restart);
     return out;
   }
+
+  // master taps and velocities as registers, for the unit tests
+  const std::array<std::array<Cplx<int64_t>, MEQ_TAPS>, 4>& master() const { return master_; }
+  const std::array<std::array<Cplx<int64_t>, MEQ_TAPS>, 4>& velocity() const { return velocity_; }
 
   // outputs of this clock, which depend on no input of this clock; a unit test of the recentering
   // can have another set measured in place of the one on the port
@@ -148,11 +163,14 @@ class Mup {
     return out;
   }
 
-  // inputs of this clock; with acq_restart high or on entry to SIGNAL they are ignored
+  // inputs of this clock; with acq_restart high or on entry to SIGNAL they are ignored. scale holds the
+  // CPR's gains a_X and a_Y of this clock (1.0 = 4096)
   void advance(int seq_state, int mod, const SymbolBeat<V>& sym, const DecisionBeat<V>& dec, bool acq_restart,
-               bool recentre_en = false, bool reseed_en = false) {
+               bool recentre_en = false, bool reseed_en = false, bool track_en = false,
+               std::array<int, 2> scale = {MUP_SCALE_ONE, MUP_SCALE_ONE}) {
     const int64_t c = clock_;
     const int algorithm = mup_algorithm(seq_state, mod);
+    const bool track = track_en && algorithm == EQ_DD;
     const bool changed = seq_state != previous_state_ || algorithm != previous_algorithm_;
     const bool quality_clear = algorithm == EQ_HOLD || algorithm != previous_algorithm_;
     const bool signal_entry = seq_state == ST_SIGNAL && previous_state_ != ST_SIGNAL;
@@ -183,7 +201,7 @@ class Mup {
       if (dec.valid && algorithm != EQ_HOLD) {
         const Entry& entry = store_[dec.beat % MUP_STORE];
         const bool hit = entry.valid && entry.beat == dec.beat;
-        if (hit) quality(entry, dec, c, mod);
+        if (hit) quality(entry, dec, c, mod, scale);
         if (algorithm == EQ_DD) {
           if (hit) {
             dd_read = true;
@@ -279,7 +297,7 @@ class Mup {
     // its beat was filtered at another offset, but it still counts for F and the strobe
     while (!pending_.empty() && pending_.begin()->first <= c) {
       const Update& update = pending_.begin()->second;
-      if (!event && update.entry.offset == offset_) apply(update);
+      if (!event && update.entry.offset == offset_) apply(update, track && update.algorithm == EQ_DD);
       if (!conv_clear) converge(update, c + 1);
       outputs_.push_back({c + 2, port()});
       pending_.erase(pending_.begin());
@@ -288,6 +306,9 @@ class Mup {
       outputs_.push_back({c + 2, port()});
       last_event_ = c;
     }
+
+    // outside DD, or with TRACK_EN low, the loop is first order and V restarts from zero
+    if (!track) clear_velocity();
 
     // gain estimate and quality average; hold and a change of algorithm restart them
     while (!gains_.empty() && gains_.front().clock <= c) {
@@ -432,7 +453,9 @@ class Mup {
 
   // G = sum of Re(u conj(e)) with e = u - y, and the mean |e|^2 in units of D^2 / 4096, over the
   // gradient lanes of one decision beat
-  void quality(const Entry& entry, const DecisionBeat<V>& dec, int64_t c, int mod) {
+  // quality: the error power is taken at the slicer's scale (y times the CPR's gain a_p of clock q),
+  // while the gain sum stays at the MEQ's scale
+  void quality(const Entry& entry, const DecisionBeat<V>& dec, int64_t c, int mod, const std::array<int, 2>& scale) {
     const int m = mod == 3 ? MOD_QPSK : mod;
     int64_t gain = 0, power = 0;
     for (int p = 0; p < 2; ++p) {
@@ -441,10 +464,13 @@ class Mup {
         const Cplx<int64_t> u = derotated(dec, i);
         const int64_t ui = u.re, uq = u.im;
         const auto& y = entry.sym[p * config_.spc + n];
-        const int64_t ei = sat_signed(ui - std::llround(A::real(y.re)), 12);
-        const int64_t eq = sat_signed(uq - std::llround(A::real(y.im)), 12);
+        const int64_t yi = std::llround(A::real(y.re)), yq = std::llround(A::real(y.im));
+        const int64_t ei = sat_signed(ui - yi, 12);
+        const int64_t eq = sat_signed(uq - yq, 12);
         gain += ui * ei + uq * eq;
-        power += ei * ei + eq * eq;
+        const int64_t si = sat_signed(ui - floor_shift(yi * scale[p] + 2048, 12), 12);
+        const int64_t sq = sat_signed(uq - floor_shift(yq * scale[p] + 2048, 12), 12);
+        power += si * si + sq * sq;
       }
     }
     const int64_t mean = std::min<int64_t>(65535, power >> (lg_ + 1));
@@ -458,9 +484,16 @@ class Mup {
     pending_.emplace(e + 4, Update{entry, error, dispersion, algorithm, mod, plain});
   }
 
-  void apply(const Update& update) {
+  // second-order DD steps: s_V = sigma + 2 log2(64 / P), l_V = 14 + log2(64 / P), so the loop's natural
+  // frequency and V's leak per symbol are the same at every P
+  int velocity_shift() const { return lg_ - 1 + 2 * (6 - floor_log2(uint64_t(config_.spc))); }
+  int velocity_leak() const { return 14 + 6 - floor_log2(uint64_t(config_.spc)); }
+
+  void apply(const Update& update, bool track) {
     const int mu = update.algorithm == EQ_DD ? 8 : 9;
     const int sigma = mu + lg_ - 9;
+    const int shift_v = velocity_shift(), leak_v = velocity_leak();
+    const int64_t half_v = int64_t(1) << (MUP_VELOCITY_FRACTION - 1);
     const int elements = 2 * grad_ + 14;
     for (int p = 0; p < 2; ++p) {
       for (int q = 0; q < 2; ++q) {
@@ -474,8 +507,17 @@ class Mup {
             gi += e.im * wr - e.re * wi;
           }
           auto& m = master_[2 * p + q][k];
-          m.re = sat_signed(m.re + floor_shift(gr, sigma) - floor_shift(m.re, 16), 24);
-          m.im = sat_signed(m.im + floor_shift(gi, sigma) - floor_shift(m.im, 16), 24);
+          auto& v = velocity_[2 * p + q][k];
+          int64_t step_re = 0, step_im = 0;
+          if (track) {
+            step_re = floor_shift(v.re + half_v, MUP_VELOCITY_FRACTION);
+            step_im = floor_shift(v.im + half_v, MUP_VELOCITY_FRACTION);
+            const int64_t half_g = int64_t(1) << (shift_v - 1);
+            v.re = sat_signed(v.re + floor_shift(gr + half_g, shift_v) - floor_shift(v.re, leak_v), MUP_VELOCITY_WIDTH);
+            v.im = sat_signed(v.im + floor_shift(gi + half_g, shift_v) - floor_shift(v.im, leak_v), MUP_VELOCITY_WIDTH);
+          }
+          m.re = sat_signed(m.re + floor_shift(gr, sigma) + step_re - floor_shift(m.re, 16), 24);
+          m.im = sat_signed(m.im + floor_shift(gi, sigma) + step_im - floor_shift(m.im, 16), 24);
         }
       }
     }
@@ -574,26 +616,31 @@ class Mup {
 
   // Y row from the X row reversed about the reversal point, negation as ones' complement
   void reseed() {
-    const auto xx = master_[0], xy = master_[1];
-    for (int k = 0; k < MEQ_TAPS; ++k) {
-      const int j = reseed_point_ - k;
-      if (j < 0 || j >= MEQ_TAPS) {
-        master_[2][k] = {0, 0};
-        master_[3][k] = {0, 0};
-      } else {
-        master_[2][k] = {-xy[j].re - 1, xy[j].im};
-        master_[3][k] = {xx[j].re, -xx[j].im - 1};
+    for (auto* taps : {&master_, &velocity_}) {
+      auto& rows = *taps;
+      const auto xx = rows[0], xy = rows[1];
+      for (int k = 0; k < MEQ_TAPS; ++k) {
+        const int j = reseed_point_ - k;
+        if (j < 0 || j >= MEQ_TAPS) {
+          rows[2][k] = {0, 0};
+          rows[3][k] = {0, 0};
+        } else {
+          rows[2][k] = {-xy[j].re - 1, xy[j].im};
+          rows[3][k] = {xx[j].re, -xx[j].im - 1};
+        }
       }
     }
   }
 
   // every tap of every filter two positions towards tap 0 (down, step 2) or tap 14 (up, step -2)
   void shift(int step) {
-    for (auto& filter : master_) {
-      const auto old = filter;
-      for (int k = 0; k < MEQ_TAPS; ++k) {
-        const int from = k + step;
-        filter[k] = (from >= 0 && from < MEQ_TAPS) ? old[from] : Cplx<int64_t>{0, 0};
+    for (auto* taps : {&master_, &velocity_}) {
+      for (auto& filter : *taps) {
+        const auto old = filter;
+        for (int k = 0; k < MEQ_TAPS; ++k) {
+          const int from = k + step;
+          filter[k] = (from >= 0 && from < MEQ_TAPS) ? old[from] : Cplx<int64_t>{0, 0};
+        }
       }
     }
   }
@@ -611,6 +658,7 @@ class Mup {
   int grad_, lg_;
   int64_t clock_ = 0;
   std::array<std::array<Cplx<int64_t>, MEQ_TAPS>, 4> master_;
+  std::array<std::array<Cplx<int64_t>, MEQ_TAPS>, 4> velocity_;
   std::vector<Entry> store_;
   std::deque<Read> reads_;
   std::multimap<int64_t, Update> pending_;

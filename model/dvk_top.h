@@ -209,7 +209,10 @@ class Top {
     out.cpr = cpr.beat;
     out.dec = cpr.dec;
     out.pa_mode = cpr.pa_mode;
-    mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en);
+    // TRACK_EN at its reset value and the CPR's gains at 1.0 until the register and the scale stage exist
+    constexpr bool track_en = true;
+    mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en, track_en,
+                 {MUP_SCALE_ONE, MUP_SCALE_ONE});
 
     auto frm = frm_.step(cpr.beat, cpr.mode, state);
     cpr_.request_slip(frm.slip_valid, frm.slip_pol, frm.slip_turn);

@@ -50,6 +50,114 @@ def line(valid, state, restart, pairs=None, dec=None):
     return " ".join(str(v) for v in fields)
 
 
+def start_taps():
+    """Master taps after reset, from the MUP chapter, section Master taps."""
+    master = np.zeros((4, 15, 2), np.int64)
+    if SPC >= 32:
+        master[0, :, 0] = master[3, :, 0] = np.array([-1, -3, 13, 12, -65, -23, 309, 540, 309, -23, -65, 12, 13, -3,
+                                                      -1]) * 4096
+    else:
+        master[0, 7, 0] = master[3, 7, 0] = 2 ** 22
+    return master
+
+
+def sat(v, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, v))
+
+
+def velocity_check(checker):
+    """DD updates with the velocity register V against a numpy run of the chapter's arithmetic, with a hold
+    and a TRACK_EN gap that must clear V, and the same stimulus with TRACK_EN low against the first-order
+    update."""
+    rng = np.random.default_rng(7)
+    beats = 260
+    x, _ = signal(rng, beats)
+    clocks = beats + 40
+    hold = range(120, 130)
+    gap = range(190, 194)
+    state = [3 if c in hold else EQ_DD for c in range(clocks)]
+    track = [0 if c in gap else 1 for c in range(clocks)]
+    pairs = [np.concatenate([x[0, b * LANES:(b + 1) * LANES], x[1, b * LANES:(b + 1) * LANES]]) for b in range(beats)]
+    stream = [np.concatenate([p[:LANES] for p in pairs]), np.concatenate([p[LANES:] for p in pairs])]
+
+    def stimulus(decisions, track_en):
+        rows = []
+        for c in range(clocks):
+            fields = [1 if c < beats else 0, state[c], 0]
+            dec = decisions.get(c)
+            fields += [0, 0] if dec is None else [1, dec[0]]
+            fields += [0, 0]
+            for v in (pairs[c] if c < beats else np.zeros(2 * LANES)):
+                fields += [int(v.real), int(v.imag)]
+            for i in range(2 * GRAD):
+                fields += [0, 0, 0, 0] if dec is None else [int(dec[1][i].real), int(dec[1][i].imag), 1024, 0]
+            fields += [track_en * track[c], 4096, 4096]
+            rows.append(" ".join(str(v) for v in fields))
+        return rows
+
+    # the first pass gives the clock and beat number of every MEQ output, which decisions do not change
+    out = [r[:r.index("q")] for r in run_unit("mup", 0, stimulus({}, 1), "mup_velocity_beats")]
+    outputs = [(c, int(r[1])) for c, r in enumerate(out) if r[0] == "1"]
+    decisions, made = {}, {}
+    for index, (c, beat) in enumerate(outputs):
+        if c + 10 < clocks - 12:
+            values = (128 * rng.choice([-1, 1], 2 * GRAD) + 128j * rng.choice([-1, 1], 2 * GRAD))
+            decisions[c + 10] = (beat, values)
+            made[c + 10] = index
+    lg = int(math.log2(GRAD))
+    sigma = lg - 1
+    d8 = 6 - int(math.log2(SPC))
+    shift_v, leak_v = sigma + 2 * d8, 14 + d8
+    fill = math.ceil(23 / LANES)
+
+    for track_en in (1, 0):
+        tag = f"mup_velocity_{track_en}"
+        out = [r[:r.index("q")] for r in run_unit("mup", 0, stimulus(decisions, track_en), tag)]
+        master = start_taps()
+        velocity = np.zeros((4, 15, 2), np.int64)
+        want, applied, alive = {}, 0, 0
+        for c in range(clocks):
+            # a decision in clock q gives E = q + 2, M at the end of E + 4 and the taps on the port in E + 6
+            q = c - 6
+            on = track_en and track[c] and state[c] == EQ_DD
+            if q in decisions and state[q] == EQ_DD:
+                index = made[q]
+                row = [r for k, r in enumerate(out) if k == outputs[index][0]][0]
+                y = np.array([int(float(v)) for v in row[SYM:SYM + 4 * SPC]]).reshape(-1, 2)
+                base = (fill + index) * LANES
+                for f in range(4):
+                    p, qq = divmod(f, 2)
+                    for k in range(15):
+                        g = 0
+                        for n in range(GRAD):
+                            d = decisions[q][1][p * GRAD + n]
+                            e = complex(sat(int(d.real) - y[p * SPC + n][0], 12), sat(int(d.imag) - y[p * SPC + n][1], 12))
+                            g += e * np.conj(stream[qq][base + 2 * n + k - 19])
+                        for part, value in enumerate((int(g.real), int(g.imag))):
+                            m, v = int(master[f, k, part]), int(velocity[f, k, part])
+                            step = (v + 128) >> 8 if on else 0
+                            if on:
+                                velocity[f, k, part] = sat(v + ((value + (1 << (shift_v - 1))) >> shift_v) -
+                                                           (v >> leak_v), 24)
+                            master[f, k, part] = sat(m + (value >> sigma) + step - (m >> 16), 24)
+                applied += 1
+                alive += int(np.any(velocity != 0))
+                want[c + 2] = [rnd_sat(int(v), 12, 12) for v in master.reshape(-1)]
+            if not on:
+                velocity[:] = 0
+        got = {c: [int(float(v)) for v in r[r.index("t") + 1:]] for c, r in enumerate(out) if r[2] == "1" and c > 0}
+        wrong = [c for c in want if got.get(c) != want[c]]
+        checker.check(f"mup velocity track_en {track_en}", applied > 100 and not wrong,
+                      f"{len(wrong)} of {applied} DD tap sets differ from numpy, first at clocks {wrong[:3]}"
+                      + (f", V nonzero after {alive} updates" if track_en else ""))
+        if track_en:
+            checker.check("mup velocity alive", alive > 100,
+                          f"V nonzero after {alive} of {applied} updates at P={SPC} (s_V {shift_v}, l_V {leak_v})")
+            tracked = got
+    differ = sum(1 for c in want if tracked.get(c) != got.get(c))
+    checker.check("mup velocity effect", differ > 0, f"{differ} tap sets differ between TRACK_EN 1 and 0")
+
+
 def main():
     checker = Checker("model_mup")
     rng = np.random.default_rng(101)
@@ -142,6 +250,7 @@ def main():
     checker.check("mup eq_conv clear", flag == [1, 0], f"eq_conv {flag} in the clock of the change to EQ_DD and after")
     dropped = int(out[-1][4])
     checker.check("mup dd pairing", dropped == 1, f"{dropped} decisions dropped (one for an unseen beat number)")
+    velocity_check(checker)
     return checker.finish()
 
 
