@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "dvk_arith.h"
+#include "dvk_cpr_scale.h"
 #include "dvk_foe.h"
 #include "dvk_frm.h"
 #include "dvk_meq.h"
@@ -48,9 +49,10 @@ class Cpr {
     bool res_valid = false;
     int res_phase = 0;
     DecisionBeat<V> dec;
+    V scale[2] = {0, 0};  // gains of the input multiply in this clock
   };
 
-  explicit Cpr(const Config& config) : config_(config), spc_(config.spc) {
+  explicit Cpr(const Config& config) : config_(config), spc_(config.spc), scale_(config) {
     phases_ = config.qam64_en ? 32 : 16;
     grad_ = std::min(spc_, 16);
     look_ = (CPR_HALF + spc_ - 1) / spc_;
@@ -76,12 +78,16 @@ class Cpr {
 
   void reset() {
     clock_ = 0;
+    scale_.reset();
     jump_en_ = jump_next_en_ = false;
     jump_thr_ = jump_next_thr_ = 0;
     restart();
   }
 
   void restart() {
+    scale_.restart();
+    staged_ = SymbolBeat<V>{};
+    staged_phasor_.clear();
     held_ = SymbolBeat<V>{};
     held_phasor_.clear();
     history_.clear();
@@ -111,7 +117,7 @@ class Cpr {
     jump_next_thr_ = wj_thr & 31;
   }
 
-  // s_tb_* of the clock of the last step(), taken by the beat presented in the clock before
+  // s_tb_* of the clock of the last step(), taken by the beat presented two clocks before
   void timebase(const Timebase& tb) {
     if (!fresh_) return;
     fresh_ = false;
@@ -122,13 +128,16 @@ class Cpr {
     if (pilots_ && s.index - look_pa_ >= 0) pilot_output(s.index - look_pa_, clock_ - 1);
   }
 
-  // a beat is taken one step after it is presented, from the input register
-  Out step(const SymbolBeat<V>& in, const std::vector<Cplx<V>>& foe_phasor, int mod) {
+  // A beat presented in clock c is scaled into the product register at the end of c, reaches
+  // the input register at the end of c + 1 and is taken in c + 2.
+  Out step(const SymbolBeat<V>& in, const std::vector<Cplx<V>>& foe_phasor, int mod, int seq_state) {
     const int64_t c = clock_;
     fresh_ = false;
     if (held_.valid) accept(held_, held_phasor_, mod, c);
-    held_ = in;
-    held_phasor_ = foe_phasor;
+    held_ = staged_;
+    held_phasor_ = staged_phasor_;
+    staged_ = scale_.step(in, mod, seq_state, c);
+    staged_phasor_ = foe_phasor;
 
     // unwrap in its last clock, then the slip turn registered in the clock before
     while (!unwrap_queue_.empty() && unwrap_queue_.front().clock <= c) {
@@ -142,6 +151,8 @@ class Cpr {
     request_ = Slip{};
 
     Out out;
+    out.scale[0] = scale_.used(0);
+    out.scale[1] = scale_.used(1);
     while (!main_queue_.empty() && main_queue_.front().clock <= c) {
       out.beat = main_queue_.front().beat;
       out.winners = main_queue_.front().winners;
@@ -166,6 +177,11 @@ class Cpr {
     jump_thr_ = jump_next_thr_;
     ++clock_;
     return out;
+  }
+
+  // DMP sig_pow, noise_var and s_tb_swap of the clock of the last step()
+  void scale_targets(const V sig_pow[2], const V noise_var[2], bool swap) {
+    scale_.targets(sig_pow, noise_var, swap, clock_ - 1);
   }
 
   // FRM slip request presented in the clock of the last step(), added to the carry at the end of the next
@@ -505,8 +521,9 @@ class Cpr {
   bool jump_en_ = false, jump_next_en_ = false;  // CPR_CTRL as registered, and at the ports
   int jump_thr_ = 6, jump_next_thr_ = 6;
   int pa_mode_ = 0;
-  SymbolBeat<V> held_;
-  std::vector<Cplx<V>> held_phasor_;
+  CprScale<A> scale_;
+  SymbolBeat<V> staged_, held_;
+  std::vector<Cplx<V>> staged_phasor_, held_phasor_;
   bool fresh_ = false;  // a beat was taken in the last step() and waits for its timebase
   int64_t sync_run_ = 0;
   std::vector<std::array<int, 2>> train_[2], pilot_[2];

@@ -204,6 +204,7 @@ extern "C" int dvk_model_status(const char* name) {
   if (n == "foe_beat") return last.foe.valid ? last.foe.beat : 0;
   if (n == "cpr_beat") return last.cpr.valid ? last.cpr.beat : 0;
   if (n == "dec_beat") return last.dec.valid ? last.dec.beat : 0;
+  if (n == "cpr_scale") return int((uint32_t(last.scale[0]) & 0x3FFF) | (uint32_t(last.scale[1]) & 0x3FFF) << 14);
   if (n == "frm_start") return last.frm.valid && last.frm.start;
   if (n == "bin_bank") return last.bin_valid ? last.bin_bank : 0;
   if (n == "bin_offset") return last.bin_valid ? last.bin_offset : 0;

@@ -60,6 +60,7 @@ struct TopOut {
   LlrBeat<V> llr;
   TapSet<V> taps;
   DecisionBeat<V> dec;
+  V scale[2] = {0, 0};  // CPR m_scale, a_X and a_Y
   bool bin_valid = false;
   int bin_bank = 0;
   int bin_offset = 0;
@@ -205,9 +206,11 @@ class Top {
     out.fo_est = foe.fo_est;
     out.fo_done = foe.fo_done;
     cpr_.configure((cfg.mode >> 4) & 1, int(cfg.pa_len & 15), cfg.wj_en, cfg.wj_thr);
-    auto cpr = cpr_.step(foe.beat, foe.phasor, mod);
+    auto cpr = cpr_.step(foe.beat, foe.phasor, mod, state);
     out.cpr = cpr.beat;
     out.dec = cpr.dec;
+    out.scale[0] = cpr.scale[0];
+    out.scale[1] = cpr.scale[1];
     out.pa_mode = cpr.pa_mode;
     mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en);
 
@@ -232,6 +235,9 @@ class Top {
       out.sig_pow[p] = dmp.sig_pow[p];
       out.noise_var[p] = dmp.noise_var[p];
     }
+
+    // the CPR's scale targets read the DMP's output registers of this clock
+    cpr_.scale_targets(dmp.sig_pow, dmp.noise_var, frm.swap);
 
     // register file and sequencer take the status of this clock
     CtlIn status;

@@ -87,6 +87,7 @@ module tb_score #(
     input logic [12:0] cpr_dec_beat,
     input logic [Grad*40-1:0] cpr_dec_data,
     input logic [Grad*48-1:0] cpr_dec_phasor,
+    input logic [27:0] cpr_scale,
     input logic frm_frm_valid,
     input logic [SPC*40-1:0] frm_frm_data,
     input logic [2*SPC-1:0] frm_frm_erase,
@@ -203,6 +204,7 @@ module tb_score #(
       "foe_beat",
       "cpr_beat",
       "dec_beat",
+      "cpr_scale",
       "frm_start",
       "bin_bank",
       "bin_offset",
@@ -434,6 +436,7 @@ module tb_score #(
     got[Grad*48-1:0] = cpr_dec_phasor;
     count("dec_phasor", compare_bus("dec_phasor", "dec_phasor", cpr_dec_valid, got, 12, 2 * Grad, 1
           ));
+    compare_field("cpr_scale", "-", tb_model_status("cpr_scale"), cpr_scale, 28);
 
     // frame unit
     got = '0;
@@ -460,10 +463,10 @@ module tb_score #(
     got[2*SPC:0] = m_axis_tuser;
     count("tuser", compare_bus("tuser", "tuser", m_axis_tvalid, got, 1, 2 * SPC + 1, 0));
     compare_field("mon_valid", "-", tb_model_status("mon_valid"), mon_valid, 1);
-    if (mon_valid) begin
-      compare_field("sig_pow", "-", tb_model_status("sig_pow"), sig_pow, 32);
-      compare_field("noise_var", "-", tb_model_status("noise_var"), noise_var, 32);
-    end
+
+    // the CPR's scale target reads both in every clock
+    compare_field("sig_pow", "-", tb_model_status("sig_pow"), sig_pow, 32);
+    compare_field("noise_var", "-", tb_model_status("noise_var"), noise_var, 32);
   endfunction
 
   function automatic void compare_control();

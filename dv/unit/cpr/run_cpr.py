@@ -35,7 +35,7 @@ SNR_DB = {0: 12.0, 1: 19.0, 2: 25.0}
 NAMES = {0: "QPSK", 1: "16QAM", 2: "64QAM"}
 LINEWIDTH = 200e3
 BAUD = 38.4e9
-PA_LATENCY = 36 + (int(math.log2(SPC)) + 1) // 2
+PA_LATENCY = 37 + (int(math.log2(SPC)) + 1) // 2
 
 
 def clog2(v):
@@ -44,7 +44,7 @@ def clog2(v):
 
 def latencies(tests=TESTS):
     lp, lb = clog2(SPC), clog2(tests)
-    dec = 4 + (lp + 1) // 2 + 1 + (lb + 1) // 2
+    dec = 5 + (lp + 1) // 2 + 1 + (lb + 1) // 2
     main = dec + 1 + (lp + 2) // 2 + 4
     return dec, main
 
@@ -633,8 +633,8 @@ def frame_case(rng, mod, beats, offsets, swap, conj, plan, restart=None, snr_db=
 
 
 def expected_modes(context, beats, restart):
-    """Mode tag of every output beat from the chapter's rule, with the timebase of the clock after
-    each beat's, when the beat leaves the input register."""
+    """Mode tag of every output beat from the chapter's rule, with the timebase of the second clock
+    after each beat's, when the beat leaves the input register."""
     arrival, ports = context["arrival"], context["ports"]
     k_pa = -(-319 // SPC)
     g = -(-640 // SPC) + 2 * k_pa
@@ -642,7 +642,7 @@ def expected_modes(context, beats, restart):
     for b in range(beats):
         if b == restart:
             run = 0
-        run = run + 1 if ports[arrival[b] + 1][4] == 3 else 0
+        run = run + 1 if ports[arrival[b] + 2][4] == 3 else 0
         runs.append(run)
     return {m: int(m + k_pa < beats and runs[m + k_pa] >= g) for m in range(beats)}
 

@@ -7,14 +7,15 @@ import sys
 import numpy as np
 
 from common import SPC, Checker, main_guard, run_unit
+import scale_rule
 
 B = 32
 D, M, E = 57, 4, 4
 GRAD = min(SPC, 16)
 K = math.ceil(16 / SPC)
 K_DEC = (GRAD + 15) // SPC
-LATENCY = {4: (9, 16), 8: (10, 17), 16: (10, 18), 32: (11, 19), 64: (11, 20)}[SPC]
-CPR_PA_LATENCY = {4: 37, 8: 38, 16: 38, 32: 39, 64: 39}[SPC]
+LATENCY = {4: (10, 17), 8: (11, 18), 16: (11, 19), 32: (12, 20), 64: (12, 21)}[SPC]
+CPR_PA_LATENCY = {4: 38, 8: 39, 16: 39, 32: 40, 64: 40}[SPC]
 
 
 def table(address):
@@ -77,7 +78,38 @@ def main():
         arrivals.append(len(rows) - 1)
         b += 1
     rows += ["0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD))] * (LATENCY[1] + 2)
-    out = run_unit("cpr", 1, rows, "cpr")
+    # LOCKED throughout and no DMP measure, so the target is E of 16QAM
+    rows = [row + " 9 0 0" for row in rows]
+    out = run_unit("cpr", 1, rows, "cpr", extra=["scale"])
+    gains = np.array([[int(r[-2]), int(r[-1])] for r in out])
+    out = [r[:-3] for r in out]
+
+    # gain registers against the chapter's rule: a block of 2^14 / P counted beats, new gains 16 clocks
+    # after its last beat
+    want_gains = np.full((len(rows), 2), scale_rule.ONE)
+    total, counted = [0, 0], 0
+    for b in range(beats):
+        if b == suspect_beat:
+            continue
+        for p in range(2):
+            sym = rx[p, b * SPC:(b + 1) * SPC]
+            total[p] += int(np.sum(sym.real.astype(np.int64) ** 2 + sym.imag.astype(np.int64) ** 2))
+        counted += 1
+        if counted == scale_rule.BLOCK_SYMBOLS // SPC:
+            start = arrivals[b] + scale_rule.DELAY
+            for p in range(2):
+                want_gains[start:, p] = scale_rule.gain(total[p], scale_rule.target(1, 0, 0, 0, p))
+            total, counted = [0, 0], 0
+    checker.check("cpr gains", np.array_equal(gains, want_gains),
+                  f"gains {sorted(set(gains.flatten().tolist()))} in {len(rows)} clocks, the chapter's rule gives "
+                  f"{sorted(set(want_gains.flatten().tolist()))}")
+
+    # the search sees the input after the multiply, with the gains of its arrival clock
+    for b in range(beats):
+        for p in range(2):
+            a = gains[arrivals[b], p]
+            for g in range(b * SPC, (b + 1) * SPC):
+                rx[p, g] = scale_rule.multiply(rx[p, g].real, a) + 1j * scale_rule.multiply(rx[p, g].imag, a)
 
     mains = [(c, r) for c, r in enumerate(out) if r[0] == "1"]
     decs = [(c, r) for c, r in enumerate(out) if r[4] == "1"]
@@ -165,7 +197,7 @@ def pilot_checks(checker):
     k_pa = -(-319 // SPC)
     g = -(-640 // SPC) + 2 * k_pa
     # The timebase is a level, as the FRM drives it, so an idle clock keeps the last beat's.
-    # A beat takes the timebase of the clock after it, when it leaves the CPR's input register.
+    # A beat takes the timebase of the clock two after it, when it leaves the CPR's input register.
     rows, arrivals, ports = [], [], []
     idle = "0 0 0 " + " ".join(["0 0"] * (2 * SPC + GRAD))
     level = (0, 0, 0, 0, 0)
@@ -189,7 +221,7 @@ def pilot_checks(checker):
     want = [arrivals[m + k_pa] + CPR_PA_LATENCY for m in range(beats - k_pa)]
     checker.check("cpr pilot latency", [c for c, _ in mains] == want,
                   f"{len(mains)} main beats at K_PA = {k_pa} beats and {CPR_PA_LATENCY} clocks")
-    taken = np.array([ports[arrivals[b] + 1][4] for b in range(beats)])
+    taken = np.array([ports[arrivals[b] + 2][4] for b in range(beats)])
     runs = np.cumsum(taken == 3) - np.maximum.accumulate(np.where(taken != 3, np.cumsum(taken == 3), 0))
     want_mode = [int(runs[m + k_pa] >= g) for m in range(len(mains))]
     got_mode = [int(r[6]) for _, r in mains]

@@ -23,14 +23,17 @@ using namespace dvk;
 
 // Options from the command line. "restart" puts the acq_restart bit first on every stimulus line,
 // acting at the end of its clock as in the chain, and "modfield" puts the DMP's modulation after
-// it. "full" ends every FOE output line with the beat number and suspect bit. With "-" as the
-// files the driver runs as a coprocess and flushes every output line.
+// it. "full" ends every FOE output line with the beat number and suspect bit. "scale" ends every
+// CPR stimulus line with seq_state and the DMP's sig_pow and noise_var words, and every CPR output
+// line with the gains. With "-" as the files the driver runs as a coprocess and flushes every
+// output line.
 static bool g_restart = false;
 static bool g_mod_field = false;
 static bool g_full = false;
 static bool g_snapshot = true;
 static bool g_flush = false;
 static bool g_timebase = false;
+static bool g_scale = false;
 
 static void end_line(std::ostream& out) {
   out << '\n';
@@ -49,7 +52,7 @@ static int read_mod(std::istringstream& fields, int mod) {
 }
 
 static int usage() {
-  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|gearbox|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc] [noqam64] [nosnap] [restart] [modfield] [full] [tb]\n");
+  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|gearbox|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc] [noqam64] [nosnap] [restart] [modfield] [full] [tb] [scale]\n");
   return 2;
 }
 
@@ -488,14 +491,22 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
           tb.conj >> tb.sync >> jump_en >> jump_thr;
       tb.swap = swap;
     }
+
+    // without "scale" the state stays LOCKED and the DMP has no measure
+    int state = 9;
+    long long sig_pow = 0, noise_var = 0;
+    if (g_scale) fields >> state >> sig_pow >> noise_var;
     if (!fields) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
+    const typename A::V sig[2] = {typename A::V(sig_pow & 0xFFFF), typename A::V((sig_pow >> 16) & 0xFFFF)};
+    const typename A::V var[2] = {typename A::V(noise_var & 0xFFFF), typename A::V((noise_var >> 16) & 0xFFFF)};
     cpr.configure(pilots, pa_len, jump_en, jump_thr);
-    auto r = cpr.step(beat, phasor, config.mod);
+    auto r = cpr.step(beat, phasor, config.mod, state);
     cpr.request_slip(slip_valid, slip_pol, slip_turn);
     cpr.timebase(tb);
+    cpr.scale_targets(sig, var, tb.swap);
     if (restart) cpr.restart();
     out << int(r.beat.valid) << ' ' << r.beat.beat << ' ' << int(r.beat.suspect) << ' ' << r.res_phase << ' '
         << int(r.dec.valid) << ' ' << r.dec.beat;
@@ -517,6 +528,7 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
         for (int b : r.winners) out << ' ' << b;
       }
     }
+    if (g_scale) out << " s " << A::real(r.scale[0]) << ' ' << A::real(r.scale[1]);
     end_line(out);
   }
   return 0;
@@ -658,6 +670,7 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[i], "full") == 0) g_full = true;
     if (std::strcmp(argv[i], "nosnap") == 0) g_snapshot = false;
     if (std::strcmp(argv[i], "tb") == 0) g_timebase = true;
+    if (std::strcmp(argv[i], "scale") == 0) g_scale = true;
   }
   std::ifstream in_file;
   std::ofstream out_file;

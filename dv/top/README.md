@@ -68,7 +68,7 @@ that its BUILD register and its PSLVERR cases match the build.
 | `frm`, `frm_erase`, `frm_known`, `frm_ref` | 2P symbols, frame start, erasure, known-symbol and quadrant flags |
 | `llr`, `tuser` | `m_axis_tdata` and `m_axis_tuser` |
 | status, every clock | `los`, `fe_settled`, `cd_est`, `tim_lock`, `tim_loss`, `gb_overflow`, `eq_conv`, `fo_est`, `fo_done`, `frm_sync`, `mon_valid`, the four clip counters, `seq_state`, `force_erase`, `acq_restart`, PREADY and `irq` |
-| `sig_pow`, `noise_var` | in every clock with `mon_valid` |
+| `sig_pow`, `noise_var`, `cpr_scale` | in every clock, because the CPR's gains (`cpr_scale`, a_X and a_Y of its `m_scale` port) come from the first two |
 | `apb` | PRDATA and PSLVERR in every clock with PREADY, so every register read by firmware, monitors included |
 
 The model gives no FOE phasors, CPR residual phase, frame timebase, frequency
