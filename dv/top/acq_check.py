@@ -126,8 +126,10 @@ def read_dump(path, spc):
     return user[:, 0], user[:, 1:].reshape(count, 2, spc), llr
 
 
-def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=None):
-    """Align each run of beats between frame starts with a transmitted superframe and count errors."""
+def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=None, index=None):
+    """Align each run of beats between frame starts with a transmitted superframe and count errors.
+    An index array (beats, P) given is filled with the transmitted symbol of every aligned position,
+    erased or not, and -1 elsewhere."""
     count = len(start)
     # transmitted symbol index by superframe and position (inserted symbols have none)
     wraps = np.zeros(len(position), dtype=np.int64)
@@ -191,6 +193,8 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
         previous = best
 
         n = table[best][pos]
+        if index is not None:
+            index[beats] = np.where(inside, n, -1)
         missing = open_symbols & (n < 0)[:, None, :]
         unaligned += int(missing.sum())
         use = open_symbols & (n >= 0)[:, None, :]

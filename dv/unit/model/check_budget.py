@@ -15,6 +15,8 @@ from common import BUILD, Checker, main_guard, read_status
 from check_accuracy import (COLLAPSED, IMPAIRMENTS, LOCKED, MODS, TARGET_BER, channel, esn0_for_ber, llr_count,
                             make_vector, run_model)
 from check_lock import summary_field
+from acq_check import read_truth
+import decisions
 import stream_snr
 
 # rows of the table, each adding impairments to the one before
@@ -29,6 +31,9 @@ ROWS = [
 # blocks of the least-squares fit: the MEQ output still carries the carrier, the CPR output should not
 MEQ_FIT = 64
 CPR_FIT = 1024
+GRID_STEP = {1: 128, 2: 57, 3: 28}
+# erased payload bits in LOCKED, of symbols neither slipped nor misaligned, at most (Budgets, phase search)
+CLEAN_ERASED = 0.003
 
 
 def measure(job):
@@ -45,6 +50,8 @@ def measure(job):
     side = 1 << header["bits_per_dim"]
     energy = 2 * (side * side - 1) / 3
     sent = stream_snr.read_sent(vec)
+    kinds = read_truth(os.path.join(vec, "truth.txt"), slot_bits)[1]
+    step = GRID_STEP[header["bits_per_dim"]]
     span = round(8 * header["params"]["cd"])
     # quantization noise of the ADC against the signal, both per complex sample
     quantization = 10 * np.log10(header["signal_power_per_level2"] / (header["adc_lsb_per_level"] ** 2 / 6))
@@ -69,6 +76,9 @@ def measure(job):
                     value, used = stream_snr.snr(symbols, sent, pieces, fit, energy, derotate)
                     result[unit] = value
                     result[unit + "_share"] = used / symbols.size if symbols.size else 0.0
+                    if unit == "cpr":
+                        result.update(decisions.hard(symbols, sent, kinds, step, header["bits_per_dim"]))
+                result.update(decisions.erasures(vec, run, spc, locked, slot_bits, step, use_float))
         except (OSError, RuntimeError, SystemExit, subprocess.CalledProcessError, ValueError) as error:
             result["error"] = f"{type(error).__name__}: {error}"
         finally:
@@ -113,7 +123,10 @@ def cells(result, esn0, mod):
         penalty = f"{esn0 - needed:6.2f}"
     text = (f"{result['meq']:6.2f} {result['cpr']:6.2f} {penalty}  "
             f"(BER {result['ber']:.2e} on {result['bits']} bits, erased {result['erased']:.1%}, aligned "
-            f"{result['meq_share']:.0%}/{result['cpr_share']:.0%})")
+            f"{result['meq_share']:.0%}/{result['cpr_share']:.0%}; CPR gain {result['gain']:.4f}, hard decisions "
+            f"{result['hard_ber']:.2e} on {result['hard_bits']} bits, LLR signs {result['open_ber']:.2e} on "
+            f"{result['open_bits']} unerased bits ({result['open_zero']:.2%} at 0), erased {result['erased_all']:.2%} of which aligned and "
+            f"unslipped {result['erased_clean']:.2%})")
     return text, None if needed is None else esn0 - needed
 
 
@@ -177,6 +190,16 @@ def main():
                     checker.check(f"{mod} {ROWS[row][0]} {name} run", False, result["error"])
                 elif result.get("locked") is None:
                     checker.check(f"{mod} {ROWS[row][0]} {name} locked", False, "the model never reached LOCKED")
+                else:
+                    # LLR signs against hard decisions on the CPR output, with room for the count's spread
+                    room = 3 * np.sqrt(result["hard_ber"] / max(result["hard_bits"], 1))
+                    checker.check(f"{mod} {ROWS[row][0]} {name} LLR signs", result["open_ber"] <= result["hard_ber"] + room,
+                                  f"{result['open_ber']:.3e} against hard decisions {result['hard_ber']:.3e}")
+                    if args.margin == 0:
+                        checker.check(f"{mod} {ROWS[row][0]} {name} erasures",
+                                      result["erased_clean"] <= CLEAN_ERASED,
+                                      f"{result['erased_clean']:.2%} of the payload bits erased in aligned, "
+                                      f"unslipped blocks ({CLEAN_ERASED:.1%} allowed)")
             print(f"  {label:36s} Es/N0 {results['esn0']:6.2f}  clipped {results['clipped']:.2%}  "
                   f"quantization {results['quantization']:.1f} dB  fixed {text[0]}  float {text[1]}")
     return checker.finish()
