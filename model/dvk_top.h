@@ -212,10 +212,10 @@ class Top {
     out.scale[0] = cpr.scale[0];
     out.scale[1] = cpr.scale[1];
     out.pa_mode = cpr.pa_mode;
-    // TRACK_EN at its reset value and the CPR's gains at 1.0 until the register and the scale stage exist
+    // TRACK_EN at its reset value until the register exists
     constexpr bool track_en = true;
     mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en, track_en,
-                 {MUP_SCALE_ONE, MUP_SCALE_ONE});
+                 {int(std::llround(A::real(cpr.scale[0]))), int(std::llround(A::real(cpr.scale[1])))});
 
     auto frm = frm_.step(cpr.beat, cpr.mode, state);
     cpr_.request_slip(frm.slip_valid, frm.slip_pol, frm.slip_turn);
