@@ -59,6 +59,10 @@ localparam integer DVK_POW_W = 16;
 // decision-quality measure of the MUP, 4096 per D^2
 localparam integer DVK_DQ_W = 16;
 
+// CPR gain per polarization, 1.0 = 4096
+localparam integer DVK_SCALE_W = 14;
+localparam integer DVK_SCALE_ONE = 4096;
+
 // modulation
 localparam [1:0] DVK_MOD_QPSK = 2'd0;
 localparam [1:0] DVK_MOD_16QAM = 2'd1;

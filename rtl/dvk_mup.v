@@ -6,7 +6,9 @@
 // Every tap set sent is also measured, so that the taps can be shifted back
 // to the centre and a Y row that duplicates the X row can be re-seeded.
 // Every decision beat also feeds a gain estimate, which holds the RDE and DD
-// outputs at the constellation scale, and the decision-quality average.
+// outputs at the constellation scale, and the decision-quality average. In
+// DD a velocity register beside every master tap part makes the loop second
+// order, so that the taps follow a rotating polarization state.
 module dvk_mup #(
     parameter integer SPC = 8
 ) (
@@ -32,6 +34,8 @@ module dvk_mup #(
     eq_conv,
     cfg_recentre_en,
     cfg_reseed_en,
+    cfg_track_en,
+    s_scale,
     tap_limit,
     reseed_event,
     dq_valid,
@@ -70,6 +74,8 @@ module dvk_mup #(
   output wire eq_conv;
   input wire cfg_recentre_en;
   input wire cfg_reseed_en;
+  input wire cfg_track_en;
+  input wire [2*DVK_SCALE_W-1:0] s_scale;
   output wire tap_limit;
   output wire reseed_event;
   output wire dq_valid;
@@ -91,6 +97,9 @@ module dvk_mup #(
   localparam integer U_W = DVK_SYM_W + DVK_PHS_W + 1 - 10;
   localparam integer SHIFT_CMA = 9 + LOG_S - 9;
   localparam integer SHIFT_DD = 8 + LOG_S - 9;
+  localparam integer BELOW_64 = 6 - $clog2(SPC);
+  localparam integer SHIFT_V = SHIFT_DD + 2 * BELOW_64;
+  localparam integer LEAK_V = 14 + BELOW_64;
   localparam integer OFS_W = 3;
   localparam integer GTERM_W = 18;
   localparam integer GDD_W = 12;
@@ -122,6 +131,9 @@ module dvk_mup #(
       default: algorithm = DVK_EQ_HOLD;
     endcase
   end
+
+  // velocity of the DD taps, only while the decoded algorithm is DD
+  wire track = (algorithm == DVK_EQ_DD) && cfg_track_en;
 
   wire sym_in = s_sym_valid && s_win_valid && !clear;
   wire blind_in = sym_in && ((algorithm == DVK_EQ_CMA) || (algorithm == DVK_EQ_RDE));
@@ -369,6 +381,8 @@ module dvk_mup #(
       .modulation(cfg_mod),
       .rotated   (dd_rotated),
       .plain     (dd_plain),
+      .sym       (read_sym),
+      .scale     (s_scale),
       .gain_rde  (gain_rde),
       .gain_dd   (gain_dd),
       .dq_valid  (dq_valid),
@@ -415,10 +429,13 @@ module dvk_mup #(
       .OFS_W    (OFS_W),
       .SHIFT_CMA(SHIFT_CMA),
       .SHIFT_DD (SHIFT_DD),
+      .SHIFT_V  (SHIFT_V),
+      .LEAK_V   (LEAK_V),
       .LOW_PASS ((SPC >= 32) ? 1 : 0)
   ) u_update (
       .clk         (clk),
       .clear       (clear),
+      .track       (track),
       .err_valid   (win_valid_reg[1]),
       .err_dd      (win_dd_reg[1]),
       .dd_err      (dd_err),

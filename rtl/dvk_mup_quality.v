@@ -1,8 +1,9 @@
 // Gain estimate and decision-quality level from the decision beats. Per beat
-// we sum Re(u conj(e0)) and |e0|^2 over the gradient lanes in carry-save
+// we sum Re(u conj(e0)) and |e_s|^2 over the gradient lanes in carry-save
 // trees. The first sum drives the smoothed gain estimate A, whose scaled
-// copies are the RDE and DD gain terms, and the second gives the mean error
-// power in units of D^2/4096, which a 64-beat average turns into dq_level.
+// copies are the RDE and DD gain terms. The second is taken at the slicer's
+// scale (y times the CPR's gain a_p) and gives the mean error power in units
+// of D^2/4096, which a 64-beat average turns into dq_level.
 module dvk_mup_quality #(
     parameter integer LANES = 16,
     parameter integer SYM_W = 10,
@@ -18,6 +19,8 @@ module dvk_mup_quality #(
     modulation,
     rotated,
     plain,
+    sym,
+    scale,
     gain_rde,
     gain_dd,
     dq_valid,
@@ -36,8 +39,9 @@ module dvk_mup_quality #(
   localparam integer QQ_W = 2 * ERR_W - 1 + LOG_S + 2;
   localparam integer GNEXT_W = QG_W - LOG_S + 1;
   localparam integer LEVEL_W = 22;
-  localparam integer SCALE_W = 13;
-  localparam integer VPROD_W = DQ_W + SCALE_W;
+  localparam integer K_W = 13;
+  localparam integer VPROD_W = DQ_W + K_W;
+  localparam integer SYM_CPX = 2 * SYM_W;
   localparam integer LCNT_W = 7;
   localparam [LCNT_W-1:0] LEVEL_RUN = 7'd64;
 
@@ -47,63 +51,81 @@ module dvk_mup_quality #(
   input wire [1:0] modulation;
   input wire [2*LANES*U_CPX-1:0] rotated;
   input wire [2*LANES*ERR_CPX-1:0] plain;
+  input wire [2*LANES*SYM_CPX-1:0] sym;
+  input wire [2*DVK_SCALE_W-1:0] scale;
   output wire [GTERM_W-1:0] gain_rde;
   output wire [GDD_W-1:0] gain_dd;
   output wire dq_valid;
   output wire [DQ_W-1:0] dq_level;
 
-  // gain and power products
+  // CPR gains of the decision clock, held for the output word in q+2
+  reg [2*DVK_SCALE_W-1:0] scale_reg;
+  reg [2*DVK_SCALE_W-1:0] scale_hold_reg;
+
+  always @(posedge clk) begin
+    scale_reg <= scale;
+    scale_hold_reg <= scale_reg;
+  end
+
+  // gain products in q+3, power products in q+4
   wire [4*LANES*QG_W-1:0] gain_terms;
   wire [4*LANES*QQ_W-1:0] power_terms;
 
   genvar n;
   generate
     for (n = 0; n < 2 * LANES; n = n + 1) begin : g_lane
-      wire signed [U_W-1:0] u_i = rotated[n*U_CPX+:U_W];
-      wire signed [U_W-1:0] u_q = rotated[n*U_CPX+U_W+:U_W];
-      wire signed [ERR_W-1:0] e0_i = plain[n*ERR_CPX+:ERR_W];
-      wire signed [ERR_W-1:0] e0_q = plain[n*ERR_CPX+ERR_W+:ERR_W];
+      localparam integer POL = n / LANES;
 
-      reg signed [QP_W-1:0] ue_i_reg;
-      reg signed [QP_W-1:0] ue_q_reg;
-      reg [2*ERR_W-2:0] ee_i_reg;
-      reg [2*ERR_W-2:0] ee_q_reg;
+      wire [2*QP_W-1:0] gain_pair;
+      wire [2*(2*ERR_W-1)-1:0] power_pair;
 
-      /* verilator lint_off WIDTHTRUNC */
-      // a square of a 12-bit part is at most 2^22
-      always @(posedge clk) begin
-        ue_i_reg <= u_i * e0_i;
-        ue_q_reg <= u_q * e0_q;
-        ee_i_reg <= e0_i * e0_i;
-        ee_q_reg <= e0_q * e0_q;
-      end
-      /* verilator lint_on WIDTHTRUNC */
+      dvk_mup_quality_lane #(
+          .SYM_W  (SYM_W),
+          .U_W    (U_W),
+          .ERR_W  (ERR_W),
+          .SCALE_W(DVK_SCALE_W)
+      ) u_lane (
+          .clk        (clk),
+          .rotated    (rotated[n*U_CPX+:U_CPX]),
+          .plain      (plain[n*ERR_CPX+:ERR_CPX]),
+          .sym        (sym[n*SYM_CPX+:SYM_CPX]),
+          .scale      (scale_hold_reg[POL*DVK_SCALE_W+:DVK_SCALE_W]),
+          .gain_terms (gain_pair),
+          .power_terms(power_pair)
+      );
 
-      assign gain_terms[(2*n)*QG_W+:QG_W] = {{(QG_W - QP_W) {ue_i_reg[QP_W-1]}}, ue_i_reg};
-      assign gain_terms[(2*n+1)*QG_W+:QG_W] = {{(QG_W - QP_W) {ue_q_reg[QP_W-1]}}, ue_q_reg};
-      assign power_terms[(2*n)*QQ_W+:QQ_W] = {{(QQ_W - 2 * ERR_W + 1) {1'b0}}, ee_i_reg};
-      assign power_terms[(2*n+1)*QQ_W+:QQ_W] = {{(QQ_W - 2 * ERR_W + 1) {1'b0}}, ee_q_reg};
+      wire [QP_W-1:0] ue_i = gain_pair[QP_W-1:0];
+      wire [QP_W-1:0] ue_q = gain_pair[2*QP_W-1:QP_W];
+
+      assign gain_terms[(2*n)*QG_W+:QG_W] = {{(QG_W - QP_W) {ue_i[QP_W-1]}}, ue_i};
+      assign gain_terms[(2*n+1)*QG_W+:QG_W] = {{(QG_W - QP_W) {ue_q[QP_W-1]}}, ue_q};
+      assign power_terms[(2*n)*QQ_W+:QQ_W] = {
+        {(QQ_W - 2 * ERR_W + 1) {1'b0}}, power_pair[2*ERR_W-2:0]
+      };
+      assign power_terms[(2*n+1)*QQ_W+:QQ_W] = {
+        {(QQ_W - 2 * ERR_W + 1) {1'b0}}, power_pair[4*ERR_W-3:2*ERR_W-1]
+      };
     end
   endgenerate
 
-  // decision beat in q, products in q+3, sums in q+6
+  // decision beat in q, G in q+6, P in q+7
   wire [QG_W-1:0] gain_sum_tree;
   wire [QQ_W-1:0] power_sum_tree;
-  reg [9:0] quality_valid_reg;
-  reg [1:0] quality_mod_reg[0:9];
+  reg [10:0] quality_valid_reg;
+  reg [1:0] quality_mod_reg[0:8];
   integer quality_stage;
 
   always @(posedge clk) begin
     if (clear) begin
-      quality_valid_reg <= 10'd0;
+      quality_valid_reg <= 11'd0;
     end else begin
-      quality_valid_reg <= {quality_valid_reg[8:0], beat_valid};
+      quality_valid_reg <= {quality_valid_reg[9:0], beat_valid};
     end
   end
 
   always @(posedge clk) begin
     quality_mod_reg[0] <= modulation;
-    for (quality_stage = 1; quality_stage < 10; quality_stage = quality_stage + 1) begin
+    for (quality_stage = 1; quality_stage < 9; quality_stage = quality_stage + 1) begin
       quality_mod_reg[quality_stage] <= quality_mod_reg[quality_stage-1];
     end
   end
@@ -189,10 +211,10 @@ module dvk_mup_quality #(
   reg [DQ_W-1:0] power_mean_reg;
   reg [VPROD_W-1:0] power_prod_reg;
   reg [DQ_W-1:0] level_step_reg;
-  reg [SCALE_W-1:0] level_scale;
+  reg [K_W-1:0] level_scale;
 
   always @(*) begin
-    case (quality_mod_reg[7])
+    case (quality_mod_reg[8])
       DVK_MOD_64QAM: level_scale = 13'd5350;
       DVK_MOD_16QAM: level_scale = 13'd1291;
       default: level_scale = 13'd256;
@@ -220,7 +242,7 @@ module dvk_mup_quality #(
     if (clear) begin
       level_reg <= {LEVEL_W{1'b0}};
       level_count_reg <= {LCNT_W{1'b0}};
-    end else if (quality_valid_reg[9]) begin
+    end else if (quality_valid_reg[10]) begin
       level_reg <= (level_count_reg == {LCNT_W{1'b0}}) ? {level_step_reg, 6'd0} :
           level_reg + level_step - (level_reg >> 6);
       if (level_count_reg != LEVEL_RUN) begin

@@ -1,7 +1,8 @@
 // Gradient, leaky update and rounding of the 60 master taps. The DD or blind
 // error of an update meets its window in the error register, and every tap
 // forms its own gradient and update four clocks later. A shift or re-seed
-// loads the master taps instead, and drops the update of that clock.
+// loads the master taps and their velocities instead, and drops the update
+// of that clock.
 module dvk_mup_update #(
     parameter integer LANES = 16,
     parameter integer NTAP = 15,
@@ -11,10 +12,13 @@ module dvk_mup_update #(
     parameter integer OFS_W = 3,
     parameter integer SHIFT_CMA = 4,
     parameter integer SHIFT_DD = 3,
+    parameter integer SHIFT_V = 3,
+    parameter integer LEAK_V = 14,
     parameter integer LOW_PASS = 0
 ) (
     clk,
     clear,
+    track,
     err_valid,
     err_dd,
     dd_err,
@@ -43,6 +47,7 @@ module dvk_mup_update #(
 
   input wire clk;
   input wire clear;
+  input wire track;
   input wire err_valid;
   input wire err_dd;
   input wire [2*LANES*ERR_CPX-1:0] dd_err;
@@ -116,6 +121,7 @@ module dvk_mup_update #(
   // tap set, rounded and full precision
   wire [4*NTAP*2*TAP_W-1:0] tap_bus;
   wire [M_CPX-1:0] master_arr[0:4*NTAP-1];
+  wire [M_CPX-1:0] velocity_arr[0:4*NTAP-1];
 
   // An update is dropped in the clock of a shift or re-seed, and when its
   // beat was filtered at another offset, because its gradient then belongs
@@ -126,6 +132,8 @@ module dvk_mup_update #(
   // X row by tap index for the re-seed, index 15 unused
   wire [M_CPX-1:0] xx_master[0:15];
   wire [M_CPX-1:0] xy_master[0:15];
+  wire [M_CPX-1:0] xx_velocity[0:15];
+  wire [M_CPX-1:0] xy_velocity[0:15];
 
   genvar f;
   genvar k;
@@ -133,11 +141,15 @@ module dvk_mup_update #(
   generate
     for (k = 0; k < 16; k = k + 1) begin : g_x_row
       if (k < NTAP) begin : g_tap
-        assign xx_master[k] = master_arr[k];
-        assign xy_master[k] = master_arr[NTAP+k];
+        assign xx_master[k]   = master_arr[k];
+        assign xy_master[k]   = master_arr[NTAP+k];
+        assign xx_velocity[k] = velocity_arr[k];
+        assign xy_velocity[k] = velocity_arr[NTAP+k];
       end else begin : g_pad
-        assign xx_master[k] = {M_CPX{1'b0}};
-        assign xy_master[k] = {M_CPX{1'b0}};
+        assign xx_master[k]   = {M_CPX{1'b0}};
+        assign xy_master[k]   = {M_CPX{1'b0}};
+        assign xx_velocity[k] = {M_CPX{1'b0}};
+        assign xy_velocity[k] = {M_CPX{1'b0}};
       end
     end
   endgenerate
@@ -157,6 +169,10 @@ module dvk_mup_update #(
         wire [M_CPX-1:0] from_below;
         wire [M_CPX-1:0] from_x_row;
         wire [M_CPX-1:0] load_value;
+        wire [M_CPX-1:0] velocity_above;
+        wire [M_CPX-1:0] velocity_below;
+        wire [M_CPX-1:0] velocity_x_row;
+        wire [M_CPX-1:0] load_velocity;
         wire load;
 
         for (n = 0; n < LANES; n = n + 1) begin : g_pick
@@ -167,14 +183,18 @@ module dvk_mup_update #(
         // neighbours two positions away, zero past the ends
         if (k + 2 < NTAP) begin : g_above
           assign from_above = master_arr[f*NTAP+k+2];
+          assign velocity_above = velocity_arr[f*NTAP+k+2];
         end else begin : g_above_end
           assign from_above = {M_CPX{1'b0}};
+          assign velocity_above = {M_CPX{1'b0}};
         end
 
         if (k >= 2) begin : g_below
           assign from_below = master_arr[f*NTAP+k-2];
+          assign velocity_below = velocity_arr[f*NTAP+k-2];
         end else begin : g_below_end
           assign from_below = {M_CPX{1'b0}};
+          assign velocity_below = {M_CPX{1'b0}};
         end
 
         // Y row from the X row reversed about the reseed point. The negation
@@ -188,14 +208,21 @@ module dvk_mup_update #(
           wire [M_W-1:0] source_i = source[M_W-1:0];
           wire [M_W-1:0] source_q = source[M_CPX-1:M_W];
           wire [M_CPX-1:0] mirrored = (f == 2) ? {source_q, ~source_i} : {~source_q, source_i};
+          wire [M_CPX-1:0] source_v = (f == 2) ? xy_velocity[source_tap[3:0]] : xx_velocity[source_tap[3:0]];
+          wire [M_W-1:0] source_v_i = source_v[M_W-1:0];
+          wire [M_W-1:0] source_v_q = source_v[M_CPX-1:M_W];
+          wire [M_CPX-1:0] mirrored_v = (f == 2) ? {source_v_q, ~source_v_i} : {~source_v_q, source_v_i};
           assign from_x_row = source_ok ? mirrored : {M_CPX{1'b0}};
+          assign velocity_x_row = source_ok ? mirrored_v : {M_CPX{1'b0}};
           assign load = shift_down || shift_up || reseed_load;
         end else begin : g_keep
           assign from_x_row = {M_CPX{1'b0}};
+          assign velocity_x_row = {M_CPX{1'b0}};
           assign load = shift_down || shift_up;
         end
 
         assign load_value = shift_down ? from_above : (shift_up ? from_below : from_x_row);
+        assign load_velocity = shift_down ? velocity_above : (shift_up ? velocity_below : velocity_x_row);
 
         dvk_mup_tap #(
             .LANES    (LANES),
@@ -207,19 +234,24 @@ module dvk_mup_update #(
             .SHIFT_CMA(SHIFT_CMA),
             .SHIFT_DD (SHIFT_DD),
             .LEAK     (16),
+            .SHIFT_V  (SHIFT_V),
+            .LEAK_V   (LEAK_V),
             .INIT_I   ((f == 0 || f == 3) ? start_tap(k, LOW_PASS_START) : 0)
         ) u_tap (
-            .clk       (clk),
-            .init      (clear),
-            .err       (err_row),
-            .win       (win_tap),
-            .win_nq    (nq_tap),
-            .update    (update_now),
-            .update_dd (upd_dd_reg[2]),
-            .load      (load),
-            .load_value(load_value),
-            .master    (master_arr[f*NTAP+k]),
-            .tap       (tap_bus[(f*NTAP+k)*2*TAP_W+:2*TAP_W])
+            .clk          (clk),
+            .init         (clear),
+            .track        (track),
+            .err          (err_row),
+            .win          (win_tap),
+            .win_nq       (nq_tap),
+            .update       (update_now),
+            .update_dd    (upd_dd_reg[2]),
+            .load         (load),
+            .load_value   (load_value),
+            .load_velocity(load_velocity),
+            .master       (master_arr[f*NTAP+k]),
+            .velocity     (velocity_arr[f*NTAP+k]),
+            .tap          (tap_bus[(f*NTAP+k)*2*TAP_W+:2*TAP_W])
         );
       end
     end

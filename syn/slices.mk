@@ -33,6 +33,9 @@ slice_mup_centre = dvk_mup_centre dvk_mup dvk_mup.u_centre
 slice_cdc_bank = dvk_cdc_bank dvk_cdc dvk_cdc.g_comp.u_bank
 slice_dmp_meas = dvk_dmp_meas dvk_dmp dvk_dmp.g_pol[0].u_meas
 slice_foe_coarse = dvk_foe_coarse dvk_foe dvk_foe.u_coarse
+slice_mup_dd_lane = dvk_mup_dd_lane dvk_mup dvk_mup.u_dd.g_lane[0].u_lane
+slice_mup_quality_lane = dvk_mup_quality_lane dvk_mup dvk_mup.u_quality.g_lane[0].u_lane
+slice_mup_tap_step = dvk_mup_tap_step dvk_mup dvk_mup.u_update.g_filter[0].g_tap[0].u_tap.u_step
 
 # Context wrappers (syn/context) around a slice instance, with its parameters
 slice_fft_bfly_context = dvk_cdc_bfly_context dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly

@@ -300,6 +300,14 @@ beat with them in clock E+7. The store has one read port. If a DD lookup and
 a CMA/RDE window read fall in the same clock (only around an algorithm
 change), the DD decision is served and the CMA/RDE beat is discarded.
 
+In the RTL these stages are sub-modules of ``dvk_mup``: ``dvk_mup_dd`` forms
+the DD errors, ``dvk_mup_quality`` the gain estimate and the decision quality,
+``dvk_mup_update`` the error register, the gradients and the master taps, and
+``dvk_mup_conv`` the convergence flag. Each master tap and its velocity are
+written by ``dvk_mup_tap_step`` in clock E+4, where the new M is one sum of M,
+G >>> σ, V >>> 8 and the ones' complement of M >>> 16 with the carry-ins 1 and
+bit 7 of V, so the velocity adds no clock to the loop.
+
 Gain estimate
 -------------
 

@@ -1,4 +1,4 @@
-// Bound checker for dvk_mup: pairing by beat number, tap strobe, restart
+// Bound checker for dvk_mup: pairing by beat number, tap strobe, restart, tracking enable
 module dvk_mup_sva #(
     parameter integer TAP_BUS_W = 1440
 ) (
@@ -22,6 +22,8 @@ module dvk_mup_sva #(
     input wire eq_conv,
     input wire cfg_recentre_en,
     input wire cfg_reseed_en,
+    input wire cfg_track_en,
+    input wire track,
     input wire tap_limit,
     input wire reseed_event,
     input wire shift_down,
@@ -73,6 +75,10 @@ module dvk_mup_sva #(
   p_window_with_symbols :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     s_sym_valid |-> s_win_valid && s_win_beat == s_sym_beat);
+
+  // V acts only in DD with TRACK_EN set, so never in hold, CMA or RDE
+  p_track_only_dd :
+  assert property (@(posedge clk) disable iff (!reset_applied) track == (dd_state && cfg_track_en));
 
   p_dd_used :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
@@ -251,6 +257,8 @@ bind dvk_mup dvk_mup_sva #(
     .eq_conv        (eq_conv),
     .cfg_recentre_en(cfg_recentre_en),
     .cfg_reseed_en  (cfg_reseed_en),
+    .cfg_track_en   (cfg_track_en),
+    .track          (track),
     .tap_limit      (tap_limit),
     .reseed_event   (reseed_event),
     .shift_down     (shift_down),

@@ -1,8 +1,8 @@
 // Master tap as the MUP drives it. The error is the 2:1 select of the DD and
 // blind error registers, and the window, its negated Q parts and the DD flag
-// come from registers. The load, its value, the update strobe and the
-// clear are combinational in the unit, so they stay ports with the input
-// budget.
+// come from registers. The load, its values, the update strobe, the
+// tracking enable and the clear are combinational in the unit, so they stay
+// ports with the input budget.
 module dvk_mup_tap_context #(
     parameter integer LANES = 16,
     parameter integer ERR_W = 12,
@@ -13,6 +13,8 @@ module dvk_mup_tap_context #(
     parameter integer SHIFT_CMA = 4,
     parameter integer SHIFT_DD = 3,
     parameter integer LEAK = 16,
+    parameter integer SHIFT_V = 3,
+    parameter integer LEAK_V = 14,
     parameter integer INIT_I = 0
 ) (
     input  wire                       clk,
@@ -22,11 +24,14 @@ module dvk_mup_tap_context #(
     input  wire                       err_dd,
     input  wire [  LANES*2*SMP_W-1:0] win,
     input  wire [LANES*(SMP_W+1)-1:0] win_nq,
+    input  wire                       track,
     input  wire                       update,
     input  wire                       update_dd,
     input  wire                       load,
     input  wire [          2*M_W-1:0] load_value,
+    input  wire [          2*M_W-1:0] load_velocity,
     output wire [          2*M_W-1:0] master,
+    output wire [          2*M_W-1:0] velocity,
     output wire [        2*TAP_W-1:0] tap
 );
 
@@ -56,19 +61,24 @@ module dvk_mup_tap_context #(
       .SHIFT_CMA(SHIFT_CMA),
       .SHIFT_DD (SHIFT_DD),
       .LEAK     (LEAK),
+      .SHIFT_V  (SHIFT_V),
+      .LEAK_V   (LEAK_V),
       .INIT_I   (INIT_I)
   ) u_tap (
-      .clk       (clk),
-      .init      (init),
-      .err       (err_dd_reg ? dd_err_reg : blind_err_reg),
-      .win       (win_reg),
-      .win_nq    (win_nq_reg),
-      .update    (update),
-      .update_dd (update_dd_reg),
-      .load      (load),
-      .load_value(load_value),
-      .master    (master),
-      .tap       (tap)
+      .clk          (clk),
+      .init         (init),
+      .track        (track),
+      .err          (err_dd_reg ? dd_err_reg : blind_err_reg),
+      .win          (win_reg),
+      .win_nq       (win_nq_reg),
+      .update       (update),
+      .update_dd    (update_dd_reg),
+      .load         (load),
+      .load_value   (load_value),
+      .load_velocity(load_velocity),
+      .master       (master),
+      .velocity     (velocity),
+      .tap          (tap)
   );
 
 endmodule

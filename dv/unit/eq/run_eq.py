@@ -57,6 +57,30 @@ def write_input(path, rx, spc, valid=None, suspect=None):
             handle.write(" ".join(parts) + "\n")
 
 
+def write_ctl(path, nclock, seed=None, track_off=None):
+    """TRACK_EN and the CPR's gains a_X, a_Y for clocks 0 to nclock - 1, one line per clock. Without a seed
+    both gains stay 1.0 (4096). With one they change every 256 clocks, mostly near 1.0 and sometimes at
+    the ends of their range, so that the decision quality's multiply sees every magnitude. TRACK_EN is 1
+    except in the clocks of track_off (first, last)."""
+    rng = np.random.default_rng(seed) if seed is not None else None
+    gains = [4096, 4096]
+    with open(path, "w") as handle:
+        for clock in range(nclock):
+            if rng is not None and clock % 256 == 0:
+                for p in range(2):
+                    pick = rng.random()
+                    gains[p] = (int(rng.integers(3400, 4900)) if pick < 0.7 else
+                                int(rng.integers(1, 1024)) if pick < 0.8 else
+                                int(rng.integers(12000, 16384)) if pick < 0.9 else 4096)
+            track = 0 if track_off and track_off[0] <= clock < track_off[1] else 1
+            handle.write("%d %d %d\n" % (track, gains[0], gains[1]))
+
+
+def ctl_fields(row):
+    """TRACK_EN, a_X and a_Y of a trace row, as the model takes them at the end of its line."""
+    return "%d %d %d" % tuple(row[-3:])
+
+
 def read_output(path, spc):
     clocks, beats, sus, data = [], [], [], []
     with open(path) as handle:
@@ -116,13 +140,15 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
                 decision.append("%d %d 1024 0" % d)
         if cycle in rtl_out:
             stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
-        lines.append("%d %d %d %d %d 0 0 %s %s" % (valid, state, restart, dec_valid, dec_beat, pairs,
-                                                  " ".join(decision)))
+        lines.append("%d %d %d %d %d 0 0 %s %s %s" % (valid, state, restart, dec_valid, dec_beat, pairs,
+                                                     " ".join(decision), ctl_fields(row)))
     rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(work, tag))
-    flag_bad, beat_bad = [], []
+    flag_bad, beat_bad, dq_bad = [], [], []
     for row, f in zip(trace[first:], rows):
-        f, _ = split_quality(f)
+        f, quality = split_quality(f)
         cycle, conv = row[0], row[7]
+        if list(quality) != row[-5:-3]:
+            dq_bad.append(cycle)
         if int(f[3]) != conv:
             flag_bad.append(cycle)
         model_valid = f[0] == "1"
@@ -134,10 +160,12 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
                 same = np.array_equal(sym, rtl_out[cycle][1])
             if not same:
                 beat_bad.append(cycle)
-    print("loop %s: %d clocks against the model, eq_conv differs in %d%s, output beats differ in %d%s" % (
-        tag, len(rows), len(flag_bad), (" (first at clock %d)" % flag_bad[0]) if flag_bad else "",
-        len(beat_bad), (" (first at clock %d)" % beat_bad[0]) if beat_bad else ""))
-    return not flag_bad and not beat_bad
+    first_at = lambda v: (" (first at clock %d)" % v[0]) if v else ""
+    print("loop %s: %d clocks against the model, eq_conv differs in %d%s, output beats differ in %d%s, "
+          "dq_valid and dq_level differ in %d%s" % (tag, len(rows), len(flag_bad), first_at(flag_bad),
+                                                   len(beat_bad), first_at(beat_bad), len(dq_bad),
+                                                   first_at(dq_bad)))
+    return not flag_bad and not beat_bad and not dq_bad
 
 
 def model_loop(args, inp, out, trace, mod, tag):
@@ -167,8 +195,8 @@ def model_loop(args, inp, out, trace, mod, tag):
                 decision.append("%d %d 1024 0" % d)
         if cycle in rtl_out:
             stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
-        lines.append("%d %d %d %d %d %d %d %s %s" % (valid, state, restart, dec_valid, dec_beat, recentre, reseed,
-                                                    pairs, " ".join(decision)))
+        lines.append("%d %d %d %d %d %d %d %s %s %s" % (valid, state, restart, dec_valid, dec_beat, recentre,
+                                                       reseed, pairs, " ".join(decision), ctl_fields(row)))
     rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(args.work, tag + "_model"))
 
     bad = {name: [] for name in ("beat", "win_offset", "strobe", "taps", "offset", "eq_conv", "tap_limit",
@@ -177,7 +205,7 @@ def model_loop(args, inp, out, trace, mod, tag):
     for row, f in zip(trace[first:], rows):
         f, quality = split_quality(f)
         cycle = row[0]
-        if list(quality) != row[-2:]:
+        if list(quality) != row[-5:-3]:
             bad["dq"].append(cycle)
         if quality[0]:
             levels.append(quality[1])
@@ -207,11 +235,13 @@ def model_loop(args, inp, out, trace, mod, tag):
             if not same:
                 bad["beat"].append(cycle)
     compared = sum(1 for f in rows if f[0] == "1")
+    tracked = sum(1 for row in trace[first:] if row[3] in (8, 9) and row[-3])
+    untracked = sum(1 for row in trace[first:] if row[3] in (8, 9) and not row[-3])
     strobes = sum(1 for f in rows if f[2] == "1")
     differ = ", ".join("%s %d%s" % (name, len(v), (" (first at clock %d)" % v[0]) if v else "")
                        for name, v in bad.items())
-    print("model %s: %d clocks, %d output beats, %d tap sets compared; differ: %s" % (
-        tag, len(rows), compared, strobes, differ))
+    print("model %s: %d clocks, %d output beats, %d tap sets compared, DD with TRACK_EN 1 in %d clocks and 0 in %d; "
+          "differ: %s" % (tag, len(rows), compared, strobes, tracked, untracked, differ))
     if levels:
         print("model %s: dq_level valid in %d clocks, last %d, range %d to %d" % (
             tag, len(levels), levels[-1], min(levels), max(levels)))
@@ -427,10 +457,12 @@ def check_conv(args):
         inp = os.path.join(args.work, "conv_%s.in" % name)
         write_input(inp, rx, spc)
         trace_path = os.path.join(args.work, "conv_%s.trace" % name)
+        ctl = os.path.join(args.work, "conv_%s.ctl" % name)
+        write_ctl(ctl, nbeat + 1200, seed=args.seed + 30 + mod)
         out, text = run_tb(args.bin, args.work, "conv_" + name,
                            ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=%d" % nrde,
                             "+dddelay=%d" % delay, "+maxcycles=%d" % (nbeat + 1000),
-                            "+trace=" + trace_path])
+                            "+trace=" + trace_path, "+ctl=" + ctl])
         clocks, beats, sus, data = read_output(out, spc)
         y = np.concatenate(data, axis=1)
 
@@ -516,9 +548,11 @@ def check_fallback(args):
     inp = os.path.join(args.work, "fallback.in")
     write_input(inp, rx, spc)
     trace_path = os.path.join(args.work, "fallback.trace")
+    ctl = os.path.join(args.work, "fallback.ctl")
+    write_ctl(ctl, nbeat + 1200, seed=args.seed + 40)
     out, _ = run_tb(args.bin, args.work, "fallback",
                     ["+in=" + inp, "+mod=0", "+cma=1000000", "+fallback=700",
-                     "+maxcycles=%d" % (nbeat + 1000), "+trace=" + trace_path])
+                     "+maxcycles=%d" % (nbeat + 1000), "+trace=" + trace_path, "+ctl=" + ctl])
     trace = read_trace(trace_path)
     ok = check_loop(inp, out, trace, mod, spc, "fallback", args.work)
     changes = [i for i in range(1, len(trace)) if trace[i][3] != trace[i - 1][3] and trace[i][1]]
@@ -628,10 +662,13 @@ def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0))):
         inp = os.path.join(args.work, tag + ".in")
         write_input(inp, rx, spc)
         trace_path = os.path.join(args.work, tag + ".trace")
+        # TRACK_EN low for 100 clocks of DD, which clears V and runs the first-order update there
+        ctl = os.path.join(args.work, tag + ".ctl")
+        write_ctl(ctl, nbeat + 1200, seed=args.seed + 50 + int(pdl), track_off=(ncma + 411, ncma + 511))
         out, _ = run_tb(args.bin, args.work, tag,
                         ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=0",
                          "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
-                         "+recentre=1", "+reseed=1", "+trace=" + trace_path])
+                         "+recentre=1", "+reseed=1", "+trace=" + trace_path, "+ctl=" + ctl])
         trace = read_trace(trace_path)
         same, _ = model_loop(args, inp, out, trace, mod, tag)
         clocks, _, _, data = read_output(out, spc)
@@ -679,10 +716,13 @@ def check_drift(args):
     inp = os.path.join(args.work, "drift.in")
     write_input(inp, rx, spc)
     trace_path = os.path.join(args.work, "drift.trace")
+    # both gains at 1.0 and TRACK_EN 1, so V is shifted with the taps in DD
+    ctl = os.path.join(args.work, "drift.ctl")
+    write_ctl(ctl, nbeat + 1200)
     out, _ = run_tb(args.bin, args.work, "drift",
                     ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=0",
                      "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
-                     "+recentre=1", "+reseed=1", "+trace=" + trace_path])
+                     "+recentre=1", "+reseed=1", "+trace=" + trace_path, "+ctl=" + ctl])
     trace = read_trace(trace_path)
     same, bad = model_loop(args, inp, out, trace, mod, "drift")
     clocks, _, _, data = read_output(out, spc)
