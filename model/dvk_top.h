@@ -212,9 +212,7 @@ class Top {
     out.scale[0] = cpr.scale[0];
     out.scale[1] = cpr.scale[1];
     out.pa_mode = cpr.pa_mode;
-    // TRACK_EN at its reset value until the register exists
-    constexpr bool track_en = true;
-    mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en, track_en,
+    mup_.advance(state, mod, meq, cpr.dec, restart, cfg.recentre_en, cfg.reseed_en, cfg.track_en,
                  {int(std::llround(A::real(cpr.scale[0]))), int(std::llround(A::real(cpr.scale[1])))});
 
     auto frm = frm_.step(cpr.beat, cpr.mode, state);
