@@ -19,7 +19,7 @@ static int usage() {
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
                "                 [--los-level L] [--cd-span EIGHTHS] [--cd-mode M] [--cd-range R] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
                "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--pilots] [--pa-len N] [--cpr-ctrl V] [--float]\n"
-               "                 [--monitors FILE] [--timing FILE]\n");
+               "                 [--monitors FILE] [--timing FILE] [--quality FILE]\n");
   return 2;
 }
 
@@ -128,7 +128,8 @@ class Firmware {
 
 template <class A>
 static int run(const Config& config, const std::string& vec, const std::string& out_dir, bool use_firmware,
-               const FirmwareOptions& options, const std::string& monitors, const std::string& timing) {
+               const FirmwareOptions& options, const std::string& monitors, const std::string& timing,
+               const std::string& quality) {
   std::ifstream adc(vec + "/adc.txt");
   if (!adc) {
     std::fprintf(stderr, "dvk_model: cannot read %s/adc.txt\n", vec.c_str());
@@ -158,6 +159,11 @@ static int run(const Config& config, const std::string& vec, const std::string& 
     timing_file.open(timing);
     timing_file << "# clock seq_state mu step gb_overflow, for every timing word\n";
   }
+  std::ofstream quality_file;
+  if (!quality.empty()) {
+    quality_file.open(quality);
+    quality_file << "# clock seq_state dq_valid dq_level, every 64 clocks\n";
+  }
   const int lanes = 2 * config.spc;
   std::string line;
   int64_t clock = 0, line_number = 0;
@@ -184,6 +190,8 @@ static int run(const Config& config, const std::string& vec, const std::string& 
       for (auto v : out.llr.llr) llr << ' ' << A::real(v);
       llr << '\n';
     }
+    if (quality_file.is_open() && clock % 64 == 0)
+      quality_file << clock << ' ' << out.ctl.seq_state << ' ' << int(out.dq_valid) << ' ' << out.dq_level << '\n';
     if (timing_file.is_open() && out.tim.valid)
       timing_file << clock << ' ' << out.ctl.seq_state << ' ' << out.tim.mu << ' ' << out.tim.step << ' '
                   << int(out.gb_overflow) << '\n';
@@ -223,7 +231,7 @@ int main(int argc, char** argv) {
   Config config;
   bool use_float = false, use_firmware = true;
   FirmwareOptions options;
-  std::string monitors, timing;
+  std::string monitors, timing, quality;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg == "--vec" && i + 1 < argc) vec = argv[++i];
@@ -247,6 +255,7 @@ int main(int argc, char** argv) {
     else if (arg == "--pa-len" && i + 1 < argc) options.pa_len = std::atoi(argv[++i]);
     else if (arg == "--cpr-ctrl" && i + 1 < argc) options.cpr_ctrl = int(std::strtol(argv[++i], nullptr, 0));
     else if (arg == "--monitors" && i + 1 < argc) monitors = argv[++i];
+    else if (arg == "--quality" && i + 1 < argc) quality = argv[++i];
     else if (arg == "--timing" && i + 1 < argc) timing = argv[++i];
     else return usage();
   }
@@ -259,6 +268,6 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "dvk_model: no spc in %s/header.json\n", vec.c_str());
     return 1;
   }
-  return use_float ? run<Float>(config, vec, out_dir, use_firmware, options, monitors, timing)
-                   : run<Fixed>(config, vec, out_dir, use_firmware, options, monitors, timing);
+  return use_float ? run<Float>(config, vec, out_dir, use_firmware, options, monitors, timing, quality)
+                   : run<Fixed>(config, vec, out_dir, use_firmware, options, monitors, timing, quality);
 }

@@ -29,7 +29,7 @@ constexpr int MUP_LEVEL_DELAY = 11;  // quality average at the end of q + 11
 constexpr int MUP_LEVEL_RUN = 64;
 constexpr int MUP_SCALE_ONE = 4096;
 
-// velocity of the DD taps: 8 fraction bits below the master tap's LSB, 24 bits in all
+// velocity of the RDE and DD taps: 8 fraction bits below the master tap's LSB, 24 bits in all
 constexpr int MUP_VELOCITY_FRACTION = 8;
 constexpr int MUP_VELOCITY_WIDTH = 24;
 
@@ -170,7 +170,7 @@ class Mup {
                std::array<int, 2> scale = {MUP_SCALE_ONE, MUP_SCALE_ONE}) {
     const int64_t c = clock_;
     const int algorithm = mup_algorithm(seq_state, mod);
-    const bool track = track_en && algorithm == EQ_DD;
+    const bool track = track_en && (algorithm == EQ_RDE || algorithm == EQ_DD);
     const bool changed = seq_state != previous_state_ || algorithm != previous_algorithm_;
     const bool quality_clear = algorithm == EQ_HOLD || algorithm != previous_algorithm_;
     const bool signal_entry = seq_state == ST_SIGNAL && previous_state_ != ST_SIGNAL;
@@ -297,7 +297,7 @@ class Mup {
     // its beat was filtered at another offset, but it still counts for F and the strobe
     while (!pending_.empty() && pending_.begin()->first <= c) {
       const Update& update = pending_.begin()->second;
-      if (!event && update.entry.offset == offset_) apply(update, track && update.algorithm == EQ_DD);
+      if (!event && update.entry.offset == offset_) apply(update, track && update.algorithm == algorithm);
       if (!conv_clear) converge(update, c + 1);
       outputs_.push_back({c + 2, port()});
       pending_.erase(pending_.begin());
@@ -307,7 +307,7 @@ class Mup {
       last_event_ = c;
     }
 
-    // outside DD, or with TRACK_EN low, the loop is first order and V restarts from zero
+    // outside RDE and DD, or with TRACK_EN low, the loop is first order and V restarts from zero
     if (!track) clear_velocity();
 
     // gain estimate and quality average; hold and a change of algorithm restart them
@@ -484,15 +484,14 @@ class Mup {
     pending_.emplace(e + 4, Update{entry, error, dispersion, algorithm, mod, plain});
   }
 
-  // second-order DD steps: s_V = sigma + 2 log2(64 / P), l_V = 14 + log2(64 / P), so the loop's natural
+  // second-order steps: s_V = sigma + 2 log2(64 / P), l_V = 14 + log2(64 / P), so the loop's natural
   // frequency and V's leak per symbol are the same at every P
-  int velocity_shift() const { return lg_ - 1 + 2 * (6 - floor_log2(uint64_t(config_.spc))); }
   int velocity_leak() const { return 14 + 6 - floor_log2(uint64_t(config_.spc)); }
 
   void apply(const Update& update, bool track) {
     const int mu = update.algorithm == EQ_DD ? 8 : 9;
     const int sigma = mu + lg_ - 9;
-    const int shift_v = velocity_shift(), leak_v = velocity_leak();
+    const int shift_v = sigma + 2 * (6 - floor_log2(uint64_t(config_.spc))), leak_v = velocity_leak();
     const int64_t half_v = int64_t(1) << (MUP_VELOCITY_FRACTION - 1);
     const int elements = 2 * grad_ + 14;
     for (int p = 0; p < 2; ++p) {

@@ -69,10 +69,10 @@ def make_vector(vec, arguments):
                    ["--out", vec], check=True, stdout=subprocess.DEVNULL)
 
 
-def run_model(vec, out, mod, nfft, pilots, use_float, span=SPAN_EIGHTHS):
+def run_model(vec, out, mod, nfft, pilots, use_float, span=SPAN_EIGHTHS, extra=()):
     command = [os.path.join(BUILD, "model", "dvk_model"), "--vec", vec, "--out", out,
                "--nfft", str(nfft), "--mod", str(MODS[mod]), "--cd-span", str(span), "--frm-checks"]
-    command += (["--pilots"] if pilots else []) + (["--float"] if use_float else [])
+    command += (["--pilots"] if pilots else []) + (["--float"] if use_float else []) + list(extra)
     return subprocess.run(command, check=True, stdout=subprocess.PIPE, text=True).stdout
 
 

@@ -24,6 +24,7 @@ ROWS = [
     ("awgn", "AWGN alone"),
     ("clip", "ADC quantization and 1 % clipping"),
     ("cd", "dispersion"),
+    ("fixed", "DGD with a fixed state"),
     ("dgd", "DGD with the rotating state"),
     ("phase", "phase noise and frequency offset"),
     ("ppm", "ADC clock offset"),
@@ -38,12 +39,20 @@ CLEAN_ERASED = 0.003
 
 def measure(job):
     """One row and modulation: the vector, then the fixed and the floating-point model with MODE.PILOTS set."""
-    mod, row, margin, superframes, spc, nfft, folder, keep = job
+    mod, row, margin, superframes, spc, nfft, folder, keep, extra = job
     added = [name for name, _ in ROWS[1:row + 1]]
+    # the fixed-state row is the DGD row without the rotation, and the rows after it do not include it
+    fixed = ROWS[row][0] == "fixed"
+    if fixed:
+        added.append("dgd")
     without = [name for name in IMPAIRMENTS if name not in added]
+    arguments = channel(mod, margin, superframes, spc, without)
+    if fixed:
+        at = arguments.index("--sop-rate")
+        del arguments[at:at + 2]
     vec = os.path.join(folder, f"{mod}_{ROWS[row][0]}")
     began = time.time()
-    make_vector(vec, channel(mod, margin, superframes, spc, without))
+    make_vector(vec, arguments)
     with open(os.path.join(vec, "header.json")) as handle:
         header = json.load(handle)
     slot_bits = 2 * header["bits_per_dim"]
@@ -61,7 +70,7 @@ def measure(job):
         run = f"{vec}_{name}"
         result = {}
         try:
-            summary = run_model(vec, run, mod, nfft, True, use_float, span=span)
+            summary = run_model(vec, run, mod, nfft, True, use_float, span=span, extra=extra)
             if summary_field(summary, "slips confirmed ") is None:
                 raise RuntimeError(f"no check counts in the model's summary: {summary.strip()}")
             _, locked, states = read_status(run)
@@ -141,6 +150,7 @@ def main():
     parser.add_argument("--rows", default=",".join(name for name, _ in ROWS))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep the vectors and the model's dumps")
+    parser.add_argument("--eq-ctrl", type=int, help="EQ_CTRL written before ACQ_START (reset value when left out)")
     parser.add_argument("--name", default="accuracy_budget")
     args = parser.parse_args()
     mods = args.mods.split(",")
@@ -158,7 +168,8 @@ def main():
           f"gain and phase per {MEQ_FIT} symbols (MEQ, after a carrier fit) and {CPR_FIT} symbols (CPR)")
 
     estimator_check(checker)
-    jobs = [(mod, row, args.margin, args.superframes, args.spc, args.nfft, folder, args.keep)
+    extra = [] if args.eq_ctrl is None else ["--eq-ctrl", str(args.eq_ctrl)]
+    jobs = [(mod, row, args.margin, args.superframes, args.spc, args.nfft, folder, args.keep, extra)
             for mod in mods for row in rows]
     table = {}
     began = time.time()

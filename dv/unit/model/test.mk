@@ -157,3 +157,25 @@ test-accuracy:
 test-accuracy_budget:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_budget.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(BUDGET_ARGS)
+
+# Rotation rate sweep of the second-order tap tracking at P=64 (MUP chapter,
+# section Second-order tracking). TRACK_ARGS passes options, for example
+# --eq-ctrl 3 to run it with TRACK_EN low.
+TRACK_ARGS ?=
+TOP_TESTS += model_track_sweep
+LONG_TESTS += model_track_sweep
+
+test-model_track_sweep:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_track.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(TRACK_ARGS)
+
+# Decision-quality figures of the MUP chapter (section Measured figures) at
+# P=64 and N=256, and the DQ_THR reset values against them. DQ_ARGS passes
+# options, for example --superframes 72 with ACC_SPC=8 ACC_NFFT=128.
+DQ_ARGS ?=
+TOP_TESTS += model_dq_figures
+LONG_TESTS += model_dq_figures
+
+test-model_dq_figures:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_quality.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(DQ_ARGS)
