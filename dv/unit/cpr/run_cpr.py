@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import chan  # noqa: E402
 import cpr_stim  # noqa: E402
 import refmodel  # noqa: E402
+import scale_rule  # noqa: E402
 
 SPC = int(os.environ.get("SPC", "8"))
 SEED = int(os.environ.get("SEED", "1"))
@@ -36,6 +37,8 @@ NAMES = {0: "QPSK", 1: "16QAM", 2: "64QAM"}
 LINEWIDTH = 200e3
 BAUD = 38.4e9
 PA_LATENCY = 37 + (int(math.log2(SPC)) + 1) // 2
+# m_scale is compared from the clock after the CPR's own reset ends
+SCALE_FROM = 6
 
 
 def clog2(v):
@@ -121,13 +124,15 @@ def scenario(rng, mod):
 def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=None):
     """One line per clock. side gives MODE.PILOTS, PA_LEN, the timebase each beat presents
     (held through the idle clocks after it), the chance of a slip request per clock, CPR_CTRL
-    as (WJ_EN, WJ_THR), and MODE.PILOTS and PA_LEN from the restart clock on ("after")."""
+    as (WJ_EN, WJ_THR), MODE.PILOTS and PA_LEN from the restart clock on ("after"), and
+    seq_state, sig_pow and noise_var by clock ("scale", LOCKED without a DMP measure if absent)."""
     side = side or {}
     pilots = int(side.get("pilots", 0))
     pa_len = int(side.get("pa_len", 0))
     wj_en, wj_thr = side.get("wj", (0, 6))
     timebase = side.get("tb")
     slip_rate = side.get("slip_rate", 0.0)
+    scale_ports = side.get("scale", lambda clock: (9, 0, 0))
     beats = rx.shape[0]
     lines = []
     arrival = []
@@ -141,8 +146,9 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=Non
             slip = (1, int(rng.integers(0, 2)), int(rng.integers(0, 4)))
         off0, off1, swap, conj, sync = port
         ports.append(port)
+        state, sig_pow, noise_var = scale_ports(len(ports) - 1)
         return (f" {slip[0]} {slip[1]} {slip[2]} {pilots} {pa_len:x} {(off1 << 13) | off0:x}"
-                f" {swap} {conj} {sync} {wj_en} {wj_thr:x}")
+                f" {swap} {conj} {sync} {wj_en} {wj_thr:x} {state:x} {sig_pow:x} {noise_var:x}")
 
     for _ in range(4):
         lines.append(f"1 0 {mod} 0 0 0 0 0" + extra(True))
@@ -202,6 +208,7 @@ def model_lines(stim):
             f = text.split()
             restart, valid, suspect, beat, data, phasor = (f[1], f[3], f[4], f[5], f[6], f[7])
             slip_valid, slip_pol, slip_turn, pilots, pa_len, offset, swap, conj, sync, wj_en, wj_thr = f[8:19]
+            state, sig_pow, noise_var = (int(v, 16) for v in f[19:22])
             sym = unpack(int(data, 16), 4 * SPC, 10)
             ph = unpack(int(phasor, 16), 2 * GRAD, 12)
             offset = int(offset, 16)
@@ -209,7 +216,8 @@ def model_lines(stim):
                          + " ".join(str(v) for v in sym + ph)
                          + f" {int(slip_valid, 16)} {int(slip_pol, 16)} {int(slip_turn, 16)}"
                          + f" {int(pilots, 16)} {int(pa_len, 16)} {offset & 0x1FFF} {offset >> 13}"
-                         + f" {int(swap, 16)} {int(conj, 16)} {int(sync, 16)} {int(wj_en, 16)} {int(wj_thr, 16)}")
+                         + f" {int(swap, 16)} {int(conj, 16)} {int(sync, 16)} {int(wj_en, 16)} {int(wj_thr, 16)}"
+                         + f" {state} {sig_pow} {noise_var}")
     return lines
 
 
@@ -223,10 +231,16 @@ def sections(values):
 
 
 def parse_model(rows):
-    """Main, decision and residual outputs of the model keyed by clock. A main beat is
-    (beat number, suspect, mode, turn tag, symbols, jump flags, winners or None)."""
+    """Main, decision and residual outputs of the model keyed by clock, and the gains of every
+    clock. A main beat is (beat number, suspect, mode, turn tag, symbols, jump flags, winners or
+    None)."""
     main, dec, res = {}, {}, {}
+    scale = []
     for cycle, values in enumerate(rows):
+        if len(values) < 3 or values[-3] != "s":
+            raise SystemExit(f"FAIL cpr: model line {cycle} without its gains")
+        scale.append(int(values[-2]) | int(values[-1]) << 14)
+        values = values[:-3]
         parts = sections(values)
         if values[8] == "1":
             res[cycle] = int(values[3]) & 0xFFFF
@@ -241,11 +255,11 @@ def parse_model(rows):
             dd = np.array([d[4 * k] + 1j * d[4 * k + 1] for k in range(2 * GRAD)]).reshape(2, GRAD)
             ph = np.array([d[4 * k + 2] + 1j * d[4 * k + 3] for k in range(2 * GRAD)]).reshape(2, GRAD)
             dec[cycle] = (int(values[5]), dd, ph)
-    return main, dec, res
+    return main, dec, res, scale
 
 
 def model_outputs(stim, mod, tests, name):
-    options = ["restart", "tb"] + ([] if tests == 32 else ["noqam64"])
+    options = ["restart", "tb", "scale"] + ([] if tests == 32 else ["noqam64"])
     rows = refmodel.run("cpr", SPC, mod, model_lines(stim), options, os.path.join(BUILD, name))
     return parse_model(rows)
 
@@ -263,11 +277,12 @@ def by_beat(rows, restart, restart_clock):
 
 
 def rtl_outputs(resp):
-    main, dec, res = {}, {}, {}
+    main, dec, res, scale = {}, {}, {}, {}
     with open(resp) as handle:
         for line in handle:
             f = line.split()
             cycle = int(f[0])
+            scale[cycle] = int(f[14], 16) if all(c in "0123456789abcdef" for c in f[14]) else -1
             if f[1] == "1":
                 jump = int(f[13], 16)
                 main[cycle] = (int(f[2], 16), int(f[3]), int(f[4]), int(f[12], 16),
@@ -278,7 +293,7 @@ def rtl_outputs(resp):
                               complex_words(int(f[9], 16), 2 * GRAD, 12).reshape(2, GRAD))
             if f[11] == "1":
                 res[cycle] = int(f[10], 16)
-    return main, dec, res
+    return main, dec, res, scale
 
 
 def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side=None):
@@ -286,7 +301,7 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
     resp = os.path.join(BUILD, f"resp_{name}.txt")
     arrival, restart_clock, ports = write_stimulus(stim, mod, rx, phasors, suspects, rng, restart, side)
     pilots = bool((side or {}).get("pilots", 0))
-    exp_main, exp_dec, exp_res = model_outputs(stim, mod, tests, name)
+    exp_main, exp_dec, exp_res, exp_scale = model_outputs(stim, mod, tests, name)
     fails = 0
     if binary is None:
         print(f"{name}: model only, no testbench binary")
@@ -321,11 +336,23 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
     if late:
         print(f"{name}: {len(late)} model outputs away from the chapter's latency, first beat {late[0]}")
         fails += 1
-    context = {"arrival": arrival, "ports": ports, "restart_clock": restart_clock, "res": res}
+    context = {"arrival": arrival, "ports": ports, "restart_clock": restart_clock, "res": res, "scale": exp_scale}
     if binary is None:
         return fails, {m: v[1][4] for m, v in main.items()}, main, dec, context
 
-    got_main, got_dec, got_res = rtl_outputs(resp)
+    got_main, got_dec, got_res, got_scale = rtl_outputs(resp)
+
+    # m_scale in every clock after reset; the testbench writes it when it changes
+    level, wrong = None, []
+    for cycle, value in enumerate(exp_scale):
+        level = got_scale.get(cycle, level)
+        if cycle >= SCALE_FROM and level != value:
+            wrong.append((cycle, value, level))
+    if wrong:
+        cycle, value, level = wrong[0]
+        print(f"{name}: m_scale differs in {len(wrong)} clocks, first at clock {cycle}: "
+              f"{level if level is None or level < 0 else hex(level)}/{value:#x}")
+        fails += 1
     if len(got_main) != len(main) or len(got_dec) != len(dec) or len(got_res) != len(res):
         print(f"{name}: count main {len(got_main)}/{len(main)} dec {len(got_dec)}/{len(dec)}"
               f" res {len(got_res)}/{len(res)}")
@@ -410,6 +437,117 @@ def check_mod(binary, mod, rng):
     print(f"{name}: {len(main)} beats, {len(dec)} decision beats, SER {worst:.2e} "
           f"(theory {theory:.2e}, bound {bound:.2e}), quadrant crossings {wraps}, "
           f"mismatches {fails}")
+    return fails
+
+
+def scale_gains(stim, qam64=True):
+    """Gain registers of every clock from the stimulus by the chapter's rule (Scale normalization)."""
+    lines = [text.split() for text in open(stim)]
+    block = scale_rule.BLOCK_SYMBOLS // SPC
+    gains = [[scale_rule.ONE, scale_rule.ONE] for _ in lines]
+    current = [scale_rule.ONE, scale_rule.ONE]
+    total, counted, pending, previous = [0, 0], 0, [], 0
+    for clock, f in enumerate(lines):
+        if pending and pending[0][0] == clock:
+            current = list(pending.pop(0)[1])
+        gains[clock] = list(current)
+        if f[0] == "1":
+            current, total, counted, pending, previous = [scale_rule.ONE, scale_rule.ONE], [0, 0], 0, [], 0
+            continue
+        mod, valid, suspect = int(f[2], 16), f[3] == "1", f[4] == "1"
+        swap, state, sig_pow, noise_var = int(f[14], 16), int(f[19], 16), int(f[20], 16), int(f[21], 16)
+        if valid and not suspect:
+            parts = unpack(int(f[6], 16), 4 * SPC, 10)
+            for p in range(2):
+                total[p] += sum(v * v for v in parts[2 * SPC * p:2 * SPC * (p + 1)])
+            counted += 1
+            if counted == block:
+                new = [scale_rule.gain(total[p], scale_rule.target(mod, sig_pow, noise_var, swap, p, qam64))
+                       for p in range(2)]
+                pending.append((clock + scale_rule.DELAY, new))
+                total, counted = [0, 0], 0
+        entry = state == 1 and previous != 1
+        previous = state
+        if f[1] == "1" or entry:
+            current, total, counted, pending = [scale_rule.ONE, scale_rule.ONE], [0, 0], 0, []
+    return [g[0] | g[1] << 14 for g in gains]
+
+
+def closing_clocks(stim):
+    """Clocks of the beats that close a block, before any restart."""
+    block = scale_rule.BLOCK_SYMBOLS // SPC
+    counted, clocks = 0, []
+    for clock, text in enumerate(open(stim)):
+        f = text.split()
+        if f[0] == "0" and f[3] == "1" and f[4] == "0":
+            counted += 1
+            if counted % block == 0:
+                clocks.append(clock)
+    return clocks
+
+
+def check_scale(binary, rng):
+    """The input gains through low, tiny and overdriven blocks (gain limit, saturation of the
+    multiply), suspect beats, targets that follow the DMP's words and s_tb_swap, an entry to
+    SIGNAL with a measure in flight, and acq_restart."""
+    name = "scale"
+    mod = 1
+    block = scale_rule.BLOCK_SYMBOLS // SPC
+    beats = 7 * block
+    tx, _, _ = zip(*[symbols(rng, mod, beats * SPC) for _ in range(2)])
+    tx = np.array(tx)
+    suspects = (rng.random(beats) < 0.02).astype(int)
+    suspects[block + 7:block + 40] = 1
+    # amplitude per measured block: low, tiny, overdriven, low, normal, then restarted
+    counted = np.cumsum(1 - suspects) - 1
+    amplitude = np.array([0.88, 0.004, 2.4, 0.6, 1.0, 0.75, 0.9])[np.minimum(counted // block, 6)]
+    tilt = np.array([[1.0], [0.8]])
+    phase = np.cumsum(rng.normal(0, 0.01, beats * SPC)) + 0.3
+    # the tiny block stays under 2^18 in its sum, so its gain is the limit
+    sigma = np.repeat(np.where(amplitude < 0.01, 0.3, 4.0), SPC)[None, :]
+    y = tx * np.repeat(amplitude, SPC)[None, :] * tilt * np.exp(1j * phase)[None, :]
+    y += sigma * (rng.normal(0, 1, y.shape) + 1j * rng.normal(0, 1, y.shape))
+    y = np.clip(np.round(y.real), -512, 511) + 1j * np.clip(np.round(y.imag), -512, 511)
+    rx = y.reshape(2, beats, SPC).transpose(1, 0, 2)
+    addr = rng.integers(0, 1024, size=(beats, GRAD))
+    phasors = cpr_stim.COS[addr] - 1j * cpr_stim.SIN[addr]
+    restart = 6 * block + block // 2
+    # the swap bit changes every 300 beats, the DMP has a measure from the second block on
+    timebase = np.zeros((beats, 5), dtype=np.int64)
+    timebase[:, 2] = (np.arange(beats) // 300) % 2
+
+    def ports(entry):
+        def at(clock):
+            state = 1 if entry is not None and entry <= clock < entry + 20 else 9
+            if clock < 3000:
+                return state, 0, (40 << 16) | 30
+            return state, (900 << 16) | 1100, (20000 << 16) | (250 + clock // 1000)
+        return at
+
+    side = {"tb": timebase, "scale": ports(None)}
+    saved = rng.bit_generator.state
+    stim = os.path.join(BUILD, f"stim_{name}.txt")
+    write_stimulus(stim, mod, rx, phasors, suspects, rng, restart, side)
+    # SIGNAL entered 7 clocks after the fourth block closes drops its measure
+    entry = closing_clocks(stim)[3] + 7
+    rng.bit_generator.state = saved
+    side["scale"] = ports(entry)
+    fails, _, _, _, context = simulate(binary, name, mod, rx, phasors, suspects, rng, restart, TESTS, side)
+
+    want = scale_gains(stim)
+    got = context["scale"]
+    wrong = [c for c in range(len(want)) if want[c] != got[c]]
+    if wrong:
+        c = wrong[0]
+        print(f"{name}: model gains differ from the chapter's rule in {len(wrong)} clocks, first at clock {c}: "
+              f"{got[c]:#x}/{want[c]:#x}")
+        fails += 1
+    values = sorted({(g & 0x3FFF, g >> 14) for g in got})
+    if scale_rule.MAX not in {v for pair in values for v in pair} or len(values) < 5:
+        print(f"{name}: the gains took {len(values)} values {values}, the gain limit not among them")
+        fails += 1
+    print(f"{name}: {beats} beats, {len(values)} gain pairs {[(hex(a), hex(b)) for a, b in values]}, "
+          f"SIGNAL entered at clock {entry}, restart at beat {restart}, mismatches {fails}")
     return fails
 
 
@@ -760,7 +898,7 @@ def check_slip(binary, rng):
     quiet = dict(side, tb=np.zeros_like(timebase))
     stim = os.path.join(BUILD, f"stim_{name}_quiet.txt")
     write_stimulus(stim, 0, rx, phasors, suspects, rng, None, quiet)
-    quiet_main, _, quiet_res = model_outputs(stim, 0, TESTS, name + "_quiet")
+    quiet_main, _, quiet_res, _ = model_outputs(stim, 0, TESTS, name + "_quiet")
     by_clock = {cycle: value for cycle, value in main.values()}
     same = set(quiet_main) == set(by_clock) and all(
         quiet_main[c][:4] == by_clock[c][:4] and np.array_equal(quiet_main[c][4], by_clock[c][4])
@@ -840,6 +978,8 @@ def main():
             fails += 1
             continue
         fails += check_directed(binaries[tests], tests, rng)
+
+    fails += check_scale(binaries[32], rng)
 
     # restarts swept over the first quadrant crossings of the step plan
     for restart in range(28, 40):

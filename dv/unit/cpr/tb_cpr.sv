@@ -34,6 +34,9 @@ module tb_cpr;
   reg [1:0] slip_turn = 2'd0;
   reg wj_en = 1'b0;
   reg [4:0] wj_thr = 5'd0;
+  reg [3:0] seq_state = 4'd9;
+  reg [31:0] dmp_sig_pow = '0;
+  reg [31:0] dmp_noise_var = '0;
 
   wire m_valid;
   wire [SYM_BUS-1:0] m_data;
@@ -49,46 +52,50 @@ module tb_cpr;
   wire [3:0] m_turn;
   wire [2*SPC-1:0] m_jump;
   wire [1:0] pa_mode;
+  wire [27:0] m_scale;
 
   dvk_cpr #(
       .SPC(SPC),
       .QAM64_EN(QAM64_EN)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .acq_restart  (acq_restart),
-      .seq_state    (4'd9),
-      .cfg_mod      (cfg_mod),
-      .cfg_pilots   (cfg_pilots),
-      .cfg_pa_len   (cfg_pa_len),
-      .cfg_wj_en    (wj_en),
-      .cfg_wj_thr   (wj_thr),
-      .s_sym_valid  (s_valid),
-      .s_sym_data   (s_data),
-      .s_sym_beat   (s_beat),
-      .s_sym_suspect(s_suspect),
-      .s_sym_phasor (s_phasor),
-      .s_tb_offset  (tb_offset),
-      .s_tb_swap    (tb_swap),
-      .s_tb_conj    (tb_conj),
-      .s_tb_sync    (tb_sync),
-      .s_slip_valid (slip_valid),
-      .s_slip_pol   (slip_pol),
-      .s_slip_turn  (slip_turn),
-      .m_sym_valid  (m_valid),
-      .m_sym_data   (m_data),
-      .m_sym_beat   (m_beat),
-      .m_sym_suspect(m_suspect),
-      .m_sym_mode   (m_mode),
-      .m_sym_turn   (m_turn),
-      .m_sym_jump   (m_jump),
-      .m_dec_valid  (d_valid),
-      .m_dec_beat   (d_beat),
-      .m_dec_data   (d_data),
-      .m_dec_phasor (d_phasor),
-      .m_res_valid  (r_valid),
-      .m_res_phase  (r_phase),
-      .pa_mode      (pa_mode)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .acq_restart    (acq_restart),
+      .seq_state      (seq_state),
+      .cfg_mod        (cfg_mod),
+      .cfg_pilots     (cfg_pilots),
+      .cfg_pa_len     (cfg_pa_len),
+      .cfg_wj_en      (wj_en),
+      .cfg_wj_thr     (wj_thr),
+      .s_sym_valid    (s_valid),
+      .s_sym_data     (s_data),
+      .s_sym_beat     (s_beat),
+      .s_sym_suspect  (s_suspect),
+      .s_sym_phasor   (s_phasor),
+      .s_tb_offset    (tb_offset),
+      .s_tb_swap      (tb_swap),
+      .s_tb_conj      (tb_conj),
+      .s_tb_sync      (tb_sync),
+      .s_slip_valid   (slip_valid),
+      .s_slip_pol     (slip_pol),
+      .s_slip_turn    (slip_turn),
+      .s_dmp_sig_pow  (dmp_sig_pow),
+      .s_dmp_noise_var(dmp_noise_var),
+      .m_sym_valid    (m_valid),
+      .m_sym_data     (m_data),
+      .m_sym_beat     (m_beat),
+      .m_sym_suspect  (m_suspect),
+      .m_sym_mode     (m_mode),
+      .m_sym_turn     (m_turn),
+      .m_sym_jump     (m_jump),
+      .m_dec_valid    (d_valid),
+      .m_dec_beat     (d_beat),
+      .m_dec_data     (d_data),
+      .m_dec_phasor   (d_phasor),
+      .m_res_valid    (r_valid),
+      .m_res_phase    (r_phase),
+      .pa_mode        (pa_mode),
+      .m_scale        (m_scale)
   );
 
   bind dvk_cpr dvk_cpr_sva #(.SPC(SPC)) u_sva (.*);
@@ -117,6 +124,9 @@ module tb_cpr;
   reg [1:0] line_sync;
   reg line_wj_en;
   reg [4:0] line_wj_thr;
+  reg [3:0] line_state;
+  reg [31:0] line_sig_pow;
+  reg [31:0] line_noise_var;
   string in_name;
   string out_name;
 
@@ -135,7 +145,7 @@ module tb_cpr;
     )) begin
       code = $fscanf(
           fin,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           line_rst,
           line_restart,
           line_mod,
@@ -154,9 +164,12 @@ module tb_cpr;
           line_conj,
           line_sync,
           line_wj_en,
-          line_wj_thr
+          line_wj_thr,
+          line_state,
+          line_sig_pow,
+          line_noise_var
       );
-      if (code != 19) $fatal(1, "bad stimulus line at cycle %0d", cycle);
+      if (code != 22) $fatal(1, "bad stimulus line at cycle %0d", cycle);
       rst_n <= !line_rst;
       acq_restart <= line_restart;
       cfg_mod <= line_mod;
@@ -176,6 +189,9 @@ module tb_cpr;
       tb_sync <= line_sync;
       wj_en <= line_wj_en;
       wj_thr <= line_wj_thr;
+      seq_state <= line_state;
+      dmp_sig_pow <= line_sig_pow;
+      dmp_noise_var <= line_noise_var;
       @(posedge clk);
       cycle = cycle + 1;
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -185,14 +201,16 @@ module tb_cpr;
     $finish;
   end
 
-  // outputs seen in each clock, sampled at the clock edge
+  // outputs seen in each clock, sampled at the clock edge, and every change of the gains
   integer out_cycle = 0;
+  reg [27:0] last_scale = 'x;
   always @(posedge clk) begin
-    out_cycle <= out_cycle + 1;
-    if (m_valid || d_valid || r_valid) begin
-      $fwrite(fout, "%0d %0d %h %0d %0d %h %0d %h %h %h %h %0d %h %h\n", out_cycle, m_valid,
+    out_cycle  <= out_cycle + 1;
+    last_scale <= m_scale;
+    if (m_valid || d_valid || r_valid || m_scale !== last_scale) begin
+      $fwrite(fout, "%0d %0d %h %0d %0d %h %0d %h %h %h %h %0d %h %h %h\n", out_cycle, m_valid,
               m_beat, m_suspect, m_mode, m_data, d_valid, d_beat, d_data, d_phasor, r_phase,
-              r_valid, m_turn, m_jump);
+              r_valid, m_turn, m_jump, m_scale);
     end
   end
 
