@@ -289,3 +289,48 @@ the known issues list them.
      - The MUP chapter now gives the defaults' reasons and says which cases
        the fall-back does not catch.
      - None.
+
+Tracking at P = 64 and the slicer's scale
+-----------------------------------------
+
+The runs at P = 64 led to two more changes of the plan: a second-order tap
+update in EQ_DD and LOCKED, and a gain per polarization at the CPR's input
+that holds the slicer at the constellation's scale (CPR chapter, Scale
+normalization). One reviewer read the requirements, the revised plan and the
+MUP, CPR, DMP, FOE, FRM and verification chapters. The findings on the
+CPR's input gain are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-2
+     - A power target of Es alone leaves the slicer 3.2 % low for 64QAM
+       and 4.0 % for 16QAM, because the known symbols sit at corner power
+       and the noise adds its variance. That costs about 0.5 dB, and the
+       DMP cannot move an LLR sign.
+     - Serious
+     - The target is the payload's Es plus the known symbols' share at
+       their power plus the DMP's noise variance of that polarization.
+     - ``model_scale``: the least-squares gain of the CPR output on the
+       transmitted grid in LOCKED, at the SNR of the BER target, P = 64
+       and N = 256, within 0.5 % of 1.0 for 16QAM and 64QAM in both
+       models. The channel is AWGN alone.
+   * - T-4
+     - A 10-beat dropout below the LOS debounce puts 640 near-zero symbols
+       into the power average, so the gain stays 8.8 % high for 4,096
+       symbols and the released 64QAM symbols after it rise from 2.0e-2
+       to 2.8e-2.
+     - Serious
+     - Beats with the suspect bit are left out of the average, and the
+       gains hold.
+     - ``cpr``: single suspect beats and a burst of 33 against the model,
+       whose gains follow the chapter's rule in every clock. ``dr4`` runs
+       eight dropouts with 64QAM at the top level against the model, but
+       the LLRs after its dropouts are not scored against the rate on
+       their own.

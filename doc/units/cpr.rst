@@ -3,7 +3,9 @@ Carrier phase recovery (dvk_cpr)
 
 The CPR removes the laser phase noise that the FOE leaves. It is a blind
 phase search with B test phases over π/2 (B = 32, or 16 when QAM64_EN = 0).
-Every symbol is rotated by every test phase, sliced to the active
+Each input polarization is first multiplied by a gain of its own, so that
+the search sees the constellation at its own scale whatever gain the
+equalizer holds (see Scale normalization). Every symbol is rotated by every test phase, sliced to the active
 constellation and scored by a squared distance at reduced precision. The
 scores are summed over a 33-symbol window centred on the symbol, and the test
 phase with the smallest sum wins. The winners are unwrapped across the beat
@@ -28,9 +30,13 @@ cfg_pilots       in   pilot-aided main output
 cfg_pa_len       in   N, slots in the pilot-aided estimate (0 acts as 1)
 cfg_wj_en        in   winner-jump flag on (CPR_CTRL.WJ_EN)
 cfg_wj_thr       in   winner-jump threshold in test phases (CPR_CTRL.WJ_THR)
+seq_state        in   sequencer state, for the scale's restart on entry to SIGNAL
 s_sym_*          in   derotated symbols from the FOE
 s_sym_phasor     in   FOE phasor of gradient lanes 0 to S-1
 s_tb_*           in   frame timebase from the FRM, for the pilot-aided mode
+                      and (``s_tb_swap``) the scale's target
+s_dmp_sig_pow    in   DMP ``sig_pow``, 32 bits (FRM output X in bits 15:0)
+s_dmp_noise_var  in   DMP ``noise_var``, 32 bits (FRM output X in bits 15:0)
 s_slip_valid     in   one-clock slip turn request from the FRM
 s_slip_pol       in   polarization that takes the turn
 s_slip_turn      in   turn to add to its quadrant carry, in quarter turns
@@ -42,7 +48,106 @@ m_dec_*          out  decisions and total phasors of the gradient lanes
 m_res_valid      out  one residual phase word per blind output beat
 m_res_phase      out  unwrapped phase of polarization X lane 0, 2π/2^16
 pa_mode          out  bit p: mode tag of the last main output beat, for output p
+m_scale          out  gains of the input multiply in this clock, a_X in bits
+                      13:0 and a_Y in bits 27:14, to the MUP
 ===============  ===  =========================================================
+
+Scale normalization
+-------------------
+
+The slicer, the distances, the decisions that the MUP's DD error uses, the
+FRM's checks and the DMP's regions all assume the constellation at its own
+scale (design overview, Constellation scale). The equalizer's gain reaches
+that scale only in DD with correct decisions, and in RDE it sits 3 to 15 %
+low, which for 64QAM puts many outer decisions on the wrong side. So the
+module ``dvk_cpr_scale`` at the CPR's input multiplies each polarization p
+by its own gain a_p, taken from a decision-free average of the input power.
+Only the CPR's input is scaled. The MUP's DD error stays at the MEQ's scale,
+so DD-LMS still pulls the taps' gain to the constellation's scale, and the
+normalization protects the decisions until it has.
+
+Each gain register is 14 bits unsigned with 12 fraction bits (1.0 = 4096,
+at most 16383). For a valid beat presented in clock c, every part x (I or Q,
+10 bits signed) of every lane of polarization p gives the product
+t = x·a_p + 2048 at the end of clock c, with a_p the register value in
+clock c. At the end of clock c + 1 the input register takes
+z = sat10(t >>> 12), saturated to -512..511. The beat number, the suspect
+and valid bits and the FOE phasors travel with the beat, so the stage adds
+one clock to every latency of this chapter. ``m_scale`` shows the two
+register values that the multiply uses in each clock.
+
+Power measure
+~~~~~~~~~~~~~
+
+A beat counts when it is valid and its suspect bit is low. For each counted
+beat and polarization, the sum of I² + Q² of the input symbols (before the
+multiply) over all P lanes is added to a 34-bit sum S_p, which cannot
+overflow. One count of beats serves both polarizations. The beat that brings
+the count to 2^14/P closes a block, which is 16,384 symbols per polarization
+(256 beats at P = 64, 4,096 at P = 4). If that beat is presented in
+clock c, the sums and the target inputs as they are in clock c give the new
+gains, and the registers hold them from clock c + 16 on. The sums and the
+count start again from zero with the next counted beat. A beat that does not
+count neither adds nor counts, and the gains hold between updates, so a
+dropout or clipping burst shorter than the LOS debounce does not move the
+scale of the symbols after it.
+
+Reset, ``acq_restart`` and the clock in which ``seq_state`` first shows
+SIGNAL after another state (compared with its value in the clock before, as
+in the MUP) set both gains to 4096, clear the sums and the count, and drop a
+block that has closed but not yet reached the registers. A beat presented in
+that clock is still multiplied with the old gains but is not counted.
+
+Target
+~~~~~~
+
+The target of polarization p is T_p = E + N_p. E is the mean power of the
+stream at the constellation's scale, with 7,874 payload symbols at Es and
+318 known symbols at the corner power 2A² in every 8,192 (for 16QAM
+(7874·32490 + 318·58482)/8192 = 33,499):
+
+==========  ==============================  ======
+Modulation  ``cfg_mod``                     E
+==========  ==============================  ======
+QPSK        0 and 3                         32,768
+16QAM       1, and 2 when QAM64_EN = 0      33,499
+64QAM       2                               34,632
+==========  ==============================  ======
+
+N_p adds the noise that the DMP measures on the FRM output f = p XOR
+``s_tb_swap``, which carries CPR output p. With v_f the noise_var half f
+(the noise variance per dimension), N_p = 2·min(v_f, 16383) when the
+sig_pow half f is nonzero, that is when the DMP has a counted measure, and 0
+otherwise. T_p is therefore at most 67,398 (17 bits). Without the share of
+the known symbols and the noise the slicer would sit 3 to 5 % low, which
+costs about 0.5 dB.
+
+Gain
+~~~~
+
+The gain is a_p = 4096·sqrt(T_p / (S_p / 2^14)) to about 0.4 %, taken
+from two constant tables without a divide. The tables have an 8-bit index
+i = 128h + f (h is 0 or 1, f is 0 to 127) and, with
+m_i = 2^h·(1 + (f + 0.5)/128) and round(x) = floor(x + 0.5),
+
+* RS(i) = round(2^16 / sqrt(m_i)), 16 bits unsigned, 65,408 down to 32,800,
+* SQ(i) = round(2^15·sqrt(m_i)), 16 bits unsigned, 32,832 up to 65,472.
+
+For the sum S with e_S = floor(log2 S), the gain is 16383 when S = 0 or
+e_S < 18. Otherwise h_S = e_S mod 2, f_S is the 7 bits of S directly below
+its leading one, i_S = 128h_S + f_S and j_S = (e_S - h_S)/2. The target T
+(at least 32,768) gives i_T and j_T in the same way. With
+k = 12 + j_S - j_T, which is at least 13,
+
+  a = min(16383, (SQ(i_T)·RS(i_S) + 2^(k-1)) >> k).
+
+For example, a noiseless 16QAM stream at its scale has
+S = 33499·16384 = 548,847,616 (e_S = 29, i_S = 130, j_S = 14), and
+T = 33,499 (e_T = 15, i_T = 130, j_T = 7) gives k = 19 and a = 4096. The
+same stream from an equalizer at a gain of 0.9 has S = 444,566,568 and
+gets a = 4550 (exactly 4096/0.9 = 4551.1). The floating-point model takes
+a = 4096·sqrt(T / (S / 2^14)) with no table or rounding, limited to 16383,
+and multiplies without rounding.
 
 Test phases
 -----------
@@ -177,7 +282,8 @@ the decisions).
 =================  ====================================  ======================
 Stage              Work                                  Clocks
 =================  ====================================  ======================
-input register     symbols, beat number, phasors         1
+scale              product x·a_p + 2048                  1
+input register     scaled symbols, beat number, phasors  1
 rotate             product-sum per test phase            1
 slice              compare and subtract                  1
 distance           squares by table, add, clamp          1
@@ -196,15 +302,15 @@ product-sum. The decisions leave at the end of the minimum stage, so
 =========  ===========  =============
 P (B=32)   decisions    main, residual
 =========  ===========  =============
-64         11           20
-32         11           19
-16         10           18
-8          10           17
-4          9            16
+64         12           21
+32         12           20
+16         11           19
+8          11           18
+4          10           17
 =========  ===========  =============
 
-At P = 64 the decision path is 11 clocks from the FOE output. Together with
-the FOE's 2 clocks this is the 13 clocks that the equalizer loop allows
+At P = 64 the decision path is 12 clocks from the FOE output. Together with
+the FOE's 2 clocks this is the 14 clocks that the equalizer loop allows
 between the MEQ output and the decisions (MUP chapter, Loop latency). At P < 32 the loop is longer by the time until beat
 m + K_dec arrives. The running base, q_carry and b̂_(-1) each close in one
 clock, so back-to-back beats need no stall.
@@ -317,8 +423,9 @@ path (``dvk_cpr_rot``).
 Frame positions
 ~~~~~~~~~~~~~~~
 
-A beat takes the timebase that is present at the ports in the clock after the
-one in which the beat is presented, when it leaves the input register. For CPR output p, lane j of a beat with beat number n
+A beat takes the timebase that is present at the ports in the second clock
+after the one in which the beat is presented, when it leaves the input
+register. For CPR output p, lane j of a beat with beat number n
 has the superframe position pos = (n·P + j - off_p) mod 8192. Output p
 carries the X sequences when p equals ``s_tb_swap`` and the Y sequences
 otherwise, and it is conjugated when bit p of ``s_tb_conj`` is 1. A known
@@ -444,6 +551,7 @@ The pipeline counts from the clock in which beat m + K_PA is presented.
 =======================  ==========================================  ==================
 Stage                    Work                                        Clocks
 =======================  ==========================================  ==================
+scale                    product x·a_p + 2048                        1
 input                    symbol register, register, lane 0 position  3
                          per output
 position                 position per lane                           1
@@ -462,18 +570,18 @@ output                   table, products, sums, round                4
 =======================  ==========================================  ==================
 
 The stages hold at most two adds of up to 17 bits or one product-sum. The
-main output of beat m leaves 36 + ceil(log2(P)/2) clocks after beat
-m + K_PA is presented, against 16 to 20 clocks after beat m + K for the
+main output of beat m leaves 37 + ceil(log2(P)/2) clocks after beat
+m + K_PA is presented, against 17 to 21 clocks after beat m + K for the
 blind configuration:
 
 =========  ======  =================
 P          K_PA    main (clocks)
 =========  ======  =================
-64         5       39
-32         10      39
-16         20      38
-8          40      38
-4          80      37
+64         5       40
+32         10      40
+16         20      39
+8          40      39
+4          80      38
 =========  ======  =================
 
 Changing the mode

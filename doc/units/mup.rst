@@ -470,11 +470,11 @@ for, k = floor((S + 15) / P), when there is one beat per clock:
 =====  ===  ===  =============  ===  =========================
 P      S    k    CPR decision   D    DD loop, no idle beats
 =====  ===  ===  =============  ===  =========================
-64     16   0    10             13   28
-32     16   0    10             13   28
-16     16   1    9              13   28
-8      8    2    9              14   29
-4      4    4    8              15   30
+64     16   0    11             14   29
+32     16   0    11             14   29
+16     16   1    10             14   29
+8      8    2    10             15   30
+4      4    4    9              16   31
 =====  ===  ===  =============  ===  =========================
 
 At P=64 the DD loop is 28 clocks against a budget of 32. Each idle beat in

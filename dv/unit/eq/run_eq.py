@@ -31,7 +31,7 @@ LOOP_BUDGET_64 = 32
 
 # decision delay: FOE 2 clocks, CPR decisions and the CPR's look-ahead beats
 FOE_LATENCY = 2
-CPR_DECISION = {4: 9, 8: 10, 16: 10, 32: 11, 64: 11}
+CPR_DECISION = {4: 10, 8: 11, 16: 11, 32: 12, 64: 12}
 LOOKAHEAD = {4: 4, 8: 2, 16: 1, 32: 0, 64: 0}
 
 # an output this far below the CMA phase's final SNR counts as unconverged,

@@ -140,6 +140,16 @@ test-model_acq_p64:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_acq.py --lock --product
 
+# Scale of the CPR output on the transmitted grid at the SNR of the BER target, 16QAM and 64QAM,
+# at ACC_SPC and ACC_NFFT (P=64, N=256) whatever SPC is. SCALE_ARGS passes options, for example
+# --without ppm to keep the other impairments of the example channel.
+SCALE_ARGS ?=
+UNIT_TESTS += model_scale
+
+test-model_scale:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_scale.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(SCALE_ARGS)
+
 # Accuracy target at P=64 and N=256 on the reference model. ACC_SPC and
 # ACC_NFFT run another size, and ACC_ARGS and BUDGET_ARGS pass options to the
 # scripts (for example --without ppm, or --rows awgn,clip for the budget).
