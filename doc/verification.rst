@@ -259,8 +259,25 @@ written says so.
        in the pilot-aided cases, compared with the model, whose flags are
        checked against the chapter's rule on its own winners. The directed
        case reads the winners of every lane from the model, so it runs at
-       every P.
+       every P. The input scale with ``seq_state``, ``s_dmp_sig_pow`` and
+       ``s_dmp_noise_var`` driven and ``m_scale`` compared in every clock:
+       seven blocks at low, tiny (the gain limit) and overdriven (the
+       multiply saturates) power, 2 % suspect beats and a burst of 33,
+       targets that follow the DMP's words and ``s_tb_swap``, an entry to
+       SIGNAL seven clocks after a block closes and an acq_restart. The
+       model's gains are checked against the chapter's rule in every clock.
      - see README
+   * - ``model_scale``
+     - model
+     - The scale of the CPR output (design review T-2) at the SNR of the BER
+       target, 16QAM and 64QAM with MODE.PILOTS set, at P = 64 and N = 256
+       whatever ``SPC`` is, 24 superframes of the example channel's AWGN
+       alone (``SCALE_ARGS`` passes ``--without`` to keep impairments). The
+       least-squares gain of the CPR output on the transmitted grid, per
+       1,024 symbols from the first LOCKED on with the quadrant taken from
+       its phase, must lie within 0.5 % of 1.0 in both models.
+     - passes: 1.0001 and 1.0007 (16QAM, 64QAM), floating-point model
+       1.0005 and 1.0003, 96 s on two processes
    * - ``foe``
      - unit
      - Coarse estimate across ±Rs/8, derotation, ±Rs/4 correction.
@@ -475,11 +492,17 @@ written says so.
      - model (long, by name)
      - The penalty budget of the example channel, one impairment added at a
        time, on both models (see Penalty budget below). The budget has no
-       limit of its own, so it fails only when its SNR estimate misses a
-       synthetic stream's SNR by more than 0.15 dB, or when a run does not
-       reach LOCKED or leaves a dump missing.
-     - written, passes at P = 64 (every row reaches LOCKED; 64QAM collapses
-       from the DGD row on, which the budget reports but does not fail)
+       limit on its penalties, so it fails when its SNR estimate misses a
+       synthetic stream's SNR by more than 0.15 dB, when a run does not
+       reach LOCKED or leaves a dump missing, and when the bit error rate
+       of the unerased LLR signs exceeds that of hard decisions on the CPR
+       output by more than three standard deviations of the count (not
+       compared on a collapsed output). With ``BUDGET_ARGS='--margin 0'``
+       it also fails when more than 0.3 % of the payload bits are erased in
+       aligned and unslipped symbols.
+     - written, fails, listed as a known issue: the bit-exact model's LLRs
+       at 0 lose 4 to 8 % against hard decisions, and 64QAM collapses from
+       the DGD row on and no longer locks in the clock-offset row
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
@@ -631,9 +654,11 @@ Today's figures are in the tables below, the bit-exact model first and the
 floating-point model in parentheses. The channel's SNR is 13.71 dB for
 16QAM and 19.43 dB for 64QAM. A bit error rate of 0.1 or more is given
 instead of a penalty, because the output has then collapsed. The P = 64
-table is the model with the MUP's low-pass start taps, the P = 8 table the
-model before it (P = 8 still starts from the spike, and earlier fixes to the
-TED and the MUP's gain term came after it).
+tables come from ``make test TEST=accuracy_budget`` on the model with the
+MUP's low-pass start taps and the CPR's scale normalization (CPR chapter,
+Scale normalization), 17 minutes on two processes beside other jobs. The
+P = 8 table is the model before both (P = 8 still starts from the spike,
+and earlier fixes to the TED and the MUP's gain term came after it).
 
 .. list-table:: Penalty budget at P = 64, N = 256, 1 dB above the target's SNR, 48 superframes (dB)
    :header-rows: 1
@@ -649,45 +674,136 @@ TED and the MUP's gain term came after it).
    * - AWGN alone
      - 13.56 (13.56)
      - 13.44 (13.45)
-     - 0.49 (0.41)
-     - 19.04 (19.05)
-     - 18.93 (18.95)
-     - 0.84 (0.71)
+     - 0.46 (0.39)
+     - 19.04 (19.06)
+     - 18.92 (18.95)
+     - 0.83 (0.71)
    * - + 1 % clipping
      - 13.58 (13.58)
      - 13.46 (13.47)
-     - 0.49 (0.41)
+     - 0.47 (0.40)
      - 19.00 (19.01)
-     - 18.87 (18.89)
+     - 18.86 (18.89)
      - 0.92 (0.78)
    * - + dispersion
      - 13.45 (13.45)
      - 13.32 (13.33)
-     - 0.62 (0.54)
+     - 0.58 (0.51)
      - 18.63 (18.64)
-     - 18.49 (18.51)
-     - 1.85 (1.69)
+     - 18.48 (18.51)
+     - 1.84 (1.67)
    * - + DGD and rotation
-     - 12.90 (12.90)
-     - 12.75 (12.75)
-     - 1.19 (1.10)
-     - 6.51 (6.76)
-     - 3.99 (4.51)
-     - BER 0.47 (0.46)
+     - 12.94 (12.93)
+     - 12.79 (12.79)
+     - 1.11 (1.02)
+     - 11.82 (11.87)
+     - 6.50 (6.88)
+     - BER 0.50 (0.50)
    * - + phase noise and offset
-     - 12.79 (12.78)
-     - 12.60 (12.59)
-     - 1.38 (1.28)
-     - 6.63 (6.63)
-     - 4.82 (4.52)
-     - BER 0.49 (0.47)
+     - 12.85 (12.85)
+     - 12.66 (12.66)
+     - 1.26 (1.16)
+     - 11.31 (11.36)
+     - 5.72 (6.25)
+     - BER 0.49 (0.49)
    * - + ADC clock offset
-     - 12.73 (12.73)
-     - 12.54 (12.54)
-     - 1.46 (1.34)
-     - 5.37 (5.38)
-     - 2.41 (2.12)
-     - BER 0.47 (0.47)
+     - 12.76 (12.77)
+     - 12.57 (12.58)
+     - 1.37 (1.26)
+     - no LOCKED (no LOCKED)
+     - no LOCKED
+     - no LOCKED
+
+The second P = 64 table comes from the same runs. The gain is the
+least-squares gain of the CPR output on the transmitted grid, averaged over
+its blocks of 1,024 symbols. The hard decisions slice the CPR output at the
+grid step D, as the slicer does, after the quadrant of each block is taken
+from the phase of its gain, and their Gray bits are compared with the
+transmitted ones on the payload symbols of the aligned blocks. The LLR signs
+are the bit error rate of the unerased payload LLRs, with an LLR of 0
+counted as half an error. The last column is the share of the payload bits
+from the first LOCKED clock on that the FRM erased. Every erased bit in
+these runs lay in a block of 32 symbols of the FRM output whose
+least-squares gain on the transmitted symbols is at least 0.5 with a phase
+within 45 degrees, that is in symbols that are neither slipped nor
+misaligned.
+
+.. list-table:: Decisions and erasures at P = 64, N = 256, 1 dB above the target's SNR
+   :header-rows: 1
+   :widths: 24 10 14 16 18 18
+
+   * - Impairments
+     - Mod
+     - CPR gain
+     - Hard decisions
+     - LLR signs (LLRs at 0)
+     - Erased
+   * - AWGN alone
+     - 16QAM
+     - 0.9999 (1.0005)
+     - 1.35e-2 (1.35e-2)
+     - 1.41e-2 (1.35e-2), 0.85 %
+     - 0.16 % (0.16 %)
+   * - + 1 % clipping
+     - 16QAM
+     - 0.9994 (0.9998)
+     - 1.36e-2 (1.36e-2)
+     - 1.42e-2 (1.36e-2), 0.85 %
+     - 0.16 % (0.16 %)
+   * - + dispersion
+     - 16QAM
+     - 1.0011 (1.0013)
+     - 1.46e-2 (1.46e-2)
+     - 1.52e-2 (1.46e-2), 0.91 %
+     - 0.16 % (0.16 %)
+   * - + DGD and rotation
+     - 16QAM
+     - 1.0032 (1.0034)
+     - 1.94e-2 (1.94e-2)
+     - 2.03e-2 (1.94e-2), 1.36 %
+     - 0.16 % (0.16 %)
+   * - + phase noise and offset
+     - 16QAM
+     - 1.0031 (1.0033)
+     - 2.08e-2 (2.08e-2)
+     - 2.20e-2 (2.09e-2), 1.50 %
+     - 0.17 % (0.17 %)
+   * - + ADC clock offset
+     - 16QAM
+     - 1.0036 (1.0034)
+     - 2.17e-2 (2.16e-2)
+     - 2.29e-2 (2.17e-2), 1.58 %
+     - 0.23 % (0.23 %)
+   * - AWGN alone
+     - 64QAM
+     - 1.0008 (1.0001)
+     - 1.67e-2 (1.66e-2)
+     - 1.77e-2 (1.66e-2), 1.25 %
+     - 0.16 % (0.16 %)
+   * - + 1 % clipping
+     - 64QAM
+     - 1.0016 (1.0009)
+     - 1.75e-2 (1.73e-2)
+     - 1.85e-2 (1.73e-2), 1.36 %
+     - 0.16 % (0.16 %)
+   * - + dispersion
+     - 64QAM
+     - 1.0018 (1.0016)
+     - 2.01e-2 (1.98e-2)
+     - 2.17e-2 (1.98e-2), 1.76 %
+     - 1.45 % (1.45 %)
+   * - + DGD and rotation
+     - 64QAM
+     - 0.929 (0.937)
+     - 1.55e-1 (1.53e-1)
+     - collapsed
+     - collapsed
+   * - + phase noise and offset
+     - 64QAM
+     - 0.922 (0.929)
+     - 1.75e-1 (1.67e-1)
+     - collapsed
+     - collapsed
 
 .. list-table:: Penalty budget at P = 8, N = 128, 1 dB above the target's SNR, 24 superframes (dB)
    :header-rows: 1
@@ -761,17 +877,43 @@ within 0.15 dB (16QAM) and 0.4 dB (64QAM) of the channel, and a smaller
 step in LOCKED added only 0.03 dB to it while it broke the 16QAM run on the
 whole channel, where the state rotates.
 
-With the low-pass start, AWGN alone costs 0.49 dB on 16QAM and 0.84 dB on
-64QAM at P = 64 (0.41 and 0.71 dB in the floating-point model), of which
-the equalizer takes 0.15 and 0.39 dB and the CPR 0.1 dB. The rest is the
-bit error rate of the LLRs against the SNR after the CPR, with 0.2 % of the
-payload erased and counted at half an error. Clipping costs nothing
-measurable on 16QAM and 0.08 dB on 64QAM, and the dispersion 0.13 dB on
-16QAM and 0.9 dB on 64QAM. The DGD of two symbols with the rotating state
-costs 0.57 dB on 16QAM, and the phase noise, the offset and the clock
-offset 0.27 dB more. So on the whole channel 16QAM is 1.46 dB (1.34 dB)
-above theory at this margin. 64QAM collapses from the DGD row on, in both
-models. In scratch runs of the model at P = 64, 64QAM with a DGD of two
+With the low-pass start and the scale normalization, AWGN alone costs
+0.46 dB on 16QAM and 0.83 dB on 64QAM at P = 64 (0.39 and 0.71 dB in the
+floating-point model), of which the equalizer takes 0.15 and 0.39 dB and
+the CPR about 0.1 dB. Before the normalization the same run gave 0.49 and
+0.84 dB (0.41 and 0.71 dB) with the same SNRs at the MEQ and the CPR, so
+with AWGN alone, where RDE has already brought the gain close to the
+constellation's scale, the normalization moves the penalty by 0.03 dB at
+most. Clipping costs 0.01 dB on 16QAM and 0.09 dB on 64QAM, and the
+dispersion 0.11 dB on 16QAM and 0.92 dB on 64QAM. The DGD of two symbols
+with the rotating state costs 0.53 dB on 16QAM, and the phase noise, the
+offset and the clock offset 0.26 dB more. So on the whole channel 16QAM is
+1.37 dB (1.26 dB) above theory at this margin, against 1.46 dB (1.34 dB)
+before the normalization. The CPR output's gain stays within 0.4 % of 1.0
+in every row that does not collapse.
+
+The rest of the penalty is the bit error rate of the LLRs against the SNR
+after the CPR. Between 0.85 and 1.8 % of the bit-exact model's unerased
+payload LLRs are 0, and each counts as half an error, while a hard decision
+on the same symbol is right more often than not. So the LLR signs lose 4 to
+8 % of bit error rate against hard decisions on the CPR output in every row
+(16QAM with AWGN alone 1.41e-2 against 1.35e-2), which is most of the 0.07
+to 0.17 dB between the two models' penalties. The floating-point model has
+no LLR at 0, and its LLR signs equal the hard decisions. The bit-exact model
+therefore misses the budget's rule that the LLR signs lose nothing against
+hard decisions, and the test fails on it. At this margin 0.16 to 0.23 % of
+the payload bits are erased, all of them in aligned and unslipped symbols,
+except 64QAM with the dispersion at 1.45 %.
+
+64QAM still collapses from the DGD row on, in both models, although its
+equalizer output with the DGD and the rotating state rose from 6.5 to
+11.8 dB with the normalization. In the clock-offset row it no longer reaches
+LOCKED. In a repeat of that row the bit-exact model fell back from EQ_DD to
+EQ_RDE at clock 3,146, reached FRAME again and timed out to SIGNAL at clock
+4,174. The expected cause is the MUP's decision-quality measure, which
+compares at the MEQ's scale while the decisions are now at the slicer's
+scale, but that has not been confirmed. In scratch runs
+of the model at P = 64 before the normalization, 64QAM with a DGD of two
 symbols and a fixed state stayed at 19.0 dB, while the rotating state alone
 (1e-5 rad per symbol, no DGD) took the equalizer output through 0.7 to
 16 dB and back, with the polarizations mixed at the low points. The MUP

@@ -190,6 +190,9 @@ def main():
                     checker.check(f"{mod} {ROWS[row][0]} {name} run", False, result["error"])
                 elif result.get("locked") is None:
                     checker.check(f"{mod} {ROWS[row][0]} {name} locked", False, "the model never reached LOCKED")
+                elif result["ber"] >= COLLAPSED:
+                    print(f"skip {mod} {ROWS[row][0]} {name} LLR signs: not compared, the output has collapsed "
+                          f"(BER {result['ber']:.2f}, {result['open_bits']} unerased bits)")
                 else:
                     # LLR signs against hard decisions on the CPR output, with room for the count's spread
                     room = 3 * np.sqrt(result["hard_ber"] / max(result["hard_bits"], 1))
