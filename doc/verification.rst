@@ -893,9 +893,11 @@ before the normalization. The CPR output's gain stays within 0.4 % of 1.0
 in every row that does not collapse.
 
 The rest of the penalty is the bit error rate of the LLRs against the SNR
-after the CPR. Between 0.85 and 1.8 % of the bit-exact model's unerased
-payload LLRs are 0, and each counts as half an error, while a hard decision
-on the same symbol is right more often than not. So the LLR signs lose 4 to
+after the CPR. The DMP rounds each LLR to an integer (DMP chapter,
+LLR_b = rnd_sat(t_b·scale_p, 14, 5)), so between 0.85 and 1.8 % of the
+bit-exact model's unerased payload LLRs are 0. Each counts as half an
+error, while a hard decision on the same symbol is right more often than
+not. So the LLR signs lose 4 to
 8 % of bit error rate against hard decisions on the CPR output in every row
 (16QAM with AWGN alone 1.41e-2 against 1.35e-2), which is most of the 0.07
 to 0.17 dB between the two models' penalties. The floating-point model has
@@ -904,6 +906,15 @@ therefore misses the budget's rule that the LLR signs lose nothing against
 hard decisions, and the test fails on it. At this margin 0.16 to 0.23 % of
 the payload bits are erased, all of them in aligned and unslipped symbols,
 except 64QAM with the dispersion at 1.45 %.
+
+At the SNR of the target itself, with AWGN alone
+(``BUDGET_ARGS='--margin 0 --rows awgn'``), the CPR output's gain is
+1.0003 for 16QAM and 1.0002 for 64QAM (floating-point model 1.0001 and
+1.0001), and 0.16 % of the payload bits are erased, all in aligned and
+unslipped symbols, within the 0.3 % that the budget allows there. The LLR
+signs give 2.41e-2 against 2.31e-2 for hard decisions on 16QAM and 2.67e-2
+against 2.55e-2 on 64QAM, with 1.50 and 1.73 % of the unerased LLRs at 0
+(floating-point model 2.31e-2 and 2.53e-2, equal to its hard decisions).
 
 64QAM still collapses from the DGD row on, in both models, although its
 equalizer output with the DGD and the rotating state rose from 6.5 to

@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "dvk_arith.h"
+#include "dvk_ctl.h"
 #include "dvk_meq.h"
 #include "dvk_types.h"
 
@@ -16,7 +17,6 @@ constexpr int SCALE_ONE = 4096;
 constexpr int SCALE_MAX = 16383;
 constexpr int SCALE_BLOCK_LOG2 = 14;
 constexpr int SCALE_DELAY = 16;  // gains of a block closed in clock c hold from clock c + 16 on
-constexpr int SCALE_STATE_SIGNAL = 1;
 
 // mean power of the stream at the constellation scale, payload and known symbols
 inline int scale_power(int mod) { return mod == MOD_64QAM ? 34632 : (mod == MOD_16QAM ? 33499 : 32768); }
@@ -61,7 +61,7 @@ class CprScale {
   }
 
   void reset() {
-    previous_state_ = 0;
+    previous_state_ = ST_IDLE;
     used_[0] = used_[1] = SCALE_ONE;
     restart();
   }
@@ -118,7 +118,7 @@ class CprScale {
     }
 
     // entry to SIGNAL restarts the measure at the end of the clock
-    const bool signal_entry = seq_state == SCALE_STATE_SIGNAL && previous_state_ != SCALE_STATE_SIGNAL;
+    const bool signal_entry = seq_state == ST_SIGNAL && previous_state_ != ST_SIGNAL;
     previous_state_ = seq_state;
     if (signal_entry) restart();
     return out;

@@ -493,7 +493,7 @@ static int run_cpr(const Config& config, std::istream& in, std::ostream& out) {
     }
 
     // without "scale" the state stays LOCKED and the DMP has no measure
-    int state = 9;
+    int state = ST_LOCKED;
     long long sig_pow = 0, noise_var = 0;
     if (g_scale) fields >> state >> sig_pow >> noise_var;
     if (!fields) {
