@@ -101,6 +101,9 @@ residual phase  cpr → foe    phase trend per beat for the fine loop
 timebase        frm → cpr    per polarization: frame offset, swap, conjugation,
                              in-sync
 correction      frm → foe    a ±Rs/4 step of the frequency word
+noise measure   dmp → cpr    ``sig_pow`` and ``noise_var`` per FRM output, for
+                             the target of the CPR's input gain
+gains           cpr → mup    a_X and a_Y of the CPR's input multiply, 1.0 = 4096
 frame           frm → dmp    2 x P aligned symbols, erasure and known-symbol
                              flags, the known symbol's quadrant, frame start
 LLRs            dmp → port   AXI4-Stream, see the interface chapter

@@ -915,6 +915,16 @@ unslipped symbols, within the 0.3 % that the budget allows there. The LLR
 signs give 2.41e-2 against 2.31e-2 for hard decisions on 16QAM and 2.67e-2
 against 2.55e-2 on 64QAM, with 1.50 and 1.73 % of the unerased LLRs at 0
 (floating-point model 2.31e-2 and 2.53e-2, equal to its hard decisions).
+On the whole example channel at the target's SNR
+(``BUDGET_ARGS='--margin 0 --rows ppm --mods 16qam'``), 16QAM locks at
+clock 2,862 and erases 0.25 % of its payload bits, again all in aligned and
+unslipped symbols, with a penalty of 1.46 dB (1.41 dB). Its LLR signs give
+3.73e-2 against 3.54e-2 (2.62 % of the LLRs at 0). The CPR output's gain
+there is 1.0046, and 1.0054 in the floating-point model, which is outside
+the 0.5 % that ``model_scale`` asks with AWGN alone. A likely cause is the
+noise term of the target, because the DMP measures the noise on the known
+symbols at corner power, where the phase error counts most, but that has
+not been checked.
 
 64QAM still collapses from the DGD row on, in both models, although its
 equalizer output with the DGD and the rotating state rose from 6.5 to
