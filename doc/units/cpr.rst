@@ -5,10 +5,10 @@ The CPR removes the laser phase noise that the FOE leaves. It is a blind
 phase search with B test phases over π/2 (B = 32, or 16 when QAM64_EN = 0).
 Each input polarization is first multiplied by a gain of its own, so that
 the search sees the constellation at its own scale whatever gain the
-equalizer holds (see Scale normalization). Every symbol is rotated by every test phase, sliced to the active
-constellation and scored by a squared distance at reduced precision. The
-scores are summed over a 33-symbol window centred on the symbol, and the test
-phase with the smallest sum wins. The winners are unwrapped across the beat
+equalizer holds (see Scale normalization). Every symbol is rotated by every
+test phase, sliced to the active constellation and scored by a squared
+distance at reduced precision. The scores are summed over a 33-symbol window
+centred on the symbol, and the test phase with the smallest sum wins. The winners are unwrapped across the beat
 modulo 4 quadrants, and the symbol is rotated by the unwrapped phase.
 
 A second, faster path serves the equalizer's decision-directed update. For
