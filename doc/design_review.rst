@@ -320,7 +320,9 @@ CPR's input gain are below.
      - ``model_scale``: the least-squares gain of the CPR output on the
        transmitted grid in LOCKED, at the SNR of the BER target, P = 64
        and N = 256, within 0.5 % of 1.0 for 16QAM and 64QAM in both
-       models. The channel is AWGN alone.
+       models. The channel is AWGN alone. On the whole example channel
+       the penalty budget at the target's SNR measures 1.0046 for 16QAM
+       (floating-point model 1.0054), and 64QAM collapses there.
    * - T-4
      - A 10-beat dropout below the LOS debounce puts 640 near-zero symbols
        into the power average, so the gain stays 8.8 % high for 4,096
