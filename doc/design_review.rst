@@ -322,7 +322,8 @@ CPR's input gain are below.
        and N = 256, within 0.5 % of 1.0 for 16QAM and 64QAM in both
        models. The channel is AWGN alone. On the whole example channel
        the penalty budget at the target's SNR measures 1.0046 for 16QAM
-       (floating-point model 1.0054), and 64QAM collapses there.
+       (floating-point model 1.0054). 64QAM, which collapses on that
+       channel even 1 dB above the target's SNR, was not measured there.
    * - T-4
      - A 10-beat dropout below the LOS debounce puts 640 near-zero symbols
        into the power average, so the gain stays 8.8 % high for 4,096
