@@ -7,8 +7,8 @@
 // to the centre and a Y row that duplicates the X row can be re-seeded.
 // Every decision beat also feeds a gain estimate, which holds the RDE and DD
 // outputs at the constellation scale, and the decision-quality average. In
-// DD a velocity register beside every master tap part makes the loop second
-// order, so that the taps follow a rotating polarization state.
+// RDE and DD a velocity register beside every master tap part makes the loop
+// second order, so that the taps follow a rotating polarization state.
 module dvk_mup #(
     parameter integer SPC = 8
 ) (
@@ -132,8 +132,8 @@ module dvk_mup #(
     endcase
   end
 
-  // velocity of the DD taps, only while the decoded algorithm is DD
-  wire track = (algorithm == DVK_EQ_DD) && cfg_track_en;
+  // velocity of the taps, only while the decoded algorithm is RDE or DD
+  wire track = ((algorithm == DVK_EQ_RDE) || (algorithm == DVK_EQ_DD)) && cfg_track_en;
 
   wire sym_in = s_sym_valid && s_win_valid && !clear;
   wire blind_in = sym_in && ((algorithm == DVK_EQ_CMA) || (algorithm == DVK_EQ_RDE));
@@ -435,9 +435,11 @@ module dvk_mup #(
   ) u_update (
       .clk         (clk),
       .clear       (clear),
+      .algorithm   (algorithm),
       .track       (track),
       .err_valid   (win_valid_reg[1]),
       .err_dd      (win_dd_reg[1]),
+      .err_alg     (win_alg_reg[1]),
       .dd_err      (dd_err),
       .blind_err   (blind_err),
       .err_offset  (win_ofs_reg),

@@ -1,5 +1,5 @@
 // One complex master tap: gradient over the gradient lanes, leaky update with
-// the DD velocity term, and the rounded 12-bit tap for the MEQ.
+// the velocity term of RDE and DD, and the rounded 12-bit tap for the MEQ.
 module dvk_mup_tap #(
     parameter integer LANES  = 16,
     parameter integer ERR_W  = 12,
@@ -22,6 +22,7 @@ module dvk_mup_tap #(
     input  wire                       track,
     input  wire                       update,
     input  wire                       update_dd,
+    input  wire                       second_order,
     input  wire                       load,
     input  wire [          2*M_W-1:0] load_value,
     input  wire [          2*M_W-1:0] load_velocity,
@@ -111,6 +112,7 @@ module dvk_mup_tap #(
       .track        (track),
       .update       (update),
       .update_dd    (update_dd),
+      .second_order (second_order),
       .load         (load),
       .load_value   (load_value),
       .load_velocity(load_velocity),

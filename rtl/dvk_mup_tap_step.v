@@ -1,7 +1,8 @@
 // Master tap M and velocity V of one complex tap. An applied update adds the
-// shifted gradient and takes off the leakage. A DD update while tracking also
-// adds V, rounded to M's LSB, and moves V by its own gradient step and leak.
-// V is held at zero whenever tracking is off, so CMA and RDE stay first order.
+// shifted gradient and takes off the leakage. A second-order update (an RDE or
+// DD update in a clock of its own algorithm, with tracking on) also adds V,
+// rounded to M's LSB, and moves V by its own gradient step and leak. V is held
+// at zero whenever tracking is off, so CMA stays first order.
 module dvk_mup_tap_step #(
     parameter integer M_W = 24,
     parameter integer TAP_W = 12,
@@ -19,6 +20,7 @@ module dvk_mup_tap_step #(
     input  wire                track,
     input  wire                update,
     input  wire                update_dd,
+    input  wire                second_order,
     input  wire                load,
     input  wire [   2*M_W-1:0] load_value,
     input  wire [   2*M_W-1:0] load_velocity,
@@ -31,8 +33,7 @@ module dvk_mup_tap_step #(
   localparam [TAP_W-1:0] INIT_T = INIT_I[TAP_W-1:0];
   localparam [M_W-1:0] INIT_M = {INIT_T, {(M_W - TAP_W) {1'b0}}};
 
-  // V acts only on a DD update while the decoded algorithm is DD with tracking allowed
-  wire velocity_on = update_dd && track;
+  wire velocity_on = second_order && track;
 
   genvar part;
   generate
@@ -49,10 +50,12 @@ module dvk_mup_tap_step #(
       wire signed [SUM_W-1:0] rise_round = {{(SUM_W - 1) {1'b0}}, velocity_on & v_reg[V_FRAC-1]};
       wire signed [SUM_W-1:0] m_sum = m_ext + step_ext + rise + rise_round - (m_ext >>> LEAK);
 
-      // V + round(G / 2^s_V) - (V >>> l_V)
+      // V + round(G / 2^s_V) - (V >>> l_V), s_V one more for RDE as sigma is
       wire signed [SUM_W-1:0] v_ext = {{(SUM_W - M_W) {v_reg[M_W-1]}}, v_reg};
-      wire signed [SUM_W-1:0] push = {{(SHIFT_V + 1) {g[GRAD_W-1]}}, g[GRAD_W-1:SHIFT_V]};
-      wire signed [SUM_W-1:0] push_round = {{(SUM_W - 1) {1'b0}}, g[SHIFT_V-1]};
+      wire signed [SUM_W-1:0] push = update_dd ? {{(SHIFT_V + 1) {g[GRAD_W-1]}}, g[GRAD_W-1:SHIFT_V]} :
+          {{(SHIFT_V + 2) {g[GRAD_W-1]}}, g[GRAD_W-1:SHIFT_V+1]};
+      wire push_bit = update_dd ? g[SHIFT_V-1] : g[SHIFT_V];
+      wire signed [SUM_W-1:0] push_round = {{(SUM_W - 1) {1'b0}}, push_bit};
       wire signed [SUM_W-1:0] v_sum = v_ext + push + push_round - (v_ext >>> LEAK_V);
 
       wire [M_W-1:0] m_sat;
@@ -90,7 +93,7 @@ module dvk_mup_tap_step #(
           v_reg <= {M_W{1'b0}};
         end else if (load) begin
           v_reg <= load_velocity[part*M_W+:M_W];
-        end else if (update && update_dd) begin
+        end else if (update && second_order) begin
           v_reg <= v_sat;
         end
       end

@@ -18,9 +18,11 @@ module dvk_mup_update #(
 ) (
     clk,
     clear,
+    algorithm,
     track,
     err_valid,
     err_dd,
+    err_alg,
     dd_err,
     blind_err,
     err_offset,
@@ -47,9 +49,11 @@ module dvk_mup_update #(
 
   input wire clk;
   input wire clear;
+  input wire [1:0] algorithm;
   input wire track;
   input wire err_valid;
   input wire err_dd;
+  input wire [1:0] err_alg;
   input wire [2*LANES*ERR_CPX-1:0] dd_err;
   input wire [2*LANES*ERR_CPX-1:0] blind_err;
   input wire [OFS_W-1:0] err_offset;
@@ -101,6 +105,7 @@ module dvk_mup_update #(
 
   reg [3:0] upd_valid_reg;
   reg [2:0] upd_dd_reg;
+  reg [1:0] upd_alg_reg[0:2];
   reg [OFS_W-1:0] upd_ofs_reg[0:2];
 
   always @(posedge clk) begin
@@ -113,6 +118,9 @@ module dvk_mup_update #(
 
   always @(posedge clk) begin
     upd_dd_reg <= {upd_dd_reg[1:0], err_dd};
+    upd_alg_reg[0] <= err_alg;
+    upd_alg_reg[1] <= upd_alg_reg[0];
+    upd_alg_reg[2] <= upd_alg_reg[1];
     upd_ofs_reg[0] <= err_offset;
     upd_ofs_reg[1] <= upd_ofs_reg[0];
     upd_ofs_reg[2] <= upd_ofs_reg[1];
@@ -128,6 +136,10 @@ module dvk_mup_update #(
   // to taps two positions away.
   wire update_now = upd_valid_reg[2] && (upd_ofs_reg[2] == offset) &&
       !(shift_down || shift_up || reseed_load);
+
+  // An update takes V only in a clock of its own algorithm, so a CMA or RDE
+  // update still in flight after a change of algorithm stays first order.
+  wire second_order = (upd_alg_reg[2] == algorithm);
 
   // X row by tap index for the re-seed, index 15 unused
   wire [M_CPX-1:0] xx_master[0:15];
@@ -246,6 +258,7 @@ module dvk_mup_update #(
             .win_nq       (nq_tap),
             .update       (update_now),
             .update_dd    (upd_dd_reg[2]),
+            .second_order (second_order),
             .load         (load),
             .load_value   (load_value),
             .load_velocity(load_velocity),

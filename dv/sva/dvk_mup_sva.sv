@@ -46,6 +46,8 @@ module dvk_mup_sva #(
   localparam [3:0] ST_EQ_DD = 4'd8;
   localparam [3:0] ST_LOCKED = 4'd9;
   localparam [3:0] ST_SIGNAL = 4'd1;
+  localparam [3:0] ST_EQ_RDE = 4'd6;
+  localparam [3:0] ST_FRAME = 4'd7;
 
   reg rst_n_q = 1'b0;
   always @(posedge clk) rst_n_q <= rst_n;
@@ -76,9 +78,12 @@ module dvk_mup_sva #(
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     s_sym_valid |-> s_win_valid && s_win_beat == s_sym_beat);
 
-  // V acts only in DD with TRACK_EN set, so never in hold, CMA or RDE
-  p_track_only_dd :
-  assert property (@(posedge clk) disable iff (!reset_applied) track == (dd_state && cfg_track_en));
+  // V acts only in RDE and DD with TRACK_EN set, so never in hold or CMA
+  wire rde_state = (seq_state == ST_EQ_RDE || seq_state == ST_FRAME) && (cfg_mod == 2'd1 || cfg_mod == 2'd2);
+
+  p_track_rde_dd :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      track == ((rde_state || dd_state) && cfg_track_en));
 
   p_dd_used :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)

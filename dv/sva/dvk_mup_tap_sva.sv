@@ -10,6 +10,7 @@ module dvk_mup_tap_sva #(
     input wire track,
     input wire update,
     input wire update_dd,
+    input wire second_order,
     input wire load,
     input wire [2*GRAD_W-1:0] grad,
     input wire [2*M_W-1:0] velocity
@@ -24,11 +25,11 @@ module dvk_mup_tap_sva #(
   localparam longint V_MAX = (64'sd1 <<< (M_W - 1)) - 1;
   localparam longint V_MIN = -(64'sd1 <<< (M_W - 1));
 
-  // V after a DD update, from the rule with wide integers and a clamp
-  function automatic longint velocity_next(input longint v, input longint g);
+  // V after a second-order update, from the rule with wide integers and a clamp
+  function automatic longint velocity_next(input longint v, input longint g, input integer shift);
     longint sum;
     begin
-      sum = v + ((g + (64'sd1 <<< (SHIFT_V - 1))) >>> SHIFT_V) - (v >>> LEAK_V);
+      sum = v + ((g + (64'sd1 <<< (shift - 1))) >>> shift) - (v >>> LEAK_V);
       velocity_next = (sum > V_MAX) ? V_MAX : ((sum < V_MIN) ? V_MIN : sum);
     end
   endfunction
@@ -37,25 +38,27 @@ module dvk_mup_tap_sva #(
   wire signed [M_W-1:0] v_q = velocity[2*M_W-1:M_W];
   wire signed [GRAD_W-1:0] g_i = grad[GRAD_W-1:0];
   wire signed [GRAD_W-1:0] g_q = grad[2*GRAD_W-1:GRAD_W];
-  wire stepped = track && !init && !load && update && update_dd;
+  wire stepped = track && !init && !load && update && second_order;
+  // s_V of an RDE update is one more, as its sigma is
+  wire [7:0] shift_v = update_dd ? 8'(SHIFT_V) : 8'(SHIFT_V + 1);
 
   longint expect_i;
   longint expect_q;
   always @(posedge clk) begin
-    expect_i <= velocity_next(longint'(v_i), longint'(g_i));
-    expect_q <= velocity_next(longint'(v_q), longint'(g_q));
+    expect_i <= velocity_next(longint'(v_i), longint'(g_i), int'(shift_v));
+    expect_q <= velocity_next(longint'(v_q), longint'(g_q), int'(shift_v));
   end
 
   p_velocity_restart :
   assert property (@(posedge clk) init |=> velocity == '0);
 
-  // outside DD or with TRACK_EN low the loop is first order
+  // outside RDE and DD or with TRACK_EN low the loop is first order
   p_velocity_off :
   assert property (@(posedge clk) disable iff (!init_seen) !track |=> velocity == '0);
 
   p_velocity_held :
   assert property (@(posedge clk) disable iff (!init_seen)
-      track && !init && !load && !(update && update_dd) |=> $stable(
+      track && !init && !load && !(update && second_order) |=> $stable(
       velocity
   ));
 
@@ -77,12 +80,13 @@ bind dvk_mup_tap_step dvk_mup_tap_sva #(
     .SHIFT_V(SHIFT_V),
     .LEAK_V (LEAK_V)
 ) u_tap_sva (
-    .clk      (clk),
-    .init     (init),
-    .track    (track),
-    .update   (update),
-    .update_dd(update_dd),
-    .load     (load),
-    .grad     (grad),
-    .velocity (velocity)
+    .clk         (clk),
+    .init        (init),
+    .track       (track),
+    .update      (update),
+    .update_dd   (update_dd),
+    .second_order(second_order),
+    .load        (load),
+    .grad        (grad),
+    .velocity    (velocity)
 );
