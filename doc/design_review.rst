@@ -294,11 +294,10 @@ Tracking at P = 64 and the slicer's scale
 -----------------------------------------
 
 The runs at P = 64 led to two more changes of the plan: a second-order tap
-update in EQ_DD and LOCKED, and a gain per polarization at the CPR's input
+update in RDE and DD, and a gain per polarization at the CPR's input
 that holds the slicer at the constellation's scale (CPR chapter, Scale
 normalization). One reviewer read the requirements, the revised plan and the
-MUP, CPR, DMP, FOE, FRM and verification chapters. The findings on the
-CPR's input gain are below.
+MUP, CPR, DMP, FOE, FRM and verification chapters. Its findings are below.
 
 .. list-table::
    :header-rows: 1
@@ -309,6 +308,21 @@ CPR's input gain are below.
      - Severity
      - Fix
      - Covered by
+   * - T-1
+     - The revision sized the tap loop on μ alone. With the window's
+       eigenvalue near 4 the first-order lag is about 0.04 rad, not 0.16,
+       and second-order gains sized on μ would cross over near 2 rad over
+       28 beats and go unstable.
+     - Serious
+     - The gains are sized on μ·λ with λ measured in the model (signal band
+       3.0 to 4.03): w_n 10.6 times the rotation per beat at the smallest
+       eigenvalue, crossover times delay 0.49 rad at 30 beats (MUP chapter,
+       Second-order tracking). The budget's rotation row was measured with
+       and without V after the scale normalization, and V stays.
+     - ``accuracy_budget`` rows ``fixed`` and ``dgd`` at P = 64 with
+       TRACK_EN set and clear (``--eq-ctrl 3``), and
+       ``model_track_sweep``, which also checks both sizing rules on the
+       eigenvalues it measures.
    * - T-2
      - A power target of Es alone leaves the slicer 3.2 % low for 64QAM
        and 4.0 % for 16QAM, because the known symbols sit at corner power
@@ -324,6 +338,19 @@ CPR's input gain are below.
        the penalty budget at the target's SNR measures 1.0046 for 16QAM
        (floating-point model 1.0054). 64QAM, which collapses on that
        channel even 1 dB above the target's SNR, was not measured there.
+   * - T-3
+     - With the slicer normalized, an RDE output at gain 0.9 with correct
+       decisions measures about 3,600 at the MEQ's scale, above DQ_ENTER and
+       DQ_COLLAPSE, so 64QAM never enters EQ_DD.
+     - Serious
+     - The quality error is taken at the slicer's scale, u - a·y with the
+       CPR's gain a of the polarization. The gain estimate stays at the
+       MEQ's scale.
+     - ``model_dq_figures``: the measure in FRAME and LOCKED on the example
+       channel at P = 64 against the DQ_THR defaults, with the equalizer's
+       gain in both states. ``eq`` compares the RTL's ``dq_level`` with the
+       model in every clock. The top-level quality test was not run with
+       the new measure.
    * - T-4
      - A 10-beat dropout below the LOS debounce puts 640 near-zero symbols
        into the power average, so the gain stays 8.8 % high for 4,096
@@ -337,3 +364,24 @@ CPR's input gain are below.
        eight dropouts with 64QAM at the top level against the model, but
        the LLRs after its dropouts are not scored against the rate on
        their own.
+   * - T-5
+     - At P = 8 the same dynamics per symbol need s_V near 16.6, so
+       G >> s_V is only 0 or -1 and V never acts. CI would never exercise
+       the second-order loop.
+     - Serious
+     - V carries 8 fraction bits below the tap's LSB and both of its shifts
+       round, so s_V is 8 for DD at P = 8.
+     - ``model_mup`` at P = 8 and P = 64: DD updates with V against numpy,
+       V nonzero after 240 of 248 updates at P = 8, a hold and a TRACK_EN
+       gap that clear it, and TRACK_EN low against the first-order update.
+       RDE with V, and V's shift and re-seed, are left to ``eq`` (DGD
+       with a rotating state, shifts and re-seeds at P = 8 against the
+       model), whose stimulus does not carry TRACK_EN on this branch yet.
+   * - T-6
+     - The revision's own figures: 5 times the rotation gives 28 dB, not
+       30, and a V leak faster than the rotation makes the loop first order
+       again.
+     - Minor
+     - w_n is at least 8 times the rotation per beat, and l_V is 14 at
+       P = 64.
+     - As T-1.

@@ -941,6 +941,14 @@ symbols and a fixed state stayed at 19.0 dB, while the rotating state alone
 does not follow the rotation at P = 64, where it updates once per 64
 symbols. A DD step four times larger did not change this.
 
+The tables above predate the MUP's second-order tracking (MUP chapter,
+section Second-order tracking). With it, ``BUDGET_ARGS='--rows fixed,dgd'``
+gives 64QAM with the DGD and the rotating state 18.42 dB at the MEQ output,
+18.27 dB after the CPR and a penalty of 1.55 dB (1.34 dB), against 18.53 dB,
+18.38 dB and 1.98 dB (1.24 dB) with a fixed state, and 16QAM 13.35 dB,
+13.22 dB and 0.68 dB (0.60 dB) against 13.39 dB, 13.26 dB and 0.63 dB
+(0.55 dB). The other rows have not been measured with it.
+
 At P = 8 (the older table) the 16QAM equalizer output is 0.7 dB below the
 channel with AWGN alone from either start, and 64QAM is limited by its
 gain loop (MUP chapter, section Gain estimate). The phase noise and offset

@@ -26,6 +26,11 @@ configuration), and both are set after reset, because the update engine
 needs them to keep the taps centred and to separate two outputs that have
 converged to one polarization.
 
+With the RDE and DD errors the tap loop is second order. A velocity register
+beside every master tap lets the taps follow a rotating polarization state
+without a lag (section Second-order tracking). ``cfg_track_en``, the TRACK_EN bit of
+EQ_CTRL, allows it and is set after reset.
+
 Ports
 -----
 
@@ -46,6 +51,9 @@ m_tap_offset       out  window offset in symbols, -2 to +2
 eq_conv            out  convergence flag
 cfg_recentre_en    in   allows the tap shift
 cfg_reseed_en      in   allows the re-seed
+cfg_track_en       in   allows the velocity registers of the DD update
+s_scale            in   the CPR's gains (CPR port ``m_scale``), a_X in bits
+                        13:0 and a_Y in bits 27:14, 1.0 = 4096
 tap_limit          out  level, a shift was due with the offset at its limit
 reseed_event       out  one clock per re-seed
 dq_valid           out  level, ``dq_level`` holds a full average
@@ -287,7 +295,7 @@ q+2           e (= E)
 E+1           gradient products, 12x11 bits
 E+2           carry-save levels 1 to 5 of the 2S terms (all four at S=4)
 E+3           remaining levels and the carry-propagate add, G
-E+4           master taps M
+E+4           master taps M and, in DD, velocities V
 E+5           T and ``m_tap_valid``
 ============  ==============================================================
 
@@ -300,17 +308,181 @@ beat with them in clock E+7. The store has one read port. If a DD lookup and
 a CMA/RDE window read fall in the same clock (only around an algorithm
 change), the DD decision is served and the CMA/RDE beat is discarded.
 
+Second-order tracking
+---------------------
+
+With the update above, the DD loop is first order with a gain of μ·λ per
+beat, where λ is an eigenvalue of the correlation matrix of the window in
+the normalized units. At P = 64 a polarization state that rotates by 1e-5
+rad per symbol turns by 6.4e-4 rad per beat, and with λ near 4 the loop
+follows it 0.041 rad behind, which leaves interference 28 dB below the
+signal. That is too much for 64QAM, and a larger step does not help because
+the loop delay of about 29 beats makes it unstable near μ·λ = 0.055. The RDE
+loop, with half the step, lags twice as far. We therefore give every part of
+every master tap a velocity V beside it, which the RDE and DD updates use.
+The loop becomes type 2, so a tap that moves at a
+constant rate is followed with no lag, and one that turns at w rad per beat
+is left behind by about (w / w_n)², with w_n the loop's natural frequency
+per beat.
+
+V is 24 bits signed and saturates. It carries 8 fraction bits below the LSB
+of M, so V = 256 moves M by one LSB per update. An RDE or DD update that
+reaches the master taps in a clock whose decoded algorithm is its own, with
+``cfg_track_en`` high, sets per part, with arithmetic shifts and σ of the
+update's algorithm,
+
+.. math::
+
+    V \leftarrow \mathrm{sat}_{24}\left(V + ((G + 2^{s_V - 1}) \gg s_V)
+    - (V \gg l_V)\right)
+
+.. math::
+
+    M \leftarrow \mathrm{sat}_{24}\left(M + (G \gg \sigma)
+    + ((V + 128) \gg 8) - (M \gg 16)\right)
+
+where the M update takes V as it was before this update, so the two
+registers are written side by side at the end of E+4 and the loop latency
+does not change. Both shifts of V round, because at small P the steps of V
+are a few units and a floor shift would bias them. The shift s_V and the
+leak l_V depend on P so that w_n and the leak per symbol are the same at
+every P:
+
+=====  ===  ========  ========  =========  =====
+P      S    σ of DD   s_V, DD   s_V, RDE   l_V
+=====  ===  ========  ========  =========  =====
+64     16   3         3         4          14
+32     16   3         5         6          15
+16     16   3         7         8          16
+8      8    2         8         9          17
+4      4    1         9         10         18
+=====  ===  ========  ========  =========  =====
+
+That is s_V = σ + 2·log2(64/P) and l_V = 14 + log2(64/P). In the normalized
+units the integral gain of DD is λ·2^-16 per beat² at P = 64 and 64 times
+smaller per beat at P = 8, where beats are 8 times shorter. The fraction bits keep V
+alive at small P: at P = 8 a gradient part of a few thousand still moves V by
+several units per update.
+
+In every clock in which the decoded algorithm is neither RDE nor DD (hold or
+CMA) or ``cfg_track_en`` is low, every V is cleared at the end of the clock
+and an update applied in that clock is the first-order update above. CMA
+therefore stays first order, QPSK included, and with ``cfg_track_en`` low
+the MUP is exactly the first-order one. A change between RDE and DD keeps
+V, because the velocity of the taps does not depend on the error. An update
+still in the pipeline from the other algorithm is first order and leaves V
+as it is. Reset, ``acq_restart`` and the entry to SIGNAL clear V with the
+master taps, and a dropped update changes neither M nor V.
+
+The gains were sized on λ measured in the model. ``make test
+TEST=model_track_sweep`` takes the correlation matrix of the 30-element
+window (15 T/2 samples of both input polarizations, input RMS 64 per
+dimension as 1) from the MEQ input of its fixed-state run in LOCKED at
+P = 64. The signal-band eigenvalues lie between 3.00 and 4.03 there, and the
+rest below 0.12. With λ = 4 a linear model of the loop gives
+
+===================================  ===========================================
+Figure at P = 64, λ = 4              Value
+===================================  ===========================================
+proportional gain μ·λ                0.0156 per beat
+natural frequency w_n                7.8e-3 rad per beat, 12.2 times the
+                                     rotation per beat at 1e-5 rad per symbol
+                                     (10.6 times at λ = 3.0)
+damping                              1.0
+crossover times loop delay           0.47 rad at 29 beats, 0.49 at 30
+                                     (λ = 4.03)
+phase margin                         48 to 50 degrees
+lag at 1e-5 rad per symbol           43.6 dB below the tap (27.8 dB first order)
+leak corner of V                     2^-14 per beat, 10 times below the rotation
+===================================  ===========================================
+
+The rules are w_n of at least 8 times the rotation per beat at 1e-5 rad per
+symbol, a crossover times the loop delay of at most 0.5 rad, and l_V of 13 or
+more at P = 64, so that the leak does not make the loop first order again
+over the rotation's period. The sweep checks the first two on the measured
+eigenvalues.
+
+``model_track_sweep`` runs the budget's DGD row (the example channel
+without the phase noise, the offset and the clock offset, 1 dB above the SNR
+of the BER target, 48 superframes) for 64QAM at P = 64 with the state fixed
+and rotating at 1e-5 and 2e-5 rad per symbol. The requirement is an
+equalizer output within 0.3 dB of the fixed state at 1e-5 and no exit from
+LOCKED at 2e-5, both measured against the transmitted symbols from the
+first LOCKED on:
+
+=====================  =========  ===========  ==============
+Rotation (rad/symbol)  LOCKED at  LOCKED left  MEQ output
+=====================  =========  ===========  ==============
+0                      1,324      0 times      18.53 dB
+1e-5                   1,324      0 times      18.42 dB
+2e-5                   1,324      0 times      18.19 dB
+=====================  =========  ===========  ==============
+
+V acts in RDE because of this sweep. With V in DD alone, the first-order
+RDE stage lagged the rotation so far that FRAME ended at 14 to 15 dB
+against 18 dB with a fixed state. The first DD entry at 1e-5 then sank to
+12 dB before V caught up, the quality gate fell back to EQ_RDE, and the
+output from the first LOCKED on was 16.89 dB. At 2e-5 LOCKED was never
+reached.
+
+The penalty budget's DGD rows (``make test TEST=accuracy_budget
+BUDGET_ARGS='--rows fixed,dgd'``, P = 64, N = 256, 1 dB above the SNR of the
+BER target, after the scale normalization) give, with TRACK_EN set and with
+it clear (``--eq-ctrl 3``), the MEQ output SNR, the SNR after the CPR and the
+required-SNR penalty in dB, floating-point model in parentheses:
+
+==========================  ==================  ==================  ==================  ==================
+Row                         16QAM, V            16QAM, no V         64QAM, V            64QAM, no V
+==========================  ==================  ==================  ==================  ==================
+DGD, fixed state            13.39, 13.26, 0.63  13.44, 13.31, 0.59  18.53, 18.38, 1.98  18.62, 18.47, 1.84
+                            (13.40, 13.28,      (13.44, 13.31,      (18.55, 18.41,      (18.63, 18.49,
+                            0.55)               0.51)               1.24)               1.09)
+DGD, rotating state         13.35, 13.22, 0.68  12.94, 12.79, 1.11  18.42, 18.27, 1.55  12.35, 6.13,
+                            (13.36, 13.22,      (12.93, 12.79,      (18.44, 18.30,      collapsed
+                            0.60)               1.01)               1.34)               (12.15, 6.57)
+==========================  ==================  ==================  ==================  ==================
+
+Without V the rotating state costs 64QAM 6.3 dB of equalizer output against
+the fixed state and collapses it (bit error rate 0.50, LOCKED left once),
+and costs 16QAM 0.5 dB. With V it costs 0.11 dB (64QAM) and 0.04 dB
+(16QAM), and V itself costs 0.05 to 0.09 dB with a fixed state, from the
+noise that the integral path adds. The 64QAM penalties of the fixed-state
+row differ by up to 0.7 dB between the models because the bit-exact model
+erased 1.5 % of its payload in both runs of that row, against 0.2 % for the
+floating-point model and in every other run.
+
+A recentering shift moves V exactly as it moves M, with zeros into the
+vacated positions. The re-seed sets V of the Y row from the X row by the
+same reversal as the taps (section Singular rows and re-seed), ones'
+complement negation included. A shift or re-seed in a clock in which V is
+cleared leaves it cleared.
+
 Gain estimate
 -------------
 
 Each decision beat that finds its entry while the decoded algorithm is not
 hold gives, per gradient lane n and polarization p, u as in the DD error and
-e0 = sat12(u - y) per part, the DD error without its gain term. Its two sums
-over the 2S lanes are
+e0 = sat12(u - y) per part, the DD error without its gain term, and the same
+error at the slicer's scale,
 
 .. math::
 
-    G = \sum (u_I e0_I + u_Q e0_Q), \qquad P = \sum (e0_I^2 + e0_Q^2)
+    e_s = \mathrm{sat}_{12}\left(u - ((y\, a_p + 2048) \gg 12)\right)
+
+with a_p the half of ``s_scale`` for polarization p in the clock of the
+decision beat. The two sums over the 2S lanes are
+
+.. math::
+
+    G = \sum (u_I e0_I + u_Q e0_Q), \qquad P = \sum (e_{s,I}^2 + e_{s,Q}^2)
+
+The gain sum stays at the MEQ's scale, because it must pull the taps' own
+gain to the constellation's scale. The quality measure P compares the output
+as the slicer sees it after the CPR's gain (CPR chapter, Scale
+normalization), because the output may sit a few percent low in RDE while
+the decisions are already right. At the MEQ's scale an RDE output at a gain
+of 0.9 with correct decisions would measure about 3,600 and never pass
+DQ_ENTER.
 
 G is the sum of \|u\|² - Re(u conj(y)). With correct decisions and
 y = g·a + noise, its mean per lane is (1 - g)·Es, positive while the output
@@ -341,8 +513,10 @@ strongest settings whose gain loops do not ring. With twice the 64QAM
 strength a 64QAM output at 26 dB settles 8 dB below its bound in the
 equalizer test, and with the 64QAM strength 16QAM loses 5 dB of output SNR
 on the example channel. The strength is also the limit of what the term can
-hold: on the example channel at the SNR of the BER target without the
-margin, a 64QAM output still collapses in DD (section Measured figures).
+hold: at P = 8, before the second-order tracking and the CPR's gain, a
+64QAM output on the example channel at the SNR of the BER target collapsed
+in DD. At P = 64 with both it held its gain within 1 % (section Measured
+figures).
 
 For example, a 64QAM output 5 % low with correct decisions gives G = 1646
 per lane, A = 13,168, W_R = 6584 and W_D = 411. A lane at y = 196 + 196j
@@ -378,78 +552,82 @@ so it settles at 64 times the mean of v with a time constant of 64 beats.
 ``dq_level`` is L >> 6, which never exceeds 65535, and ``dq_valid`` is high
 once 64 beats have entered L since the restart. It runs for QPSK as well.
 
-Both measures come from the clock of the decision beat q: e0 at the end of
-q+2, the four products per lane at q+3, G and P after the carry-save trees at
-q+6, A at q+7, m at q+7, m·K at q+8, v at q+9 and L at the end of q+10. The
-new ``dq_level`` is on the port in q+11. The DD error path keeps its timing,
-so the DD loop latency is unchanged.
+Both measures come from the clock of the decision beat q, and a_p is
+registered with the decision in q. The gain sum takes e0 at the end of q+2,
+its products u·e0 at q+3, G after the carry-save tree at q+6 and A at q+7.
+The quality path registers y·a_p + 2048 at the end of q+2, e_s at q+3, its
+squares at q+4, P after the carry-save tree at q+7, m at q+8, m·K at q+9, v
+at q+10 and L at the end of q+11. The new ``dq_level`` is on the port in
+q+12. The DD error path keeps its timing, so the DD loop latency is
+unchanged.
 
 A decision-directed error cannot grow without bound, because each part of
-e0 is at most D from its decision unless the output leaves the constellation.
-An output of random phase or of the wrong scale gives about 0.67 D² (2731),
-and an output at the right scale with Gaussian noise gives the noise power
-until decision errors take over. The defaults of DQ_ENTER and DQ_COLLAPSE
-follow from the figures below.
+e_s is at most D from its decision unless the output leaves the
+constellation. An output of random phase gives about 0.67 D² (2731), and an
+output with Gaussian noise gives the noise power until decision errors take
+over. Because the CPR's gain brings any output to the constellation's power,
+a Gaussian output (a lost equalizer, or polarizations fully mixed) measures
+what a Gaussian at that power measures against the grid: 0.81 D² (3314) for
+QPSK, 1.28 D² (5259) for 16QAM and 2.65 D² (10836) for 64QAM. The defaults
+of DQ_ENTER and DQ_COLLAPSE follow from the figures below.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The runs below are the reference model on the example channel of the
-requirements (span 48, DGD of two symbols, 2 GHz, 500 ppm, 1 % clipping,
-seed 11, 72 superframes at P=8, N=128 and a manual span of 48 symbols), with
-the SNR set by ``--snr-at-ber 2e-2`` and the margin in the first column.
-Gain is the mean of Re(y conj(a))/\|a\|² of the CPR output against the
-transmitted symbols over windows of 8192 clocks, SNR the output SNR after
-that gain, and ``dq_level`` the 10th to 90th percentile of the port in the
-named states, sampled every 64 clocks while ``dq_valid`` is high.
+``make test TEST=model_dq_figures`` runs the reference model on the whole
+example channel of the requirements (span 48, DGD of two symbols with the
+state rotating at 1e-5 rad per symbol, 2 GHz, 200 kHz, 500 ppm, 1 %
+clipping, seed 11) for 48 superframes at P = 64 and N = 256, with
+MODE.PILOTS set, the FRM checks on, the span set by hand and the SNR set by
+``--snr-at-ber 2e-2`` and the margin in the second column. Gain is the mean
+magnitude of the least-squares gain of the MEQ output on the transmitted
+grid per 64 symbols, with the carrier taken out, in the named state. SNR is
+the MEQ and the CPR output's SNR from the first LOCKED on, and ``dq_level``
+the 10th to 90th percentile of the port in the named state, sampled every
+64 clocks while ``dq_valid`` is high. The runs below had DQ_ENTER at 4096 and
+DQ_COLLAPSE at 4608 (``--dq-thr 4096 4608``):
 
-=========  ======  ==========  ========  ===========  ===========  =========
-Mod        Margin  RDE gain    LOCKED    LOCKED SNR   dq FRAME     dq LOCKED
-                               gain
-=========  ======  ==========  ========  ===========  ===========  =========
-16QAM      3 dB    0.89-0.94   0.97-0.98 14.1 dB      1639-1954    1378-1552
-16QAM      0 dB    0.90        0.93-0.95 11.0 dB      2158-2323    2008-2145
-64QAM      3 dB    0.89-0.93   0.95-0.98 15.5 dB      2395-2532    2137-2413
-64QAM      0 dB    0.90-0.91   0.51-0.90 5.6 dB       2475-2835    2440-2600
-64QAM      -6 dB   0.85        0.45-0.77 3.2 dB       2599-2882    2434-2587
-=========  ======  ==========  ========  ===========  ===========  =========
+=====  ======  =========  ========  ============  ===========  ===========
+Mod    Margin  FRAME      LOCKED    LOCKED SNR,   dq FRAME     dq LOCKED
+               gain       gain      MEQ and CPR
+=====  ======  =========  ========  ============  ===========  ===========
+16QAM  3 dB    0.972      0.989     15.15, 7.91   1690-1757    1196-1477
+16QAM  0 dB    0.948      0.977     12.29, 12.11  2213-2230    2032-2120
+64QAM  3 dB    0.958      0.999     19.78, 19.35  2570-3274    1630-1853
+64QAM  0 dB    0.966      0.992     16.87, 16.56  2797-2927    2559-4024
+64QAM  -6 dB   0.963      0.979     11.47, 6.29   3622-6497    3617-6314
+=====  ======  =========  ========  ============  ===========  ===========
 
-Before the gain term, 64QAM at 3 dB margin fell from 0.91 in FRAME to 0.35
-within 6,000 clocks of LOCKED, and 16QAM locked at 0.96. Now 64QAM stays in
-LOCKED for the whole run. For 64QAM the output SNR at 3 dB margin is about 6 dB below
-the channel's, so 64QAM there already runs where G is biased, which is why
-its gain stays 2 to 5 % low. At the SNR of the BER target 64QAM still
-collapses in LOCKED, and 16QAM 6 dB below the target does not lock at all.
-The requirement of 1 % is therefore not met on this channel.
+Every run reached LOCKED, and only 64QAM 6 dB below the SNR of the BER
+target left it again (once). The 16QAM run at 3 dB margin kept its MEQ
+output but lost 7 dB after the CPR without leaving LOCKED, which has not
+been traced. With the defaults below (3072 and 3584), 64QAM did not reach
+LOCKED 6 dB below the target's SNR, where its FRAME figures reach 3641, and
+at 3 dB margin it fell back from LOCKED once (LOCKED figures up to 4006).
 
-A collapsed 64QAM output keeps ``dq_level`` between 2434 and 2792 (0.59 to
-0.68 D²), about where a locked one sits, because a constellation shrunk by a
-third still lies close to the grid. ``dq_level`` therefore separates a
-locked receiver from a Gaussian or far mixed output (about 2.4 D² for 64QAM
-and 1.2 D² for 16QAM), from the wrong phase or scale (0.67 D² and more) and
-from the 16QAM collapse after the first entry to EQ_DD (up to 2679), but
-not a 64QAM output that has lost a third of its scale. The defaults are
+The equalizer's gain now lies within 5 % of the scale in FRAME and within
+2.3 % in LOCKED. A quality measure at the MEQ's scale would have added about
+(1 - g)² of the signal power in FRAME, which is why it compares at the
+slicer's scale.
+
+The defaults are
 
 ============  =====  ======  ==================================================
 Field         Value  D²      Reason
 ============  =====  ======  ==================================================
-DQ_ENTER      3072   0.75    above every FRAME figure in the table, 64QAM at
-                             the SNR of the BER target and 6 dB below it
-                             included (largest 2882), so that the gate never
-                             stops an acquisition that the accuracy and
-                             robustness targets need
-DQ_COLLAPSE   3584   0.875   above every locked figure with 0.2 D² to spare,
-                             below a Gaussian or far mixed output (1.2 D² for
-                             16QAM, 2.4 D² for 64QAM)
+DQ_ENTER      3072   0.75    set from the measure at the MEQ's scale at P = 8
+DQ_COLLAPSE   3584   0.875   set from the measure at the MEQ's scale at P = 8
 ============  =====  ======  ==================================================
 
-With these values the fall-back catches an output that has lost its
-equalization, but not an output of the wrong phase or scale (0.67 D²), nor
-the 64QAM collapse above, which stays near 0.65 D². Tighter values (0.65 and
-0.70 D²) would catch the wrong phase, but at the SNR of the BER target the
-64QAM FRAME figures reach 2882 and FRAME would time out. The gate is
-therefore a guard against a lost equalizer, and a collapse of the scale
-needs a measure of its own.
+The figures above call for DQ_ENTER = 4096 (1.0 D²), above every FRAME
+figure of a run at the SNR of the BER target and 3 dB above it (largest
+3274) with 0.2 D² to spare, and DQ_COLLAPSE = 4608 (1.125 D²), above every
+figure of a held lock (largest 4024) and below a Gaussian 16QAM or 64QAM
+output. No pair serves 64QAM 6 dB below the SNR of the BER target, whose
+figures of 0.9 to 1.6 D² lie where a Gaussian 16QAM output lies. A Gaussian
+QPSK output passes either pair. The gate is therefore a guard against a
+lost equalizer for 16QAM and 64QAM. P = 8 has not been measured with the
+measure at the slicer's scale.
 
 Loop latency
 ------------

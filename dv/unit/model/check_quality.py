@@ -111,19 +111,24 @@ def main():
     parser.add_argument("--nfft", type=int, default=256)
     parser.add_argument("--superframes", type=int, default=48)
     parser.add_argument("--eq-ctrl", type=int, help="EQ_CTRL written before ACQ_START (reset value when left out)")
+    parser.add_argument("--dq-thr", nargs=2, type=int, metavar=("ENTER", "COLLAPSE"),
+                        help="DQ_ENTER and DQ_COLLAPSE written before ACQ_START (reset values when left out)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--name", default="model_dq_figures")
     args = parser.parse_args()
     os.nice(5)
     checker = Checker(args.name)
-    enter, collapse = reset_thresholds()
+    enter, collapse = reset_thresholds() if args.dq_thr is None else args.dq_thr
     folder = os.path.join(BUILD, "model_test", args.name)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     extra = [] if args.eq_ctrl is None else ["--eq-ctrl", str(args.eq_ctrl)]
+    if args.dq_thr is not None:
+        extra += ["--dq-thr", str(enter | collapse << 16)]
     print(f"{args.name}: P={args.spc}, N={args.nfft}, {args.superframes} superframes of the example channel, "
           f"MODE.PILOTS set, FRM checks on; dq_level sampled every 64 clocks with dq_valid, {PERCENTILES[0]}th to "
-          f"{PERCENTILES[1]}th percentile; DQ_ENTER {enter}, DQ_COLLAPSE {collapse} at reset")
+          f"{PERCENTILES[1]}th percentile; DQ_ENTER {enter}, DQ_COLLAPSE {collapse}"
+          f"{' written before ACQ_START' if args.dq_thr else ' at reset'}")
     jobs = [(mod, margin, args.superframes, args.spc, args.nfft, folder, extra) for mod, margin in POINTS]
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for mod, margin, result, took in pool.map(measure, jobs):

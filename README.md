@@ -92,6 +92,8 @@ of the requirements have not been met (see known issues).
 | `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). QPSK never reaches LOCKED: `eq_conv` never rises, and EQ_CMA times out 16 times in 4.7 million symbols. 16QAM and 64QAM reach LOCKED at clocks 3,630 and 3,246 and leave it 16 and 28 times. Over more than 2^22 symbols each from LOCKED on they leave no slipped or misaligned symbol unerased and no LLR wrong at full magnitude, but they release only 18.7 % and 4.2 % of those symbols, at bit error rates of 9.56e-2 and 1.04e-1. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps. 16QAM with MODE.PILOTS reaches 2e-2 at 14.42 dB, 1.71 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.46 dB from the floating-point model (13.96 dB, +1.25 dB; 0.3 dB allowed, fails). The bit-exact figure is set by one point (+1.5 dB) that erased 10.8 % of its payload, and its other points cross near +1.3 dB. Blind 16QAM needs 14.58 dB. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 75 to 99 % of its bits (fails). 40 minutes on two processes beside other jobs |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. The bit-exact model's LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output (16QAM with AWGN alone 1.41e-2 against 1.35e-2), because 0.85 to 1.8 % of its unerased payload LLRs are 0; the floating-point model loses nothing. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
+| `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.53 dB with a fixed state, 18.42 dB at 1e-5 rad per symbol and 18.19 dB at 2e-5, LOCKED never left (passes). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
+| `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. With 3072 and 3584, 64QAM does not lock 6 dB below the target's SNR (FRAME figures up to 3641) and falls back once at 3 dB margin (fails); with 4096 and 4608 (`--dq-thr`) every run locks and only 64QAM 6 dB below the target falls back once |
 | `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set): 1.0001 (16QAM) and 1.0007 (64QAM), floating-point model 1.0005 and 1.0003, against 1.0 ± 0.5 % (passes). 96 s on two processes |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
@@ -207,7 +209,7 @@ Each failing test below stays in the suite and is listed in
 | Issue | Reason |
 |---|---|
 | Accuracy target not met (`dr4`, `fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate) keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but its equalizer output stays about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`dr4` 3.78e-2, `shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_llr`, `model_lock_long`) turned stretches leave unerased, as before. |
-| Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM still misses theory by 1.71 dB and its floating-point model by 0.46 dB, the gap being one bit-exact point that erased 10.8 % of its payload (`accuracy`); the floating-point model is 1.25 dB above theory. 64QAM collapses as soon as the polarization state rotates: in scratch model runs the equalizer does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols), while a fixed state with the DGD of two symbols keeps 19.0 dB. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
+| Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM still misses theory by 1.71 dB and its floating-point model by 0.46 dB, the gap being one bit-exact point that erased 10.8 % of its payload (`accuracy`); the floating-point model is 1.25 dB above theory. 64QAM collapsed as soon as the polarization state rotated, because the first-order tap loop does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols). With the MUP's second-order tracking the budget's rotating row keeps 18.42 dB against 18.53 dB with a fixed state (`model_track_sweep`, `accuracy_budget` rows `fixed,dgd`), but `accuracy` has not been rerun with it. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). At the product's N=256 the range holds no alias. |
@@ -217,6 +219,7 @@ Each failing test below stays in the suite and is listed in
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
 | `cdc_os_p64` fails at the product size | At P=64 and N=256 the floating-point overlap-save reaches -28.7 dB at the 64-symbol limit, and the design does so for +64 symbols without an offset (-28.4 dB). For -64 symbols it loses 4.9 dB, and its offset estimate reads -17 with no offset. With ±Rs/8 the estimate ends 65 to 78 LSB short of ±4,096 after 610 beats and the error is -12.2 to -13.9 dB. The cause has not been found, and a longer run has not been tried. The CDC's mutant rows therefore run against `cdc_scan` and, for M02, `cdc_os` at N=32. |
 | LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
+| DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel 64QAM's FRAME figures reach 3641 6 dB below the target's SNR, above DQ_ENTER, and its LOCKED figures reach 4024 at the target's SNR, above DQ_COLLAPSE. The figures support 4096 and 4608, which are not the reset values yet. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
 | Monitors (`ctl_monitors`) | At P=8 with FOE_LEN at its reset value of 7 the coarse offset estimate of 16QAM spreads by about 7,000 LSB rms, and when it falls outside the fine loop's trend range (16,384 LSB at P=8) the loop creeps and the sequencer reaches LOCKED first: FO_EST is 7,300 LSB off at the first latch on DGD 0.5 at -0.6 degrees, and on that channel and on DGD 2 on the X and Y axes the phase search turned the known symbols of the first superframes after sync, so SNR_EST has no measure at the first latch in LOCKED. Both channels pass every check with FOE_LEN 10 (runs outside the test), whose reset value has not been changed. On 64QAM SNR_EST reads 1.6 and 1.8 dB below the Es/N0 on average against the 1 dB of the control chapter, because the corner points that it measures carry more of the clipping (0.83 dB without clipping). |
