@@ -87,7 +87,7 @@ module dvk_mup_tap_step #(
         end
       end
 
-      // clearing wins over a shift or re-seed load outside DD
+      // clearing wins over a shift or re-seed load outside RDE and DD
       always @(posedge clk) begin
         if (init || !track) begin
           v_reg <= {M_W{1'b0}};
