@@ -456,7 +456,8 @@ P while the integral gain falls by 4 per halving of P. Its slow mode relaxes
 in 2^(8 + 2·log2(64/P)) beats, 256 at P = 64 but 16,384 at P = 8, so a
 velocity that V learned in RDE stays far into DD at P = 8. The equalizer
 test's 64QAM case (``eq``, DGD and a rotating state at 26 dB, P = 8) loses
-about 1 dB of output SNR to V in RDE for that reason, while the budget's DGD
+about 1 dB of output SNR to V in RDE, which we take to be this slow mode
+(not confirmed), while the budget's DGD
 rows at P = 8 and N = 128 (24 superframes) give 16QAM the same output with V
 and without it (12.79 and 12.78 dB with a fixed state, 12.65 and 12.64 dB
 rotating). Clearing V at the change from RDE to DD does not help, because at
