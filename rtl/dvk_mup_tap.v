@@ -1,5 +1,5 @@
-// One complex master tap: gradient over the gradient lanes, leaky update and
-// the rounded 12-bit tap for the MEQ.
+// One complex master tap: gradient over the gradient lanes, leaky update with
+// the velocity term of RDE and DD, and the rounded 12-bit tap for the MEQ.
 module dvk_mup_tap #(
     parameter integer LANES  = 16,
     parameter integer ERR_W  = 12,
@@ -10,6 +10,8 @@ module dvk_mup_tap #(
     parameter integer SHIFT_CMA = 4,
     parameter integer SHIFT_DD = 3,
     parameter integer LEAK = 16,
+    parameter integer SHIFT_V = 3,
+    parameter integer LEAK_V = 14,
     parameter integer INIT_I = 0
 ) (
     input  wire                       clk,
@@ -17,20 +19,22 @@ module dvk_mup_tap #(
     input  wire [  LANES*2*ERR_W-1:0] err,
     input  wire [  LANES*2*SMP_W-1:0] win,
     input  wire [LANES*(SMP_W+1)-1:0] win_nq,
+    input  wire                       track,
     input  wire                       update,
     input  wire                       update_dd,
+    input  wire                       second_order,
     input  wire                       load,
     input  wire [          2*M_W-1:0] load_value,
+    input  wire [          2*M_W-1:0] load_velocity,
     output wire [          2*M_W-1:0] master,
+    output wire [          2*M_W-1:0] velocity,
     output wire [        2*TAP_W-1:0] tap
 );
 
   localparam integer PROD_W = ERR_W + SMP_W + 1;
   localparam integer TERMS = 2 * LANES;
-  localparam integer SUM_W = GRAD_W + 1;
   localparam integer TAP_SHIFT = M_W - TAP_W;
   localparam [TAP_W-1:0] INIT_T = INIT_I[TAP_W-1:0];
-  localparam [M_W-1:0] INIT_M = {INIT_T, {TAP_SHIFT{1'b0}}};
 
   // gradient products
   wire [TERMS*GRAD_W-1:0] terms_i;
@@ -89,56 +93,32 @@ module dvk_mup_tap #(
   );
 
   // leaky update
-  reg signed [M_W-1:0] m_i_reg;
-  reg signed [M_W-1:0] m_q_reg;
+  wire [2*M_W-1:0] master_now;
 
-  wire signed [GRAD_W-1:0] step_i = update_dd ? ($signed(
-      grad_i
-  ) >>> SHIFT_DD) : ($signed(
-      grad_i
-  ) >>> SHIFT_CMA);
-  wire signed [GRAD_W-1:0] step_q = update_dd ? ($signed(
-      grad_q
-  ) >>> SHIFT_DD) : ($signed(
-      grad_q
-  ) >>> SHIFT_CMA);
-  wire signed [SUM_W-1:0] m_i_ext = {{(SUM_W - M_W) {m_i_reg[M_W-1]}}, m_i_reg};
-  wire signed [SUM_W-1:0] m_q_ext = {{(SUM_W - M_W) {m_q_reg[M_W-1]}}, m_q_reg};
-  wire signed [SUM_W-1:0] step_i_ext = {step_i[GRAD_W-1], step_i};
-  wire signed [SUM_W-1:0] step_q_ext = {step_q[GRAD_W-1], step_q};
-  wire signed [SUM_W-1:0] sum_i = m_i_ext + step_i_ext - (m_i_ext >>> LEAK);
-  wire signed [SUM_W-1:0] sum_q = m_q_ext + step_q_ext - (m_q_ext >>> LEAK);
-  wire [M_W-1:0] sat_i;
-  wire [M_W-1:0] sat_q;
-
-  dvk_sat #(
-      .IN_W (SUM_W),
-      .OUT_W(M_W)
-  ) u_sat_i (
-      .din (sum_i),
-      .dout(sat_i)
+  dvk_mup_tap_step #(
+      .M_W      (M_W),
+      .TAP_W    (TAP_W),
+      .GRAD_W   (GRAD_W),
+      .SHIFT_CMA(SHIFT_CMA),
+      .SHIFT_DD (SHIFT_DD),
+      .LEAK     (LEAK),
+      .SHIFT_V  (SHIFT_V),
+      .LEAK_V   (LEAK_V),
+      .INIT_I   (INIT_I)
+  ) u_step (
+      .clk          (clk),
+      .grad         ({grad_q, grad_i}),
+      .init         (init),
+      .track        (track),
+      .update       (update),
+      .update_dd    (update_dd),
+      .second_order (second_order),
+      .load         (load),
+      .load_value   (load_value),
+      .load_velocity(load_velocity),
+      .master       (master_now),
+      .velocity     (velocity)
   );
-
-  dvk_sat #(
-      .IN_W (SUM_W),
-      .OUT_W(M_W)
-  ) u_sat_q (
-      .din (sum_q),
-      .dout(sat_q)
-  );
-
-  always @(posedge clk) begin
-    if (init) begin
-      m_i_reg <= INIT_M;
-      m_q_reg <= {M_W{1'b0}};
-    end else if (load) begin
-      m_i_reg <= load_value[M_W-1:0];
-      m_q_reg <= load_value[2*M_W-1:M_W];
-    end else if (update) begin
-      m_i_reg <= sat_i;
-      m_q_reg <= sat_q;
-    end
-  end
 
   // tap for the MEQ
   wire [TAP_W-1:0] tap_i;
@@ -149,7 +129,7 @@ module dvk_mup_tap #(
       .SHIFT(TAP_SHIFT),
       .OUT_W(TAP_W)
   ) u_rnd_i (
-      .din (m_i_reg),
+      .din (master_now[M_W-1:0]),
       .dout(tap_i)
   );
 
@@ -158,7 +138,7 @@ module dvk_mup_tap #(
       .SHIFT(TAP_SHIFT),
       .OUT_W(TAP_W)
   ) u_rnd_q (
-      .din (m_q_reg),
+      .din (master_now[2*M_W-1:M_W]),
       .dout(tap_q)
   );
 
@@ -171,7 +151,7 @@ module dvk_mup_tap #(
     end
   end
 
-  assign master = {m_q_reg, m_i_reg};
+  assign master = master_now;
   assign tap = tap_reg;
 
 endmodule

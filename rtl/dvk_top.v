@@ -151,10 +151,9 @@ module dvk_top #(
   wire mup_reseed_event;
   wire cfg_recentre_en;
   wire cfg_reseed_en;
-  // no unit takes the tracking enable yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_track_en;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // the CPR's gains come from its scale normalization once that change is merged
+  wire [2*DVK_SCALE_W-1:0] cpr_scale = {2{14'd4096}};
   wire mup_dq_valid;
   wire [DVK_DQ_W-1:0] mup_dq_level;
 
@@ -347,6 +346,8 @@ module dvk_top #(
       .eq_conv        (eq_conv),
       .cfg_recentre_en(cfg_recentre_en),
       .cfg_reseed_en  (cfg_reseed_en),
+      .cfg_track_en   (cfg_track_en),
+      .s_scale        (cpr_scale),
       .tap_limit      (mup_tap_limit),
       .reseed_event   (mup_reseed_event),
       .dq_valid       (mup_dq_valid),

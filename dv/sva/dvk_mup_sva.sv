@@ -1,4 +1,4 @@
-// Bound checker for dvk_mup: pairing by beat number, tap strobe, restart
+// Bound checker for dvk_mup: pairing by beat number, tap strobe, restart, tracking enable
 module dvk_mup_sva #(
     parameter integer TAP_BUS_W = 1440
 ) (
@@ -22,6 +22,8 @@ module dvk_mup_sva #(
     input wire eq_conv,
     input wire cfg_recentre_en,
     input wire cfg_reseed_en,
+    input wire cfg_track_en,
+    input wire track,
     input wire tap_limit,
     input wire reseed_event,
     input wire shift_down,
@@ -44,6 +46,8 @@ module dvk_mup_sva #(
   localparam [3:0] ST_EQ_DD = 4'd8;
   localparam [3:0] ST_LOCKED = 4'd9;
   localparam [3:0] ST_SIGNAL = 4'd1;
+  localparam [3:0] ST_EQ_RDE = 4'd6;
+  localparam [3:0] ST_FRAME = 4'd7;
 
   reg rst_n_q = 1'b0;
   always @(posedge clk) rst_n_q <= rst_n;
@@ -73,6 +77,13 @@ module dvk_mup_sva #(
   p_window_with_symbols :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
     s_sym_valid |-> s_win_valid && s_win_beat == s_sym_beat);
+
+  // V acts only in RDE and DD with TRACK_EN set, so never in hold or CMA
+  wire rde_state = (seq_state == ST_EQ_RDE || seq_state == ST_FRAME) && (cfg_mod == 2'd1 || cfg_mod == 2'd2);
+
+  p_track_rde_dd :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      track == ((rde_state || dd_state) && cfg_track_en));
 
   p_dd_used :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
@@ -251,6 +262,8 @@ bind dvk_mup dvk_mup_sva #(
     .eq_conv        (eq_conv),
     .cfg_recentre_en(cfg_recentre_en),
     .cfg_reseed_en  (cfg_reseed_en),
+    .cfg_track_en   (cfg_track_en),
+    .track          (track),
     .tap_limit      (tap_limit),
     .reseed_event   (reseed_event),
     .shift_down     (shift_down),

@@ -58,6 +58,11 @@ module tb_eq #(
   reg recentre_en = 1'b0;
   reg reseed_en = 1'b0;
 
+  // TRACK_EN and the CPR's gains per clock, from +ctl (line i in clock i)
+  reg track_en = 1'b1;
+  reg [2*DVK_SCALE_W-1:0] scale = {2{DVK_SCALE_ONE[DVK_SCALE_W-1:0]}};
+  integer fctl = 0;
+
   reg dec_valid = 1'b0;
   reg [DVK_BEAT_W-1:0] dec_beat = '0;
   reg [DEC_W-1:0] dec_data = '0;
@@ -111,6 +116,8 @@ module tb_eq #(
       .eq_conv        (eq_conv),
       .cfg_recentre_en(recentre_en),
       .cfg_reseed_en  (reseed_en),
+      .cfg_track_en   (track_en),
+      .s_scale        (scale),
       .tap_limit      (tap_limit),
       .reseed_event   (reseed_event),
       .dq_valid       (dq_valid),
@@ -173,6 +180,23 @@ module tb_eq #(
   string out_name;
   string tap_name;
   string trace_name;
+  string ctl_name;
+
+  task automatic read_ctl;
+    integer t;
+    integer ax;
+    integer ay;
+    begin
+      if ($fscanf(fctl, "%d %d %d", t, ax, ay) == 3) begin
+        track_en <= (t != 0);
+        scale <= {ay[DVK_SCALE_W-1:0], ax[DVK_SCALE_W-1:0]};
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (fctl != 0) read_ctl();
+  end
 
   initial begin
     if (!$value$plusargs("in=%s", in_name)) $fatal(1, "no +in");
@@ -191,6 +215,11 @@ module tb_eq #(
       if (ftrace == 0) $fatal(1, "cannot open %s", trace_name);
     end
     cfg_mod = modulation[1:0];
+    if ($value$plusargs("ctl=%s", ctl_name)) begin
+      fctl = $fopen(ctl_name, "r");
+      if (fctl == 0) $fatal(1, "cannot open %s", ctl_name);
+      read_ctl();
+    end
     fin = $fopen(in_name, "r");
     if (fin == 0) $fatal(1, "cannot open %s", in_name);
     fout = $fopen(out_name, "w");
@@ -242,7 +271,8 @@ module tb_eq #(
                   mup_tap_data[t*2*DVK_TAP_W+DVK_TAP_W+:DVK_TAP_W]));
         end
       end
-      $fwrite(ftrace, " %0d %0d\n", dq_valid, dq_level);
+      $fwrite(ftrace, " %0d %0d %0d %0d %0d\n", dq_valid, dq_level, track_en,
+              scale[DVK_SCALE_W-1:0], scale[2*DVK_SCALE_W-1:DVK_SCALE_W]);
     end
   end
 

@@ -140,6 +140,16 @@ test-model_acq_p64:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_acq.py --lock --product
 
+# Scale of the CPR output on the transmitted grid at the SNR of the BER target, 16QAM and 64QAM,
+# at ACC_SPC and ACC_NFFT (P=64, N=256) whatever SPC is. SCALE_ARGS passes options, for example
+# --without ppm to keep the other impairments of the example channel.
+SCALE_ARGS ?=
+UNIT_TESTS += model_scale
+
+test-model_scale:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_scale.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(SCALE_ARGS)
+
 # Accuracy target at P=64 and N=256 on the reference model. ACC_SPC and
 # ACC_NFFT run another size, and ACC_ARGS and BUDGET_ARGS pass options to the
 # scripts (for example --without ppm, or --rows awgn,clip for the budget).
@@ -171,3 +181,19 @@ test-model_slots:
 test-model_slots_64qam:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_slots.py --mods 64qam $(MODEL_SLOTS_ARGS) --name model_slots_64qam
+# Rotation rate sweep of the second-order tap tracking at P=64 (MUP chapter,
+# section Second-order tracking). TRACK_ARGS passes options, for example
+# --eq-ctrl 3 to run it with TRACK_EN low.
+TRACK_ARGS ?=
+TOP_TESTS += model_track_sweep
+LONG_TESTS += model_track_sweep
+test-model_track_sweep:
+	python3 dv/unit/model/check_track.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(TRACK_ARGS)
+# Decision-quality figures of the MUP chapter (section Measured figures) at
+# P=64 and N=256, and the DQ_THR reset values against them. DQ_ARGS passes
+# options, for example --superframes 72 with ACC_SPC=8 ACC_NFFT=128.
+DQ_ARGS ?=
+TOP_TESTS += model_dq_figures
+LONG_TESTS += model_dq_figures
+test-model_dq_figures:
+	python3 dv/unit/model/check_quality.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(DQ_ARGS)
