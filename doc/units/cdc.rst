@@ -434,7 +434,7 @@ around the upper band edge (o + Fs/4) with that around the lower band edge
 (o - Fs/4) and moves its estimate o (16-bit signed, Fs/65,536 per LSB, modulo
 2^16) until the two balance. Because the FE's AGC fixes the signal level, a
 plain shift sets the loop gain and no divide is needed. The tracker reads the
-FFT output of both polarizations. For each of the 2N bins it forms, in six
+FFT output of both polarizations. For each of the 2N bins it forms, in seven
 registers:
 
 #. d = (κ·2^(16-L) - o) mod 2^16, and \|I\|, \|Q\|
@@ -443,25 +443,56 @@ registers:
 #. t = 4096 - \|u\|
 #. w = 0 if t < 0, otherwise -t if d < 0 and t if not
 #. the product m·w
+#. the term (m·w + 256) >>> 9
 
-The terms (m·w) >>> 9 of a beat are summed exactly by a pipelined tree of
-L+1 levels into e. The window is a triangle of half-width 4096 (Fs/16) centred
-on the nominal band edge, which lies half-way through the roll-off of the
-β = 0.2 spectrum.
+The terms of a beat are summed exactly by a pipelined tree of L+1 levels into
+e. The window is a triangle of half-width 4096 (Fs/16) centred on the nominal
+band edge, which lies half-way through the roll-off of the β = 0.2 spectrum.
+The term is rounded because a floor would lose half an LSB on each of the
+about 2^(L-1) bins inside the windows, which pulls the estimate down by about
+1.5 LSB at the product size.
 
+The estimate is kept in a register of 16 + F bits with F = 7 fraction bits,
+and o is its integer part. Reset and ``acq_restart`` load it with 2^(F-1),
+that is o = 0 plus half an LSB, so the integer part is the rounded estimate.
 The tracker adds e over blocks of 32 valid beats (beats that produce output).
-At the end of a block, o moves by the block sum shifted right arithmetically
-by K bits and saturated to 13 bits. K is L+5 for the first 16 blocks, L+7 for
-the next 16 and L+9 after that, so the loop converges fast and then averages
-longer. Each block sum starts from 2^(K-1) of its own block, which makes the
-shift round half up. Without it the floor of the shift pulls the estimate
-down by about 0.5/g units, where g is the loop gain per block. While ``seq_state`` is DVK_ST_IDLE the block sum, block count and gear
-stay at their reset values and o holds. Reset and ``acq_restart`` clear o to 0
-and restore the reset values.
+At the end of block j (j = 0, 1, ...) the register moves by the block sum
+shifted right arithmetically by K_j - F bits and saturated to 13 + F bits
+(±4,096 LSB of o), where
+
+=================  ========
+Blocks             K_j
+=================  ========
+0 to 7             L + 4
+8 to 15            L + 5
+16 to 31           L + 6
+32 to 63           L + 7
+64 to 127          L + 8
+128 and later      L + 9
+=================  ========
+
+Each block sum starts from 2^(K_j-F-1) of its own block, which makes the
+shift round half up. The first gear pulls the estimate in from a large
+offset, and from block 8 on the shift grows by one each time the block count
+doubles, so the loop averages over a length that grows with the time it has
+run. While ``seq_state`` is DVK_ST_IDLE the block sum, block count and gear
+stay at their reset values and the estimate holds.
+
+The fraction bits matter at the product size. With the 16-bit register of an
+earlier version, a block moved o by zero whenever the shifted sum was below
+half an LSB, which at K = L+9 left a dead zone of about ±50 LSB around the
+balance point. A loop started 4,096 LSB away then stopped 65 to 78 LSB short
+of it after 610 beats and crept on by single LSBs only.
+
+At the product size the detector gives e = -43 per LSB of o per beat near the
+balance point, so a block moves o by 0.34·2^(L+4-K_j) of its error, 0.34 in
+the first gear and 0.0105 in the last. A block's own estimate scatters by
+about 31 LSB rms on a random 16QAM signal, which sets the estimate's noise
+once the loop has pulled in (see Limits).
 
 The FFT output of the beat entering at clock t appears at t+4L+1, where it is
 weighted with the o of that clock, and a block ended by that beat changes o
-from clock t+5L+10. ``m_bin_offset`` is o itself. A new o reaches the bank
+from clock t+5L+12. ``m_bin_offset`` is o itself. A new o reaches the bank
 through the next build that starts after it.
 
 Output and latency
@@ -498,7 +529,8 @@ of about -19.5 dB against the ideal compensation at 56 symbols (N=128) and
 about -35 dB. The floor is lowest with the response centred. In the same
 model a delay of D±2 samples in place of D is 0.7 to 0.9 dB worse at 56
 symbols (N=128) and 3.6 to 3.7 dB worse at 8 symbols (N=32). The
-fixed-point unit loses 0.1 to 1.4 dB against that model in the cases below.
+fixed-point unit loses 0.1 to 1.6 dB against that model at the span limit in
+the cases below.
 
 The floor depends on the block size as well as on N. At the span limit the
 output lane j of a block needs the frame samples j to N-2P+j, so only the
@@ -511,14 +543,27 @@ reaches -19.4 dB at 56 symbols, -22.6 dB at 55 and -26.8 dB at 54
 rule at both sizes, but at P=8 and N=128 the -20 dB pass limit of ``cdc_os``
 at 56 symbols asks more than the overlap-save itself can give.
 
-Most of that loss comes from the offset estimate rather than from rounding.
+Most of the rest comes from the offset estimate rather than from rounding.
 An estimate error of Δ shifts the group delay by S·2Δ/(65,536·1.2) symbols,
-and the test measures against a reference with exact timing. For example,
-the floating-point model with its bank built at the estimate 4071 in place
-of the true 4096 (S=+56, +Rs/8) gives -18.2 dB instead of -19.5 dB, and at
--24 in place of 0 (S=-56) it gives -18.3 dB, close to the unit's -18.3 and
--18.4 dB. These two model runs used a different random record from the
-test.
+and the tests measure against a reference with exact timing. At 64 symbols
+that is 0.0016 symbols per LSB, and an error of 4 LSB costs about 0.5 dB
+against the floor of -28.7 dB. At P=8 and N=128 a block of 32 beats holds
+only 512 new samples, so the estimate scatters by about 100 LSB rms per
+block and the estimate at the end of a 3,200-clock run is within about 20
+LSB of the offset, which costs 0.1 to 1.6 dB at 56 symbols. At 48 symbols
+and N=128, where the floor is -35 dB, the same scatter costs far more (see
+the results below).
+
+At the product size the estimate's noise sets the loss. A block's estimate
+scatters by about 31 LSB rms there, and over the last quarter of the
+acquisition budget the loop's estimate stays within about ±5 LSB of the
+offset, so the unit comes within 0.1 to 0.7 dB of the floating-point model
+at the 64-symbol limit (``cdc_os_p64``). With the bank of the same model
+built at the unit's own mean estimate, the unit is within 0.1 dB of it in
+every span-limit case, so the rest of the datapath loses almost nothing.
+At 48 symbols the floor of the model is -44.8 dB, and rounding its output to
+the 10-bit output word alone lifts it to -42.7 dB, so the output word and
+not the algorithm limits that case.
 
 Without the compensator the sample delay line is built from registers,
 8L+4 stages of 4P words, which is large at the product size.
@@ -549,12 +594,24 @@ at the span limit, for both signs of dispersion and at 0, +Rs/8 and -Rs/8
 offset, and compares the output of the last quarter of the run with the
 transmitted signal with its offset, delayed by D. It also checks the
 latencies, the pairing of bins and sample beats, the history fill, the
-suspect window, ``cd_est`` and ``cd_done``, and the final offset estimate,
-and computes the floating-point overlap-save error on the same beats. At
-N=32 it also requests +2047 and -2048, beyond the clamp, and expects
-``cd_est`` to read +1023 and -1023 with ``cd_done`` high. These two cases
-check everything except the error, because such spans do not fit the
-frame.
+suspect window, ``cd_est`` and ``cd_done``, the final offset estimate and
+the clock from which the estimate stays within its tolerance, which must
+come before the last quarter. It computes the floating-point overlap-save
+error on the same beats, with the output rounded to the 10-bit output word
+for the loss limit. The random record is at least as long as the run, so
+the tracker never sees the same spectrum twice. At N=32 it also requests
++2047 and -2048, beyond the clamp, and expects ``cd_est`` to read +1023 and
+-1023 with ``cd_done`` high. These two cases check everything except the
+error, because such spans do not fit the frame.
+
+``cdc_os_p64`` runs the same cases at the product size, P=64 and N=256, for
+8,192 clocks, which is the acquisition budget of 2^19 symbols. Its limits
+are tighter: a loss of 0.5 dB against the floating-point model and an
+estimate that stays within 8 LSB of the offset from before the last quarter
+on. The record of 65,536 samples that the earlier version used repeated
+five times in a run at P=64, and the tracker then settled on the balance
+point of that one record, which for the -64-symbol case lay at -17 LSB and
+cost 4.9 dB.
 
 ``cdc_bank`` drives the bank with tagged builds, aborted builds, gaps and
 resets and checks every clock that the registered bank copy holds one whole
@@ -618,22 +675,49 @@ clocks again, so that its sweep runs on a realization on which it finds the
 span. The alias case uses a vector of the full 18,600 clocks, which ``chan.py``
 draws differently, and there the sweep picks the alias.
 
-Results at seed 1:
+Results at seed 1, with the floating-point model's output rounded to the
+output word:
 
 ===========================  ===========  ==================  ==========
 Case (P=8)                   Error (dB)   Model error (dB)    Estimate
 ===========================  ===========  ==================  ==========
-N=128, S=+56, 0              -18.6        -19.4               +14
-N=128, S=-56, 0              -18.4        -19.7               -24
-N=128, S=+56, +Rs/8          -18.3        -19.5               4071
-N=128, S=-56, -Rs/8          -18.5        -19.6               -4081
-N=128, S=+56, -Rs/8          -19.2        -19.3               -4089
-N=128, S=+48, +Rs/8          -34.0        -35.2               4092
-N=32, S=+8, +Rs/8            -20.8        -20.9               4056
-N=32, S=-8, -Rs/8            -20.6        -20.6               -4088
+N=128, S=+56, 0              -18.6        -19.4               +2
+N=128, S=-56, 0              -18.1        -19.7               -20
+N=128, S=+56, +Rs/8          -19.4        -19.5               4085
+N=128, S=-56, -Rs/8          -19.1        -19.6               -4100
+N=128, S=+56, -Rs/8          -17.9        -19.3               -4113
+N=128, S=+48, +Rs/8          -21.6        -34.9               4114
+N=32, S=+8, +Rs/8            -20.8        -20.9               4076
+N=32, S=-8, -Rs/8            -20.5        -20.6               -4114
 ===========================  ===========  ==================  ==========
 
 The pass limits of ``cdc_os`` are an error of -20 dB, a loss of 1 dB against
 the model and an offset estimate within 64 units. At N=128 the first limit is
 missed in every span-limit case, because the model's own floor lies above it,
-and the loss limit is missed in four cases, so the test fails at N=128.
+and the loss limit is missed in three cases, so the test fails at N=128. The
+48-symbol case at N=128 ends with the estimate 18 LSB high, and its mean over
+the last quarter is 36 LSB high, which costs 13 dB against a floor of -35 dB.
+With the earlier tracker the same case gave -34.0 dB, but its spans at the
+limit lost up to 1.3 dB.
+
+``cdc_os_p64`` at seed 1 (``make test TEST=cdc_os_p64``), where "Settled" is
+the last clock at which the estimate was more than 8 LSB from the offset:
+
+===========================  ===========  ==================  ========  =======
+Case (P=64, N=256)           Error (dB)   Model error (dB)    Estimate  Settled
+===========================  ===========  ==================  ========  =======
+S=+64, 0                     -28.8        -28.9               +2        1,854
+S=-64, 0                     -28.4        -28.6               +1        1,734
+S=+64, +Rs/8                 -28.6        -28.7               4096      1,414
+S=-64, -Rs/8                 -28.6        -28.7               -4097     1,694
+S=+64, -Rs/8                 -28.3        -28.9               -4091     1,214
+S=+48, +Rs/8                 -41.7        -42.7               4097      1,534
+===========================  ===========  ==================  ========  =======
+
+The estimate settles within 1,900 clocks in every case, inside the 3,000
+clocks that the acquisition budget gives the dispersion scan. The loss limit
+of 0.5 dB is missed in two cases. At S=+64 and -Rs/8 the estimate's mean over
+the last quarter is 4 LSB off the offset (0.6 dB), and at 48 symbols a jitter of one
+or two LSB costs 1.0 dB against the floor of the output word, so the test
+fails. Before the changes above, the same test gave -12.2 to -13.9 dB with
+the offset, with the estimate 65 to 78 LSB short after 3,200 clocks.
