@@ -14,6 +14,7 @@ constexpr int CDC_HELD = 1;
 constexpr int CDC_SCAN = 2;
 constexpr int CDC_BAND_EDGE = 19661;
 constexpr int CDC_WORD = 15;
+constexpr int CDC_OFS_FRAC = 7;
 
 inline int cdc_twiddle(int index, bool imag) {
   double angle = 2.0 * M_PI * index / 256.0;
@@ -498,6 +499,7 @@ class Cdc {
     suspects_.clear();
     build_clock_ = 0;
     offset_ = 0;
+    offset_acc_ = int64_t(1) << (CDC_OFS_FRAC - 1);
     tracker_clear();
     offset_updates_.clear();
   }
@@ -513,14 +515,15 @@ class Cdc {
     const bool scan_own = config_.cdc_en && scan_.own();
     const int span_use = scan_own ? scan_.span() : request_;
 
-    // offset tracker: held in IDLE, block results land 5L + 10 clocks after the beat
+    // offset tracker: held in IDLE, block results land 5L + 12 clocks after the beat
     tracking_ = seq_state != 0;
     if (!tracking_) {
       tracker_clear();
       offset_updates_.clear();
     }
     while (!offset_updates_.empty() && offset_updates_.front().first <= c) {
-      offset_ = wrap16(offset_ + offset_updates_.front().second);
+      offset_acc_ = (offset_acc_ + offset_updates_.front().second) & ((int64_t(1) << (16 + CDC_OFS_FRAC)) - 1);
+      offset_ = wrap16(offset_acc_ >> CDC_OFS_FRAC);
       offset_updates_.pop_front();
     }
     out.offset = offset_;
@@ -687,7 +690,7 @@ class Cdc {
     int64_t u = a - 16384;
     int64_t t = 4096 - (u < 0 ? -u : u);
     int64_t w = t < 0 ? 0 : (d < 0 ? -t : t);
-    return floor_shift(m * w, 9);
+    return floor_shift(m * w + 256, 9);
   }
 
   void tracker_clear() {
@@ -696,21 +699,31 @@ class Cdc {
     blocks_ = 0;
   }
 
+  // Shift of a block's sum, in fractional units of the estimate: 8 blocks at L+4, then one more
+  // each time the block count doubles, up to L+9 from block 128 on.
+  int tracker_shift() const {
+    int gear = 4;
+    for (int edge = 8; edge <= 128 && blocks_ >= edge; edge *= 2) ++gear;
+    return stages_ + gear - CDC_OFS_FRAC;
+  }
+
   // one beat with output: add to the block, and at its end move the estimate
   void track(int64_t c, int64_t error) {
-    const int shift = stages_ + (blocks_ < 16 ? 5 : (blocks_ < 32 ? 7 : 9));
+    const int shift = tracker_shift();
+    const int64_t limit = int64_t(4096) << CDC_OFS_FRAC;
     if (block_beats_ == 0) block_sum_ = int64_t(1) << (shift - 1);
     block_sum_ += error;
     if (++block_beats_ < 32) return;
-    int64_t move = clamp(floor_shift(block_sum_, shift), -4096, 4095);
-    offset_updates_.push_back({c + 5 * stages_ + 10, move});
+    int64_t move = clamp(floor_shift(block_sum_, shift), -limit, limit - 1);
+    offset_updates_.push_back({c + 5 * stages_ + 12, move});
     block_beats_ = 0;
-    if (blocks_ < 32) ++blocks_;
+    if (blocks_ < 128) ++blocks_;
   }
 
   Config config_;
   int n_, lanes_, stages_, history_beats_, delay_, build_length_;
   int offset_ = 0;
+  int64_t offset_acc_ = 0;
   int build_offset_ = 0;
   bool tracking_ = false;
   int64_t block_sum_ = 0;

@@ -1,8 +1,9 @@
-// Spectral offset tracker. Every bin of both polarizations is weighted +1
-// above the estimate and -1 below it, with a linear change within one bin of
-// the estimate and of the point opposite it, and the weighted magnitudes are
-// summed. Block sums of 32 beats move the estimate by a step that halves on
-// every sign change, so no divide is needed.
+// Band-edge offset tracker. Every bin of both polarizations is weighted by a
+// triangle around the upper band edge of the estimate, and by its negative
+// around the lower one, and the weighted magnitudes are summed. The sum of a
+// block of 32 beats, shifted, moves an estimate that carries FRAC fraction
+// bits, and the shift grows by one each time the block count doubles from 8
+// to 128, so the loop first pulls in fast and then averages.
 module dvk_cdc_ofs #(
     parameter integer NFFT   = 32,
     parameter integer DATA_W = 15
@@ -24,24 +25,19 @@ module dvk_cdc_ofs #(
   localparam integer TERM_W = 18;
   localparam integer SUM_W = TERM_W + LEVELS;
   localparam integer ACC_W = SUM_W + 5;
-  localparam integer DEPTH = 6 + LEVELS;
+  localparam integer DEPTH = 7 + LEVELS;
   localparam integer TERM_SHIFT = 9;
   localparam signed [16:0] WINDOW = 17'sd4096;
   localparam signed [16:0] EDGE_CENTRE = 17'sd16384;
-  localparam [5:0] GEAR1_BLOCKS = 6'd16;
-  localparam [5:0] GEAR2_BLOCKS = 6'd32;
-  localparam integer FAST_SHIFT = LOG_N + 5;
-  localparam integer MID_SHIFT = LOG_N + 7;
-  localparam integer SLOW_SHIFT = LOG_N + 9;
-  localparam [5:0] GEAR1_NEXT = 6'd15;
-  localparam [5:0] GEAR2_NEXT = 6'd31;
-  localparam integer DELTA_W = 13;
-  localparam signed [ACC_W-1:0] HALF_FAST = 1 <<< (FAST_SHIFT - 1);
-  localparam signed [ACC_W-1:0] HALF_MID = 1 <<< (MID_SHIFT - 1);
-  localparam signed [ACC_W-1:0] HALF_SLOW = 1 <<< (SLOW_SHIFT - 1);
+  localparam integer FRAC = 7;
+  localparam integer OFS_W = 16 + FRAC;
+  localparam integer SHIFT0 = LOG_N + 4 - FRAC;
+  localparam integer DELTA_W = 13 + FRAC;
+  localparam [7:0] LAST_GEAR_BLOCKS = 8'd128;
   localparam [4:0] BLOCK_LAST = 5'd31;
 
-  reg [15:0] offset_reg;
+  reg [OFS_W-1:0] offset_reg;
+  wire [15:0] offset_int = offset_reg[OFS_W-1:FRAC];
 
   // per-bin weighted magnitude
   wire [TERMS*TERM_W-1:0] terms;
@@ -59,7 +55,7 @@ module dvk_cdc_ofs #(
       reg [DATA_W-1:0] abs_im_reg;
 
       always @(posedge clk) begin
-        freq_reg   <= {bin, {FREQ_SHIFT{1'b0}}} - offset_reg;
+        freq_reg   <= {bin, {FREQ_SHIFT{1'b0}}} - offset_int;
         abs_re_reg <= x_re[DATA_W-1] ? ({DATA_W{1'b0}} - x_re) : x_re;
         abs_im_reg <= x_im[DATA_W-1] ? ({DATA_W{1'b0}} - x_im) : x_im;
       end
@@ -123,11 +119,16 @@ module dvk_cdc_ofs #(
         prod_reg <= mag_s * weight_reg;
       end
 
-      // drop part of the window's fraction to keep the tree within 32 bits
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [31:0] term = prod_reg >>> TERM_SHIFT;
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign terms[k*TERM_W+:TERM_W] = term[TERM_W-1:0];
+      // Part of the window's fraction is dropped to keep the tree within 32
+      // bits. The term is rounded, because a floor would pull the estimate
+      // down by about 1.5 LSB.
+      reg signed [TERM_W-1:0] term_reg;
+
+      always @(posedge clk) begin
+        term_reg <= prod_reg[TERM_SHIFT+TERM_W-1:TERM_SHIFT] + {{(TERM_W - 1) {1'b0}}, prod_reg[TERM_SHIFT-1]};
+      end
+
+      assign terms[k*TERM_W+:TERM_W] = term_reg;
     end
   endgenerate
 
@@ -171,22 +172,51 @@ module dvk_cdc_ofs #(
   wire signed [SUM_W-1:0] beat_sum = level[LEVELS][SUM_W-1:0];
   wire signed [ACC_W-1:0] beat_ext = {{(ACC_W - SUM_W) {beat_sum[SUM_W-1]}}, beat_sum};
 
+  // gear of the block that ends and of the one that the next beat starts
+  reg [7:0] gear_reg;
+  wire [7:0] gear_next = gear_reg + 8'd1;
+  reg [2:0] gear_end;
+  reg [2:0] gear_start;
+
+  always @* begin
+    if (gear_reg >= 8'd128) gear_end = 3'd5;
+    else if (gear_reg >= 8'd64) gear_end = 3'd4;
+    else if (gear_reg >= 8'd32) gear_end = 3'd3;
+    else if (gear_reg >= 8'd16) gear_end = 3'd2;
+    else if (gear_reg >= 8'd8) gear_end = 3'd1;
+    else gear_end = 3'd0;
+    if (gear_next >= 8'd128) gear_start = 3'd5;
+    else if (gear_next >= 8'd64) gear_start = 3'd4;
+    else if (gear_next >= 8'd32) gear_start = 3'd3;
+    else if (gear_next >= 8'd16) gear_start = 3'd2;
+    else if (gear_next >= 8'd8) gear_start = 3'd1;
+    else gear_start = 3'd0;
+  end
+
+  // A block starts from half an LSB of its shift, so the shift rounds.
+  reg signed [ACC_W-1:0] acc_start;
+
+  always @* begin
+    case (gear_start)
+      3'd0: acc_start = 1 <<< (SHIFT0 - 1);
+      3'd1: acc_start = 1 <<< SHIFT0;
+      3'd2: acc_start = 1 <<< (SHIFT0 + 1);
+      3'd3: acc_start = 1 <<< (SHIFT0 + 2);
+      3'd4: acc_start = 1 <<< (SHIFT0 + 3);
+      default: acc_start = 1 <<< (SHIFT0 + 4);
+    endcase
+  end
+
   // block accumulation
   reg signed [ACC_W-1:0] acc_reg;
   reg signed [ACC_W-1:0] block_reg;
   reg [4:0] count_reg;
   reg decide_reg;
   wire signed [ACC_W-1:0] acc_sum = acc_reg + beat_ext;
-  reg [5:0] gear_reg;
-
-  // A block starts from half an LSB of its shift, so the shift rounds.
-  wire next_fast = (gear_reg < GEAR1_NEXT);
-  wire next_mid = (gear_reg < GEAR2_NEXT);
-  wire signed [ACC_W-1:0] acc_start = next_fast ? HALF_FAST : (next_mid ? HALF_MID : HALF_SLOW);
 
   always @(posedge clk) begin
     if (!rst_n || restart || !run) begin
-      acc_reg <= HALF_FAST;
+      acc_reg <= 1 <<< (SHIFT0 - 1);
       block_reg <= {ACC_W{1'b0}};
       count_reg <= 5'd0;
       decide_reg <= 1'b0;
@@ -204,38 +234,58 @@ module dvk_cdc_ofs #(
     end
   end
 
-  // estimate update, faster gears for the first blocks
-  wire fast = (gear_reg < GEAR1_BLOCKS);
-  wire mid = (gear_reg < GEAR2_BLOCKS);
-  wire signed [ACC_W-1:0] delta_fast = block_reg >>> FAST_SHIFT;
-  wire signed [ACC_W-1:0] delta_mid = block_reg >>> MID_SHIFT;
-  wire signed [ACC_W-1:0] delta_slow = block_reg >>> SLOW_SHIFT;
+  // step of the block, registered before it moves the estimate
+  reg signed [ACC_W-1:0] delta_full;
   wire [DELTA_W-1:0] delta;
+  reg [DELTA_W-1:0] delta_reg;
+  reg update_reg;
+
+  always @* begin
+    case (gear_end)
+      3'd0: delta_full = block_reg >>> SHIFT0;
+      3'd1: delta_full = block_reg >>> (SHIFT0 + 1);
+      3'd2: delta_full = block_reg >>> (SHIFT0 + 2);
+      3'd3: delta_full = block_reg >>> (SHIFT0 + 3);
+      3'd4: delta_full = block_reg >>> (SHIFT0 + 4);
+      default: delta_full = block_reg >>> (SHIFT0 + 5);
+    endcase
+  end
 
   dvk_sat #(
       .IN_W (ACC_W),
       .OUT_W(DELTA_W)
   ) u_delta_sat (
-      .din (fast ? delta_fast : (mid ? delta_mid : delta_slow)),
+      .din (delta_full),
       .dout(delta)
   );
 
   always @(posedge clk) begin
+    if (!rst_n || restart || !run) begin
+      delta_reg  <= {DELTA_W{1'b0}};
+      update_reg <= 1'b0;
+    end else begin
+      delta_reg  <= delta;
+      update_reg <= decide_reg;
+    end
+  end
+
+  // The estimate starts half an LSB up, so its integer part is rounded.
+  always @(posedge clk) begin
     if (!rst_n || restart) begin
-      offset_reg <= 16'd0;
-    end else if (run && decide_reg) begin
-      offset_reg <= offset_reg + {{(16 - DELTA_W) {delta[DELTA_W-1]}}, delta};
+      offset_reg <= 1 <<< (FRAC - 1);
+    end else if (run && update_reg) begin
+      offset_reg <= offset_reg + {{(OFS_W - DELTA_W) {delta_reg[DELTA_W-1]}}, delta_reg};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || restart || !run) begin
-      gear_reg <= 6'd0;
-    end else if (decide_reg && mid) begin
-      gear_reg <= gear_reg + 6'd1;
+      gear_reg <= 8'd0;
+    end else if (decide_reg && (gear_reg < LAST_GEAR_BLOCKS)) begin
+      gear_reg <= gear_next;
     end
   end
 
-  assign offset = offset_reg;
+  assign offset = offset_int;
 
 endmodule
