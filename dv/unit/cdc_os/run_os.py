@@ -11,7 +11,9 @@ BETA = 0.2
 SMP_W = 10
 BIN_W = 12
 LEVEL = 64.0
-# longer than the run, so the tracker never sees the same spectrum twice
+# At least as long as the run, so the tracker never sees the same spectrum
+# twice. A record that repeats holds the offset tracker at the balance point
+# of that one record, which at P=64 lies up to about 17 LSB from the offset.
 RECORD = 65536
 IDLE_EVERY = 5
 # pass limits
@@ -131,6 +133,12 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def output_word(x):
+    """Round half up and saturate to the 10-bit output word, as the output stage does."""
+    top = (1 << (SMP_W - 1)) - 1
+    return np.clip(np.floor(x.real + 0.5), -top - 1, top) + 1j * np.clip(np.floor(x.imag + 0.5), -top - 1, top)
+
+
 def check(args, name, cfg_span, offset, ideal, streams):
     lanes = 2 * args.spc
     log_n = args.nfft.bit_length() - 1
@@ -165,6 +173,15 @@ def check(args, name, cfg_span, offset, ideal, streams):
                 bins.append(clock - bin_lat)
     if last is None:
         return False, ["no output file lines"]
+    # last clock at which the offset estimate was outside the tolerance
+    settle = 0
+    estimates = []
+    with open(os.path.join(args.dir, f"out_{name}.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            estimates.append(signed(int(fields[6], 16), 16))
+            if abs(estimates[-1] - offset) > args.offset_tol:
+                settle = int(fields[0])
     # bins contract: one bins beat per sample beat, exactly 4L+1 clocks earlier
     sample_sources = sorted(valid_clocks[b] for b in outputs)
     last_clock = int(last[0]) - 1
@@ -195,27 +212,48 @@ def check(args, name, cfg_span, offset, ideal, streams):
             err += float(np.sum(np.abs(got - ref) ** 2))
             power += float(np.sum(np.abs(ref) ** 2))
     err_db = 10 * np.log10(err / power) if power > 0 else 0.0
+    # The loss is taken against the floating-point output rounded to the
+    # unit's 10-bit output word, which alone costs about 2 dB at -45 dB.
     model_err = 0.0
+    word_err = 0.0
     for pol in range(2):
         model = float_overlap_save(streams[pol], tail, args.nfft, args.spc, clamp(cfg_span), offset)
         for b in tail:
             idx = (b * lanes + np.arange(lanes) - delay) % RECORD
             model_err += float(np.sum(np.abs(model[b] - ideal[pol][idx]) ** 2))
+            word_err += float(np.sum(np.abs(output_word(model[b]) - ideal[pol][idx]) ** 2))
     model_db = 10 * np.log10(model_err / power) if power > 0 else 0.0
+    word_db = 10 * np.log10(word_err / power) if power > 0 else 0.0
+    window_start = valid_clocks[tail[0]] if tail else args.clocks
+    # The same model with its bank built at the unit's mean estimate over the
+    # window tells the datapath's loss from that of the estimate's error,
+    # which shifts the group delay. It is printed only.
+    mean_estimate = int(round(float(np.mean(estimates[window_start:])))) if estimates[window_start:] else offset
+    own_err = 0.0
+    for pol in range(2):
+        model = float_overlap_save(streams[pol], tail, args.nfft, args.spc, clamp(cfg_span), mean_estimate)
+        for b in tail:
+            idx = (b * lanes + np.arange(lanes) - delay) % RECORD
+            own_err += float(np.sum(np.abs(output_word(model[b]) - ideal[pol][idx]) ** 2))
+    own_db = 10 * np.log10(own_err / power) if power > 0 else 0.0
     in_frame = abs(cfg_span) <= limit_span
     final_offset = signed(int(last[6], 16), 16)
     cd_est = signed(int(last[7], 16), 12)
     print(f"cdc_os N={args.nfft} P={args.spc} {name}: span {cfg_span / 8:+.1f} symbols, "
           f"offset {offset:+d}: error {err_db:.1f} dB over {len(tail)} beats "
-          f"(floating-point overlap-save {model_db:.1f} dB), "
-          f"offset estimate {final_offset:+d}, cd_est {cd_est}, cd_done {last[8]}"
+          f"(floating-point overlap-save {model_db:.1f} dB, {word_db:.1f} dB with the output word), "
+          f"offset estimate {final_offset:+d}, settled within {args.offset_tol} from clock {settle}, "
+          f"{own_db:.1f} dB with the output word and the bank at the mean estimate {mean_estimate:+d}, "
+          f"cd_est {cd_est}, cd_done {last[8]}"
           + ("" if in_frame else ", error not checked beyond the frame"))
     if in_frame and err_db > ERROR_LIMIT_DB:
         problems.append(f"error {err_db:.1f} dB above {ERROR_LIMIT_DB} dB")
-    if in_frame and err_db > model_db + LOSS_LIMIT_DB:
-        problems.append(f"loss {err_db - model_db:.1f} dB against the floating-point model")
-    if abs(final_offset - offset) > OFFSET_TOL:
-        problems.append(f"offset estimate {final_offset} not within {OFFSET_TOL} of {offset}")
+    if in_frame and err_db > word_db + args.loss_limit:
+        problems.append(f"loss {err_db - word_db:.1f} dB against the floating-point model")
+    if abs(final_offset - offset) > args.offset_tol:
+        problems.append(f"offset estimate {final_offset} not within {args.offset_tol} of {offset}")
+    if settle > window_start:
+        problems.append(f"offset estimate settled at clock {settle}, after the error window starts at {window_start}")
     if cd_est != clamp(cfg_span) or last[8] != "1" or last[9] != "0":
         problems.append(f"cd_est {cd_est}, cd_done {last[8]} or cd_fail {last[9]} wrong")
     return not problems, problems
@@ -263,8 +301,13 @@ def main():
     parser.add_argument("--clocks", type=int, default=3200)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--suspect-beat", type=int, default=300)
+    parser.add_argument("--loss-limit", type=float, default=LOSS_LIMIT_DB)
+    parser.add_argument("--offset-tol", type=int, default=OFFSET_TOL)
     parser.add_argument("--dir", default=".")
     args = parser.parse_args()
+    global RECORD
+    while RECORD < args.clocks * 2 * args.spc:
+        RECORD *= 2
     if args.mode == "floor":
         return floor_report(args.seed)
     cases = case_list(args.nfft, args.spc)
