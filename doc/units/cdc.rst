@@ -430,27 +430,31 @@ Offset tracker
 --------------
 
 The tracker is a band-edge detector. It compares the bin magnitude in a window
-around the upper band edge (o + Fs/4) with that around the lower band edge
-(o - Fs/4) and moves its estimate o (16-bit signed, Fs/65,536 per LSB, modulo
-2^16) until the two balance. Because the FE's AGC fixes the signal level, a
+on the upper band edge (near o + Fs/4) with that on the lower band edge
+(near o - Fs/4) and moves its estimate o (16-bit signed, Fs/65,536 per LSB,
+modulo 2^16) until the two balance. Because the FE's AGC fixes the signal level, a
 plain shift sets the loop gain and no divide is needed. The tracker reads the
 FFT output of both polarizations. For each of the 2N bins it forms, in seven
 registers:
 
 #. d = (κ·2^(16-L) - o) mod 2^16, and \|I\|, \|Q\|
 #. m = (\|I\| + \|Q\|) >> 1, a = \|d\| and the flag d < 0
-#. u = a - 16384
+#. u = a - 17408
 #. t = 4096 - \|u\|
 #. w = 0 if t < 0, otherwise -t if d < 0 and t if not
 #. the product m·w
 #. the term (m·w + 256) >>> 9
 
 The terms of a beat are summed exactly by a pipelined tree of L+1 levels into
-e. The window is a triangle of half-width 4096 (Fs/16) centred on the nominal
-band edge, which lies half-way through the roll-off of the β = 0.2 spectrum.
-The term is rounded because a floor would lose half an LSB on each of the
-about 2^(L-1) bins inside the windows, which pulls the estimate down by about
-1.5 LSB at the product size.
+e. The window is a triangle of half-width 4096 (Fs/16) centred at 17,408,
+1,024 above the nominal band edge (16,384), which lies half-way through the
+roll-off of the β = 0.2 spectrum. The window therefore spans 13,312 to
+21,504 and starts just outside the flat part of the band, which ends at
+13,107. Bins of the flat part add noise to e but no slope, and with the
+window centred on the nominal edge a block's estimate scattered by about 31
+LSB rms at the product size instead of 13. The term is rounded because a
+floor would lose half an LSB on each of the about 2^(L-1) bins inside the
+windows, which pulls the estimate down by about 1.5 LSB at the product size.
 
 The estimate is kept in a register of 16 + F bits with F = 7 fraction bits,
 and o is its integer part. Reset and ``acq_restart`` load it with 2^(F-1),
@@ -484,10 +488,10 @@ half an LSB, which at K = L+9 left a dead zone of about ±50 LSB around the
 balance point. A loop started 4,096 LSB away then stopped 65 to 78 LSB short
 of it after 610 beats and crept on by single LSBs only.
 
-At the product size the detector gives e = -43 per LSB of o per beat near the
-balance point, so a block moves o by 0.34·2^(L+4-K_j) of its error, 0.34 in
-the first gear and 0.0105 in the last. A block's own estimate scatters by
-about 31 LSB rms on a random 16QAM signal, which sets the estimate's noise
+At the product size the detector gives e = -46 per LSB of o per beat near the
+balance point, so a block moves o by 0.36·2^(L+4-K_j) of its error, 0.36 in
+the first gear and 0.011 in the last. A block's own estimate scatters by
+about 13 LSB rms on a random 16QAM signal, which sets the estimate's noise
 once the loop has pulled in (see Limits).
 
 The FFT output of the beat entering at clock t appears at t+4L+1, where it is
@@ -529,8 +533,8 @@ of about -19.5 dB against the ideal compensation at 56 symbols (N=128) and
 about -35 dB. The floor is lowest with the response centred. In the same
 model a delay of D±2 samples in place of D is 0.7 to 0.9 dB worse at 56
 symbols (N=128) and 3.6 to 3.7 dB worse at 8 symbols (N=32). The
-fixed-point unit loses 0.1 to 1.6 dB against that model at the span limit in
-the cases below.
+fixed-point unit loses 0.1 dB or less against that model at the span limit
+in the cases below.
 
 The floor depends on the block size as well as on N. At the span limit the
 output lane j of a block needs the frame samples j to N-2P+j, so only the
@@ -543,27 +547,18 @@ reaches -19.4 dB at 56 symbols, -22.6 dB at 55 and -26.8 dB at 54
 rule at both sizes, but at P=8 and N=128 the -20 dB pass limit of ``cdc_os``
 at 56 symbols asks more than the overlap-save itself can give.
 
-Most of the rest comes from the offset estimate rather than from rounding.
+The rest comes mostly from the offset estimate rather than from rounding.
 An estimate error of Δ shifts the group delay by S·2Δ/(65,536·1.2) symbols,
 and the tests measure against a reference with exact timing. At 64 symbols
 that is 0.0016 symbols per LSB, and an error of 4 LSB costs about 0.5 dB
 against the floor of -28.7 dB. At P=8 and N=128 a block of 32 beats holds
-only 512 new samples, so the estimate scatters by about 100 LSB rms per
-block and the estimate at the end of a 3,200-clock run is within about 20
-LSB of the offset, which costs 0.1 to 1.6 dB at 56 symbols. At 48 symbols
-and N=128, where the floor is -35 dB, the same scatter costs far more (see
-the results below).
-
-At the product size the estimate's noise sets the loss. A block's estimate
-scatters by about 31 LSB rms there, and over the last quarter of the
-acquisition budget the loop's estimate stays within about ±5 LSB of the
-offset, so the unit comes within 0.1 to 0.7 dB of the floating-point model
-at the 64-symbol limit (``cdc_os_p64``). With the bank of the same model
-built at the unit's own mean estimate, the unit is within 0.1 dB of it in
-every span-limit case, so the rest of the datapath loses almost nothing.
-At 48 symbols the floor of the model is -44.8 dB, and rounding its output to
-the 10-bit output word alone lifts it to -42.7 dB, so the output word and
-not the algorithm limits that case.
+only 512 new samples, so a block's estimate scatters by about 40 to 60 LSB
+rms, and the estimate at the end of a 3,200-clock run lies within a few LSB
+of the offset. At 48 symbols, where the floor is -35 dB at N=128 and -44.8
+dB at the product size, an estimate error of one to a few LSB already costs
+one to three decibels. At the product size rounding the model's output to the 10-bit
+output word alone lifts its floor at 48 symbols to -42.7 dB, so there the
+output word, and not the algorithm, sets the floor.
 
 Without the compensator the sample delay line is built from registers,
 8L+4 stages of 4P words, which is large at the product size.
@@ -681,24 +676,24 @@ output word:
 ===========================  ===========  ==================  ==========
 Case (P=8)                   Error (dB)   Model error (dB)    Estimate
 ===========================  ===========  ==================  ==========
-N=128, S=+56, 0              -18.6        -19.4               +2
-N=128, S=-56, 0              -18.1        -19.7               -20
-N=128, S=+56, +Rs/8          -19.4        -19.5               4085
-N=128, S=-56, -Rs/8          -19.1        -19.6               -4100
-N=128, S=+56, -Rs/8          -17.9        -19.3               -4113
-N=128, S=+48, +Rs/8          -21.6        -34.9               4114
-N=32, S=+8, +Rs/8            -20.8        -20.9               4076
-N=32, S=-8, -Rs/8            -20.5        -20.6               -4114
+N=128, S=+56, 0              -19.3        -19.4               +3
+N=128, S=-56, 0              -19.6        -19.7               -7
+N=128, S=+56, +Rs/8          -19.5        -19.5               4097
+N=128, S=-56, -Rs/8          -19.5        -19.6               -4102
+N=128, S=+56, -Rs/8          -19.3        -19.3               -4101
+N=128, S=+48, +Rs/8          -32.0        -34.9               4097
+N=32, S=+8, +Rs/8            -20.8        -20.9               4091
+N=32, S=-8, -Rs/8            -20.6        -20.6               -4113
 ===========================  ===========  ==================  ==========
 
 The pass limits of ``cdc_os`` are an error of -20 dB, a loss of 1 dB against
 the model and an offset estimate within 64 units. At N=128 the first limit is
 missed in every span-limit case, because the model's own floor lies above it,
-and the loss limit is missed in three cases, so the test fails at N=128. The
-48-symbol case at N=128 ends with the estimate 18 LSB high, and its mean over
-the last quarter is 36 LSB high, which costs 13 dB against a floor of -35 dB.
-With the earlier tracker the same case gave -34.0 dB, but its spans at the
-limit lost up to 1.3 dB.
+although the unit is within 0.1 dB of the model there. The 48-symbol case
+loses 3.0 dB, because its estimate is 6 LSB high on average over the last
+quarter (the model gives -33.0 dB with its bank there), so the test fails at
+N=128. With the earlier tracker the span-limit cases lost up to 1.3 dB and
+the 48-symbol case gave -34.0 dB.
 
 ``cdc_os_p64`` at seed 1 (``make test TEST=cdc_os_p64``), where "Settled" is
 the last clock at which the estimate was more than 8 LSB from the offset:
@@ -706,18 +701,21 @@ the last clock at which the estimate was more than 8 LSB from the offset:
 ===========================  ===========  ==================  ========  =======
 Case (P=64, N=256)           Error (dB)   Model error (dB)    Estimate  Settled
 ===========================  ===========  ==================  ========  =======
-S=+64, 0                     -28.8        -28.9               +2        1,854
-S=-64, 0                     -28.4        -28.6               +1        1,734
-S=+64, +Rs/8                 -28.6        -28.7               4096      1,414
-S=-64, -Rs/8                 -28.6        -28.7               -4097     1,694
-S=+64, -Rs/8                 -28.3        -28.9               -4091     1,214
-S=+48, +Rs/8                 -41.7        -42.7               4097      1,534
+S=+64, 0                     -28.9        -28.9               -1        374
+S=-64, 0                     -28.5        -28.6               +1        1,334
+S=+64, +Rs/8                 -28.6        -28.7               4097      814
+S=-64, -Rs/8                 -28.6        -28.7               -4096     894
+S=+64, -Rs/8                 -28.8        -28.9               -4096     814
+S=+48, +Rs/8                 -41.5        -42.7               4095      814
 ===========================  ===========  ==================  ========  =======
 
-The estimate settles within 1,900 clocks in every case, inside the 3,000
-clocks that the acquisition budget gives the dispersion scan. The loss limit
-of 0.5 dB is missed in two cases. At S=+64 and -Rs/8 the estimate's mean over
-the last quarter is 4 LSB off the offset (0.6 dB), and at 48 symbols a jitter of one
-or two LSB costs 1.0 dB against the floor of the output word, so the test
-fails. Before the changes above, the same test gave -12.2 to -13.9 dB with
-the offset, with the estimate 65 to 78 LSB short after 3,200 clocks.
+The estimate settles within 1,400 clocks in every case, well inside the
+3,000 clocks that the acquisition budget gives the dispersion scan, and the
+five cases at the span limit lose 0.1 dB or less. The 48-symbol case loses
+1.3 dB against the floor of the output word and misses the loss limit of 0.5
+dB, so the test fails. With the bank of the model at the unit's mean estimate
+(4095) the model gives -42.4 dB there, so about 0.3 dB of the loss is that
+LSB, and the rest is the estimate's jitter by one LSB between banks and the
+unit's rounding. Before the changes above, the same test gave -23.8 dB at
+S=-64 without an offset and -12.2 to -13.9 dB with the offset, with the
+estimate 65 to 78 LSB short after 3,200 clocks.
