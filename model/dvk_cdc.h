@@ -687,7 +687,7 @@ class Cdc {
     int64_t re = std::llround(A::real(bin.re)), im = std::llround(A::real(bin.im));
     int64_t m = ((re < 0 ? -re : re) + (im < 0 ? -im : im)) >> 1;
     int64_t a = d < 0 ? -d : d;
-    int64_t u = a - 16384;
+    int64_t u = a - 17408;
     int64_t t = 4096 - (u < 0 ? -u : u);
     int64_t w = t < 0 ? 0 : (d < 0 ? -t : t);
     return floor_shift(m * w + 256, 9);

@@ -28,7 +28,7 @@ module dvk_cdc_ofs #(
   localparam integer DEPTH = 7 + LEVELS;
   localparam integer TERM_SHIFT = 9;
   localparam signed [16:0] WINDOW = 17'sd4096;
-  localparam signed [16:0] EDGE_CENTRE = 17'sd16384;
+  localparam signed [16:0] EDGE_CENTRE = 17'sd17408;
   localparam integer FRAC = 7;
   localparam integer OFS_W = 16 + FRAC;
   localparam integer SHIFT0 = LOG_N + 4 - FRAC;
