@@ -104,8 +104,8 @@ of the requirements have not been met (see known issues).
 | `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length) at N=128 with the blind scan (64QAM): LOCKED after 452,448 symbols, within the 2^19 budget, every stream equal to the model over 82,701 clocks, no LLR wrong at full magnitude and no slipped or misaligned symbol unerased, but a payload bit error rate of 4.95e-2 on 1,858,422 unerased payload bits (floating-point model 4.50e-2), above 2e-2 (fails) |
 | `make test TEST=los_relock SEED=4` | LOCKED after 190,176 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 58,912 symbols after LOS cleared, with the span reloaded by the reuse retry. Every stream equal to the model over 135,961 clocks, the swap resolved (no unerased symbol outside the frame alignment), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased across the event, but a payload bit error rate of 4.75e-2 on 7,922,862 unerased payload bits (floating-point model 4.40e-2), above 2e-2 (fails) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
-| `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.5 dB at N=32 (span ±8, ±Rs/8), within 0.1 dB of the floating-point overlap-save; -17.9 to -19.4 dB at N=128 and 56 symbols, against the -20 dB limit, and -21.6 dB at 48 symbols with the offset estimate 18 LSB high (fails) |
-| `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.3 to -28.8 dB at the 64-symbol span limit in all five cases (floating-point overlap-save with the output word -28.6 to -28.9 dB, loss 0.1 to 0.6 dB) and -41.7 dB at 48 symbols (-42.7 dB, loss 1.0 dB); the offset estimate within 8 LSB of the offset from clock 1,854 at the latest. The loss limit of 0.5 dB is missed in two cases (fails) |
+| `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
+| `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
@@ -213,8 +213,8 @@ Each failing test below stays in the suite and is listed in
 | QPSK acquisition at the SNR of the BER target (`model_robust`) | The MUP's CMA threshold for `eq_conv` is 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). At 6.25 dB the mean dispersion of an ideal output is about 1.5 times that (a NumPy estimate, not a model run), so the flag can only rise on a lucky stretch. At P=64 and N=256 pilot-aided QPSK never leaves EQ_CMA in 4.7 million symbols, and at P=8 it got through after nine timeouts. A threshold for the BER target's SNR would sit about 10 % below the dispersion of a fully mixed output. The MUP has not been changed. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
-| `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -17.9 to -19.4 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. At P=8 a block of 32 beats holds few samples, so the offset estimate scatters by about 20 LSB at the end of the run, and the 48-symbol case, with its estimate 36 LSB high on average over the last quarter, reaches only -21.6 dB (-34.0 dB with the earlier tracker). |
-| `cdc_os_p64` fails at the product size | The earlier -64-symbol loss of 4.9 dB came from the test: its record of 65,536 samples repeated five times in a run at P=64, and the tracker settled on the balance point of that one record (-17 LSB). The earlier ±Rs/8 losses came from the tracker: its 16-bit estimate had a dead zone of about ±50 LSB in the last gear, so it stopped 65 to 78 LSB short. With a record as long as the run, an estimate with 7 fraction bits, a gear that doubles its averaging with the block count and rounded terms, the estimate settles within 8 LSB by clock 1,854, but its noise of a few LSB still costs 0.6 dB at S=+64 and -Rs/8 (mean estimate 4 LSB off) and 1.0 dB at 48 symbols, against the 0.5 dB limit. With the floating-point bank at the unit's mean estimate the unit is within 0.1 dB at the span limit. The CDC's mutant rows therefore run against `cdc_scan` and, for M02, `cdc_os` at N=32. |
+| `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -19.3 to -19.6 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. At 48 symbols the offset estimate, 6 LSB high on average over the last quarter, costs 3.0 dB against the model's -34.9 dB. |
+| `cdc_os_p64` fails at the product size | The earlier -64-symbol loss of 4.9 dB came from the test: its record of 65,536 samples repeated five times in a run at P=64, and the offset tracker settled on the balance point of that one record (-17 LSB). The earlier ±Rs/8 losses came from the tracker: its 16-bit estimate had a dead zone of about ±50 LSB in its last gear, so it stopped 65 to 78 LSB short. With a record as long as the run, 7 fraction bits in the estimate, a gear that doubles its averaging with the block count, rounded terms and a window moved out of the flat part of the band, the span-limit cases are within 0.1 dB of the floating-point model. The 48-symbol case, whose floor is set by the 10-bit output word (-42.7 dB), still loses 1.3 dB to a one-LSB estimate error and jitter. The CDC's mutant rows therefore run against `cdc_scan` and, for M02, `cdc_os` at N=32. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
 | Monitors (`ctl_monitors`) | At P=8 with FOE_LEN at its reset value of 7 the coarse offset estimate of 16QAM spreads by about 7,000 LSB rms, and when it falls outside the fine loop's trend range (16,384 LSB at P=8) the loop creeps and the sequencer reaches LOCKED first: FO_EST is 7,300 LSB off at the first latch on DGD 0.5 at -0.6 degrees, and on that channel and on DGD 2 on the X and Y axes the phase search turned the known symbols of the first superframes after sync, so SNR_EST has no measure at the first latch in LOCKED. Both channels pass every check with FOE_LEN 10 (runs outside the test), whose reset value has not been changed. On 64QAM SNR_EST reads 1.6 and 1.8 dB below the Es/N0 on average against the 1 dB of the control chapter, because the corner points that it measures carry more of the clipping (0.83 dB without clipping). |
