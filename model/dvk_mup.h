@@ -483,7 +483,7 @@ class Mup {
 
   // F at the end of E + 4, its count one clock later
   void converge(const Update& update, int64_t count_clock) {
-    static const int thresholds[3][3] = {{3580, 5030, 5500}, {0, 1440, 600}, {830, 370, 185}};
+    static const int thresholds[3][3] = {{3580, 5350, 5750}, {0, 1440, 600}, {830, 370, 185}};
     int64_t sum = 0;
     if (update.algorithm == EQ_DD) {
       for (const auto& e : update.plain) sum += (e.re < 0 ? -e.re - 1 : e.re) + (e.im < 0 ? -e.im - 1 : e.im);

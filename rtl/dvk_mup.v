@@ -944,8 +944,8 @@ module dvk_mup #(
       threshold = (conv_mod_reg[3] == DVK_MOD_64QAM) ? 15'd600 : 15'd1440;
     end else begin
       case (conv_mod_reg[3])
-        DVK_MOD_16QAM: threshold = 15'd5030;
-        DVK_MOD_64QAM: threshold = 15'd5500;
+        DVK_MOD_16QAM: threshold = 15'd5350;
+        DVK_MOD_64QAM: threshold = 15'd5750;
         default: threshold = 15'd3580;
       endcase
     end

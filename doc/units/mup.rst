@@ -523,19 +523,64 @@ updates in a row below the threshold.
 =========  ======  ======  ======
 Algorithm  QPSK    16QAM   64QAM
 =========  ======  ======  ======
-CMA        3580    5030    5500
+CMA        3580    5350    5750
 RDE        none    1440    600
 DD         830     370     185
 =========  ======  ======  ======
 
-The CMA and RDE thresholds are 16 x 1.1 times the mean dispersion of the ideal
-constellation with white Gaussian noise at the SNR the receiver targets, which
-is 3 dB above the SNR where the pre-FEC BER is 2e-2 (9.3, 15.7 and 21.4 dB).
-For QPSK, for example, that mean is 203, so the threshold is 3580. An output
-in which the polarizations are fully mixed looks Gaussian and has a mean CMA
-dispersion of about 377, 433 and 455 for the three modulations. The DD
-thresholds are 24 times the mean part magnitude of a converged output (16 for
-the filter, 1.5 as margin) at the same SNR.
+Only the sequencer's EQ_CMA reads the flag, so the CMA thresholds are the
+ones that matter. They must let an output converge at 1 dB below the SNR
+where AWGN theory gives a pre-FEC bit error rate of 2e-2 (6.25, 12.71 and
+18.4 dB Es/N0 for the three modulations), and must never pass an output
+whose polarizations stay mixed. We measured F on the MEQ and MUP of the
+reference model in closed loop, with 0.7 symbols of DGD and a rotating
+polarization state for the converged outputs. For the mixed ones each input
+polarization carries two independent streams of equal power, which no
+equalizer setting can separate, so every output stays a mix of two streams.
+The table gives the mean of F over the settled updates at P = 8 and P = 64
+(``make test TEST=model_conv`` and ``TEST=model_conv_qpsk``, with
+``SPC=64`` for the second figure). Its standard deviation is 99 to 174 at
+P = 8 and 78 to 123 at P = 64.
+
+===============================  ===========  ===========  ===========
+CMA output, mean F (P=8 / P=64)  QPSK         16QAM        64QAM
+===============================  ===========  ===========  ===========
+Converged, target's SNR          3562 / 3593  4815 / 4836  5219 / 5220
+Converged, 1 dB below            3800 / 3864  4917 / 4906  5213 / 5233
+Mixed, target's SNR              4702 / 4540  6176 / 6095  6513 / 6485
+Mixed, 10 dB above the target    4129 / 4004  6044 / 6018  6512 / 6474
+Gaussian, target's SNR           5211 / 5195  6840 / 6810  7207 / 7197
+===============================  ===========  ===========  ===========
+
+The 16QAM and 64QAM thresholds lie between the converged output at 1 dB
+below the target and the mixed output at 10 dB above it, which has the
+smallest F of the mixed cases. They sit above every value F of the
+converged output took once settled, 3.2 to 3.6 standard deviations above
+its mean at P = 8 (4.6 to 5.0 at P = 64), and 4.6 to 5.0 standard
+deviations below the mean of the mixed output (6.5 at P = 64). We keep the larger margin on the mixed side, because a converged
+output needs only one run of 64 updates below the threshold, while a mixed
+one must not get a single such run within the timeout.
+
+The QPSK threshold is still 16 x 1.1 times the mean dispersion of QPSK at
+9.3 dB, 3 dB above the target's SNR. A higher one cannot be used, because
+a mixed QPSK output is not Gaussian. The CMA loop sets the gain of whatever
+it sees, and a sum of two QPSK streams at that gain has a mean dispersion
+of 0.47 to 0.5 times the radius, depending on the phase between the
+streams. So a mixed output at high SNR has about the F of a converged one
+at 1 dB below the target, and a threshold that passes one passes the
+other. At the target's SNR a converged output stays near 3580, so the flag
+rises only on a lucky stretch, and at 1 dB below it never rises (see
+known issues). A Gaussian output, by contrast, settles at half the radius
+in power and a mean dispersion of 0.635 times the radius (325 for QPSK).
+
+The RDE dispersion of a mixed output is no larger than a converged one's
+(16QAM 1534 to 1571 against 1537 to 1630, 64QAM 526 to 541 against 584 to
+625 in ``model_conv``), so no RDE threshold separates them. With the values
+above, a converged 16QAM output at the target's SNR never raises the flag
+in RDE, and a mixed 64QAM output raises it for most of its updates. The RDE and DD thresholds
+keep their first rule, 16 x 1.1 times the mean dispersion (RDE) and 24
+times the mean part magnitude (DD) of a converged output at 3 dB above the
+target's SNR, because nothing reads the flag in those states.
 
 F and the count are cleared at the end of every clock in which ``seq_state``
 or the decoded algorithm differs from its value in the clock before, and by
