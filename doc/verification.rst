@@ -219,8 +219,31 @@ written says so.
        three modulations, and the MEQ filter bit for bit. With EQ_CTRL on:
        the re-seed under 3 dB and 6 dB of PDL at 45 degrees, and recentering
        both ways up to the offset limit under a ±3.3-symbol delay walk, every
-       output against the model.
+       output against the model. ``eq_conv`` and every output beat equal to
+       the model clock by clock at the SNR of the BER target and 1 dB below
+       for each modulation, where 16QAM and 64QAM must raise the flag in
+       EQ_CMA, and on outputs that stay mixed 10 dB above it, which must
+       never raise it.
      - see README
+   * - ``model_conv``
+     - model
+     - The MEQ and MUP of the reference model in closed loop at P from
+       ``SPC``. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating
+       polarization state, at the SNR of the BER target and 1 dB below, must
+       raise ``eq_conv`` within 6,000 beats or EQ_CMA's reset timeout in
+       beats, whichever is shorter, on outputs that each carry one sent
+       polarization with less than 5 % of the other's power. For every
+       modulation, outputs that stay mixed (two streams of equal power on
+       each input polarization, at the target's SNR and 10 dB above) and a
+       Gaussian output must never raise it, and with both polarizations rotated 45 degrees onto the
+       inputs the flag must stay low while either output still holds more
+       than 25 % of the other polarization. The flag must also equal the
+       chapter's rule applied to the model's outputs.
+     - passes
+   * - ``model_conv_qpsk``
+     - model
+     - The converged cases of ``model_conv`` for QPSK at 6.25 and 5.25 dB.
+     - written, fails, listed as a known issue
    * - ``eq_reseed_delay``
      - unit
      - The re-seed with the signal 0.7 symbols late: both outputs must end

@@ -504,6 +504,46 @@ def check_conv(args):
     return ok
 
 
+def check_snr(args):
+    """eq_conv at the SNR of the BER target and 1 dB below, and on outputs that stay mixed (two streams on each
+    input polarization, 10 dB above the target), against the model clock by clock. 16QAM and 64QAM must raise
+    the flag in EQ_CMA, the mixed outputs never. QPSK is only compared, because its flag does not rise at these
+    SNRs yet (model_conv_qpsk)."""
+    import check_conv as cc
+    spc = args.spc
+    ok = True
+    nbeat = 1200
+    cases = [(name, "conv", delta) for name in ("qpsk", "16qam", "64qam") for delta in (0.0, -1.0)]
+    cases += [(name, "mixed", 10.0) for name in ("qpsk", "16qam", "64qam")]
+    for name, kind, delta in cases:
+        mod = em.NAMES[name]
+        snr = cc.TARGET_DB[mod] + delta
+        seed = args.seed + 31 * mod + int(delta)
+        if kind == "conv":
+            sym, rx = em.channel(mod, nbeat * spc, snr, 0.7, 1e-5, seed)
+        else:
+            sym, rx = cc.four_streams(mod, nbeat * spc, snr, seed)
+        tag = "snr_%s_%s_%d" % (name, kind, int(round(snr * 100)))
+        inp = os.path.join(args.work, tag + ".in")
+        write_input(inp, rx, spc)
+        trace_path = os.path.join(args.work, tag + ".trace")
+        run_tb(args.bin, args.work, tag, ["+in=" + inp, "+mod=%d" % mod, "+cma=1000000",
+                                          "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
+                                          "+trace=" + trace_path])
+        trace = read_trace(trace_path)
+        same = check_loop(inp, os.path.join(args.work, tag + ".out"), trace, mod, spc, tag, args.work)
+        first = next((row[0] for row in trace if row[7]), None)
+        if kind == "mixed":
+            want = first is None
+        else:
+            want = first is not None or mod == em.NAMES["qpsk"]
+        this_ok = same and want
+        print("snr %-5s %-5s %.2f dB: eq_conv first at clock %s in %d clocks, equal to the model %s: %s" % (
+            name, kind, snr, first, len(trace), same, "ok" if this_ok else "FAIL"))
+        ok = ok and this_ok
+    return ok
+
+
 def check_fallback(args):
     """CMA converges, then FO_COARSE for 20 beats, TIMING for 40 beats and
     EQ_CMA again. The flag must drop within three clocks of each state change
@@ -827,14 +867,14 @@ def main():
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("checks", nargs="+",
-                        choices=["exact", "conv", "latency", "pairing", "fallback", "pdl", "pdl_late", "drift",
-                                 "hysteresis"])
+                        choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "pdl", "pdl_late",
+                                 "drift", "hysteresis"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
-        ok = {"exact": check_exact, "conv": check_conv, "latency": check_latency, "pairing": check_pairing,
-              "fallback": check_fallback, "pdl": check_pdl, "pdl_late": check_pdl_late,
+        ok = {"exact": check_exact, "conv": check_conv, "snr": check_snr, "latency": check_latency,
+              "pairing": check_pairing, "fallback": check_fallback, "pdl": check_pdl, "pdl_late": check_pdl_late,
               "drift": check_drift, "hysteresis": check_hysteresis}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))

@@ -60,6 +60,15 @@ UNIT_TESTS += model_mup
 test-model_mup: model-unit-driver
 	python3 dv/unit/model/check_mup.py
 
+UNIT_TESTS += model_conv model_conv_qpsk
+
+# eq_conv at the SNR of the BER target and 1 dB below, and on outputs that stay mixed
+test-model_conv: model-unit-driver
+	python3 dv/unit/model/check_conv.py
+
+test-model_conv_qpsk: model-unit-driver
+	python3 dv/unit/model/check_conv.py --mods qpsk --mixed none --name model_conv_qpsk
+
 UNIT_TESTS += model_ted
 
 test-model_ted: model-unit-driver
