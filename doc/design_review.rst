@@ -289,3 +289,40 @@ the known issues list them.
      - The MUP chapter now gives the defaults' reasons and says which cases
        the fall-back does not catch.
      - None.
+
+Convergence flag
+----------------
+
+The rules of ``eq_conv`` were changed after the robustness run on the
+reference model showed QPSK stuck in EQ_CMA at the SNR of the BER target.
+This entry comes from measurements of F on the model's MEQ and MUP in closed
+loop, not from a review of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C-1
+     - The CMA thresholds were set for 3 dB above the SNR of the BER target.
+       At that SNR itself a converged QPSK output averages F = 3562 (P=8)
+       against the threshold 3580, so at P=64 pilot-aided QPSK never left
+       EQ_CMA in ``model_robust``, and 16QAM at 1 dB below averaged about
+       one standard deviation under its threshold of 5030.
+     - Serious
+     - The 16QAM and 64QAM CMA thresholds are 5350 and 5750, between a
+       converged output at 1 dB below the target and an output that stays
+       mixed at 10 dB above it (MUP chapter, Convergence flag). QPSK keeps
+       3580, because a mixed QPSK output at high SNR has the F of a
+       converged one at 1 dB below the target. It needs a second measure.
+       Known issue.
+     - ``model_conv``: 16QAM and 64QAM raise the flag in EQ_CMA on
+       separated outputs at the target's SNR and 1 dB below, and mixed,
+       Gaussian and rotated outputs of every modulation never do, at P=8
+       and P=64. ``eq`` (its ``snr`` case) compares the flag with the model
+       clock by clock on the same kinds of input. ``model_conv_qpsk``
+       fails at 1 dB below at P=8.

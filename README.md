@@ -89,7 +89,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): every modulation locks within the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.16 and 0.47 for 16QAM and 64QAM, whose turned stretches leave unerased without the checks (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
-| `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). QPSK never reaches LOCKED: `eq_conv` never rises, and EQ_CMA times out 16 times in 4.7 million symbols. 16QAM and 64QAM reach LOCKED at clocks 3,630 and 3,246 and leave it 16 and 28 times. Over more than 2^22 symbols each from LOCKED on they leave no slipped or misaligned symbol unerased and no LLR wrong at full magnitude, but they release only 18.7 % and 4.2 % of those symbols, at bit error rates of 9.56e-2 and 1.04e-1. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released (fails) |
+| `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). QPSK never reaches LOCKED: `eq_conv` never rises, and EQ_CMA times out 16 times in 4.7 million symbols. 16QAM and 64QAM reach LOCKED at clocks 3,630 and 3,246 and leave it 16 and 28 times. Over more than 2^22 symbols each from LOCKED on they leave no slipped or misaligned symbol unerased and no LLR wrong at full magnitude, but they release only 18.7 % and 4.2 % of those symbols, at bit error rates of 9.56e-2 and 1.04e-1. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released. All these runs used the earlier CMA thresholds of `eq_conv` for 16QAM and 64QAM (5030 and 5500, now 5350 and 5750) and have not been repeated; the QPSK threshold is unchanged (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps. 16QAM with MODE.PILOTS reaches 2e-2 at 14.42 dB, 1.71 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.46 dB from the floating-point model (13.96 dB, +1.25 dB; 0.3 dB allowed, fails). The bit-exact figure is set by one point (+1.5 dB) that erased 10.8 % of its payload, and its other points cross near +1.3 dB. Blind 16QAM needs 14.58 dB. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 75 to 99 % of its bits (fails). 40 minutes on two processes beside other jobs |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (table in the verification chapter). At P=64 with the MUP's low-pass start taps, AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.49 and 0.84 dB of required SNR (floating-point model 0.41 and 0.71 dB). On the whole channel 16QAM costs 1.46 dB (1.34 dB). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 5 to 7 dB). Every row reaches LOCKED (passes). 19 minutes on two processes beside other jobs; P=8 not rerun |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
@@ -109,7 +109,9 @@ of the requirements have not been met (see known issues).
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
-| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model |
+| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it |
+| `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
+| `make test TEST=model_conv_qpsk` | The converged cases of `model_conv` for QPSK: at 6.25 dB the flag rises at update 2,134 of 5,998 at P=8 (mean F 3562 against the threshold 3580) and never in 4,095 updates at P=64 (3593), and at 5.25 dB never (3800 and 3864) (fails) |
 | `make test TEST=eq_reseed_delay` | 6 dB PDL at 45 degrees with the signal 0.7 symbols late: the re-seed takes R = 13 from filter 1 where the whole X row gives 14, and both outputs end on different polarizations at the same delay (13.4 and 7.8 dB, the weaker polarization 6 dB down), every output equal to the model |
 | `make test TEST=eq_hysteresis` | 18 tap sets given to the recentering one at a time, equal to the model in all 400 clocks: shifts at exactly the 5 results the MUP chapter gives, none at the 4 results its block holds back, `tap_limit` at offset +2, none in hold or with RECENTRE_EN low. A copy without the block shifts at those 4 results and fails |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
@@ -210,7 +212,7 @@ Each failing test below stays in the suite and is listed in
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fall in slots 2 to 7 after the training word, where the FRM output's radial error is larger (0.20 to 0.22 against 0.18); the cause lies before the CPR and is not found. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). At the product's N=256 the range holds no alias. |
-| QPSK acquisition at the SNR of the BER target (`model_robust`) | The MUP's CMA threshold for `eq_conv` is 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). At 6.25 dB the mean dispersion of an ideal output is about 1.5 times that (a NumPy estimate, not a model run), so the flag can only rise on a lucky stretch. At P=64 and N=256 pilot-aided QPSK never leaves EQ_CMA in 4.7 million symbols, and at P=8 it got through after nine timeouts. A threshold for the BER target's SNR would sit about 10 % below the dispersion of a fully mixed output. The MUP has not been changed. |
+| QPSK acquisition at the SNR of the BER target (`model_robust`, `model_conv_qpsk`) | The MUP's CMA threshold for `eq_conv` is still 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). A converged QPSK output has a mean F of 3562 at P=8 and 3593 at P=64 at 6.25 dB, against the threshold 3580, and 3800 and 3864 at 5.25 dB, so the flag rises only on a lucky stretch at the target's SNR and never 1 dB below it (`model_conv_qpsk` fails at 5.25 dB at P=8 and at both SNRs at P=64). At P=64 and N=256 pilot-aided QPSK never leaves EQ_CMA in 4.7 million symbols, and at P=8 it got through after nine timeouts. The threshold cannot simply be raised. The CMA loop sets the gain of whatever it sees, and at that gain an output that mixes two QPSK streams at equal power is far from Gaussian: with two streams on each input polarization its F at 16.25 dB is 4129 (P=8) and 4004 (P=64), within about two standard deviations of a converged output at 5.25 dB (`model_conv`). A second measure that sees the mixing itself is needed, for example how the powers of the two outputs move against each other, and it is not built. The 16QAM and 64QAM thresholds were raised to 5350 and 5750, and both converge at the target's SNR and 1 dB below in `model_conv`. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
