@@ -557,30 +557,33 @@ below the target and the mixed output at 10 dB above it, which has the
 smallest F of the mixed cases. They sit above every value F of the
 converged output took once settled, 3.2 to 3.6 standard deviations above
 its mean at P = 8 (4.6 to 5.0 at P = 64), and 4.6 to 5.0 standard
-deviations below the mean of the mixed output (6.5 at P = 64). We keep the larger margin on the mixed side, because a converged
-output needs only one run of 64 updates below the threshold, while a mixed
-one must not get a single such run within the timeout.
+deviations below the mean of the mixed output (6.5 at P = 64). We keep the
+larger margin on the mixed side, because a converged output needs only one
+run of 64 updates below the threshold, while a mixed one must not get a
+single such run within the timeout.
 
 The QPSK threshold is still 16 x 1.1 times the mean dispersion of QPSK at
 9.3 dB, 3 dB above the target's SNR. A higher one cannot be used, because
 a mixed QPSK output is not Gaussian. The CMA loop sets the gain of whatever
-it sees, and a sum of two QPSK streams at that gain has a mean dispersion
-of 0.47 to 0.5 times the radius, depending on the phase between the
-streams. So a mixed output at high SNR has about the F of a converged one
-at 1 dB below the target, and a threshold that passes one passes the
-other. At the target's SNR a converged output stays near 3580, so the flag
-rises only on a lucky stretch, and at 1 dB below it never rises (see
-known issues). A Gaussian output, by contrast, settles at half the radius
-in power and a mean dispersion of 0.635 times the radius (325 for QPSK).
+it sees, and without noise a sum of two QPSK streams at that gain has a
+mean dispersion of 0.47 to 0.5 times the radius, depending on the phase
+between the streams. So a mixed output at high SNR has about the F of a
+converged one at 1 dB below the target, and a threshold that passes one
+passes the other. At the target's SNR a converged output stays near 3580,
+so the flag rises only on a lucky stretch, and at 1 dB below it never rises
+(see known issues). A Gaussian output, by contrast, settles at half the
+radius in power and a mean dispersion of 0.635 times the radius (325 for
+QPSK).
 
 The RDE dispersion of a mixed output is no larger than a converged one's
 (16QAM 1534 to 1571 against 1537 to 1630, 64QAM 526 to 541 against 584 to
 625 in ``model_conv``), so no RDE threshold separates them. With the values
 above, a converged 16QAM output at the target's SNR never raises the flag
-in RDE, and a mixed 64QAM output raises it for most of its updates. The RDE and DD thresholds
-keep their first rule, 16 x 1.1 times the mean dispersion (RDE) and 24
-times the mean part magnitude (DD) of a converged output at 3 dB above the
-target's SNR, because nothing reads the flag in those states.
+in RDE, and a mixed 64QAM output raises it for most of its updates. The
+RDE and DD thresholds keep their first rule, 16 x 1.1 times the mean
+dispersion (RDE) and 24 times the mean part magnitude (DD) of a converged
+output at 3 dB above the target's SNR, because nothing reads the flag in
+those states.
 
 F and the count are cleared at the end of every clock in which ``seq_state``
 or the decoded algorithm differs from its value in the clock before, and by
