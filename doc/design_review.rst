@@ -385,3 +385,123 @@ MUP, CPR, DMP, FOE, FRM and verification chapters. Its findings are below.
      - w_n is at least 8 times the rotation per beat, and l_V is 14 at
        P = 64.
      - As T-1.
+
+Convergence flag
+----------------
+
+The rules of ``eq_conv`` were changed after the robustness run on the
+reference model showed QPSK stuck in EQ_CMA at the SNR of the BER target.
+This entry comes from measurements of F on the model's MEQ and MUP in closed
+loop, not from a review of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C-1
+     - The CMA thresholds were set for 3 dB above the SNR of the BER target.
+       At that SNR itself a converged QPSK output averages F = 3562 (P=8)
+       against the threshold 3580, so at P=64 pilot-aided QPSK never left
+       EQ_CMA in ``model_robust``, and 16QAM at 1 dB below averaged about
+       one standard deviation under its threshold of 5030.
+     - Serious
+     - The 16QAM and 64QAM CMA thresholds are 5350 and 5750, between a
+       converged output at 1 dB below the target and an output that stays
+       mixed at 10 dB above it (MUP chapter, Convergence flag). QPSK keeps
+       3580, because a mixed QPSK output at high SNR has the F of a
+       converged one at 1 dB below the target. It needs a second measure.
+       Known issue.
+     - ``model_conv``: 16QAM and 64QAM raise the flag in EQ_CMA on
+       separated outputs at the target's SNR and 1 dB below, and mixed,
+       Gaussian and rotated outputs of every modulation never do, at P=8
+       and P=64. ``eq`` (its ``snr`` case) compares the flag with the model
+       clock by clock on the same kinds of input. ``model_conv_qpsk``
+       fails at 1 dB below at P=8.
+
+Scale normalization and tap tracking, as built
+----------------------------------------------
+
+The phase search's input scale, the decision-quality measure at the
+slicer's scale and the second-order tap tracking were written down as exact
+definitions before their RTL. A reviewer who had only the requirements and
+those definitions (with the CPR, MUP, DMP, FRM and control chapters for
+context) then worked cases through them. The reviewer's numbers for S-1 and
+S-2 come from a short NumPy model of the slicer with linear crosstalk, not
+from the project's model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S-1
+     - Proposed single pair DQ_ENTER 4096, DQ_COLLAPSE 4608 (sized on 64QAM
+       at the slicer's scale). 16QAM at the SNR of the BER target with the
+       output carrying the other polarization at amplitude 0.8 measures
+       about 4071 and enters EQ_DD; at 0.7 it measures 4249 and never
+       collapses in LOCKED.
+     - Serious
+     - The reset values stay at 3072 and 3584. Thresholds per modulation
+       are not built. Known issue.
+     - None yet (a forced-crosstalk run of ``model_dq_figures``).
+   * - S-2
+     - The same pair for QPSK: a lost output (about 3314) and a 0.8 mix
+       (3404) would pass DQ_ENTER.
+     - Serious
+     - As S-1: the pair was not adopted.
+     - None yet.
+   * - S-3
+     - In ``model_dq_figures`` runs the CPR output of some LOCKED runs
+       (16QAM at +3 dB, 64QAM at +3 dB and -6 dB) is far below the MEQ
+       output, which the decision-quality gate cannot see because it reads
+       the blind decision path while the main output is pilot-aided.
+     - Serious
+     - Not traced. Known issue.
+     - None yet.
+   * - S-4
+     - Once the tracking acts in RDE as well as DD, any rule that still
+       says "DD only" for the clear, the recentering shift, the re-seed or
+       the checker makes model and RTL differ from the clock of a shift in
+       EQ_RDE.
+     - Serious
+     - The MUP chapter states one rule for RDE and DD in every place, and
+       the bound checker follows it.
+     - ``eq`` (recentering walks and the PDL re-seed with TRACK_EN set,
+       against the model).
+   * - S-5
+     - The budget's own 64QAM rows at P=64 are 1.98 dB (fixed state) and
+       1.55 dB (rotating) above theory, against 1.0 dB, and 0.74 dB from the
+       floating-point model on the fixed row, against 0.3 dB.
+     - Serious
+     - None. A missed target, listed.
+     - ``accuracy_budget``, ``accuracy``.
+   * - S-6
+     - The quality measure takes a_p as it is when the decision arrives. At
+       P=64 about 12 of every 256 decision beats after a gain change are
+       measured against the new gain, about 0.02 D² of error.
+     - Minor
+     - None. The effect is below the thresholds' margins.
+     - None.
+   * - S-7
+     - After LOS in LOCKED the sequencer enters SIGNAL without acq_restart.
+       The gain restarts but the DMP keeps its old noise variance, so the
+       new acquisition's target carries the old noise (3.5 % high for
+       64QAM locked at -6 dB returning at +3 dB) until a new measure.
+     - Minor
+     - None yet. Known issue.
+     - None yet (``los_relock`` with an SNR step).
+   * - S-8
+     - The MUP chapter's loop latency text still gave 28 clocks beside a
+       table of 29.
+     - Minor
+     - The chapter gives the one figure of ``eq_latency``.
+     - ``eq_latency``.
