@@ -58,6 +58,9 @@ rtl/dvk_cpr_pa_slot.v
 rtl/dvk_cpr_pa_angle.v
 rtl/dvk_cpr_pa_interp.v
 rtl/dvk_cpr_pa.v
+rtl/dvk_cpr_scale_rs_rom.v
+rtl/dvk_cpr_scale_sq_rom.v
+rtl/dvk_cpr_scale.v
 rtl/dvk_cpr.v
 rtl/dvk_frm_popcount.v
 rtl/dvk_frm_corr.v

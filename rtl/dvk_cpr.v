@@ -1,7 +1,7 @@
-// Carrier phase recovery by blind phase search. Every symbol is scored at
-// every test phase, the scores are summed over a 33-symbol window with
-// running sums across beats, and the best phase is unwrapped by quadrant and
-// applied. The gradient lanes' decisions leave before the unwrap, straight
+// Carrier phase recovery by blind phase search. Every symbol is scaled by
+// its polarization's gain, then scored at every test phase, the scores are
+// summed over a 33-symbol window with running sums across beats, and the best
+// phase is unwrapped by quadrant and applied. The gradient lanes' decisions leave before the unwrap, straight
 // after the minimum, to keep the equalizer loop short. With cfg_pilots set,
 // the main output comes from the pilot-aided path instead, K_PA beats later.
 module dvk_cpr #(
@@ -29,6 +29,8 @@ module dvk_cpr #(
     s_slip_valid,
     s_slip_pol,
     s_slip_turn,
+    s_dmp_sig_pow,
+    s_dmp_noise_var,
     m_sym_valid,
     m_sym_data,
     m_sym_beat,
@@ -42,6 +44,7 @@ module dvk_cpr #(
     m_dec_phasor,
     m_res_valid,
     m_res_phase,
+    m_scale,
     pa_mode
 );
 
@@ -52,10 +55,7 @@ module dvk_cpr #(
   input wire clk;
   input wire rst_n;
   input wire acq_restart;
-  // the sequencer state does not change what the CPR does
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [DVK_ST_W-1:0] seq_state;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [2-1:0] cfg_mod;
   input wire cfg_pilots;
   input wire [4-1:0] cfg_pa_len;
@@ -73,6 +73,8 @@ module dvk_cpr #(
   input wire s_slip_valid;
   input wire s_slip_pol;
   input wire [2-1:0] s_slip_turn;
+  input wire [2 * DVK_POW_W-1:0] s_dmp_sig_pow;
+  input wire [2 * DVK_POW_W-1:0] s_dmp_noise_var;
   output wire m_sym_valid;
   output wire [2 * SPC * 2 * DVK_SYM_W-1:0] m_sym_data;
   output wire [DVK_BEAT_W-1:0] m_sym_beat;
@@ -86,6 +88,7 @@ module dvk_cpr #(
   output wire [2 * GRAD_LANES * 2 * DVK_PHS_W-1:0] m_dec_phasor;
   output wire m_res_valid;
   output wire [DVK_RES_W-1:0] m_res_phase;
+  output wire [2 * DVK_SCALE_W-1:0] m_scale;
   output wire [2-1:0] pa_mode;
 
   // search size and window geometry
@@ -129,6 +132,47 @@ module dvk_cpr #(
   end
   wire init = !rst_n_reg || acq_restart;
 
+  // input scale
+  // The product register of the scale is one clock in front of the symbol
+  // input register, so the rest of the beat waits a clock beside it.
+  wire [2*SPC*SYM2_W-1:0] scale_data;
+  reg scale_valid_reg;
+  reg [DVK_BEAT_W-1:0] scale_beat_reg;
+  reg scale_suspect_reg;
+  reg [GRAD_LANES*PHS2_W-1:0] scale_phasor_reg;
+
+  dvk_cpr_scale #(
+      .SPC     (SPC),
+      .QAM64_EN(QAM64_EN)
+  ) u_scale (
+      .clk            (clk),
+      .init           (init),
+      .seq_state      (seq_state),
+      .cfg_mod        (cfg_mod),
+      .s_sym_valid    (s_sym_valid),
+      .s_sym_suspect  (s_sym_suspect),
+      .s_sym_data     (s_sym_data),
+      .s_tb_swap      (s_tb_swap),
+      .s_dmp_sig_pow  (s_dmp_sig_pow),
+      .s_dmp_noise_var(s_dmp_noise_var),
+      .m_sym_data     (scale_data),
+      .m_scale        (m_scale)
+  );
+
+  always @(posedge clk) begin
+    if (init) begin
+      scale_valid_reg <= 1'b0;
+    end else begin
+      scale_valid_reg <= s_sym_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    scale_beat_reg <= s_sym_beat;
+    scale_suspect_reg <= s_sym_suspect;
+    scale_phasor_reg <= s_sym_phasor;
+  end
+
   // symbol input register
   // The symbols are registered before the phase search, because the rotation
   // by every test phase takes most of a clock. The FOE gave up a clock for it.
@@ -142,15 +186,15 @@ module dvk_cpr #(
     if (init) begin
       sym_valid_reg <= 1'b0;
     end else begin
-      sym_valid_reg <= s_sym_valid;
+      sym_valid_reg <= scale_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    sym_data_reg <= s_sym_data;
-    sym_beat_reg <= s_sym_beat;
-    sym_suspect_reg <= s_sym_suspect;
-    sym_phasor_reg <= s_sym_phasor;
+    sym_data_reg <= scale_data;
+    sym_beat_reg <= scale_beat_reg;
+    sym_suspect_reg <= scale_suspect_reg;
+    sym_phasor_reg <= scale_phasor_reg;
   end
 
   always @(posedge clk) begin

@@ -59,6 +59,12 @@ localparam integer DVK_POW_W = 16;
 // decision-quality measure of the MUP, 4096 per D^2
 localparam integer DVK_DQ_W = 16;
 
+// gain of the CPR's input scale, 1.0 = DVK_SCALE_ONE, one measure per 2^14 symbols
+localparam integer DVK_SCALE_W = 14;
+localparam integer DVK_SCALE_ONE = 4096;
+localparam integer DVK_SCALE_MAX = 16383;
+localparam integer DVK_SCALE_BLOCK_LOG2 = 14;
+
 // modulation
 localparam [1:0] DVK_MOD_QPSK = 2'd0;
 localparam [1:0] DVK_MOD_16QAM = 2'd1;

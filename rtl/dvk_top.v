@@ -175,6 +175,10 @@ module dvk_top #(
   wire cpr_res_valid;
   wire [DVK_RES_W-1:0] cpr_res_phase;
   wire [1:0] cpr_pa_mode;
+  // The MUP takes the CPR's gains once its scale input is in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*DVK_SCALE_W-1:0] cpr_scale;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [2*SPC-1:0] cpr_sym_jump;
   wire cfg_wj_en;
   wire [4:0] cfg_wj_thr;
@@ -378,41 +382,44 @@ module dvk_top #(
       .SPC     (SPC),
       .QAM64_EN(QAM64_EN)
   ) u_cpr (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .acq_restart  (acq_restart),
-      .seq_state    (seq_state),
-      .cfg_mod      (cfg_mod),
-      .cfg_pilots   (cfg_pilots),
-      .cfg_pa_len   (cfg_pa_len),
-      .cfg_wj_en    (cfg_wj_en),
-      .cfg_wj_thr   (cfg_wj_thr),
-      .s_sym_valid  (foe_sym_valid),
-      .s_sym_data   (foe_sym_data),
-      .s_sym_beat   (foe_sym_beat),
-      .s_sym_suspect(foe_sym_suspect),
-      .s_sym_phasor (foe_sym_phasor),
-      .s_tb_offset  (frm_tb_offset),
-      .s_tb_swap    (frm_tb_swap),
-      .s_tb_conj    (frm_tb_conj),
-      .s_tb_sync    (frm_tb_sync),
-      .s_slip_valid (frm_slip_valid),
-      .s_slip_pol   (frm_slip_pol),
-      .s_slip_turn  (frm_slip_turn),
-      .m_sym_valid  (cpr_sym_valid),
-      .m_sym_data   (cpr_sym_data),
-      .m_sym_beat   (cpr_sym_beat),
-      .m_sym_suspect(cpr_sym_suspect),
-      .m_sym_mode   (cpr_sym_mode),
-      .m_sym_turn   (cpr_sym_turn),
-      .m_sym_jump   (cpr_sym_jump),
-      .m_dec_valid  (cpr_dec_valid),
-      .m_dec_beat   (cpr_dec_beat),
-      .m_dec_data   (cpr_dec_data),
-      .m_dec_phasor (cpr_dec_phasor),
-      .m_res_valid  (cpr_res_valid),
-      .m_res_phase  (cpr_res_phase),
-      .pa_mode      (cpr_pa_mode)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .acq_restart    (acq_restart),
+      .seq_state      (seq_state),
+      .cfg_mod        (cfg_mod),
+      .cfg_pilots     (cfg_pilots),
+      .cfg_pa_len     (cfg_pa_len),
+      .cfg_wj_en      (cfg_wj_en),
+      .cfg_wj_thr     (cfg_wj_thr),
+      .s_sym_valid    (foe_sym_valid),
+      .s_sym_data     (foe_sym_data),
+      .s_sym_beat     (foe_sym_beat),
+      .s_sym_suspect  (foe_sym_suspect),
+      .s_sym_phasor   (foe_sym_phasor),
+      .s_tb_offset    (frm_tb_offset),
+      .s_tb_swap      (frm_tb_swap),
+      .s_tb_conj      (frm_tb_conj),
+      .s_tb_sync      (frm_tb_sync),
+      .s_slip_valid   (frm_slip_valid),
+      .s_slip_pol     (frm_slip_pol),
+      .s_slip_turn    (frm_slip_turn),
+      .s_dmp_sig_pow  (sig_pow),
+      .s_dmp_noise_var(noise_var),
+      .m_sym_valid    (cpr_sym_valid),
+      .m_sym_data     (cpr_sym_data),
+      .m_sym_beat     (cpr_sym_beat),
+      .m_sym_suspect  (cpr_sym_suspect),
+      .m_sym_mode     (cpr_sym_mode),
+      .m_sym_turn     (cpr_sym_turn),
+      .m_sym_jump     (cpr_sym_jump),
+      .m_dec_valid    (cpr_dec_valid),
+      .m_dec_beat     (cpr_dec_beat),
+      .m_dec_data     (cpr_dec_data),
+      .m_dec_phasor   (cpr_dec_phasor),
+      .m_res_valid    (cpr_res_valid),
+      .m_res_phase    (cpr_res_phase),
+      .m_scale        (cpr_scale),
+      .pa_mode        (cpr_pa_mode)
   );
 
   dvk_frm #(
@@ -475,11 +482,6 @@ module dvk_top #(
       .mon_sig_pow  (mon_sig_pow),
       .mon_noise_var(mon_noise_var)
   );
-
-  // The demapper's own measure stays visible to the testbench only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_dmp_measure = ^{sig_pow, noise_var};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dvk_ctl #(
       .SPC     (SPC),

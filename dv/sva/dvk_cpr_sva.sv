@@ -54,12 +54,15 @@ module dvk_cpr_sva #(
 
   // valid beats in a row that arrived with both sync bits set
   integer sync_run;
-  // a beat takes the timebase of the clock after it is presented
+  // a beat takes the timebase of the second clock after it is presented,
+  // behind the input scale's product register
   reg sym_valid_q;
+  reg sym_valid_q2;
   always @(posedge clk) begin
-    sym_valid_q <= !clear && s_sym_valid;
+    sym_valid_q  <= !clear && s_sym_valid;
+    sym_valid_q2 <= !clear && sym_valid_q;
   end
-  wire sync_beat = sym_valid_q && (s_tb_sync == 2'b11);
+  wire sync_beat = sym_valid_q2 && (s_tb_sync == 2'b11);
   wire sync_window = sync_beat && (sync_run + 1 >= SYNC_RUN);
 
   reg [PA_LAT-1:0] sync_window_pipe;
@@ -166,3 +169,126 @@ module dvk_cpr_sva #(
   cover property (@(posedge clk) disable iff (!reset_applied) m_sym_valid && m_sym_mode);
 
 endmodule
+
+// Input scale of dvk_cpr: gain register, its updates and the saturated product
+module dvk_cpr_scale_sva #(
+    parameter integer SPC = 8
+) (
+    input wire clk,
+    input wire init,
+    input wire [3:0] seq_state,
+    input wire s_sym_valid,
+    input wire s_sym_suspect,
+    input wire [4*SPC*10-1:0] s_sym_data,
+    input wire [4*SPC*10-1:0] m_sym_data,
+    input wire [27:0] m_scale,
+    input wire [19:0] round_x,
+    input wire [19:0] round_y,
+    input wire below_x,
+    input wire below_y
+);
+
+  localparam integer PARTS = 4 * SPC;
+  localparam integer BLOCK = 16384 / SPC;
+  localparam integer APPLY = 15;
+
+  reg reset_seen = 1'b0;
+  reg reset_applied = 1'b0;
+
+  always @(posedge clk) begin
+    if (init) reset_seen <= 1'b1;
+    if (reset_seen) reset_applied <= 1'b1;
+  end
+
+  // restarts and closing beats, counted here from the ports
+  reg signal_q;
+  always @(posedge clk) signal_q <= (seq_state == 4'd1);
+  wire restart = init || ((seq_state == 4'd1) && !signal_q);
+  wire counted = s_sym_valid && !s_sym_suspect && !restart;
+
+  integer count;
+  wire closing = counted && (count == BLOCK - 1);
+  reg [APPLY-1:0] pending;
+
+  always @(posedge clk) begin
+    if (restart) begin
+      count   <= 0;
+      pending <= '0;
+    end else begin
+      if (counted) count <= (count == BLOCK - 1) ? 0 : count + 1;
+      pending <= {pending[APPLY-2:0], closing};
+    end
+  end
+
+  function automatic [13:0] limited(input [19:0] value, input below);
+    limited = (below || value > 20'd16383) ? 14'd16383 : value[13:0];
+  endfunction
+
+  // x * a_p + 2048, shifted by 12 and clamped to 10 bits, per part
+  function automatic [PARTS*10-1:0] scaled(input [PARTS*10-1:0] data, input [27:0] scale);
+    longint x;
+    longint a;
+    longint r;
+    for (int k = 0; k < PARTS; k++) begin
+      x = longint'($signed(data[k*10+:10]));
+      a = longint'(scale[(k/(2*SPC))*14+:14]);
+      r = (x * a + 2048) >>> 12;
+      r = (r > 511) ? 511 : ((r < -512) ? -512 : r);
+      scaled[k*10+:10] = r[9:0];
+    end
+  endfunction
+
+  reg [PARTS*10-1:0] expected;
+  reg expected_valid = 1'b0;
+
+  always @(posedge clk) begin
+    expected <= scaled(s_sym_data, m_scale);
+    expected_valid <= s_sym_valid;
+  end
+
+  // a restart sets 1.0 from the next clock
+  a_scale_restart :
+  assert property (@(posedge clk) disable iff (!reset_applied) restart |=> (m_scale == {2{14'd4096}}));
+
+  // the gains move only 16 clocks after a closing beat or after a restart
+  a_scale_moves :
+  assert property (@(posedge clk) disable iff (!reset_applied) (m_scale != $past(
+      m_scale
+  )) |-> ($past(
+      restart
+  ) || $past(
+      closing, 16
+  )));
+
+  reg [27:0] limit_q;
+  always @(posedge clk) limit_q <= {limited(round_y, below_y), limited(round_x, below_x)};
+
+  // The update lands exactly at the end of the 16th clock and is limited to
+  // 16383, never wrapped, and a sum below 2^18 gives the limit.
+  a_scale_limit :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      (pending[APPLY-1] && !restart) |=> (m_scale == limit_q));
+
+  // every part of the output is the rounded product clamped to 10 bits
+  a_scale_saturates :
+  assert property (@(posedge clk) disable iff (!reset_applied)
+      expected_valid |-> (m_sym_data == expected));
+
+endmodule
+
+bind dvk_cpr_scale dvk_cpr_scale_sva #(
+    .SPC(SPC)
+) u_scale_sva (
+    .clk(clk),
+    .init(init),
+    .seq_state(seq_state),
+    .s_sym_valid(s_sym_valid),
+    .s_sym_suspect(s_sym_suspect),
+    .s_sym_data(s_sym_data),
+    .m_sym_data(m_sym_data),
+    .m_scale(m_scale),
+    .round_x(g_pol[0].round6_reg),
+    .round_y(g_pol[1].round6_reg),
+    .below_x(g_pol[0].small6_reg),
+    .below_y(g_pol[1].small6_reg)
+);
