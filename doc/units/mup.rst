@@ -662,7 +662,7 @@ clocks from ``m_sym`` of the MEQ to the decision beat on ``s_dec``:
 * CMA and RDE: 6 + 12 = 18 clocks at every P.
 * DD: 6 + D + 9 = 15 + D clocks.
 
-D is the FOE's 3 clocks, plus the CPR's decision latency from the chapter
+D is the FOE's 2 clocks, plus the CPR's decision latency from the chapter
 Carrier phase recovery (section Pipeline and latency), plus one clock for
 each of the k later beats that the phase search's window for lane S-1 waits
 for, k = floor((S + 15) / P), when there is one beat per clock:
@@ -670,14 +670,14 @@ for, k = floor((S + 15) / P), when there is one beat per clock:
 =====  ===  ===  =============  ===  =========================
 P      S    k    CPR decision   D    DD loop, no idle beats
 =====  ===  ===  =============  ===  =========================
-64     16   0    11             14   29
-32     16   0    11             14   29
-16     16   1    10             14   29
-8      8    2    10             15   30
-4      4    4    9              16   31
+64     16   0    12             14   29
+32     16   0    12             14   29
+16     16   1    11             14   29
+8      8    2    11             15   30
+4      4    4    10             16   31
 =====  ===  ===  =============  ===  =========================
 
-At P=64 the DD loop is 28 clocks against a budget of 32. Each idle beat in
+At P=64 the DD loop is 29 clocks against a budget of 32 (``eq_latency``). Each idle beat in
 flight between the MEQ and the CPR output adds its clock.
 
 Tap output
