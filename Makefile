@@ -53,7 +53,9 @@ all: check
 # Lint, elaboration, the proofs and the mutants run beside the tests, each
 # target's output kept together.
 CHECK_JOBS ?= 5
-MUTANT_JOBS ?= 3
+# three mutant copies at a time on 8 cores, one on 2
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+MUTANT_JOBS ?= $(shell expr \( $(NPROC) \* 3 + 4 \) / 8)
 
 check:
 	$(MAKE) -j$(CHECK_JOBS) --output-sync=target check-parallel
