@@ -333,7 +333,11 @@ CPR's input gain are below.
      - Beats with the suspect bit are left out of the average, and the
        gains hold.
      - ``cpr``: single suspect beats and a burst of 33 against the model,
-       whose gains follow the chapter's rule in every clock. ``dr4`` runs
-       eight dropouts with 64QAM at the top level against the model, but
-       the LLRs after its dropouts are not scored against the rate on
-       their own.
+       whose gains follow the chapter's rule in every clock.
+       ``model_scale_dropout``: a 10-beat dropout in LOCKED at P = 64. It
+       passes for 16QAM (gain 1.0018 after the dropout) and fails for
+       64QAM (1.0164, hard decisions at 5.54e-2 after against 2.47e-2
+       before), because the equalizer's own gain falls to about 0.84 after
+       the dropout and the input gain follows it one block late. ``dr4``
+       runs eight dropouts with 64QAM at the top level against the model,
+       but the LLRs after its dropouts are not scored on their own.

@@ -278,6 +278,17 @@ written says so.
        its phase, must lie within 0.5 % of 1.0 in both models.
      - passes: 1.0001 and 1.0007 (16QAM, 64QAM), floating-point model
        1.0005 and 1.0003, 96 s on two processes
+   * - ``model_scale_dropout``
+     - model
+     - The same measure after a 10-beat dropout in LOCKED at P = 64 (design
+       review T-4), under the 16-beat LOS debounce, 16QAM and 64QAM: the
+       gain over the 32,768 symbols after the FE's 96-beat hold must lie
+       within 0.5 % of 1.0. The gain over as many symbols before the
+       dropout and the hard-decision bit error rates before and after are
+       reported.
+     - fails, listed as a known issue: 16QAM 1.0018, 64QAM 1.0164 with its
+       hard decisions at 5.54e-2 after against 2.47e-2 before, because the
+       equalizer's own gain falls to about 0.84 after the dropout
    * - ``foe``
      - unit
      - Coarse estimate across ±Rs/8, derotation, ±Rs/4 correction.

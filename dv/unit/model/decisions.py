@@ -32,10 +32,11 @@ def bit_errors(received, sent, dim_bits):
     return sum(int(np.sum((flips >> k) & 1)) for k in range(dim_bits))
 
 
-def hard(symbols, sent, kinds, step, dim_bits):
+def hard(symbols, sent, kinds, step, dim_bits, window=None):
     """Bit error rate of the CPR output sliced at the grid step, and its least-squares gain, over the
     payload symbols of the aligned pieces. The quadrant is resolved per block of HARD_BLOCK symbols
-    from the phase of the gain; the gain itself is not removed."""
+    from the phase of the gain; the gain itself is not removed. A window (first, end) of transmitted
+    symbols keeps only the blocks that lie inside it."""
     pieces = stream_snr.align(symbols, sent)
     errors = bits = 0
     gains = []
@@ -50,6 +51,12 @@ def hard(symbols, sent, kinds, step, dim_bits):
         r = received[:blocks * HARD_BLOCK].reshape(blocks, HARD_BLOCK)
         w = wanted[:blocks * HARD_BLOCK].reshape(blocks, HARD_BLOCK)
         p = payload[:blocks * HARD_BLOCK].reshape(blocks, HARD_BLOCK)
+        if window is not None:
+            first = start + offset + HARD_BLOCK * np.arange(blocks)
+            inside = (first >= window[0]) & (first + HARD_BLOCK <= window[1])
+            r, w, p = r[inside], w[inside], p[inside]
+            if len(r) == 0:
+                continue
         gain = np.sum(r * np.conj(w), axis=1) / np.sum(np.abs(w) ** 2, axis=1)
         turn = np.round(np.angle(gain) / (np.pi / 2))
         r = r * np.exp(-1j * np.pi / 2 * turn)[:, None]

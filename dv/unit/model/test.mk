@@ -150,6 +150,13 @@ test-model_scale:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_scale.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(SCALE_ARGS)
 
+# The same measure after a 10-beat dropout in LOCKED, under the LOS debounce, at P=64 and N=256
+UNIT_TESTS += model_scale_dropout
+
+test-model_scale_dropout:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_scale.py --mods "" --dropout-mods 16qam,64qam --name model_scale_dropout $(SCALE_ARGS)
+
 # Accuracy target at P=64 and N=256 on the reference model. ACC_SPC and
 # ACC_NFFT run another size, and ACC_ARGS and BUDGET_ARGS pass options to the
 # scripts (for example --without ppm, or --rows awgn,clip for the budget).

@@ -93,6 +93,7 @@ of the requirements have not been met (see known issues).
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps. 16QAM with MODE.PILOTS reaches 2e-2 at 14.42 dB, 1.71 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.46 dB from the floating-point model (13.96 dB, +1.25 dB; 0.3 dB allowed, fails). The bit-exact figure is set by one point (+1.5 dB) that erased 10.8 % of its payload, and its other points cross near +1.3 dB. Blind 16QAM needs 14.58 dB. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 75 to 99 % of its bits (fails). 40 minutes on two processes beside other jobs |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. The bit-exact model's LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output (16QAM with AWGN alone 1.41e-2 against 1.35e-2), because 0.85 to 1.8 % of its unerased payload LLRs are 0; the floating-point model loses nothing. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
 | `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set): 1.0001 (16QAM) and 1.0007 (64QAM), floating-point model 1.0005 and 1.0003, against 1.0 ± 0.5 % (passes). 96 s on two processes |
+| `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold): 16QAM 1.0018 (floating-point model 1.0021), but 64QAM 1.0164 (1.0167) with its hard decisions at 5.54e-2 after the dropout against 2.47e-2 before (fails). With the gain held at 1.0 in a copy of the model the 64QAM output after the dropout sits near 0.84 at 9.5e-2. 38 s on two processes |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
@@ -217,6 +218,7 @@ Each failing test below stays in the suite and is listed in
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
 | `cdc_os_p64` fails at the product size | At P=64 and N=256 the floating-point overlap-save reaches -28.7 dB at the 64-symbol limit, and the design does so for +64 symbols without an offset (-28.4 dB). For -64 symbols it loses 4.9 dB, and its offset estimate reads -17 with no offset. With ±Rs/8 the estimate ends 65 to 78 LSB short of ±4,096 after 610 beats and the error is -12.2 to -13.9 dB. The cause has not been found, and a longer run has not been tried. The CDC's mutant rows therefore run against `cdc_scan` and, for M02, `cdc_os` at N=32. |
 | LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
+| Equalizer gain after a dropout (`model_scale_dropout`) | At P=64 a 10-beat dropout in LOCKED, under the LOS debounce, takes the 64QAM equalizer output to about 0.84 of its gain, and it comes back over some 500 beats. The CPR's input gain leaves the suspect beats out of its average, as the CPR chapter asks, but follows the equalizer one 256-beat block late, so the CPR output runs 1.6 % high on average over the 32,768 symbols after the FE's hold and its hard decisions err at 5.54e-2 against 2.47e-2 before. The MUP chapter has no rule for suspect beats. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
 | Monitors (`ctl_monitors`) | At P=8 with FOE_LEN at its reset value of 7 the coarse offset estimate of 16QAM spreads by about 7,000 LSB rms, and when it falls outside the fine loop's trend range (16,384 LSB at P=8) the loop creeps and the sequencer reaches LOCKED first: FO_EST is 7,300 LSB off at the first latch on DGD 0.5 at -0.6 degrees, and on that channel and on DGD 2 on the X and Y axes the phase search turned the known symbols of the first superframes after sync, so SNR_EST has no measure at the first latch in LOCKED. Both channels pass every check with FOE_LEN 10 (runs outside the test), whose reset value has not been changed. On 64QAM SNR_EST reads 1.6 and 1.8 dB below the Es/N0 on average against the 1 dB of the control chapter, because the corner points that it measures carry more of the clipping (0.83 dB without clipping). |
