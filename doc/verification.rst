@@ -932,10 +932,10 @@ clock 2,862 and erases 0.25 % of its payload bits, again all in aligned and
 unslipped symbols, with a penalty of 1.46 dB (1.41 dB). Its LLR signs give
 3.73e-2 against 3.54e-2 (2.62 % of the LLRs at 0). The CPR output's gain
 there is 1.0046, and 1.0054 in the floating-point model, which is outside
-the 0.5 % that ``model_scale`` asks with AWGN alone. A likely cause is the
-noise term of the target, because the DMP measures the noise on the known
-symbols at corner power, where the phase error counts most, but that has
-not been checked.
+the 0.5 % that ``model_scale`` asks with AWGN alone. The gain grows with
+the impairments (0.9994 to 1.0011 in the first three rows 1 dB above the
+target's SNR, 1.0031 to 1.0036 from the DGD row on), and the cause has not
+been found.
 
 64QAM still collapses from the DGD row on, in both models, although its
 equalizer output with the DGD and the rotating state rose from 6.5 to
