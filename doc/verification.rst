@@ -914,7 +914,11 @@ not. So the LLR signs lose 4 to
 to 0.17 dB between the two models' penalties. The floating-point model has
 no LLR at 0, and its LLR signs equal the hard decisions. The bit-exact model
 therefore misses the budget's rule that the LLR signs lose nothing against
-hard decisions, and the test fails on it. At this margin 0.16 to 0.23 % of
+hard decisions, and the test fails on it. In a copy of the model whose DMP
+gives ±1 by the sign of t_b where the LLR would round to 0, 16QAM with AWGN
+alone had 0.12 % of its LLRs at 0 (where t_b is 0), LLR signs at 1.352e-2
+against 1.351e-2 for hard decisions and a penalty of 0.39 dB, equal to the
+floating-point model's. At this margin 0.16 to 0.23 % of
 the payload bits are erased, all of them in aligned and unslipped symbols,
 except 64QAM with the dispersion at 1.45 %.
 

@@ -217,7 +217,7 @@ Each failing test below stays in the suite and is listed in
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | `cdc_os` fails at NFFT=128 | At the 56-symbol span limit the error against ideal compensation is -18.3 to -19.2 dB, against -20 dB. A floating-point overlap-save reaches only -19.4 dB there (`cdc_os_floor`), because a block of 2P samples is short against the overlap, so the test asks more than overlap-save gives at that size. |
 | `cdc_os_p64` fails at the product size | At P=64 and N=256 the floating-point overlap-save reaches -28.7 dB at the 64-symbol limit, and the design does so for +64 symbols without an offset (-28.4 dB). For -64 symbols it loses 4.9 dB, and its offset estimate reads -17 with no offset. With ±Rs/8 the estimate ends 65 to 78 LSB short of ±4,096 after 610 beats and the error is -12.2 to -13.9 dB. The cause has not been found, and a longer run has not been tried. The CDC's mutant rows therefore run against `cdc_scan` and, for M02, `cdc_os` at N=32. |
-| LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
+| LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. In a copy of the model whose DMP gives ±1 by the sign where the LLR would round to 0, 16QAM with AWGN alone lost nothing against hard decisions and its penalty fell from 0.46 to 0.39 dB, the floating-point model's. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
 | Equalizer gain after a dropout (`model_scale_dropout`) | At P=64 a 10-beat dropout in LOCKED, under the LOS debounce, takes the 64QAM equalizer output to about 0.84 of its gain, and it comes back over some 500 beats. The CPR's input gain leaves the suspect beats out of its average, as the CPR chapter asks, but follows the equalizer one 256-beat block late, so the CPR output runs 1.6 % high on average over the 32,768 symbols after the FE's hold and its hard decisions err at 5.54e-2 against 2.47e-2 before. The MUP chapter has no rule for suspect beats. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
