@@ -278,6 +278,17 @@ written says so.
        its phase, must lie within 0.5 % of 1.0 in both models.
      - passes: 1.0001 and 1.0007 (16QAM, 64QAM), floating-point model
        1.0005 and 1.0003, 96 s on two processes
+   * - ``model_scale_dropout``
+     - model
+     - The same measure after a 10-beat dropout in LOCKED at P = 64 (design
+       review T-4), under the 16-beat LOS debounce, 16QAM and 64QAM: the
+       gain over the 32,768 symbols after the FE's 96-beat hold must lie
+       within 0.5 % of 1.0. The gain over as many symbols before the
+       dropout and the hard-decision bit error rates before and after are
+       reported.
+     - fails, listed as a known issue: 16QAM 1.0018, 64QAM 1.0164 with its
+       hard decisions at 5.54e-2 after against 2.47e-2 before, because the
+       equalizer's own gain falls to about 0.84 after the dropout
    * - ``foe``
      - unit
      - Coarse estimate across ±Rs/8, derotation, ±Rs/4 correction.
@@ -903,7 +914,11 @@ not. So the LLR signs lose 4 to
 to 0.17 dB between the two models' penalties. The floating-point model has
 no LLR at 0, and its LLR signs equal the hard decisions. The bit-exact model
 therefore misses the budget's rule that the LLR signs lose nothing against
-hard decisions, and the test fails on it. At this margin 0.16 to 0.23 % of
+hard decisions, and the test fails on it. In a copy of the model whose DMP
+gives ±1 by the sign of t_b where the LLR would round to 0, 16QAM with AWGN
+alone had 0.12 % of its LLRs at 0 (where t_b is 0), LLR signs at 1.352e-2
+against 1.351e-2 for hard decisions and a penalty of 0.39 dB, equal to the
+floating-point model's. At this margin 0.16 to 0.23 % of
 the payload bits are erased, all of them in aligned and unslipped symbols,
 except 64QAM with the dispersion at 1.45 %.
 
@@ -915,6 +930,16 @@ unslipped symbols, within the 0.3 % that the budget allows there. The LLR
 signs give 2.41e-2 against 2.31e-2 for hard decisions on 16QAM and 2.67e-2
 against 2.55e-2 on 64QAM, with 1.50 and 1.73 % of the unerased LLRs at 0
 (floating-point model 2.31e-2 and 2.53e-2, equal to its hard decisions).
+On the whole example channel at the target's SNR
+(``BUDGET_ARGS='--margin 0 --rows ppm --mods 16qam'``), 16QAM locks at
+clock 2,862 and erases 0.25 % of its payload bits, again all in aligned and
+unslipped symbols, with a penalty of 1.46 dB (1.41 dB). Its LLR signs give
+3.73e-2 against 3.54e-2 (2.62 % of the LLRs at 0). The CPR output's gain
+there is 1.0046, and 1.0054 in the floating-point model, which is outside
+the 0.5 % that ``model_scale`` asks with AWGN alone. The gain grows with
+the impairments (0.9994 to 1.0011 in the first three rows 1 dB above the
+target's SNR, 1.0031 to 1.0036 from the DGD row on), and the cause has not
+been found.
 
 64QAM still collapses from the DGD row on, in both models, although its
 equalizer output with the DGD and the rotating state rose from 6.5 to
