@@ -60,6 +60,7 @@ rtl/dvk_cpr_pa_interp.v
 rtl/dvk_cpr_pa.v
 rtl/dvk_cpr_scale_rs_rom.v
 rtl/dvk_cpr_scale_sq_rom.v
+rtl/dvk_cpr_scale_group.v
 rtl/dvk_cpr_scale.v
 rtl/dvk_cpr.v
 rtl/dvk_frm_popcount.v

@@ -41,11 +41,8 @@ module dvk_cpr_scale #(
   localparam integer SYMS = 2 * SPC;
   localparam integer COPY_LANES = (SPC < 4) ? SPC : 4;
   localparam integer GROUPS = SPC / COPY_LANES;
-  localparam integer PARTS = 2 * SYMS;
   localparam integer LOG_P = $clog2(SPC);
   localparam integer FRAC_W = 12;
-  localparam integer PROD_W = DVK_SYM_W + DVK_SCALE_W;
-  localparam integer RND_W = PROD_W - FRAC_W;
   localparam integer POWER_W = 2 * DVK_SYM_W;
   localparam integer BEAT_W = POWER_W + LOG_P;
   localparam integer SUM_W = DVK_SCALE_BLOCK_LOG2 + POWER_W;
@@ -64,13 +61,12 @@ module dvk_cpr_scale #(
   localparam integer TARGET_W = MEAN_W + 1;
   localparam integer EXP_MIN = 18;
 
-  // Clocks from the closing beat. The sums close after the squares, the tree
-  // and two accumulator clocks, the gain stages take six more, and the load
-  // waits for the 15th clock. This leaves no spare clock at SPC = 64.
-  localparam integer FLAG_LAT = 1 + LOG_P;
+  // Clocks from the closing beat. The sums close after two clocks of squares,
+  // the tree and two accumulator clocks, the gain stages take five more, and
+  // the load waits for the 15th clock. This leaves no spare clock at SPC = 64.
+  localparam integer FLAG_LAT = 2 + LOG_P;
   localparam integer APPLY_LAT = 15;
 
-  localparam signed [PROD_W-1:0] ROUND = 1 <<< (FRAC_W - 1);
   localparam [DVK_SCALE_W-1:0] SCALE_ONE = DVK_SCALE_ONE[DVK_SCALE_W-1:0];
   localparam [DVK_SCALE_W-1:0] SCALE_MAX = DVK_SCALE_MAX[DVK_SCALE_W-1:0];
   localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
@@ -117,68 +113,51 @@ module dvk_cpr_scale #(
   wire restart = init || ((seq_state == DVK_ST_SIGNAL) && !signal_seen_reg);
 
   // gain registers
+  // A restart reaches the registers one clock late, and in that clock the
+  // output shows 1.0 instead, as the groups multiply with it. This keeps the
+  // restart, which comes from input ports in its own clock, off the gains.
+  reg restart_reg;
   reg [2*DVK_SCALE_W-1:0] scale_reg;
   wire [2*DVK_SCALE_W-1:0] gain_next;
   wire apply;
 
-  assign m_scale = scale_reg;
+  always @(posedge clk) begin
+    restart_reg <= restart;
+  end
 
   always @(posedge clk) begin
-    if (restart) begin
+    if (restart_reg) begin
       scale_reg <= {SCALE_ONE, SCALE_ONE};
     end else if (apply) begin
       scale_reg <= gain_next;
     end
   end
 
-  // Every group of COPY_LANES lanes multiplies with its own copy of the gain,
-  // loaded like scale_reg, so that no gain bit drives all the multipliers.
-  // The copies are kept, because Yosys would merge them back into one.
-  wire [2*GROUPS*DVK_SCALE_W-1:0] gain_copy;
+  assign m_scale = restart_reg ? {SCALE_ONE, SCALE_ONE} : scale_reg;
+
+  // symbol groups with their own gain copies, products and powers
+  wire [SYMS*POWER_W-1:0] power_w;
 
   genvar group;
   generate
-    for (group = 0; group < 2 * GROUPS; group = group + 1) begin : g_copy
+    for (group = 0; group < 2 * GROUPS; group = group + 1) begin : g_group
       localparam integer POL = group / GROUPS;
-      reg [DVK_SCALE_W-1:0] copy_reg;
+      localparam integer BUS_W = COPY_LANES * 2 * DVK_SYM_W;
 
-      (* keep *)
-      always @(posedge clk) begin
-        if (restart) begin
-          copy_reg <= SCALE_ONE;
-        end else if (apply) begin
-          copy_reg <= gain_next[POL*DVK_SCALE_W+:DVK_SCALE_W];
-        end
-      end
-
-      assign gain_copy[group*DVK_SCALE_W+:DVK_SCALE_W] = copy_reg;
-    end
-  endgenerate
-
-  // multiply, round and saturate
-  // The product register keeps only the bits above the rounding point.
-  reg [PARTS*RND_W-1:0] product_reg;
-
-  genvar part;
-  generate
-    for (part = 0; part < PARTS; part = part + 1) begin : g_part
-      localparam integer GROUP = part / (2 * COPY_LANES);
-      wire signed [DVK_SYM_W-1:0] x = s_sym_data[part*DVK_SYM_W+:DVK_SYM_W];
-      wire signed [DVK_SCALE_W:0] gain = {1'b0, gain_copy[GROUP*DVK_SCALE_W+:DVK_SCALE_W]};
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [PROD_W-1:0] product = x * gain + ROUND;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(posedge clk) begin
-        product_reg[part*RND_W+:RND_W] <= product[PROD_W-1:FRAC_W];
-      end
-
-      dvk_sat #(
-          .IN_W (RND_W),
-          .OUT_W(DVK_SYM_W)
-      ) u_sat (
-          .din (product_reg[part*RND_W+:RND_W]),
-          .dout(m_sym_data[part*DVK_SYM_W+:DVK_SYM_W])
+      dvk_cpr_scale_group #(
+          .SYMS     (COPY_LANES),
+          .SYM_W    (DVK_SYM_W),
+          .SCALE_W  (DVK_SCALE_W),
+          .FRAC_W   (FRAC_W),
+          .SCALE_ONE(DVK_SCALE_ONE)
+      ) u_group (
+          .clk      (clk),
+          .restart  (restart),
+          .apply    (apply),
+          .gain_next(gain_next[POL*DVK_SCALE_W+:DVK_SCALE_W]),
+          .sym_in   (s_sym_data[group*BUS_W+:BUS_W]),
+          .sym_out  (m_sym_data[group*BUS_W+:BUS_W]),
+          .power_out(power_w[group*COPY_LANES*POWER_W+:COPY_LANES*POWER_W])
       );
     end
   endgenerate
@@ -216,21 +195,6 @@ module dvk_cpr_scale #(
 
   wire acc_add = add_pipe_reg[FLAG_LAT-1];
   wire acc_first = first_pipe_reg[FLAG_LAT-1];
-
-  // squares
-  reg [SYMS*POWER_W-1:0] power_reg;
-
-  genvar sym;
-  generate
-    for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_square
-      wire signed [DVK_SYM_W-1:0] re = s_sym_data[(2*sym)*DVK_SYM_W+:DVK_SYM_W];
-      wire signed [DVK_SYM_W-1:0] im = s_sym_data[(2*sym+1)*DVK_SYM_W+:DVK_SYM_W];
-
-      always @(posedge clk) begin
-        power_reg[sym*POWER_W+:POWER_W] <= re * re + im * im;
-      end
-    end
-  endgenerate
 
   // target inputs of the closing beat
   reg [MEAN_W-1:0] mean_reg;
@@ -290,7 +254,7 @@ module dvk_cpr_scale #(
           .OUT_W(BEAT_W)
       ) u_tree (
           .clk(clk),
-          .din(power_reg[pol*SPC*POWER_W+:SPC*POWER_W]),
+          .din(power_w[pol*SPC*POWER_W+:SPC*POWER_W]),
           .sum(beat_power)
       );
 
@@ -394,36 +358,25 @@ module dvk_cpr_scale #(
         small4_reg <= small3_reg;
       end
 
-      // 5: shift by k - 1
-      // The low bits drop out in the shift by twelve.
+      // 5: shift by k - 1, then round the last bit
+      // The low bits drop out in the shift by twelve and in the halving.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [RATIO_W-1:0] ratio = ratio4_reg;
+      wire [QUOT_W-1:0] quot = ratio[RATIO_W-1:FRAC_W] >> shift4_reg;
+      wire [QUOT_W:0] quot_up = {1'b0, quot} + 1'b1;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [QUOT_W-1:0] quot5_reg;
+      reg [QUOT_W-1:0] round5_reg;
       reg small5_reg;
 
       always @(posedge clk) begin
-        quot5_reg  <= ratio[RATIO_W-1:FRAC_W] >> shift4_reg;
+        round5_reg <= quot_up[QUOT_W:1];
         small5_reg <= small4_reg;
-      end
-
-      // 6: last bit rounded
-      // The lowest bit drops out in the halving.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [QUOT_W:0] quot_up = {1'b0, quot5_reg} + 1'b1;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg [QUOT_W-1:0] round6_reg;
-      reg small6_reg;
-
-      always @(posedge clk) begin
-        round6_reg <= quot_up[QUOT_W:1];
-        small6_reg <= small5_reg;
       end
 
       // limit
       assign gain_next[pol*DVK_SCALE_W+:DVK_SCALE_W] =
-          (small6_reg || (|round6_reg[QUOT_W-1:DVK_SCALE_W])) ? SCALE_MAX :
-          round6_reg[DVK_SCALE_W-1:0];
+          (small5_reg || (|round5_reg[QUOT_W-1:DVK_SCALE_W])) ? SCALE_MAX :
+          round5_reg[DVK_SCALE_W-1:0];
     end
   endgenerate
 

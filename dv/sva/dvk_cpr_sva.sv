@@ -70,7 +70,7 @@ module dvk_cpr_sva #(
   always @(posedge clk) begin
     if (clear) begin
       sync_run <= 0;
-    end else if (sym_valid_q) begin
+    end else if (sym_valid_q2) begin
       sync_run <= sync_beat ? sync_run + 1 : 0;
     end
     sync_window_pipe <= {sync_window_pipe[PA_LAT-2:0], sync_window};
@@ -257,7 +257,7 @@ module dvk_cpr_scale_sva #(
   )) |-> ($past(
       restart
   ) || $past(
-      closing, 16
+      pending[APPLY-1]
   )));
 
   reg [27:0] limit_q;
@@ -287,8 +287,8 @@ bind dvk_cpr_scale dvk_cpr_scale_sva #(
     .s_sym_data(s_sym_data),
     .m_sym_data(m_sym_data),
     .m_scale(m_scale),
-    .round_x(g_pol[0].round6_reg),
-    .round_y(g_pol[1].round6_reg),
-    .below_x(g_pol[0].small6_reg),
-    .below_y(g_pol[1].small6_reg)
+    .round_x(g_pol[0].round5_reg),
+    .round_y(g_pol[1].round5_reg),
+    .below_x(g_pol[0].small5_reg),
+    .below_y(g_pol[1].small5_reg)
 );
