@@ -33,6 +33,7 @@ slice_mup_centre = dvk_mup_centre dvk_mup dvk_mup.u_centre
 slice_cdc_bank = dvk_cdc_bank dvk_cdc dvk_cdc.g_comp.u_bank
 slice_dmp_meas = dvk_dmp_meas dvk_dmp dvk_dmp.g_pol[0].u_meas
 slice_foe_coarse = dvk_foe_coarse dvk_foe dvk_foe.u_coarse
+slice_cpr_scale = dvk_cpr_scale dvk_cpr dvk_cpr.u_scale
 
 # Context wrappers (syn/context) around a slice instance, with its parameters
 slice_fft_bfly_context = dvk_cdc_bfly_context dvk_cdc dvk_cdc.g_pol[0].u_fft.g_stage[0].g_bfly[0].u_bfly

@@ -149,6 +149,26 @@ gets a = 4550 (exactly 4096/0.9 = 4551.1). The floating-point model takes
 a = 4096·sqrt(T / (S / 2^14)) with no table or rounding, limited to 16383,
 and multiplies without rounding.
 
+Implementation
+~~~~~~~~~~~~~~
+
+In ``dvk_cpr_scale`` the lanes are handled in groups of four
+(``dvk_cpr_scale_group``), each with its own copy of the gain, so that no
+gain bit drives every multiplier. A group registers the squares I² and Q² of
+its input symbols and adds them a clock later, and an adder tree of one level
+per clock sums the P powers of a beat. The 34-bit sum is kept as a 32-bit
+word whose carry reaches the top two bits one clock later. The gain stages
+(leading one, table indices, tables, product, shift with rounding) work on
+the held sums, and a strobe 15 clocks behind the closing beat loads the
+result, so the timing is the same at every P. A restart reaches the gain
+registers one clock late, and in that clock the multiply and ``m_scale`` take
+1.0 instead, because the restart comes from input ports in its own clock. RS
+and SQ are constant ROMs of 256 words of 16 bits, written by
+``syn/tables/dvk_cpr_scale_rom.py``. At P = 64 the stage is about 415,000
+cells and passes before placement with +27.2 ps, on the gain multiply behind
+the symbol input port (``make synth`` with ``SYN_SLICE=cpr_scale``, see
+Synthesis on ASAP7, section Results at SPC=64, NFFT=256).
+
 Test phases
 -----------
 
