@@ -180,6 +180,9 @@ module dvk_dmp #(
 
   // the apply beat sits in the stage ahead of the scale multiply
   wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
+  wire out_mon_next = valid_pipe_reg[CTL_STAGES-1] & mon_pipe_reg[CTL_STAGES-1];
+  wire [2*DVK_POW_W-1:0] llr_noise_var;
+  wire [2*DVK_POW_W-1:0] llr_sig_pow;
 
   genvar p;
   generate
@@ -206,8 +209,8 @@ module dvk_dmp #(
           .corner    (corner_reg),
           .grid      (grid_reg),
           .take      (take[p]),
-          .noise_var (noise_var[p*DVK_POW_W+:DVK_POW_W]),
-          .sig_pow   (sig_pow[p*DVK_POW_W+:DVK_POW_W]),
+          .noise_var (llr_noise_var[p*DVK_POW_W+:DVK_POW_W]),
+          .sig_pow   (llr_sig_pow[p*DVK_POW_W+:DVK_POW_W]),
           .scale     (scale[p]),
           .next_scale(next_scale[p]),
           .scale_init(scale_init[p])
@@ -341,7 +344,22 @@ module dvk_dmp #(
       out_mon_reg   <= 1'b0;
     end else begin
       out_valid_reg <= valid_pipe_reg[CTL_STAGES-1];
-      out_mon_reg   <= valid_pipe_reg[CTL_STAGES-1] & mon_pipe_reg[CTL_STAGES-1];
+      out_mon_reg   <= out_mon_next;
+    end
+  end
+
+  // The CPR's input scale reads these in every clock, so they change with
+  // mon_valid, not when the apply beat passes the scale multiply.
+  reg [2*DVK_POW_W-1:0] noise_var_reg;
+  reg [2*DVK_POW_W-1:0] sig_pow_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      noise_var_reg <= {2{VAR_INIT}};
+      sig_pow_reg   <= {(2 * DVK_POW_W) {1'b0}};
+    end else if (out_mon_next) begin
+      noise_var_reg <= llr_noise_var;
+      sig_pow_reg   <= llr_sig_pow;
     end
   end
 
@@ -349,5 +367,7 @@ module dvk_dmp #(
   assign m_axis_tdata = out_data_reg;
   assign m_axis_tuser = {out_erase_reg, out_start_reg};
   assign mon_valid = out_mon_reg;
+  assign noise_var = noise_var_reg;
+  assign sig_pow = sig_pow_reg;
 
 endmodule
