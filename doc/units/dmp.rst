@@ -121,7 +121,9 @@ The new values take effect on the beat with index 32 after the frame-start
 beat (the start beat is index 0, counting valid beats) and stay until the
 next update. From that beat on the LLRs use the new scale, and ``mon_valid``
 pulses with the new ``sig_pow`` and ``noise_var`` when that beat leaves the
-unit, whether or not the values changed. The measurement is finished 16 +
+unit, whether or not the values changed. Both ports change only in the clock
+of that pulse, because the CPR reads them in every clock (CPR chapter,
+Scale normalization). The measurement is finished 16 +
 log2(P) clocks after the frame-start beat is presented, well before the
 index-32 beat reaches the scale multiplier.
 
