@@ -121,9 +121,9 @@ The new values take effect on the beat with index 32 after the frame-start
 beat (the start beat is index 0, counting valid beats) and stay until the
 next update. From that beat on the LLRs use the new scale, and ``mon_valid``
 pulses with the new ``sig_pow`` and ``noise_var`` when that beat leaves the
-unit, whether or not the values changed. The ``sig_pow`` and ``noise_var``
-ports change in that clock and hold until the next pulse, because the CPR's
-input scale reads them in every clock (CPR chapter, Scale normalization). The measurement is finished 16 +
+unit, whether or not the values changed. Both ports change only in the clock
+of that pulse, because the CPR reads them in every clock (CPR chapter,
+Scale normalization). The measurement is finished 16 +
 log2(P) clocks after the frame-start beat is presented, well before the
 index-32 beat reaches the scale multiplier.
 
@@ -151,11 +151,7 @@ its reset values (signal power 0, no SNR) until after the sequencer has
 reached LOCKED. The monitor's measure of the first superframe after sync is
 ready long before. It has its own sums, count, means and 64-symbol minimum,
 and it takes effect on the same beat with index 32 and leaves with the same
-``mon_valid`` pulse. Both measures of a polarization are instances of one
-module, ``dvk_dmp_estimate``, which sums the symbols, turns the closed sums
-into the means and the scale and holds them until the beat with index 32.
-The two differ only in the symbols they count, and the monitor's scale goes
-unused. Its reset and ``acq_restart`` values are those of the
+``mon_valid`` pulse. Its reset and ``acq_restart`` values are those of the
 counted measure (variance 1024, signal power 0).
 
 The price is that the monitor also measures the known symbols that the FRM
