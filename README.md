@@ -20,21 +20,21 @@ specification is in `doc/`.
 
 | Unit | Built |
 |---|---|
-| `dvk_fe` | Clip counters, skew removal of ±8 samples, DC removal, AGC, Gram-Schmidt I/Q orthogonalization, LOS with debounce, in-band suspect bit |
-| `dvk_cdc` | Overlap-save over NFFT points with a parallel pipelined FFT and IFFT, centred bank with offset shift, double-buffered banks, spectral offset tracker, manual and held settings, blind scan (coarse then fine, scored by the tone metric per bank id, CD_FAIL when no peak stands out) |
+| `dvk_fe` | Clip counters, skew removal of ±8 samples, DC removal, AGC, Gram-Schmidt I/Q orthogonalization (loops with the same time constant in symbols at every P), LOS with debounce, in-band suspect bit |
+| `dvk_cdc` | Overlap-save over NFFT points with a parallel pipelined FFT and IFFT, centred bank with offset shift, double-buffered banks, spectral offset tracker with fraction bits and a gear shift, manual and held settings, blind scan (coarse then fine, scored by the tone metric per bank id, CD_FAIL when no peak stands out) |
 | `dvk_ted` | Godard detector over all four polarization products (determinant), PI loop with a frequency term and a gear shift to a quarter of the gains from EQ_DD on, NCO, tone metric, lock and loss |
 | `dvk_rsm` | Cubic Farrow interpolator and gearbox for an ADC 0 to +1,000 ppm fast, overflow by whole symbols |
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
-| `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, a decision-aided gain term in the RDE and DD errors, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, decision-quality level for the sequencer, beat store and output store behind one-read one-write RAM wrappers, tap-centroid recentering and the singular-row re-seed (both on after reset, EQ_CTRL) |
+| `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, a decision-aided gain term in the RDE and DD errors, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, decision-quality level at the slicer's scale for the sequencer, second-order tap tracking with a velocity per tap part in RDE and DD (EQ_CTRL.TRACK_EN, on after reset), beat store and output store behind one-read one-write RAM wrappers, tap-centroid recentering and the singular-row re-seed (both on after reset, EQ_CTRL) |
 | `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop with a trend term, parallel derotation, ±Rs/4 correction |
-| `dvk_cpr` | Blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM, winner-jump flag per symbol (CPR_CTRL); pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
+| `dvk_cpr` | Input scale per polarization from a decision-free power measure over 2^14 symbols, with a target from the modulation and the DMP's noise variance; blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM, winner-jump flag per symbol (CPR_CTRL); pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
 | `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction kept per CPR output, turn requests only from a trusted polarization, release rule, erasure of the two slots at a CPR winner jump and hold delay line (parameter `CHECKS`, 1 by default) |
-| `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots, reciprocal by table, AXI4-Stream output |
-| `dvk_ctl` | APB3 with shadowed registers, sequencer with timeouts and fall-backs, decision-quality entry and collapse rules, interrupts, SNR, offset, dispersion, DGD, slip, retry, re-seed and clip monitors, 4,096-symbol snapshot buffer from the FE, MEQ or CPR tap |
+| `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots (one estimate module for the LLR scale and the SNR monitor), reciprocal by table, AXI4-Stream output |
+| `dvk_ctl` | APB3 with shadowed registers (FOE_LEN resets to 13 - log2 P), sequencer with timeouts and fall-backs, decision-quality entry and collapse rules, interrupts, SNR, offset, dispersion, DGD, slip, retry, re-seed and clip monitors, 4,096-symbol snapshot buffer from the FE, MEQ or CPR tap |
 
-Recentering and the re-seed are on after reset. The equalizer tests compare
-them with the reference model, and `pdl45` runs the re-seed at the top level
-(see known issues).
+Recentering, the re-seed and the second-order tracking are on after reset.
+The equalizer tests compare them with the reference model, and `pdl45` runs
+the re-seed at the top level (see known issues).
 
 ## Layout
 
@@ -195,7 +195,7 @@ no row. The units, their sizes and the gate-level runs are described in
 | Unit | Cells after synthesis | How far `make pnr` got |
 |---|---|---|
 | Control unit | 42,317 (20 RAM macros) | Third run: clock-tree synthesis repaired hold with 584 buffers to +0.04 ps, but the repair after global routing stopped at -75.4 ps hold on the write data of the snapshot RAM macros after 121 more buffers and 44 minutes, and detailed placement then failed on two of those buffers beside the macros (DPL-0036), 1 hour 16 minutes into global routing. The first run (41,073 cells) was killed by the out-of-memory killer in detailed routing, with -64.9 ps hold left at the same pins, and the second (HOLD_SLACK_MARGIN = 80 ps) was stopped in the same repair at -121 ps against its margin |
-| Control unit without the snapshot (`make pnr SYN_UNIT=dvk_ctl SYN_SIZES='SPC 4 NFFT 16 SNAP_EN 0'`) | 36,967 (no RAM macro) | No hold violation after clock-tree synthesis or after global routing, and the repair after global routing left one setup path at -0.5 ps (in the DGD estimate as it was before its last change). Detailed routing reached 80 % of its first iteration with 4,760 violations after 20 minutes at 9.4 GB, and was stopped by us to leave the machine's memory to a CI run |
+| Control unit without the snapshot (`make pnr SYN_UNIT=dvk_ctl SYN_SIZES='SPC 4 NFFT 16 SNAP_EN 0'`) | 36,967 (no RAM macro) | No hold violation after clock-tree synthesis or after global routing, and the repair after global routing left one setup path at -0.5 ps (in the DGD estimate as it was before its last change). Detailed routing reached 80 % of its first iteration with 4,760 violations after 20 minutes at 9.4 GB, and was stopped by us to leave the machine's memory to a CI run. A second run of the same command on today's control unit (48,923 cells after synthesis, with the DGD estimate's latest change, `NUM_CORES=4`) met setup after global routing (worst slack +52.96 ps at WC, no hold violation) and was killed by the out-of-memory killer at 30 % of the first detailed-routing iteration with 1,830 violations and 10.2 GB, while other builds ran on the machine. The control unit has now failed in detailed routing in four runs, and is listed; the DMP, next in order, was not started |
 | FE | 155,011 | Synthesis, then stopped in the floorplan |
 | DMP, TED, FOE, FRM | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
