@@ -380,7 +380,8 @@ MUP, CPR, DMP, FOE, FRM and verification chapters. Its findings are below.
        gap that clear it, and TRACK_EN low against the first-order update.
        RDE with V, and V's shift and re-seed, are left to ``eq`` (DGD
        with a rotating state, shifts and re-seeds at P = 8 against the
-       model), whose stimulus does not carry TRACK_EN on this branch yet.
+       model), whose stimulus holds TRACK_EN high except for 100 clocks
+       of DD in the PDL cases.
    * - T-6
      - The revision's own figures: 5 times the rotation gives 28 dB, not
        30, and a V leak faster than the rotation makes the loop first order
