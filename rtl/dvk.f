@@ -69,6 +69,10 @@ rtl/dvk_cpr_scale_rs_rom.v
 rtl/dvk_cpr_scale_sq_rom.v
 rtl/dvk_cpr_scale_group.v
 rtl/dvk_cpr_scale.v
+rtl/dvk_cpr_search.v
+rtl/dvk_cpr_decide.v
+rtl/dvk_cpr_blind.v
+rtl/dvk_cpr_handover.v
 rtl/dvk_cpr.v
 rtl/dvk_frm_popcount.v
 rtl/dvk_frm_corr.v
