@@ -19,6 +19,24 @@ With ``cfg_pilots`` at 1 the main output takes its phase from the known
 symbols instead, on the FRM's timebase (see Pilot-aided mode). The blind
 search keeps running for the decisions and the residual phase word.
 
+The unit's top, ``dvk_cpr``, holds the input scale, the symbol input
+register, the configuration and slip registers and the delay of the symbols
+to the window stage. The rest is placed in four sub-modules:
+
+=====================  =======================================================
+Module                 Content
+=====================  =======================================================
+``dvk_cpr_search``     Distance metrics, prefix sums, windows and minima of
+                       every lane and test phase
+``dvk_cpr_decide``     Decision codes and phasor candidates of the gradient
+                       lanes, carried as the minimum's payload, and the
+                       decision stream
+``dvk_cpr_blind``      Unwrap, rotation of the main output, residual phase
+                       word and winner-jump flags
+``dvk_cpr_handover``   Pilot-aided path, choice of the main output by
+                       ``cfg_pilots`` and ``pa_mode``
+=====================  =======================================================
+
 Ports
 -----
 
