@@ -54,7 +54,8 @@ module dvk_frm_hold #(
   localparam integer OFS_BLIND = OFS_REF + 4 * SPC;
   localparam integer OFS_TAG = OFS_BLIND + 2 * SPC;
   localparam integer OFS_BEAT = OFS_TAG + 4 * SPC;
-  localparam integer OFS_START = OFS_BEAT + BEAT_W;
+  localparam integer OFS_SYNC = OFS_BEAT + BEAT_W;
+  localparam integer OFS_START = OFS_SYNC + 1;
   localparam integer ENTRY_W = OFS_START + 1;
 
   input wire clk;
@@ -133,7 +134,7 @@ module dvk_frm_hold #(
       .clk  (clk),
       .we   (s_valid),
       .waddr(wptr_reg),
-      .wdata({s_start, s_beat, s_tag, s_blind, s_ref, s_known, s_erase, s_data}),
+      .wdata({s_start, s_sync, s_beat, s_tag, s_blind, s_ref, s_known, s_erase, s_data}),
       .re   (read_now),
       .raddr(req_addr_reg[READ_WAIT-1]),
       .rdata(entry)
@@ -166,7 +167,10 @@ module dvk_frm_hold #(
 
   // The beat number was predicted from the releasing beat, which holds while
   // the frame stays in sync; a beat whose stored number differs is erased.
-  wire beat_ok = (entry[OFS_BEAT+:BEAT_W] == out_beat_reg) && out_sync_reg;
+  // A beat aligned out of sync is numbered as if both offsets were 0, which is
+  // the predicted number when the offsets of the next sync are below SPC, so
+  // its own sync bit is checked as well.
+  wire beat_ok = (entry[OFS_BEAT+:BEAT_W] == out_beat_reg) && entry[OFS_SYNC] && out_sync_reg;
 
   // apply the decisions
   always @(posedge clk) begin : release_beat

@@ -488,12 +488,22 @@ The hold sits behind the one-read one-write RAM wrapper with
 2^ceil(log2(H+9)) entries, so that the 8 beats written during the wait never
 reach the entry being read. Each entry holds one aligned beat: the 2P
 symbols, their erase, known, reference, mode and turn-tag bits, the
-superframe beat number and the start flag. The decisions sit in a table of
-256 slots (two banks at P = 64, where a beat holds two slots), also behind
-the wrapper. The beat number of the read entry is predicted from the
-releasing beat, which holds while the frame stays in sync, and a beat whose
-stored number differs, or whose releasing beat is out of sync, is erased
-and leaves without the slip correction, as the output stage stored it.
+superframe beat number, the sync bit and the start flag. The decisions sit
+in a table of 256 slots (two banks at P = 64, where a beat holds two slots),
+also behind the wrapper. The beat number of the read entry is predicted from
+the releasing beat, which holds while the frame stays in sync. A beat whose
+stored number differs, that was aligned out of sync, or whose releasing beat
+is out of sync belongs to no slot of the sync in force, so it is erased and
+leaves without the slip correction, as the output stage stored it.
+
+The stored number alone does not mark a beat aligned out of sync, because
+the output stage numbers such a beat as if both offsets were 0. When the
+next sync finds both offsets below P, that is the number predicted for it.
+For example, at P = 8 with offsets 2 and 0, the beat aligned out of sync
+when input beat 500 arrives is numbered 499, and so is the read that input
+beat 500 + H predicts once the frame is in sync. Without the sync bit the
+hold would turn it by a decision of the new sync, which was never made for
+its symbols.
 
 Check timing
 ------------

@@ -590,6 +590,14 @@ def checks_main(args):
     results["jumps"] = scenario("jumps", 1, 1, (0, 1), (1, 2), [base + 1, base + 6],
                                 jumps=[(0, 2, 32 * 40 + 31), (0, 2, 32 * 90), (1, 2, 32 * 120 + 17),
                                        (1, 2, 32 * 121 + 5), (0, 2, 32 * 255 + 31)])
+    # Offsets below P put superframe beat 0 at input beat 0, so the beats aligned
+    # out of sync carry the numbers that the hold predicts for them once the frame
+    # is in sync again. The slip of the conjugated output 0 is requested before the
+    # frame states are left, so that the new sync's correction of X differs from
+    # the tag of those beats, which must still leave as the output stage gave them.
+    low_leave = [(int(2.5 * bpf), 3, ST_TIMING)]
+    results["low_offset"] = scenario("low_offset", 1, 0, (1, 0), (0, 1), [2, 0], superframes=5.0,
+                                     leave=low_leave, slips=[(0, 2, 32 * 20 + 1, 1)])
 
     with open(os.path.join(args.out, "frm_stim.txt"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
@@ -616,7 +624,7 @@ def checks_main(args):
     for line in examples:
         print(f"frm_checks wrong unerased symbol: {line}")
     failures = []
-    for name in ("slip_pilot", "slip_8170", "clip", "slip_64qam", "resync"):
+    for name in ("slip_pilot", "slip_8170", "clip", "slip_64qam", "resync", "low_offset"):
         if results[name]["counted"] < 1 or results[name]["requests"] < 1:
             failures.append(f"{name} confirmed no slip")
     for name in ("gained", "lost", "chance16"):
