@@ -332,9 +332,11 @@ written says so.
        may be off the transmitted frame (DR-5, DR-6, R-2). CPR winner-jump
        flags at the end of a slot, on a pilot, in neighbouring slots and at
        the end of a superframe: exactly the flagged slots and the slots
-       after them must be erased there. A resync with both offsets below P
-       after a slip of a conjugated output, where the beats aligned out of
-       sync must leave the hold as the output stage gave them.
+       after them must be erased there. Pilots received with I exactly 0
+       while a waiting slip request leaves them under a correction of 2, and
+       a resync with both offsets below P after a slip of a conjugated
+       output, where the beats aligned out of sync must leave the hold as
+       the output stage gave them.
      - see README
    * - ``dmp``
      - unit

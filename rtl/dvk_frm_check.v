@@ -77,7 +77,9 @@ module dvk_frm_check #(
   // release windows
   localparam integer WIN_MAX = 40;
   localparam integer CNT_W = 6;
-  localparam integer BUCKETS = 6;
+  localparam integer BUCKETS = 18;
+  localparam integer AIDED = 16;
+  localparam integer ERASED = 17;
   localparam integer COUNT_W = 6;
   localparam [COUNT_W-1:0] TRAIN_MIN = 6'd28;
   localparam [COUNT_W-1:0] PILOT_MIN = 6'd1;
@@ -103,8 +105,11 @@ module dvk_frm_check #(
 
   wire use_clear = (mod_reg == DVK_MOD_64QAM);
 
-  // per-lane sort into buckets 0 to 3 (blind turn), 4 (pilot-aided good) and
-  // 5 (erased)
+  // Per-lane sort into buckets 4k + e (blind turn e under correction k), 16
+  // (pilot-aided good) and 17 (erased). The turn is taken on the symbol turned
+  // by each correction, because a symbol with a zero component does not step
+  // one quadrant per quarter turn, so the four corrections cannot share one
+  // set of turn counts.
   reg [BUCKETS*2*SPC-1:0] bucket_reg;
 
   generate
@@ -114,18 +119,35 @@ module dvk_frm_check #(
       wire [1:0] quad_sym = {sym_q[SYM_W-1], sym_i[SYM_W-1] ^ sym_q[SYM_W-1]};
       wire [1:0] quad_ref = {s_ref[2*j+1], s_ref[2*j] ^ s_ref[2*j+1]};
       wire [1:0] turn_raw = quad_sym - quad_ref;
-      wire [1:0] turn_tag = turn_raw + s_tag[2*j+:2];
       wire clear_i = (sym_i >= CLEAR_64QAM) || (sym_i <= -CLEAR_64QAM);
       wire clear_q = (sym_q >= CLEAR_64QAM) || (sym_q <= -CLEAR_64QAM);
       wire usable = s_known[j] && !s_erase[j] && (!use_clear || (clear_i && clear_q));
 
+      // sign bits of the symbol turned by -pi/2 times 0 to 3
+      wire neg_i = sym_i[SYM_W-1];
+      wire neg_q = sym_q[SYM_W-1];
+      wire pos_i = !neg_i && (sym_i != {SYM_W{1'b0}});
+      wire pos_q = !neg_q && (sym_q != {SYM_W{1'b0}});
+      wire [7:0] turned_signs = {neg_i, pos_q, pos_q, pos_i, pos_i, neg_q, neg_q, neg_i};
+
+      for (k = 0; k < 4; k = k + 1) begin : g_corr
+        localparam [1:0] CORR = k;
+        wire [1:0] turns = CORR - s_tag[2*j+:2];
+        wire [1:0] signs = turned_signs[2*turns+:2];
+        wire [1:0] quad = {signs[1], signs[0] ^ signs[1]};
+        wire [1:0] turn = quad - quad_ref;
+
+        always @(posedge clk) begin
+          bucket_reg[(4*k+0)*2*SPC+j] <= usable && s_blind[j] && (turn == 2'd0);
+          bucket_reg[(4*k+1)*2*SPC+j] <= usable && s_blind[j] && (turn == 2'd1);
+          bucket_reg[(4*k+2)*2*SPC+j] <= usable && s_blind[j] && (turn == 2'd2);
+          bucket_reg[(4*k+3)*2*SPC+j] <= usable && s_blind[j] && (turn == 2'd3);
+        end
+      end
+
       always @(posedge clk) begin
-        bucket_reg[0*2*SPC+j] <= usable && s_blind[j] && (turn_tag == 2'd0);
-        bucket_reg[1*2*SPC+j] <= usable && s_blind[j] && (turn_tag == 2'd1);
-        bucket_reg[2*2*SPC+j] <= usable && s_blind[j] && (turn_tag == 2'd2);
-        bucket_reg[3*2*SPC+j] <= usable && s_blind[j] && (turn_tag == 2'd3);
-        bucket_reg[4*2*SPC+j] <= usable && !s_blind[j] && (turn_raw == 2'd0);
-        bucket_reg[5*2*SPC+j] <= s_known[j] && s_erase[j];
+        bucket_reg[AIDED*2*SPC+j]  <= usable && !s_blind[j] && (turn_raw == 2'd0);
+        bucket_reg[ERASED*2*SPC+j] <= s_known[j] && s_erase[j];
       end
     end
   endgenerate
@@ -343,8 +365,8 @@ module dvk_frm_check #(
         localparam integer AT = (o * GROUPS + g) * BUCKETS * COUNT_W;
         wire [ SLOT_W-1:0] slot = tot_slot_reg[g*SLOT_W+:SLOT_W];
         wire [COUNT_W-1:0] need = (slot < 2) ? TRAIN_MIN : PILOT_MIN;
-        wire [COUNT_W-1:0] pilot_good = total_reg[AT+4*COUNT_W+:COUNT_W];
-        wire [COUNT_W-1:0] erased = total_reg[AT+5*COUNT_W+:COUNT_W];
+        wire [COUNT_W-1:0] pilot_good = total_reg[AT+AIDED*COUNT_W+:COUNT_W];
+        wire [COUNT_W-1:0] erased = total_reg[AT+ERASED*COUNT_W+:COUNT_W];
 
         always @(posedge clk) begin
           erased_reg[o*GROUPS+g] <= (erased != {COUNT_W{1'b0}});
@@ -352,10 +374,10 @@ module dvk_frm_check #(
 
         for (k = 0; k < 4; k = k + 1) begin : g_corr
           localparam integer CI = (o * GROUPS + g) * 4 + k;
-          wire [COUNT_W-1:0] n0 = total_reg[AT+((k+0)%4)*COUNT_W+:COUNT_W];
-          wire [COUNT_W-1:0] n1 = total_reg[AT+((k+1)%4)*COUNT_W+:COUNT_W];
-          wire [COUNT_W-1:0] n2 = total_reg[AT+((k+2)%4)*COUNT_W+:COUNT_W];
-          wire [COUNT_W-1:0] n3 = total_reg[AT+((k+3)%4)*COUNT_W+:COUNT_W];
+          wire [COUNT_W-1:0] n0 = total_reg[AT+(4*k+0)*COUNT_W+:COUNT_W];
+          wire [COUNT_W-1:0] n1 = total_reg[AT+(4*k+1)*COUNT_W+:COUNT_W];
+          wire [COUNT_W-1:0] n2 = total_reg[AT+(4*k+2)*COUNT_W+:COUNT_W];
+          wire [COUNT_W-1:0] n3 = total_reg[AT+(4*k+3)*COUNT_W+:COUNT_W];
           wire is_good = ((n0 + pilot_good) >= need);
           wire t1 = (n1 >= need);
           wire t2 = (n2 >= need);

@@ -284,6 +284,14 @@ it is clear with e ≠ 0, and **bad** otherwise. A known symbol of a
 pilot-aided beat that is a turn counts as bad, because that mode has no
 quadrant ambiguity.
 
+The quadrant q(y) is taken from the sign bits of y itself, after all its
+quarter turns. A component of exactly 0 counts as positive, so a symbol on
+an axis does not move one quadrant per quarter turn. For example, (40, 0) is
+in quadrant 0 and, turned by a half turn, (-40, 0) is in quadrant 1, not 2.
+The turn of such a symbol can therefore not be derived from its quadrant
+before the slip correction, and the design sorts every known symbol under
+each of the four corrections it may meet.
+
 The check of a pilot slot is the result of its pilot. A training slot is
 good when at least 28 of its 32 symbols are good, a turn e when at least 28
 are turns e, and bad otherwise. A slot with a known symbol in a suspect beat

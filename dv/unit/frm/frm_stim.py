@@ -321,7 +321,7 @@ def checks_main(args):
 
     def scenario(name, mod, swap, conj, rot, offsets, superframes=3.4, seq=ST_FRAME, slips=(), shifts=(),
                  suspect_spans=(), chance=None, no_training=(), changes=(), leave=(), pilot_runs=(), turns=(),
-                 jumps=()):
+                 jumps=(), zeros=()):
         """slips: (p, n, pos, turn) turn CPR output p from superframe n, position pos on (counted from
         the offset of the channel in force there); shifts: (p, n, pos, +1 gained or -1 lost);
         suspect_spans: (p, n, first, last) positions whose beats are suspect; chance: (p, n, first_slot,
@@ -329,7 +329,8 @@ def checks_main(args):
         channel from that input beat on; leave: (beat, count, state) beats presented in another
         sequencer state; pilot_runs: (first, last) input beats tagged pilot-aided; turns: (p, n, pos,
         turn, mode) known symbols turned on a beat of that mode; jumps: (p, n, pos) symbols of CPR
-        output p that carry the CPR's winner-jump flag."""
+        output p that carry the CPR's winner-jump flag; zeros: (p, n, pos) symbols of CPR output p
+        whose I is received as exactly 0."""
         tx = [superframe_mod(0, rng, mod), superframe_mod(1, rng, mod)]
         total = int(superframes * bpf) * spc
         beats = total // spc
@@ -422,6 +423,9 @@ def checks_main(args):
             sym = sym + noise * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
             streams.append((np.clip(np.rint(sym.real), -512, 511).astype(np.int64),
                             np.clip(np.rint(sym.imag), -512, 511).astype(np.int64)))
+            for q, n, pos in zeros:
+                if q == p:
+                    streams[p][0][n * SF + pos + offsets[p]] = 0
             for q, n, first, last in suspect_spans:
                 if q == p:
                     lo = (n * SF + first + offsets[p]) // spc
@@ -590,6 +594,12 @@ def checks_main(args):
     results["jumps"] = scenario("jumps", 1, 1, (0, 1), (1, 2), [base + 1, base + 6],
                                 jumps=[(0, 2, 32 * 40 + 31), (0, 2, 32 * 90), (1, 2, 32 * 120 + 17),
                                        (1, 2, 32 * 121 + 5), (0, 2, 32 * 255 + 31)])
+    # A slip of a half turn before the first release, whose request waits, so
+    # that the pilots after it are checked under a correction of 2 against a tag
+    # of 0. Two of them arrive with I exactly 0, which lands on the other side
+    # of an axis when turned and must be checked as the turned symbol.
+    results["axis"] = scenario("axis", 1, 0, (0, 0), (1, 0), [base + 2, base],
+                               slips=[(0, 1, 32 * 5 + 1, 2)], zeros=[(0, 1, 32 * 12), (0, 1, 32 * 15)])
     # Offsets below P put superframe beat 0 at input beat 0, so the beats aligned
     # out of sync carry the numbers that the hold predicts for them once the frame
     # is in sync again. The slip of the conjugated output 0 is requested before the
@@ -624,7 +634,7 @@ def checks_main(args):
     for line in examples:
         print(f"frm_checks wrong unerased symbol: {line}")
     failures = []
-    for name in ("slip_pilot", "slip_8170", "clip", "slip_64qam", "resync", "low_offset"):
+    for name in ("slip_pilot", "slip_8170", "clip", "slip_64qam", "resync", "low_offset", "axis"):
         if results[name]["counted"] < 1 or results[name]["requests"] < 1:
             failures.append(f"{name} confirmed no slip")
     for name in ("gained", "lost", "chance16"):
