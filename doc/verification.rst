@@ -152,6 +152,15 @@ written says so.
      - unit
      - A bank swap never mixes coefficients within a beat.
      - see README
+   * - ``cdc_bypass``
+     - unit
+     - The build without the compensator (CDC_EN = 0) at P = 8 with N = 32
+       and P = 4 with N = 16, every output against the model in every
+       clock, with idle clocks, a gap, suspect beats, a tone near full
+       scale, restarts and a stretch in IDLE. The samples are also checked
+       against the CDC chapter: stream sample b·2P + j - D at a latency
+       of 8L + 5 clocks.
+     - see README
    * - ``cdc_scan``, ``cdc_scan_span6``
      - unit
      - The CDC and TED wired as in the top, clock by clock against the

@@ -16,6 +16,8 @@ CDC's rows run against ``cdc_scan``, because ``cdc_os`` fails at N=128 and
 ``dvk_cdc`` nor its offset tracker. M02 takes the compensator out of the
 default build, and ``cdc_scan``'s testbench then does not build because it
 probes that block, so M02 runs against ``cdc_os`` at N=32, where it passes.
+M23 removes the sample delay line of the build without the compensator, and
+runs against ``cdc_bypass``, which builds ``dvk_cdc`` with CDC_EN = 0.
 
 ``--files`` and ``--match`` narrow a later draw to a path that no row covers,
 and keep the order of the unit's shuffled pool. The first draw skipped wires
