@@ -164,6 +164,12 @@ def main():
     frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0)
     after_beat = beats[0]
     emit_idle(20, 2)
+    # A restart while the last result taken had enough symbols. The frame after it has its apply
+    # beat before any new result, so its LLRs must keep the initial scale.
+    emit_idle(4, 2, restart_first=True)
+    emit_idle(40, 2)
+    frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0)
+    emit_idle(20, 2)
 
     os.makedirs(args.out, exist_ok=True)
     expect = model_beats(spc, lines, args.qam64 != 0, args.out)

@@ -451,6 +451,8 @@ def check_conv(args):
     ]
     delay = decision_delay(spc)
     for name, snr, ncma, nrde, ndd, allow in plan:
+        if args.conv_mods and name not in args.conv_mods.split(","):
+            continue
         mod = em.NAMES[name]
         nbeat = ncma + nrde + ndd + 8
         sym, rx = em.channel(mod, nbeat * spc, snr, 0.7, 1e-5, args.seed + mod)
@@ -906,6 +908,7 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--conv-mods", default="", help="conv for these modulations only, all by default")
     parser.add_argument("checks", nargs="+",
                         choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "pdl", "pdl_late",
                                  "drift", "hysteresis"])

@@ -8,7 +8,8 @@ EQ_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_meq_tree.v rtl/dvk_meq_lane.v 
 EQ_SVA := dv/sva/dvk_meq_sva.sv dv/sva/dvk_mup_sva.sv dv/sva/dvk_mup_tap_sva.sv
 # Flat build: hierarchical blocks were verilated but the top still carried
 # the full lane code, so they only added time.
-EQ_VFLAGS := --binary --assert --timing $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j 8
+EQ_JOBS ?= 8
+EQ_VFLAGS := --binary --assert --timing $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j $(EQ_JOBS)
 
 $(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv
 	mkdir -p $(@D)
@@ -31,6 +32,16 @@ test-eq:
 	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; \
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) \
 	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
+
+# The mutant rows of the MUP run against the checks of eq that pass at SPC=8,
+# because eq fails on the 64QAM convergence case (a listed known issue), and a
+# test that already fails cannot kill a row.
+.PHONY: test-eq_loop
+test-eq_loop:
+	$(unit_model)
+	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
+	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_loop --spc 8 --seed $(SEED) \
+	  --conv-mods qpsk,16qam exact pairing conv snr fallback pdl drift
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model
 test-eq_latency:
