@@ -298,6 +298,10 @@ written says so.
        targets that follow the DMP's words and ``s_tb_swap``, an entry to
        SIGNAL seven clocks after a block closes and an acq_restart. The
        model's gains are checked against the chapter's rule in every clock.
+       Pilot-aided QPSK at PA_LEN 15 restarted in sync next to a slot end,
+       once at each clock from two before to three after the one in which
+       the slot's phasors reach the angle stage (``cpr_restart_slot`` runs
+       these cases alone).
      - see README
    * - ``model_scale``
      - model
@@ -346,7 +350,8 @@ written says so.
    * - ``dmp``
      - unit
      - LLRs for the three modulations, erasures, packing, noise variance with
-       erased pilots left out (R-4).
+       erased pilots left out (R-4), and an acq_restart after a superframe
+       whose result was taken, after which the LLRs keep the initial scale.
      - see README
    * - ``ctl_unit``
      - unit
