@@ -65,7 +65,7 @@ def build_command(tests):
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(),
            f"+define+TB_QAM64={int(tests == 32)}", "--top-module", "tb_cpr",
-           "-Mdir", obj, "-o", "tb_cpr", "-j", "0", "--output-split", "3000",
+           "-Mdir", obj, "-o", "tb_cpr", "-j", os.environ.get("CPR_BUILD_JOBS", "0"), "--output-split", "3000",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
     cmd += rtl + ["dv/sva/dvk_cpr_sva.sv", "dv/unit/cpr/tb_cpr.sv"]
     return cmd, os.path.join(obj, "tb_cpr")
@@ -916,6 +916,30 @@ def check_slip(binary, rng):
     return fails
 
 
+def restart_slot_cases(binary, rng):
+    # acq_restart in pilot-aided traffic next to a slot end. A slot's phasors reach the angle stage
+    # 11 clocks after the beat that ends the slot is presented, and the restart falls on each clock
+    # from two before to three after that one. Both outputs end their slots in the same beat.
+    per_sf = PA_SF // SPC
+    offsets = (8, 8)
+    plan = [(0, "verify"), (240 // SPC, "sync")]
+    fails = 0
+    for delta in range(-2, 4):
+        state = rng.bit_generator.state
+        # the clocks of the beats before the restart do not depend on it
+        rx, _, _, timebase, phasors, _ = frame_case(rng, 0, per_sf, offsets, 0, 0, plan, None, target_snr_db(0))
+        suspects = (rng.random(per_sf) < 0.005).astype(int)
+        side = {"pilots": 1, "pa_len": 15, "tb": timebase}
+        arrival, _, _ = write_stimulus(os.path.join(BUILD, "stim_dry.txt"), 0, rx, phasors, suspects, rng, None, side)
+        rng.bit_generator.state = state
+        clock_of = {clock: beat for beat, clock in enumerate(arrival)}
+        ends = [m for m in range(per_sf // 2, per_sf - 64) if (m * SPC + SPC - 1 - offsets[0]) % 32 == 31]
+        restart = next(clock_of[arrival[m] + 11 + delta] for m in ends if arrival[m] + 11 + delta in clock_of)
+        fails += check_pilot(binary, f"pa_restart_slot{delta:+d}", 0, 15, offsets, 0, 0, plan, per_sf, rng,
+                             restart=restart)
+    return fails
+
+
 def pilot_cases(binary, rng):
     per_sf = PA_SF // SPC
 
@@ -945,6 +969,7 @@ def pilot_cases(binary, rng):
     fails += check_pilot(binary, "pa_switch_off", 1, 15, (6000, 6004), 1, 0,
                          [(0, "verify"), (at(240), "sync")], 2 * per_sf, rng, restart=3 * per_sf // 2,
                          switch=(1, 15, 0, 2), wj=(1, 6))
+    fails += restart_slot_cases(binary, rng)
     return fails
 
 
@@ -963,6 +988,16 @@ def main():
         return 1
     rng = np.random.default_rng(SEED)
     fails = 0
+    if os.environ.get("CPR_CASES") == "restart_slot":
+        fails = restart_slot_cases(binaries[32], rng)
+        if fails:
+            print("FAIL cpr_restart_slot")
+            return 1
+        if model_only:
+            print("cpr_restart_slot: model only, the design was not run (not a pass)")
+            return 2
+        print("PASS cpr_restart_slot")
+        return 0
     if os.environ.get("CPR_CASES") == "pilot":
         fails = pilot_cases(binaries[32], rng)
         print("FAIL cpr" if fails else "cpr: pilot cases only")
