@@ -152,6 +152,15 @@ written says so.
      - unit
      - A bank swap never mixes coefficients within a beat.
      - see README
+   * - ``cdc_bypass``
+     - unit
+     - The build without the compensator (CDC_EN = 0) at P = 8 with N = 32
+       and P = 4 with N = 16, every output against the model in every
+       clock, with idle clocks, a gap, suspect beats, a tone near full
+       scale, restarts and a stretch in IDLE. The samples are also checked
+       against the CDC chapter: stream sample b·2P + j - D at a latency
+       of 8L + 5 clocks.
+     - see README
    * - ``cdc_scan``, ``cdc_scan_span6``
      - unit
      - The CDC and TED wired as in the top, clock by clock against the
@@ -289,6 +298,10 @@ written says so.
        targets that follow the DMP's words and ``s_tb_swap``, an entry to
        SIGNAL seven clocks after a block closes and an acq_restart. The
        model's gains are checked against the chapter's rule in every clock.
+       Pilot-aided QPSK at PA_LEN 15 restarted in sync next to a slot end,
+       once at each clock from two before to three after the one in which
+       the slot's phasors reach the angle stage (``cpr_restart_slot`` runs
+       these cases alone).
      - see README
    * - ``model_scale``
      - model
@@ -341,7 +354,8 @@ written says so.
    * - ``dmp``
      - unit
      - LLRs for the three modulations, erasures, packing, noise variance with
-       erased pilots left out (R-4).
+       erased pilots left out (R-4), and an acq_restart after a superframe
+       whose result was taken, after which the LLRs keep the initial scale.
      - see README
    * - ``ctl_unit``
      - unit
