@@ -309,9 +309,9 @@ written says so.
        within 0.5 % of 1.0. The gain over as many symbols before the
        dropout and the hard-decision bit error rates before and after are
        reported.
-     - fails, listed as a known issue: 16QAM 1.0018, 64QAM 1.0164 with its
-       hard decisions at 5.54e-2 after against 2.47e-2 before, because the
-       equalizer's own gain falls to about 0.84 after the dropout
+     - passes: 16QAM 1.0016, 64QAM 1.0002 with its hard decisions at
+       2.73e-2 after against 2.66e-2 before, floating-point model 1.0018
+       and 0.9975, since the MUP makes no update on suspect beats
    * - ``foe``
      - unit
      - Coarse estimate across ±Rs/8, derotation, ±Rs/4 correction.

@@ -201,11 +201,11 @@ class Mup {
       if (dec.valid && algorithm != EQ_HOLD) {
         const Entry& entry = store_[dec.beat % MUP_STORE];
         const bool hit = entry.valid && entry.beat == dec.beat;
-        if (hit) quality(entry, dec, c, mod, scale);
+        if (hit && !entry.suspect) quality(entry, dec, c, mod, scale);
         if (algorithm == EQ_DD) {
           if (hit) {
             dd_read = true;
-            dd_error(entry, dec, c, mod);
+            if (!entry.suspect) dd_error(entry, dec, c, mod);
           } else if (dropped_ < 65535) {
             ++dropped_;
           }
@@ -227,8 +227,9 @@ class Mup {
         entry.sym = sym.sym;
         entry.window = sym.window;
         entry.offset = sym.offset;
+        entry.suspect = sym.suspect;
         store_[sym.beat % MUP_STORE] = entry;
-        if (algorithm == EQ_CMA || algorithm == EQ_RDE) {
+        if ((algorithm == EQ_CMA || algorithm == EQ_RDE) && !sym.suspect) {
           std::vector<int64_t> dispersion;
           auto error = blind_error(entry, algorithm, mod, dispersion);
           reads_.push_back({c + 3, entry, error, dispersion, algorithm});
@@ -335,6 +336,7 @@ class Mup {
  private:
   struct Entry {
     bool valid = false;
+    bool suspect = false;
     int beat = -1;
     int offset = 0;
     std::vector<Cplx<V>> sym, window;

@@ -8,7 +8,8 @@
 // Every decision beat also feeds a gain estimate, which holds the RDE and DD
 // outputs at the constellation scale, and the decision-quality average. In
 // RDE and DD a velocity register beside every master tap part makes the loop
-// second order, so that the taps follow a rotating polarization state.
+// second order, so that the taps follow a rotating polarization state. A
+// suspect beat makes no update and feeds neither measure.
 module dvk_mup #(
     parameter integer SPC = 8
 ) (
@@ -20,6 +21,7 @@ module dvk_mup #(
     s_sym_valid,
     s_sym_data,
     s_sym_beat,
+    s_sym_suspect,
     s_win_valid,
     s_win_data,
     s_win_beat,
@@ -57,6 +59,7 @@ module dvk_mup #(
   input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_sym_data;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [DVK_BEAT_W-1:0] s_sym_beat;
+  input wire s_sym_suspect;
   input wire s_win_valid;
   input wire [2 * (2 * GRAD_LANES + DVK_NTAP - 1) * 2 * DVK_SMP_W-1:0] s_win_data;
   // equal to s_sym_beat by the MEQ's contract, so only the checker reads it
@@ -136,7 +139,7 @@ module dvk_mup #(
   wire track = ((algorithm == DVK_EQ_RDE) || (algorithm == DVK_EQ_DD)) && cfg_track_en;
 
   wire sym_in = s_sym_valid && s_win_valid && !clear;
-  wire blind_in = sym_in && ((algorithm == DVK_EQ_CMA) || (algorithm == DVK_EQ_RDE));
+  wire blind_in = sym_in && !s_sym_suspect && ((algorithm == DVK_EQ_CMA) || (algorithm == DVK_EQ_RDE));
   wire dd_in = s_dec_valid && (algorithm == DVK_EQ_DD) && !clear;
   wire dec_in = s_dec_valid && (algorithm != DVK_EQ_HOLD) && !clear;
 
@@ -167,6 +170,7 @@ module dvk_mup #(
   // decision is matched against them in the clock it arrives.
   reg [DVK_BEAT_W-1:0] store_beat_reg[0:DEPTH-1];
   reg [DEPTH-1:0] store_valid_reg;
+  reg [DEPTH-1:0] store_suspect_reg;
 
   wire [IDX_W-1:0] write_idx = s_sym_beat[IDX_W-1:0];
 
@@ -181,6 +185,7 @@ module dvk_mup #(
   always @(posedge clk) begin
     if (sym_in) begin
       store_beat_reg[write_idx] <= s_sym_beat;
+      store_suspect_reg[write_idx] <= s_sym_suspect;
     end
   end
 
@@ -236,7 +241,11 @@ module dvk_mup #(
   // DD lookup
   wire [IDX_W-1:0] dec_idx = s_dec_beat[IDX_W-1:0];
   wire dec_hit = store_valid_reg[dec_idx] && (store_beat_reg[dec_idx] == s_dec_beat);
-  wire dd_use = dd_in && dec_hit;
+
+  // A suspect beat's decision still takes the read port but neither updates
+  // nor feeds the gain estimate and quality average.
+  wire dec_clean = dec_hit && !store_suspect_reg[dec_idx];
+  wire dd_use = dd_in && dec_clean;
 
   reg [DROP_W-1:0] dec_drop_reg;
   always @(posedge clk) begin
@@ -377,7 +386,7 @@ module dvk_mup #(
   ) u_quality (
       .clk       (clk),
       .clear     (quality_clear),
-      .beat_valid(dec_in && dec_hit),
+      .beat_valid(dec_in && dec_clean),
       .modulation(cfg_mod),
       .rotated   (dd_rotated),
       .plain     (dd_plain),

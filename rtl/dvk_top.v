@@ -331,6 +331,7 @@ module dvk_top #(
       .s_sym_valid    (meq_sym_valid),
       .s_sym_data     (meq_sym_data),
       .s_sym_beat     (meq_sym_beat),
+      .s_sym_suspect  (meq_sym_suspect),
       .s_win_valid    (meq_win_valid),
       .s_win_data     (meq_win_data),
       .s_win_beat     (meq_win_beat),

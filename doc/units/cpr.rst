@@ -90,7 +90,9 @@ gains, and the registers hold them from clock c + 16 on. The sums and the
 count start again from zero with the next counted beat. A beat that does not
 count neither adds nor counts, and the gains hold between updates, so a
 dropout or clipping burst shorter than the LOS debounce does not move the
-scale of the symbols after it.
+scale of the symbols after it. This relies on the equalizer's gain holding
+too, which it does because the MUP makes no update on suspect beats (MUP
+chapter, section Suspect beats).
 
 Reset, ``acq_restart`` and the clock in which ``seq_state`` first shows
 SIGNAL after another state (compared with its value in the clock before, as

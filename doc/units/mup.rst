@@ -40,6 +40,8 @@ Port               Dir  Meaning
 seq_state          in   sequencer state, selects the algorithm
 cfg_mod            in   modulation, selects the CMA radius and the RDE rings
 s_sym_*            in   MEQ output (``m_sym`` of the MEQ), lanes 0 to S-1 used
+s_sym_suspect      in   suspect bit of the MEQ output beat (section Suspect
+                        beats)
 s_win_*            in   MEQ input window and its offset, see the MEQ chapter
 s_dec_valid        in   one decision beat from the CPR
 s_dec_beat         in   beat number of the decisions
@@ -234,8 +236,8 @@ the DD error takes the output word in the clock of the error register (see
 the pipeline below), so the clocks of the update are those of a RAM without
 input registers. Both ports are delayed alike, so a read of the entry that is
 being written in the same clock still returns the old entry, and a decision
-32 clocks after its beat is still served. Beat numbers and valid bits
-(14 bits per entry) stay in flops beside the RAM, because a decision is
+32 clocks after its beat is still served. Beat numbers, valid and suspect
+bits (15 bits per entry) stay in flops beside the RAM, because a decision is
 matched against them in the clock it arrives.
 
 Gradient and update
@@ -650,6 +652,58 @@ figures of 0.9 to 1.6 D² lie where a Gaussian 16QAM output lies. A Gaussian
 QPSK output passes either pair. The gate is therefore a guard against a
 lost equalizer for 16QAM and 64QAM. P = 8 has not been measured with the
 measure at the slicer's scale.
+
+Suspect beats
+-------------
+
+A beat whose suspect bit is set takes no part in the adaptation. The bit
+arrives with the MEQ output on ``s_sym_suspect`` and covers a dropout or a
+clipping burst and the FE's hold of 96 beats after it (FE chapter, section
+Power meter, LOS and suspect bit), so the output of such a beat tells us
+nothing about the taps.
+
+* A CMA or RDE beat with the bit set makes no update.
+* The beat store keeps the bit beside the beat number. A decision beat whose
+  entry holds a suspect beat makes no DD update and gives the gain estimate
+  and ``dq_level`` no sample. It still takes the store's read port, and it is
+  not counted as dropped.
+
+Nothing else changes. Over a suspect stretch the master taps, the velocities
+V, the gain estimate A, the quality average L, F and its count keep their
+values, with no leakage, and ``m_tap_valid`` stays low because no update is
+made. V is not cleared, so after the stretch the taps move on with the
+velocity they had. With a rotating state they fall behind by the rotation
+over the stretch, for example 0.068 rad for a 10-beat dropout and its hold
+at P = 64 and 1e-5 rad per symbol, and the loop takes that lag up as any
+other.
+
+Without this rule the updates of the suspect beats moved the taps' gain far
+from the scale, and V carried the recovery past it. At P = 64 a 10-beat
+dropout under the LOS debounce left the MEQ output near zero and then, while
+the FE's AGC settled from the gain it had raised during the dropout, at up
+to 1.7 times its power for about 30 beats. The DD updates of those beats took
+the gain of the XX taps to 0.73, and V took it to 1.07 about 300 beats
+later. The CPR's input gain, which leaves suspect beats out, followed the
+output one 256-beat block late. On the same channel with the rule the taps
+do not move over the stretch (``make test TEST=model_scale_dropout``):
+
+===============================  ===============  ================
+64QAM, P = 64, after a dropout   Updates on all   Suspect beats
+                                 beats            left out
+===============================  ===============  ================
+CPR output gain, fixed (float)   1.0174 (1.0158)  1.0002 (0.9975)
+Hard decisions after (before)    8.65e-2          2.73e-2
+                                 (2.66e-2)        (2.66e-2)
+LOCKED left                      once             never
+===============================  ===============  ================
+
+At P = 8 the clipping burst of ``dr4`` (12 dB over 80 symbols) drove the
+MEQ input to the ADC's rails for 10 beats, and its DD updates took the XX
+taps' gain to 0.64 within the burst. The output came back over about 1,000
+beats and overshot by 10 to 19 %, while the CPR's gain of 1.095 came from a block
+of 2,048 beats in which the output had been low, so the slicer saw the
+output about 20 % high until the next block and the LLRs there were
+confidently wrong.
 
 Loop latency
 ------------

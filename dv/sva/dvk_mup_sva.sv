@@ -9,6 +9,7 @@ module dvk_mup_sva #(
     input wire [1:0] cfg_mod,
     input wire s_sym_valid,
     input wire [12:0] s_sym_beat,
+    input wire s_sym_suspect,
     input wire s_win_valid,
     input wire [12:0] s_win_beat,
     input wire s_dec_valid,
@@ -61,18 +62,21 @@ module dvk_mup_sva #(
   // shadow of the beat store
   reg [12:0] shadow_beat[0:DEPTH-1];
   reg [DEPTH-1:0] shadow_valid;
+  reg [DEPTH-1:0] shadow_suspect;
   always @(posedge clk) begin
     if (clear) begin
       shadow_valid <= '0;
     end else if (s_sym_valid && s_win_valid) begin
-      shadow_valid[s_sym_beat%DEPTH] <= 1'b1;
-      shadow_beat[s_sym_beat%DEPTH]  <= s_sym_beat;
+      shadow_valid[s_sym_beat%DEPTH]   <= 1'b1;
+      shadow_beat[s_sym_beat%DEPTH]    <= s_sym_beat;
+      shadow_suspect[s_sym_beat%DEPTH] <= s_sym_suspect;
     end
   end
 
   wire dd_state = (seq_state == ST_EQ_DD) || (seq_state == ST_LOCKED);
   wire dd_accept = s_dec_valid && dd_state && !clear;
   wire stored = shadow_valid[s_dec_beat%DEPTH] && (shadow_beat[s_dec_beat%DEPTH] == s_dec_beat);
+  wire stored_suspect = stored && shadow_suspect[s_dec_beat%DEPTH];
 
   p_window_with_symbols :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
@@ -87,14 +91,19 @@ module dvk_mup_sva #(
 
   p_dd_used :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
-    dd_accept && stored |=> read_valid && read_dd);
+    dd_accept && stored && !stored_suspect |=> read_valid && read_dd);
+
+  // a suspect beat's decision makes no update
+  p_dd_suspect_unused :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
+    dd_accept && stored_suspect |=> !read_valid);
 
   p_dd_dropped :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) dd_accept && !stored |=> !read_valid);
 
   p_dd_only_matching :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) ##1 (read_valid && read_dd) |-> $past(
-      dd_accept && stored
+      dd_accept && stored && !stored_suspect
   ));
 
   p_drop_counted :
@@ -237,6 +246,10 @@ module dvk_mup_sva #(
   c_recentre_down :
   cover property (@(posedge clk) disable iff (!reset_applied || !rst_n) shift_down);
 
+  // a DD decision for a suspect beat
+  c_dd_suspect :
+  cover property (@(posedge clk) disable iff (!reset_applied || !rst_n) dd_accept && stored_suspect);
+
 endmodule
 
 bind dvk_mup dvk_mup_sva #(
@@ -249,6 +262,7 @@ bind dvk_mup dvk_mup_sva #(
     .cfg_mod        (cfg_mod),
     .s_sym_valid    (s_sym_valid),
     .s_sym_beat     (s_sym_beat),
+    .s_sym_suspect  (s_sym_suspect),
     .s_win_valid    (s_win_valid),
     .s_win_beat     (s_win_beat),
     .s_dec_valid    (s_dec_valid),

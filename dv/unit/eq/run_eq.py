@@ -131,7 +131,8 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
     for row in trace[first:]:
         cycle, _, restart, state, _, dec_valid, dec_beat = row[:7]
         k = cycle - 11
-        valid, pairs = (int(pair_lines[k][0]), " ".join(pair_lines[k][2:])) if 0 <= k < len(pair_lines) else (0, idle)
+        valid, suspect, pairs = ((int(pair_lines[k][0]), int(pair_lines[k][1]), " ".join(pair_lines[k][2:]))
+                                 if 0 <= k < len(pair_lines) else (0, 0, idle))
         decision = []
         y = stored.get(dec_beat) if dec_valid else None
         for p in range(2):
@@ -140,8 +141,8 @@ def check_loop(inp, out, trace, mod, spc, tag, work):
                 decision.append("%d %d 1024 0" % d)
         if cycle in rtl_out:
             stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
-        lines.append("%d %d %d %d %d 0 0 %s %s %s" % (valid, state, restart, dec_valid, dec_beat, pairs,
-                                                     " ".join(decision), ctl_fields(row)))
+        lines.append("%d %d %d %d %d 0 0 %s %s %s %d" % (valid, state, restart, dec_valid, dec_beat, pairs,
+                                                        " ".join(decision), ctl_fields(row), suspect))
     rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(work, tag))
     flag_bad, beat_bad, dq_bad = [], [], []
     for row, f in zip(trace[first:], rows):
@@ -186,7 +187,8 @@ def model_loop(args, inp, out, trace, mod, tag):
         cycle, _, restart, state, _, dec_valid, dec_beat = row[:7]
         recentre, reseed = row[12], row[13]
         k = cycle - 11
-        valid, pairs = (int(pair_lines[k][0]), " ".join(pair_lines[k][2:])) if 0 <= k < len(pair_lines) else (0, idle)
+        valid, suspect, pairs = ((int(pair_lines[k][0]), int(pair_lines[k][1]), " ".join(pair_lines[k][2:]))
+                                 if 0 <= k < len(pair_lines) else (0, 0, idle))
         decision = []
         y = stored.get(dec_beat) if dec_valid else None
         for p in range(2):
@@ -195,8 +197,8 @@ def model_loop(args, inp, out, trace, mod, tag):
                 decision.append("%d %d 1024 0" % d)
         if cycle in rtl_out:
             stored[rtl_out[cycle][0]] = rtl_out[cycle][1]
-        lines.append("%d %d %d %d %d %d %d %s %s %s" % (valid, state, restart, dec_valid, dec_beat, recentre,
-                                                       reseed, pairs, " ".join(decision), ctl_fields(row)))
+        lines.append("%d %d %d %d %d %d %d %s %s %s %d" % (valid, state, restart, dec_valid, dec_beat, recentre,
+                                                          reseed, pairs, " ".join(decision), ctl_fields(row), suspect))
     rows = refmodel.run("mup", spc, mod, lines, [], os.path.join(args.work, tag + "_model"))
 
     bad = {name: [] for name in ("beat", "win_offset", "strobe", "taps", "offset", "eq_conv", "tap_limit",
@@ -686,6 +688,111 @@ def check_latency(args):
     return ok
 
 
+def gain_fit(y, sym, first_out, count, spc):
+    """Magnitude of the least-squares gain and the SNR of each output polarization over output beats
+    first_out.., on the sent polarization and delay that fit best."""
+    hb = -(-23 // (2 * spc))
+    res = []
+    for p in range(2):
+        best = None
+        yp = y[p, first_out * spc:(first_out + count) * spc]
+        for q in range(2):
+            for delay_sym in range(-8, 9):
+                first = first_out * spc + hb * spc - 6 - delay_sym
+                if first < 0 or first + len(yp) > sym.shape[1]:
+                    continue
+                ref = sym[q, first:first + len(yp)]
+                gain = np.vdot(ref, yp) / np.vdot(ref, ref)
+                err = np.mean(np.abs(yp - gain * ref) ** 2)
+                snr = 10 * np.log10(np.abs(gain) ** 2 * np.mean(np.abs(ref) ** 2) / err)
+                if best is None or snr > best[1]:
+                    best = (float(np.abs(gain)), snr)
+        res.append(best)
+    return res
+
+
+# suspect stretches in input beats: first beat, beats of dropout or burst, input gain in them, suspect beats
+# after them with the gain the FE's AGC would leave there
+SUSPECT_EVENTS = [
+    ("CMA dropout", 300, 6, 0.03, 40, 1.6),
+    ("RDE dropout", 1000, 6, 0.03, 40, 1.6),
+    ("DD clipping burst", 1700, 10, 4.0, 60, 0.8),
+    ("DD dropout", 2300, 6, 0.03, 40, 1.6),
+]
+# output gain after a DD stretch against the gain before it, and the SNR allowed to be lost
+SUSPECT_GAIN_ROOM = 0.02
+SUSPECT_SNR_ROOM = 1.0
+
+
+def check_suspect(args):
+    """Dropouts and a clipping burst with the suspect bit set over them and over a stretch of wrong input
+    gain after them, in CMA, RDE and DD with TRACK_EN set. Every output equals the model clock by clock.
+    Over each suspect stretch no tap set and no new dq_level may follow from its beats, and after a DD
+    stretch the output's gain and SNR must be those of before it."""
+    spc = args.spc
+    mod, snr = 1, 20.0
+    ncma, nrde, ndd = 800, 800, 1800
+    nbeat = ncma + nrde + ndd
+    sym, rx = em.channel(mod, nbeat * spc, snr, 0.7, 1e-5, args.seed + 60)
+    suspect = np.zeros(nbeat, dtype=bool)
+    for _, first, beats, gain, hold, after in SUSPECT_EVENTS:
+        for lo, hi, g in ((first, first + beats, gain), (first + beats, first + beats + hold, after)):
+            seg = rx[:, lo * 2 * spc:hi * 2 * spc] * g
+            rx[:, lo * 2 * spc:hi * 2 * spc] = (np.clip(np.round(seg.real), -512, 511) +
+                                                1j * np.clip(np.round(seg.imag), -512, 511))
+        suspect[first:first + beats + hold] = True
+    inp = os.path.join(args.work, "suspect.in")
+    write_input(inp, rx, spc, suspect=suspect)
+    trace_path = os.path.join(args.work, "suspect.trace")
+    ctl = os.path.join(args.work, "suspect.ctl")
+    write_ctl(ctl, nbeat + 1200, seed=args.seed + 61)
+    delay = decision_delay(spc)
+    out, _ = run_tb(args.bin, args.work, "suspect",
+                    ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=%d" % nrde, "+dddelay=%d" % delay,
+                     "+maxcycles=%d" % (nbeat + 1000), "+trace=" + trace_path, "+ctl=" + ctl])
+    trace = read_trace(trace_path)
+    ok, _ = model_loop(args, inp, out, trace, mod, "suspect")
+    clocks, _, sus, data = read_output(out, spc)
+    y = np.concatenate(data, axis=1)
+    strobe = {row[0]: row[8] for row in trace}
+    level = {row[0]: (row[-5], row[-4]) for row in trace}
+
+    # suspect output beats in runs, in the trace's clocks
+    runs = []
+    for i in np.flatnonzero(sus):
+        if runs and i == runs[-1][1] + 1:
+            runs[-1][1] = i
+        else:
+            runs.append([i, i])
+    if len(runs) != len(SUSPECT_EVENTS):
+        print("suspect: %d runs of suspect output beats for %d stretches: FAIL" % (len(runs), len(SUSPECT_EVENTS)))
+        return False
+    for (name, *_), (lo, hi) in zip(SUSPECT_EVENTS, runs):
+        first, last = int(clocks[lo]) + 11, int(clocks[hi]) + 11
+        dd = "DD" in name
+        # an update reaches the port 11 clocks after a blind beat and 8 after a decision
+        latency = delay + 8 if dd else 11
+        quiet = [c for c in range(first + latency + 2, last + latency) if strobe.get(c)]
+        levels = {level[c] for c in range(first + delay + 14, last + delay + 12) if c in level}
+        held = len(levels) == 1
+        this_ok = not quiet and held
+        line = "suspect %s: output beats %d to %d, tap strobes inside %d, dq_level %s" % (
+            name, lo, hi, len(quiet), "held" if held else "moved")
+        if dd:
+            before = gain_fit(y, sym, lo - 200, 200, spc)
+            after = gain_fit(y, sym, hi + 100, 200, spc)
+            for p in range(2):
+                this_ok = (this_ok and abs(after[p][0] / before[p][0] - 1) <= SUSPECT_GAIN_ROOM
+                           and after[p][1] >= before[p][1] - SUSPECT_SNR_ROOM)
+            line += "; gain %.4f / %.4f before, %.4f / %.4f after (%.0f %% allowed), SNR %.2f / %.2f dB before, " \
+                    "%.2f / %.2f dB after" % (before[0][0], before[1][0], after[0][0], after[1][0],
+                                              100 * SUSPECT_GAIN_ROOM, before[0][1], before[1][1], after[0][1],
+                                              after[1][1])
+        print(line + ": " + ("ok" if this_ok else "FAIL"))
+        ok = ok and this_ok
+    return ok
+
+
 def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0))):
     """45-degree polarization state with 3 dB and 6 dB of loss on one transmitted polarization, so both
     rows converge on the stronger one under CMA. With the enables on, the re-seed must fire, and the two
@@ -908,14 +1015,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("checks", nargs="+",
                         choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "pdl", "pdl_late",
-                                 "drift", "hysteresis"])
+                                 "drift", "hysteresis", "suspect"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
         ok = {"exact": check_exact, "conv": check_conv, "snr": check_snr, "latency": check_latency,
               "pairing": check_pairing, "fallback": check_fallback, "pdl": check_pdl, "pdl_late": check_pdl_late,
-              "drift": check_drift, "hysteresis": check_hysteresis}[check](args) and ok
+              "drift": check_drift, "hysteresis": check_hysteresis, "suspect": check_suspect}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))
         return 1

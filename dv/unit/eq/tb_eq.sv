@@ -102,6 +102,7 @@ module tb_eq #(
       .s_sym_valid    (sym_valid),
       .s_sym_data     (sym_data),
       .s_sym_beat     (sym_beat),
+      .s_sym_suspect  (sym_suspect),
       .s_win_valid    (win_valid),
       .s_win_data     (win_data),
       .s_win_beat     (win_beat),

@@ -571,13 +571,15 @@ static int run_mup(const Config& config, std::istream& in, std::ostream& out) {
       return 1;
     }
 
-    // optional TRACK_EN and the CPR's gains a_X, a_Y; without them V is off and both gains are 1.0
-    int track_en = 0;
+    // optional TRACK_EN and the CPR's gains a_X, a_Y, then the pairs' suspect bit; without them V is off,
+    // both gains are 1.0 and no pair is suspect
+    int track_en = 0, suspect = 0;
     std::array<int, 2> scale = {MUP_SCALE_ONE, MUP_SCALE_ONE};
     if (fields >> track_en && !(fields >> scale[0] >> scale[1])) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
+    if (fields >> suspect) pairs.suspect = suspect != 0;
     auto result = mup.present();
     auto sym = meq.step(pairs, result.taps);
     mup.advance(state, config.mod, sym, dec, restart, recentre_en, reseed_en, track_en, scale);

@@ -99,7 +99,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.53 dB with a fixed state, 18.42 dB at 1e-5 rad per symbol and 18.19 dB at 2e-5, LOCKED never left (passes). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
 | `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. With 3072 and 3584, 64QAM does not lock 6 dB below the target's SNR (FRAME figures up to 3641) and falls back once at 3 dB margin (fails); with 4096 and 4608 (`--dq-thr`) every run locks and only 64QAM 6 dB below the target falls back once |
 | `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set): 1.0001 (16QAM) and 1.0007 (64QAM), floating-point model 1.0005 and 1.0003, against 1.0 ± 0.5 % (passes). 96 s on two processes |
-| `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold): 16QAM 1.0018 (floating-point model 1.0021), but 64QAM 1.0164 (1.0167) with its hard decisions at 5.54e-2 after the dropout against 2.47e-2 before (fails). With the gain held at 1.0 in a copy of the model the 64QAM output after the dropout sits near 0.84 at 9.5e-2. 38 s on two processes |
+| `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold), with the MUP making no update on suspect beats (MUP chapter, Suspect beats): 16QAM 1.0016 (floating-point model 1.0018), 64QAM 1.0002 (0.9975) with its hard decisions at 2.73e-2 after the dropout against 2.66e-2 before, LOCKED never left (passes). With updates on every beat the same run gave 64QAM 1.0174 (1.0158), 8.65e-2 after the dropout and one exit from LOCKED. 49 s on two processes |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_slots` | Reference model on the example channel at P=8, N=128 (32 superframes, FRM checks on, blind search): RMS radial error of the 16QAM payload in slots 2 to 7 after the training word 0.199 of the point spacing against 0.195 in slots 8 to 255, at the MEQ output and at the framer output (ratio 1.02, limit 1.05). No payload of slots 2 to 7 erased, unerased bit error rate 5.7e-3 there and 5.2e-3 elsewhere. With the FE loops as they were before, the ratio was 1.28, 29 % of that payload was erased, and the rest of the superframe had 0.216 at 9.8e-3. `model_slots_64qam` gives 1.11 (was 1.96) and 12,071 of 13,732 slots released (was 268 of 13,220), most of the excess in slot 2 from the ADC clipping of the training word, 1.04 without clipping (fails, see known issues). At P=64, N=256 (`SPC=64 NFFT=256`, 64 superframes), where the FE is unchanged, 16QAM gives 0.202 against 0.202 (ratio 1.00) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
@@ -118,7 +118,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
-| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. With the second-order tracking acting in RDE as well as DD, the 64QAM convergence case at SPC=8 ends at 21.53 and 21.45 dB against its allowance of 22.22 dB, with every output equal to the model (fails, see known issues); the SPC=4 leg passes |
+| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. With the second-order tracking acting in RDE as well as DD, the 64QAM convergence case at SPC=8 ends at 21.53 and 21.45 dB against its allowance of 22.22 dB, with every output equal to the model (fails, see known issues); the SPC=4 leg passes. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34 |
 | `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
 | `make test TEST=model_conv_qpsk` | The converged cases of `model_conv` for QPSK: at 6.25 dB the flag rises at update 2,134 of 5,998 at P=8 (mean F 3562 against the threshold 3580) and never in 4,095 updates at P=64 (3593), and at 5.25 dB never (3800 and 3864) (fails) |
 | `make test TEST=eq_reseed_delay` | 6 dB PDL at 45 degrees with the signal 0.7 symbols late: the re-seed takes R = 13 from filter 1 where the whole X row gives 14, and both outputs end on different polarizations at the same delay (13.4 and 7.8 dB, the weaker polarization 6 dB down), every output equal to the model |
@@ -232,7 +232,6 @@ Each failing test below stays in the suite and is listed in
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. In a copy of the model whose DMP gives ±1 by the sign where the LLR would round to 0, 16QAM with AWGN alone lost nothing against hard decisions and its penalty fell from 0.46 to 0.39 dB, the floating-point model's. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
 | DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel 64QAM's FRAME figures reach 3641 6 dB below the target's SNR, above DQ_ENTER, and its LOCKED figures reach 4024 at the target's SNR, above DQ_COLLAPSE. The figures support 4096 and 4608, which are not the reset values yet. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
-| Equalizer gain after a dropout (`model_scale_dropout`) | At P=64 a 10-beat dropout in LOCKED, under the LOS debounce, takes the 64QAM equalizer output to about 0.84 of its gain, and it comes back over some 500 beats. The CPR's input gain leaves the suspect beats out of its average, as the CPR chapter asks, but follows the equalizer one 256-beat block late, so the CPR output runs 1.6 % high on average over the 32,768 symbols after the FE's hold and its hard decisions err at 5.54e-2 against 2.47e-2 before. The MUP chapter has no rule for suspect beats. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Tap velocity in RDE (`eq`) | The velocity beside every master tap part now acts in RDE as well as DD (MUP chapter). The equalizer testbench equals the model in every closed-loop case, but at SPC=8 its 64QAM convergence case (26 dB, rotating state) ends at 21.53 and 21.45 dB against its limit of 22.22 dB (least-squares bound less 2.0 dB). With the velocity in DD only it reached 22.56 dB, and without any velocity 22.71 dB. QPSK and 16QAM pass. |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
