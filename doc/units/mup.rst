@@ -415,10 +415,13 @@ first LOCKED on:
 =====================  =========  ===========  ==============
 Rotation (rad/symbol)  LOCKED at  LOCKED left  MEQ output
 =====================  =========  ===========  ==============
-0                      1,324      0 times      18.53 dB
-1e-5                   1,324      0 times      18.42 dB
-2e-5                   1,324      0 times      18.19 dB
+0                      1,196      0 times      18.55 dB
+1e-5                   1,196      0 times      18.43 dB
+2e-5                   1,196      0 times      18.18 dB
 =====================  =========  ===========  ==============
+
+These figures were measured with the rule of section Suspect beats. Before
+it the run gave 18.53, 18.42 and 18.19 dB.
 
 V acts in RDE because of this sweep. With V in DD alone, the first-order
 RDE stage lagged the rotation so far that FRAME ended at 14 to 15 dB

@@ -96,7 +96,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). QPSK never reaches LOCKED: `eq_conv` never rises, and EQ_CMA times out 16 times in 4.7 million symbols. 16QAM and 64QAM reach LOCKED at clocks 3,630 and 3,246 and leave it 16 and 28 times. Over more than 2^22 symbols each from LOCKED on they leave no slipped or misaligned symbol unerased and no LLR wrong at full magnitude, but they release only 18.7 % and 4.2 % of those symbols, at bit error rates of 9.56e-2 and 1.04e-1. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released. All these runs used the earlier CMA thresholds of `eq_conv` for 16QAM and 64QAM (5030 and 5500, now 5350 and 5750) and have not been repeated; the QPSK threshold is unchanged (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps. 16QAM with MODE.PILOTS reaches 2e-2 at 14.42 dB, 1.71 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.46 dB from the floating-point model (13.96 dB, +1.25 dB; 0.3 dB allowed, fails). The bit-exact figure is set by one point (+1.5 dB) that erased 10.8 % of its payload, and its other points cross near +1.3 dB. Blind 16QAM needs 14.58 dB. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 75 to 99 % of its bits (fails). 40 minutes on two processes beside other jobs |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. The bit-exact model's LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output (16QAM with AWGN alone 1.41e-2 against 1.35e-2), because 0.85 to 1.8 % of its unerased payload LLRs are 0; the floating-point model loses nothing. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
-| `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.53 dB with a fixed state, 18.42 dB at 1e-5 rad per symbol and 18.19 dB at 2e-5, LOCKED never left (passes). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
+| `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.55 dB with a fixed state, 18.43 dB at 1e-5 rad per symbol and 18.18 dB at 2e-5, LOCKED never left (passes), measured with the MUP's rule for suspect beats (18.53, 18.42 and 18.19 dB before it). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
 | `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. With 3072 and 3584, 64QAM does not lock 6 dB below the target's SNR (FRAME figures up to 3641) and falls back once at 3 dB margin (fails); with 4096 and 4608 (`--dq-thr`) every run locks and only 64QAM 6 dB below the target falls back once |
 | `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set): 1.0001 (16QAM) and 1.0007 (64QAM), floating-point model 1.0005 and 1.0003, against 1.0 ± 0.5 % (passes). 96 s on two processes |
 | `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold), with the MUP making no update on suspect beats (MUP chapter, Suspect beats): 16QAM 1.0016 (floating-point model 1.0018), 64QAM 1.0002 (0.9975) with its hard decisions at 2.73e-2 after the dropout against 2.66e-2 before, LOCKED never left (passes). With updates on every beat the same run gave 64QAM 1.0174 (1.0158), 8.65e-2 after the dropout and one exit from LOCKED. 49 s on two processes |
