@@ -36,6 +36,7 @@ class Fe {
     join_ = std::max(10, l2_ + 6);
     // loop registers carry 7 - L2 more fraction bits below P=64
     extra_ = std::max(0, 7 - l2_);
+    settle_ = FE_SETTLE << extra_;
     gain_top_ = (int64_t(32768) << extra_) - 1;
     c1_top_ = int64_t(32767) << extra_;
     reset();
@@ -273,7 +274,7 @@ class Fe {
     if (los_) {
       settled_ = false;
       settled_run_ = 0;
-    } else if (!was_los && ++settled_run_ >= FE_SETTLE) {
+    } else if (!was_los && ++settled_run_ >= settle_) {
       settled_ = true;
     }
     status_queue_.push_back({clock + 1, los_, settled_});
@@ -374,7 +375,7 @@ class Fe {
   };
 
   Config config_;
-  int lanes_, l2_, fill_, join_, extra_;
+  int lanes_, l2_, fill_, join_, extra_, settle_;
   int64_t gain_top_, c1_top_;
   int64_t clock_ = 0;
   int64_t raw_count_ = 0;

@@ -67,8 +67,9 @@ module dvk_fe #(
   localparam integer CLIP_W = L2 + 2;
   localparam integer CSUM_W = L2 + 4;
   localparam integer V_W = 12;
-  localparam integer SETTLE = 96;
+  localparam integer HOLD = 96;
   localparam integer HOLD_W = 7;
+  localparam integer SETTLE_W = 7 + EXTRA_W;
   localparam integer AT_EVENT = L2 + 5;
   localparam integer AT_SUS = L2 + 6;
   localparam integer JOIN = (L2 + 6 > 10) ? L2 + 6 : 10;
@@ -80,7 +81,7 @@ module dvk_fe #(
   localparam signed [G_W+2:0] GAIN_STEP = 128;
   localparam signed [G_W+2:0] C2_STEP = 256;
   localparam [3:0] DEBOUNCE_LAST = 4'd15;
-  localparam [6:0] SETTLE_LAST = 7'd95;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = (96 << EXTRA_W) - 1;
   localparam signed [G_W-1:0] GAIN_INIT = 4096 << EXTRA_W;
   localparam signed [G_W-1:0] C2_INIT = 16384 << EXTRA_W;
   localparam signed [4:0] SKEW_MAX = 5'sd8;
@@ -518,16 +519,16 @@ module dvk_fe #(
     sus_reg <= event_reg || (hold_reg != {HOLD_W{1'b0}});
     if (!rst_reg) begin
       meter_reg <= {DVK_POW_W{1'b0}};
-      hold_reg  <= SETTLE[HOLD_W-1:0];
+      hold_reg  <= HOLD[HOLD_W-1:0];
     end else begin
       if (raw_valid_reg[AT_EVENT]) begin
         meter_reg <= meter_reg - (meter_reg >> 3) + (pw_reg >> 3);
       end
       if (acq_restart) begin
-        hold_reg <= SETTLE[HOLD_W-1:0];
+        hold_reg <= HOLD[HOLD_W-1:0];
       end else if (raw_valid_reg[AT_EVENT]) begin
         if (event_reg) begin
-          hold_reg <= SETTLE[HOLD_W-1:0];
+          hold_reg <= HOLD[HOLD_W-1:0];
         end else if (hold_reg != {HOLD_W{1'b0}}) begin
           hold_reg <= hold_reg - 1'b1;
         end
@@ -539,7 +540,7 @@ module dvk_fe #(
   reg los_reg;
   reg [3:0] debounce_reg;
   reg settled_reg;
-  reg [6:0] settle_count_reg;
+  reg [SETTLE_W-1:0] settle_count_reg;
 
   wire los_disagree = (meter_reg < cfg_los_level) != los_reg;
   wire los_flip = raw_valid_reg[AT_SUS] && los_disagree && (debounce_reg == DEBOUNCE_LAST);
@@ -561,12 +562,12 @@ module dvk_fe #(
     // A beat counts towards settling only when LOS was clear before and after it.
     if (!rst_reg || acq_restart || los_next) begin
       settled_reg <= 1'b0;
-      settle_count_reg <= 7'd0;
+      settle_count_reg <= {SETTLE_W{1'b0}};
     end else if (raw_valid_reg[AT_SUS] && !los_reg && !settled_reg) begin
       if (settle_count_reg == SETTLE_LAST) begin
         settled_reg <= 1'b1;
       end
-      settle_count_reg <= settle_count_reg + 7'd1;
+      settle_count_reg <= settle_count_reg + 1'b1;
     end
   end
 

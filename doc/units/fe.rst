@@ -177,9 +177,11 @@ counter with 96, because the loops start again from their initial values.
 
 ``los`` is debounced from m < ``cfg_los_level`` per valid beat, one stage
 after the meter: it changes after 16 consecutive beats disagreeing with it.
-Reset sets ``los``. ``fe_settled`` is set after 96 consecutive valid beats
-with ``los`` clear both before and after the beat, so the beat on which
-``los`` clears does not count. It is cleared by reset, ``acq_restart`` and
+Reset sets ``los``. ``fe_settled`` is set after 96·2^E consecutive valid
+beats (768 at P=8, 96 at P=64) with ``los`` clear both before and after the
+beat, so the beat on which ``los`` clears does not count. The count scales
+with the loops, so the sequencer waits the same number of symbols at every P
+before it trusts the level. It is cleared by reset, ``acq_restart`` and
 ``los``, and the beat that sets ``los`` clears it in the same clock.
 
 The data of output beat b and the flag of raw beat b reach the join together
@@ -206,8 +208,9 @@ Verification
 The ``fe`` test runs at P=8 against the reference model and compares every output beat, the suspect bit, ``los``,
 ``fe_settled`` and the clip counters bit for bit. It covers skew of every
 tributary, DC and AGC convergence, I/Q correlation, clip counts with a clear
-colliding with an increment, LOS debounce and a power drop at every position
-in a beat (every one of the 16 lanes at P=8).
+colliding with an increment, LOS debounce, ``fe_settled`` rising 768 beats
+after ``acq_restart`` and a power drop at every position in a beat (every one
+of the 16 lanes at P=8).
 
 ``model_slots`` and ``model_slots_64qam`` run the whole reference model on
 the example channel and hold the radial error of the payload in slots 2 to 7

@@ -111,7 +111,8 @@ $(MODEL_SO): model/dvk_model_lib.cc model/dvk_model_dpi.cc $(wildcard model/*.h)
 
 # 16QAM without dispersion, short enough for the model to run beside the design
 CHAIN_CHAN_ARGS = $(call case_args,chain)
-CHAIN_SYMBOLS ?= 65536
+# fe_settled now waits 768 beats at P=8, which 65,536 symbols no longer leave room for before LOCKED
+CHAIN_SYMBOLS ?= 81920
 CHAIN_VEC := $(BUILD)/vec_chain_p$(SPC)_s$(CHAIN_SYMBOLS)
 CHAIN_RUN := $(BUILD)/run_chain
 CHAIN_TONE_THR := 64

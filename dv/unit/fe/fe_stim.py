@@ -90,7 +90,8 @@ def build_stimulus(spc, rng, drop_lane, drop_beats):
             collide = index + 2 + int(math.log2(lanes))
             break
     clocks[collide]["clear"] = [0, 1, 1, 0]
-    clocks[300]["restart"] = 1
+    # early enough that fe_settled, 96·2^E beats after the restart, rises before the drop
+    clocks[200]["restart"] = 1
     return clocks, skews
 
 
@@ -164,9 +165,16 @@ def main():
             touched.append(o["index"])
     missed = [o["index"] for o in valid if o["index"] in touched and not o["suspect"]]
     before = [o["suspect"] for o in valid if o["index"] == min(touched) - 1]
+    rises = [number for number, (a, b) in enumerate(zip(out, out[1:]), 1) if b["settled"] and not a["settled"]]
     with open(os.path.join(args.out, "model.txt"), "w") as handle:
-        handle.write("MODEL_OK\n" if touched and not missed else f"MODEL_BAD missed {missed}\n")
-    print(f"drop touches beats {min(touched)} to {max(touched)}, unflagged {missed}, beat before flagged {before}")
+        if not touched or missed:
+            handle.write(f"MODEL_BAD missed {missed}\n")
+        elif not rises:
+            handle.write("MODEL_BAD fe_settled never rises\n")
+        else:
+            handle.write("MODEL_OK\n")
+    print(f"drop touches beats {min(touched)} to {max(touched)}, unflagged {missed}, beat before flagged {before}, "
+          f"fe_settled rises at clocks {rises}")
 
 
 if __name__ == "__main__":

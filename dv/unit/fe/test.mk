@@ -16,7 +16,7 @@ test-fe:
 	for lane in $(FE_LANES); do \
 	  out=$(BUILD)/fe/lane$$lane; mkdir -p $$out; \
 	  python3 $(FE_DIR)/fe_stim.py --spc 8 --seed $(SEED) --drop-lane $$lane --out $$out; \
-	  grep -q MODEL_OK $$out/model.txt || { echo "FAIL fe: drop at lane $$lane not flagged"; exit 1; }; \
+	  grep -q MODEL_OK $$out/model.txt || { echo "FAIL fe: lane $$lane: $$(cat $$out/model.txt)"; exit 1; }; \
 	  $$obj/Vtb_fe +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(call cov_file,fe_lane$$lane) > $$out/sim.log; \
 	  grep "^fe \|^ERROR" $$out/sim.log | head -5; \
 	  grep -q "^PASS fe" $$out/sim.log || { echo "FAIL fe drop lane $$lane"; exit 1; }; \

@@ -84,12 +84,12 @@ from the make target named in the row. The accuracy and robustness targets
 of the requirements have not been met (see known issues). At P below 64 the
 FE's loops now keep their P=64 time constant in symbols (FE chapter, Loops),
 which changes every P=8 run. The rows of `model_slots`, `model_lock`,
-`top_chain`, `dr4`, `slip` and `shift` were measured after that change, and
-the other P=8 rows before it.
+`top_chain`, `dr4`, `slip`, `shift` and `scan_noise` were measured after that
+change, and the other P=8 rows before it.
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 32,550 clocks through LOCKED (16QAM with MODE.PILOTS, N=32). LLR bit error rate 5.20e-3 on the 26 % of symbols left unerased (floating-point model 5.12e-3; 9.92e-3 and 9.39e-3 before the FE's loops kept their P=64 time constant), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 34,744 clocks through LOCKED (16QAM with MODE.PILOTS, N=32, 81,920 symbols, LOCKED at clock 8,783). LLR bit error rate 4.82e-3 on the 21 % of symbols left unerased (floating-point model 4.36e-3). On 65,536 symbols it was 5.20e-3 after the FE's loops kept their P=64 time constant and 9.92e-3 before (floating-point model 5.12e-3 and 9.39e-3), but since `fe_settled` waits 768 beats that vector ends in EQ_DD, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): every modulation locks within the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.16 and 0.47 for 16QAM and 64QAM, whose turned stretches leave unerased without the checks (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
@@ -130,7 +130,7 @@ the other P=8 rows before it.
 | `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,143 and 10,959 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (19 of 19 and 7 of 7), never before FRAME, equal to the model at every read. Run on a copy with the two STATUS bits wired as the interface chapter gives them; on this branch alone they read 0 (fails) |
 | `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED with every stream equal to the model over 13,649 clocks each; LLR bit error rate 9.94e-3 and 3.71e-3, no wrong LLR at full magnitude |
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
-| `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan. Since the FE's loops keep their P=64 time constant at P=8, the scan on noise leaves CD_SCAN to TIMING after 6,616 clocks instead, with no stream differing from the model (fails, see known issues) |
+| `make test TEST=scan_noise` | Blind scan on noise at the top level: CD_SCAN from clock 835 to 7,403, then SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and CD_SCAN again at clock 7,411, with every stream equal to the model over 7,415 clocks. Before `fe_settled` counted 96·2^E beats (FE chapter, Power meter, LOS and suspect bit) the scan began at clock 163, while the FE's slower loops were still settling, and left CD_SCAN to TIMING |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 9.97e-3 on the unerased symbols, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED within the budget, no unerased LLR wrong at full magnitude, and a payload bit error rate of 1.28e-2 on 641,552 unerased symbols (floating-point model 1.18e-2), below 2e-2. Before the FE's loops kept their P=64 time constant it was 3.78e-2 on 324,579 (fails then) |
@@ -215,7 +215,6 @@ Each failing test below stays in the suite and is listed in
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM design and model part in `shift` | After the FE's loops kept their P=64 time constant at P=8, the 16QAM case of `shift` (a gained and a lost symbol in LOCKED, blind search) runs a new trajectory, and from clock 13,247 (beat 12,902) the design's FRM output on lane 0 of X is a quarter turn from the model's, expected (-40, 0) and got (0, -40). Every stream before it, the CPR output and its jump flags included, is equal up to that clock, so the FRM's design and model part on the same input. A quarter turn is the step of the FRM's slip correction, but the cause has not been traced. Which side the FRM chapter supports has not been worked out, and the FRM has not been changed. |
-| Blind scan on noise after the FE change (`scan_noise`) | At P=8 the FE's loops are now 8 times slower in beats than before, and on the noise of `scan_noise` the blind scan leaves CD_SCAN to TIMING after 6,616 clocks instead of raising CD_FAIL, so INT_STATUS.CD_FAIL stays clear. The design equals the model in every clock, so the scan's rule itself sees a peak. The cause has not been traced. A likely one is that `fe_settled` still rises 96 beats after LOS clears, when the loops at P=8 have moved only about a third of the way, so the first trials of the scan see a level that is still changing. Counting 96·2^E beats for `fe_settled` (FE chapter, Loops) would test that and has not been tried. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). At the product's N=256 the range holds no alias. |
 | QPSK acquisition at the SNR of the BER target (`model_robust`) | The MUP's CMA threshold for `eq_conv` is 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). At 6.25 dB the mean dispersion of an ideal output is about 1.5 times that (a NumPy estimate, not a model run), so the flag can only rise on a lucky stretch. At P=64 and N=256 pilot-aided QPSK never leaves EQ_CMA in 4.7 million symbols, and at P=8 it got through after nine timeouts. A threshold for the BER target's SNR would sit about 10 % below the dispersion of a fully mixed output. The MUP has not been changed. |
