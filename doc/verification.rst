@@ -223,7 +223,10 @@ written says so.
        the model clock by clock at the SNR of the BER target and 1 dB below
        for each modulation, where 16QAM and 64QAM must raise the flag in
        EQ_CMA, and on outputs that stay mixed 10 dB above it, which must
-       never raise it.
+       never raise it. A second restart from 3 clocks before to 8 clocks
+       after an entry to SIGNAL in mid-CMA, where each restart must strobe
+       the start taps in the next clock and nothing else may strobe, with
+       every output against the model.
      - see README
    * - ``model_conv``
      - model

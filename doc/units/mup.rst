@@ -692,6 +692,14 @@ every pipeline valid bit, so no update from an earlier beat is applied after
 either, and beats or decisions arriving in the ``acq_restart`` clock are
 ignored.
 
+After a restart in clock t the start taps in t+1 are the only strobe up to
+t+9. The earliest update after it is that of a decision in t+2 on the beat of
+t+1, which strobes in t+10. A further restart inside that stretch is allowed
+and strobes its own start taps in the clock after it. This happens when a
+timeout falls back to SIGNAL and the firmware writes ACQ_START a few clocks
+later: the entry to SIGNAL restarts the MUP in clock t, ``acq_restart`` does
+it again in t+5, and the start taps go out in t+1 and t+6.
+
 Convergence flag
 ----------------
 

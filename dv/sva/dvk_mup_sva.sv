@@ -111,10 +111,6 @@ module dvk_mup_sva #(
   p_init_strobe :
   assert property (@(posedge clk) disable iff (!reset_applied) clear |=> m_tap_valid);
 
-  p_restart_no_stale_update :
-  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
-    restart |=> m_tap_valid ##1 (!m_tap_valid) [* 8]);
-
   // the flag drops in the clock after a new state is seen
   p_conv_clear_on_state :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q) ##1 (seq_state != $past(
@@ -181,6 +177,12 @@ module dvk_mup_sva #(
     up_line <= clear ? 2'd0 : {up_line[0], shift_up};
     reseed_line <= clear ? 2'd0 : {reseed_line[0], reseed_load};
   end
+
+  // The earliest fresh update after a restart in t is a decision of t+2 on the beat of t+1, in t+10, so
+  // until then only the start taps of a later restart or reset may strobe, in the clock after it.
+  p_restart_no_stale_update :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n_q)
+    restart |=> m_tap_valid ##1 (!m_tap_valid || clear_q) [* 8]);
 
   reg [TAP_BUS_W-1:0] moved_down;
   reg [TAP_BUS_W-1:0] moved_up;

@@ -606,6 +606,50 @@ def check_fallback(args):
     return this_ok
 
 
+def check_restart(args):
+    """A second restart soon after the first, as in the sequencer test when ACQ_START follows a timeout's
+    fall-back to SIGNAL within a few clocks. CMA runs with beats in flight, SIGNAL is entered in clock 400 and
+    held for 30 clocks, and acq_restart comes k clocks after that entry (k < 0 before it). Every restart
+    strobes the start taps in the next clock, and no other strobe comes within 9 clocks of the last restart,
+    because the pipelines hold nothing from before it. Every output equals the model, and the bound checker
+    of the MUP runs throughout."""
+    spc = args.spc
+    mod = 0
+    nbeat = 900
+    sym, rx = em.channel(mod, nbeat * spc, 14.0, 0.7, 1e-5, args.seed + 13)
+    inp = os.path.join(args.work, "restart.in")
+    write_input(inp, rx, spc)
+    entry = 400
+    ok = True
+    for k in (-3, 0, 1, 5, 8):
+        tag = "restart%+d" % k
+        trace_path = os.path.join(args.work, tag + ".trace")
+        try:
+            out, _ = run_tb(args.bin, args.work, tag,
+                            ["+in=" + inp, "+mod=0", "+cma=1000000", "+signal=%d" % entry, "+signal_len=30",
+                             "+restart=%d" % (entry + k - 10), "+maxcycles=%d" % (nbeat + 1000),
+                             "+trace=" + trace_path])
+        except RuntimeError as error:
+            print("%s: %s: FAIL" % (tag, error))
+            ok = False
+            continue
+        trace = read_trace(trace_path)
+        same, _ = model_loop(args, inp, out, trace, mod, tag)
+        restarts = [trace[i][0] for i in range(1, len(trace))
+                    if trace[i][2] or (trace[i][3] == 1 and trace[i - 1][3] != 1)]
+        if not restarts:
+            print("%s: no restart in the trace: FAIL" % tag)
+            ok = False
+            continue
+        near = [row[0] for row in trace if restarts[0] < row[0] <= restarts[-1] + 9 and row[8]]
+        want = sorted(set(r + 1 for r in restarts))
+        this_ok = same and len(restarts) == (1 if k == 0 else 2) and near == want
+        print("%s: restarts in clocks %s, strobes up to 9 clocks after the last %s, expected %s: %s" % (
+            tag, restarts, near, want, "ok" if this_ok else "FAIL"))
+        ok = ok and this_ok
+    return ok
+
+
 def check_pairing(args):
     """DD decisions at the edge of the 32-entry beat store. With one beat per
     clock a decision 32 clocks after its MEQ output is still paired, and one
@@ -907,14 +951,15 @@ def main():
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("checks", nargs="+",
-                        choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "pdl", "pdl_late",
-                                 "drift", "hysteresis"])
+                        choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "restart", "pdl",
+                                 "pdl_late", "drift", "hysteresis"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
         ok = {"exact": check_exact, "conv": check_conv, "snr": check_snr, "latency": check_latency,
-              "pairing": check_pairing, "fallback": check_fallback, "pdl": check_pdl, "pdl_late": check_pdl_late,
+              "pairing": check_pairing, "fallback": check_fallback, "restart": check_restart, "pdl": check_pdl,
+              "pdl_late": check_pdl_late,
               "drift": check_drift, "hysteresis": check_hysteresis}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))

@@ -175,6 +175,8 @@ module tb_eq #(
   integer conv_first = -1;
   integer restart_line = -1;
   integer fallback = -1;
+  integer signal_at = -1;
+  integer signal_len = 0;
   integer ftrace = 0;
   string in_name;
   string out_name;
@@ -208,6 +210,8 @@ module tb_eq #(
     if (!$value$plusargs("maxcycles=%d", max_cycles)) max_cycles = 100000;
     if (!$value$plusargs("restart=%d", restart_line)) restart_line = -1;
     if (!$value$plusargs("fallback=%d", fallback)) fallback = -1;
+    if (!$value$plusargs("signal=%d", signal_at)) signal_at = -1;
+    if (!$value$plusargs("signal_len=%d", signal_len)) signal_len = 0;
     if ($value$plusargs("recentre=%d", code)) recentre_en = (code != 0);
     if ($value$plusargs("reseed=%d", code)) reseed_en = (code != 0);
     if ($value$plusargs("trace=%s", trace_name)) begin
@@ -244,10 +248,12 @@ module tb_eq #(
     end
   end
 
-  // sequencer schedule in MEQ output beats
+  // sequencer schedule in MEQ output beats, SIGNAL for signal_len clocks from clock signal_at
   always @(posedge clk) begin
     if (started != 0) begin
-      if (fallback >= 0 && out_beats >= fallback && out_beats < fallback + 20)
+      if (signal_at >= 0 && cycles >= signal_at && cycles < signal_at + signal_len)
+        seq_state <= DVK_ST_SIGNAL;
+      else if (fallback >= 0 && out_beats >= fallback && out_beats < fallback + 20)
         seq_state <= DVK_ST_FO_COARSE;
       else if (fallback >= 0 && out_beats >= fallback + 20 && out_beats < fallback + 60)
         seq_state <= DVK_ST_TIMING;
