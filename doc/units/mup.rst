@@ -454,13 +454,14 @@ floating-point model and in every other run.
 At small P the loop is overdamped, because σ is the same per beat at every
 P while the integral gain falls by 4 per halving of P. Its slow mode relaxes
 in 2^(8 + 2·log2(64/P)) beats, 256 at P = 64 but 16,384 at P = 8, so a
-velocity that V learned in RDE stays far into DD at P = 8. The equalizer
-test's 64QAM case (``eq``, DGD and a rotating state at 26 dB, P = 8) loses
-about 1 dB of output SNR to V in RDE, which we take to be this slow mode
-(not confirmed), while the budget's DGD
-rows at P = 8 and N = 128 (24 superframes) give 16QAM the same output with V
-and without it (12.79 and 12.78 dB with a fixed state, 12.65 and 12.64 dB
-rotating). Clearing V at the change from RDE to DD does not help, because at
+velocity that V learned in RDE stays far into DD at P = 8. This costs little.
+The budget's DGD rows at P = 8 and N = 128 (24 superframes) give 16QAM the
+same output with V and without it (12.79 and 12.78 dB with a fixed state,
+12.65 and 12.64 dB rotating). The equalizer test's 64QAM case (``eq``, DGD
+and a rotating state at 26 dB, P = 8) also ends at the same output with V,
+with V in DD only and without V, in closed-loop runs of the reference model
+on its input outside the suite, so V is not what holds that case below its
+limit. Clearing V at the change from RDE to DD does not help, because at
 P = 64 the velocity carried over is what holds the first DD beats: with that
 rule ``model_track_sweep`` gave 18.00 dB at 1e-5 and a collapse at 2e-5.
 
