@@ -120,7 +120,7 @@ figures of the earlier design.
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
-| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. With the second-order tracking acting in RDE as well as DD, the 64QAM convergence case at SPC=8 ends at 21.53 and 21.45 dB against its allowance of 22.22 dB, with every output equal to the model (fails, see known issues); the SPC=4 leg passes. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34 |
+| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. A second restart from 3 clocks before to 8 clocks after an entry to SIGNAL in mid-CMA (case `restart`) strobes the start taps in the clock after each restart and nothing else up to 9 clocks after the last, every output equal to the model; with the MUP checker's earlier rule every case with two restarts stopped on it. The 64QAM convergence case at SPC=8 ends at 21.53 and 21.45 dB against its allowance of 22.22 dB, with every output equal to the model (fails, see known issues); the SPC=4 leg passes. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34 |
 | `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
 | `make test TEST=model_conv_qpsk` | The converged cases of `model_conv` for QPSK: at 6.25 dB the flag rises at update 2,134 of 5,998 at P=8 (mean F 3562 against the threshold 3580) and never in 4,095 updates at P=64 (3593), and at 5.25 dB never (3800 and 3864) (fails) |
 | `make test TEST=eq_reseed_delay` | 6 dB PDL at 45 degrees with the signal 0.7 symbols late: the re-seed takes R = 13 from filter 1 where the whole X row gives 14, and both outputs end on different polarizations at the same delay (13.4 and 7.8 dB, the weaker polarization 6 dB down), every output equal to the model |
@@ -223,7 +223,6 @@ Each failing test below stays in the suite and is listed in
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM design and model part in `shift` | After the FE's loops kept their P=64 time constant at P=8, the 16QAM case of `shift` (a gained and a lost symbol in LOCKED, blind search) runs a new trajectory, and from clock 13,247 (beat 12,902) the design's FRM output on lane 0 of X is a quarter turn from the model's, expected (-40, 0) and got (0, -40). Every stream before it, the CPR output and its jump flags included, is equal up to that clock, so the FRM's design and model part on the same input. A quarter turn is the step of the FRM's slip correction, but the cause has not been traced. Which side the FRM chapter supports has not been worked out, and the FRM has not been changed. |
-| MUP restart strobe in `seq` | The MUP checker's rule that the taps strobe once after a restart and then stay quiet for 8 clocks fires in `seq` at about clock 5,530, after a restart in EQ_CMA. Run again with `+verilator+error+limit+1000`, the design equals the model in every clock and every firmware check passes, so design and model strobe alike. Which strobe it is (an update, or a centroid result of a tap set from before the restart, which the MUP chapter says must not count) has not been traced. |
 | Wrong LLRs at full magnitude in `dr4` | With the CPR's input scale and the MUP's second-order tracking, `dr4` leaves 38 unerased LLRs wrong at full magnitude, against the floating-point model's 7, while the design equals the model in every clock and the bit error rate is 1.59e-2. With the FE change alone it left none. The likely cause is the equalizer's gain dip after each dropout, which `model_scale_dropout` shows at P=64 (0.84 of its gain), but it has not been traced. The block must never hand the FEC a confident wrong LLR, so this must be fixed before release. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). At the product's N=256 the range holds no alias. |
@@ -233,7 +232,7 @@ Each failing test below stays in the suite and is listed in
 | LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. In a copy of the model whose DMP gives ±1 by the sign where the LLR would round to 0, 16QAM with AWGN alone lost nothing against hard decisions and its penalty fell from 0.46 to 0.39 dB, the floating-point model's. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
 | DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel 64QAM's FRAME figures reach 3641 6 dB below the target's SNR, above DQ_ENTER, and its LOCKED figures reach 4024 at the target's SNR, above DQ_COLLAPSE. The figures support 4096 and 4608, which are not the reset values yet. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
-| Tap velocity in RDE (`eq`) | The velocity beside every master tap part now acts in RDE as well as DD (MUP chapter). The equalizer testbench equals the model in every closed-loop case, but at SPC=8 its 64QAM convergence case (26 dB, rotating state) ends at 21.53 and 21.45 dB against its limit of 22.22 dB (least-squares bound less 2.0 dB). With the velocity in DD only it reached 22.56 dB, and without any velocity 22.71 dB. QPSK and 16QAM pass. |
+| 64QAM convergence in `eq` | At SPC=8 the 64QAM convergence case (26 dB, rotating state) ends at 21.53 and 21.45 dB against its limit of 22.22 dB (least-squares bound less 2.0 dB), with every output equal to the model. The loss came with the equalizer test's CPR decision latency one clock longer (a decision delay of 15 clocks at P=8, was 14), not with the tap velocity. The model's MEQ and MUP in closed loop on the case's input, run outside the suite, give 21.56 and 21.47 dB without any velocity and 21.56 and 21.46 dB with the velocity in DD only, and at the earlier delay of 14 clocks 22.56 dB with the velocity in DD only, where the earlier figures came from. Without the DD gain term W_D the case ends at 23.1 dB at every delay from 13 to 16 clocks, and with W_D at half its strength (A >> 6) at 23.09 dB, so the gain loop through the decisions is the likely cause. The gain term has not been changed. QPSK and 16QAM pass. |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
 | Monitors (`ctl_monitors`) | On 64QAM SNR_EST reads 1.88 dB (2 GHz, DGD 1 at 30 degrees) and 1.27 dB (the example channel) below the Es/N0 on average against the 1 dB of the control chapter, because the corner points that it measures carry more of the clipping (0.83 dB without clipping, in a run at the earlier FOE_LEN of 7). The other 17 channels meet every limit. At P=8 FOE_LEN now resets to 10 (13 - log2 P, at most 10), which removed the two failures that a coarse estimate outside the fine loop's trend range caused at the earlier reset value of 7. At P=64 the reset value stays 7, and `model_acq_p64` has not been rerun. |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
