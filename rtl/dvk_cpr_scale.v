@@ -75,18 +75,9 @@ module dvk_cpr_scale #(
   localparam [MEAN_W-1:0] MEAN_64QAM = 16'd34632;
   localparam [NOISE_W-1:0] NOISE_MAX = {NOISE_W{1'b1}};
 
-  function automatic [EXP_W-1:0] log2_floor;
-    input [SUM_W-1:0] value;
-    integer b;
-    begin
-      log2_floor = {EXP_W{1'b0}};
-      for (b = 1; b < SUM_W; b = b + 1) begin
-        if (value[b]) begin
-          log2_floor = b[EXP_W-1:0];
-        end
-      end
-    end
-  endfunction
+  localparam integer LOG2_IN_W = SUM_W;
+  localparam integer LOG2_OUT_W = EXP_W;
+  `include "dvk_log2.vh"
 
   function automatic [NOISE_W-1:0] noise_term;
     input [DVK_POW_W-1:0] sig_pow;

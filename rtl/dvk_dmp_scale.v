@@ -39,18 +39,9 @@ module dvk_dmp_scale #(
   localparam [LOG_W-1:0] POW_TOP = POW_TOP_INT[LOG_W-1:0];
   localparam [CNT_W-1:0] COUNT_MIN = MIN_COUNT[CNT_W-1:0];
 
-  function automatic [LOG_W-1:0] log2_floor;
-    input [ACC_W-1:0] value;
-    integer b;
-    begin
-      log2_floor = {LOG_W{1'b0}};
-      for (b = 1; b < ACC_W; b = b + 1) begin
-        if (value[b]) begin
-          log2_floor = b[LOG_W-1:0];
-        end
-      end
-    end
-  endfunction
+  localparam integer LOG2_IN_W = ACC_W;
+  localparam integer LOG2_OUT_W = LOG_W;
+  `include "dvk_log2.vh"
 
   function automatic [POW_W-1:0] sat_pow;
     input [PROD_W-1:0] value;
