@@ -68,7 +68,8 @@ Bit of ``m_axis_tuser``           Meaning
 ``[1+P+k]``, k = 0 to P-1         Lane ``k`` of polarization Y is erased
 ================================  ===================================================
 
-An erased symbol has all six slots zero. Every symbol is erased while the
+An erased symbol has all six slots zero, and an unerased symbol has no zero
+in the slots its modulation uses. Every symbol is erased while the
 acquisition sequencer is in any state other than LOCKED.
 
 Reset

@@ -337,7 +337,10 @@ written says so.
    * - ``dmp``
      - unit
      - LLRs for the three modulations, erasures, packing, noise variance with
-       erased pilots left out (R-4).
+       erased pilots left out (R-4). The bound checker also holds that an
+       unerased symbol has no LLR of 0 in the slots of its modulation, and
+       that the monitor words change only three clocks ahead of
+       ``mon_valid`` or after a restart.
      - see README
    * - ``ctl_unit``
      - unit
@@ -547,9 +550,10 @@ written says so.
        compared on a collapsed output). With ``BUDGET_ARGS='--margin 0'``
        it also fails when more than 0.3 % of the payload bits are erased in
        aligned and unslipped symbols.
-     - written, fails, listed as a known issue: the bit-exact model's LLRs
-       at 0 lose 4 to 8 % against hard decisions, and 64QAM collapses from
-       the DGD row on and no longer locks in the clock-offset row
+     - written, fails, listed as a known issue: 64QAM collapses from the
+       DGD row on and no longer locks in the clock-offset row. The LLR signs
+       met their rule in the AWGN rows once the DMP kept unerased LLRs off
+       0, and the other rows have not been run since
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
@@ -939,22 +943,24 @@ offset and the clock offset 0.26 dB more. So on the whole channel 16QAM is
 before the normalization. The CPR output's gain stays within 0.4 % of 1.0
 in every row that does not collapse.
 
-The rest of the penalty is the bit error rate of the LLRs against the SNR
-after the CPR. The DMP rounds each LLR to an integer (DMP chapter,
-LLR_b = rnd_sat(t_b·scale_p, 14, 5)), so between 0.85 and 1.8 % of the
-bit-exact model's unerased payload LLRs are 0. Each counts as half an
-error, while a hard decision on the same symbol is right more often than
-not. So the LLR signs lose 4 to
-8 % of bit error rate against hard decisions on the CPR output in every row
-(16QAM with AWGN alone 1.41e-2 against 1.35e-2), which is most of the 0.07
-to 0.17 dB between the two models' penalties. The floating-point model has
-no LLR at 0, and its LLR signs equal the hard decisions. The bit-exact model
-therefore misses the budget's rule that the LLR signs lose nothing against
-hard decisions, and the test fails on it. In a copy of the model whose DMP
-gives ±1 by the sign of t_b where the LLR would round to 0, 16QAM with AWGN
-alone had 0.12 % of its LLRs at 0 (where t_b is 0), LLR signs at 1.352e-2
-against 1.351e-2 for hard decisions and a penalty of 0.39 dB, equal to the
-floating-point model's. At this margin 0.16 to 0.23 % of
+The rest of the penalty was the bit error rate of the LLRs against the SNR
+after the CPR. When these tables were measured the DMP rounded an LLR with a
+small metric to 0, so between 0.85 and 1.8 % of the bit-exact model's
+unerased payload LLRs were 0. Each counts as half an error, while a hard
+decision on the same symbol is right more often than not, so the LLR signs
+lost 4 to 8 % of bit error rate against hard decisions on the CPR output in
+every row (the LLR column of the second table), which was most of the 0.07
+to 0.17 dB between the two models' penalties. The DMP now gives such an LLR
+±1 by its sign (DMP chapter, LLR computation), and 0 marks only an erasure.
+The AWGN rows were run again on the model before and after that change
+(``BUDGET_ARGS='--rows awgn'``, in the same conditions). Before, 16QAM had
+0.87 % of its LLRs at 0 and LLR signs at 1.448e-2 against 1.393e-2 for hard
+decisions, and 64QAM 1.38 % at 0 and 1.913e-2 against 1.801e-2. After, no
+unerased LLR is 0, and the LLR signs give 1.393e-2 and 1.810e-2, within the
+count's spread of the hard decisions. The penalties fell from 0.50 to 0.44 dB
+(16QAM) and from 0.99 to 0.88 dB (64QAM), against 0.43 and 0.85 dB in the
+floating-point model. The other rows have not been run since the change. At
+this margin 0.16 to 0.23 % of
 the payload bits are erased, all of them in aligned and unslipped symbols,
 except 64QAM with the dispersion at 1.45 %.
 
@@ -962,15 +968,16 @@ At the SNR of the target itself, with AWGN alone
 (``BUDGET_ARGS='--margin 0 --rows awgn'``), the CPR output's gain is
 1.0003 for 16QAM and 1.0002 for 64QAM (floating-point model 1.0001 and
 1.0001), and 0.16 % of the payload bits are erased, all in aligned and
-unslipped symbols, within the 0.3 % that the budget allows there. The LLR
-signs give 2.41e-2 against 2.31e-2 for hard decisions on 16QAM and 2.67e-2
-against 2.55e-2 on 64QAM, with 1.50 and 1.73 % of the unerased LLRs at 0
-(floating-point model 2.31e-2 and 2.53e-2, equal to its hard decisions).
+unslipped symbols, within the 0.3 % that the budget allows there. Before
+the DMP kept unerased LLRs off 0, the LLR signs gave 2.41e-2 against 2.31e-2
+for hard decisions on 16QAM and 2.67e-2 against 2.55e-2 on 64QAM, with 1.50
+and 1.73 % of the unerased LLRs at 0 (floating-point model 2.31e-2 and
+2.53e-2, equal to its hard decisions).
 On the whole example channel at the target's SNR
 (``BUDGET_ARGS='--margin 0 --rows ppm --mods 16qam'``), 16QAM locks at
 clock 2,862 and erases 0.25 % of its payload bits, again all in aligned and
-unslipped symbols, with a penalty of 1.46 dB (1.41 dB). Its LLR signs give
-3.73e-2 against 3.54e-2 (2.62 % of the LLRs at 0). The CPR output's gain
+unslipped symbols, with a penalty of 1.46 dB (1.41 dB). Its LLR signs gave
+3.73e-2 against 3.54e-2 (2.62 % of the LLRs at 0) before that change. The CPR output's gain
 there is 1.0046, and 1.0054 in the floating-point model, which is outside
 the 0.5 % that ``model_scale`` asks with AWGN alone. The gain grows with
 the impairments (0.9994 to 1.0011 in the first three rows 1 dB above the

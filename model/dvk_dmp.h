@@ -11,6 +11,7 @@ namespace dvk {
 
 constexpr int DMP_LATENCY = 8;
 constexpr int DMP_UPDATE_BEAT = 32;
+constexpr int DMP_SCALE_READ = 5;  // clocks from a beat's input to its scale read
 constexpr int DMP_MIN_COUNT = 64;
 
 inline int dmp_recip(int index) { return int(std::lround(1048576.0 / (257 + 2 * index))); }
@@ -88,6 +89,18 @@ class Dmp {
     stage.valid = in.valid;
     if (in.valid) stage = process(in, force_erase);
     pipe_.push_back(stage);
+
+    // the monitor words change when the apply beat reads its scale
+    if (pipe_.size() > size_t(DMP_SCALE_READ)) {
+      const Stage& read = pipe_[pipe_.size() - 1 - DMP_SCALE_READ];
+      if (read.valid && read.mon) {
+        for (int p = 0; p < 2; ++p) {
+          out_mon_sig_[p] = read.mon_sig[p];
+          out_mon_var_[p] = read.mon_var[p];
+        }
+      }
+    }
+
     Out out;
     if (pipe_.size() > size_t(DMP_LATENCY)) {
       Stage done = pipe_.front();
@@ -98,8 +111,6 @@ class Dmp {
         for (int p = 0; p < 2; ++p) {
           out_sig_[p] = done.sig[p];
           out_var_[p] = done.var[p];
-          out_mon_sig_[p] = done.mon_sig[p];
-          out_mon_var_[p] = done.mon_var[p];
         }
         out.mon_valid = true;
       }
@@ -267,7 +278,12 @@ class Dmp {
     return stage;
   }
 
-  static V llr(V t, V scale) { return A::lim(A::rnd_sat(t * scale, 14, 32), -LLR_MAX, LLR_MAX); }
+  // 0 marks an erasure, so a bit-exact LLR that rounds to 0 keeps its sign as +-1
+  static V llr(V t, V scale) {
+    V value = A::lim(A::rnd_sat(t * scale, 14, 32), -LLR_MAX, LLR_MAX);
+    if (A::exact && value == 0) value = t * scale < 0 ? V(-1) : V(1);
+    return value;
+  }
 
   Config config_;
   std::deque<Stage> pipe_;

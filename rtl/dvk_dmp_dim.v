@@ -1,6 +1,6 @@
 // Max-log LLRs of one dimension (I or Q) of one symbol.
 // The region of |y| picks a slope and an offset per bit, and the result is
-// scaled, rounded and saturated to 5 bits. Six register stages.
+// scaled, rounded and saturated to 5 bits, never 0. Six register stages.
 module dvk_dmp_dim #(
     parameter integer QAM64_EN = 1,
     parameter integer SYM_W    = 10,
@@ -25,6 +25,8 @@ module dvk_dmp_dim #(
   localparam integer NBITS = 3;
   localparam [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
   localparam [LLR_W-1:0] LLR_FLOOR = {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1};
+  localparam [LLR_W-1:0] LLR_PLUS_ONE = {{(LLR_W - 1) {1'b0}}, 1'b1};
+  localparam [LLR_W-1:0] LLR_MINUS_ONE = {LLR_W{1'b1}};
 
   localparam integer D16 = GRID_16;
   localparam integer D64 = GRID_64;
@@ -216,9 +218,21 @@ module dvk_dmp_dim #(
           .dout(rounded)
       );
 
+      // A product within half an LSB of zero would round to 0, which marks an
+      // erasure, so it gives +1 or -1 by its sign instead. The test reads the
+      // product's top bits beside the rounding add.
+      wire [MUL_W-FRAC_W:0] top = scaled_reg[g][MUL_W-1:FRAC_W-1];
+      wire near_zero = (&top) | ~(|top);
+
       // the 5-bit range is kept symmetric, so -16 becomes -15
       always @(posedge clk) begin
-        llr_reg <= (rounded == LLR_MIN) ? LLR_FLOOR : rounded;
+        if (near_zero) begin
+          llr_reg <= top[MUL_W-FRAC_W] ? LLR_MINUS_ONE : LLR_PLUS_ONE;
+        end else if (rounded == LLR_MIN) begin
+          llr_reg <= LLR_FLOOR;
+        end else begin
+          llr_reg <= rounded;
+        end
       end
 
       assign llr[g*LLR_W+:LLR_W] = llr_reg;

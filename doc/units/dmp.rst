@@ -67,8 +67,12 @@ The LLR is then::
 where scale_p is the 16-bit unsigned scale of the symbol's polarization (14
 fraction bits, so it stands for D/σ² with σ² the noise variance per
 dimension) and rnd_sat adds 2^13, shifts right arithmetically by 14 and
-saturates to -15 ... +15. The I bits go to slots 0 to m-1 and the Q bits to
-slots m to 2m-1, and the other slots are 0.
+saturates to -15 ... +15. A result of 0 becomes +1, or -1 when t_b · scale_p
+is negative. We keep 0 for erased symbols because the FEC reads it as a bit
+with no information, and an unerased bit whose metric is small still has the
+sign that a hard decision on the symbol would give, right more often than
+not. A t_b of exactly 0 (y on a region boundary) gives +1. The I bits go to
+slots 0 to m-1 and the Q bits to slots m to 2m-1, and the other slots are 0.
 
 A symbol is erased when its ``s_frm_erase`` bit is set or ``force_erase`` is
 high in the clock its beat is sampled. An erased symbol has all six slots 0
@@ -153,6 +157,12 @@ ready long before. It has its own sums, count, means and 64-symbol minimum,
 and it takes effect on the same beat with index 32 and leaves with the same
 ``mon_valid`` pulse. Its reset and ``acq_restart`` values are those of the
 counted measure (variance 1024, signal power 0).
+
+Unlike ``sig_pow`` and ``noise_var``, the two monitor words do not wait for
+the pulse. They change in the clock in which the index-32 beat reads its
+scale, three clocks before that beat leaves with ``mon_valid``, and only when
+the monitor's count reached 64, so a reader must sample them with
+``mon_valid``, as the control unit does.
 
 The price is that the monitor also measures the known symbols that the FRM
 erased because they were in a suspect beat, misaligned or slipped, so a

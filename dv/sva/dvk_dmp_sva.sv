@@ -4,13 +4,18 @@ module dvk_dmp_sva #(
 ) (
     input wire              clk,
     input wire              rst_n,
+    input wire              acq_restart,
     input wire              force_erase,
+    input wire              mod_16,
+    input wire              mod_64,
     input wire              s_frm_valid,
     input wire [ 2*SPC-1:0] s_frm_erase,
     input wire              m_axis_tvalid,
     input wire [SPC*60-1:0] m_axis_tdata,
     input wire [   2*SPC:0] m_axis_tuser,
-    input wire              mon_valid
+    input wire              mon_valid,
+    input wire [      31:0] mon_sig_pow,
+    input wire [      31:0] mon_noise_var
 );
 
   // From power-up the unit's state is random until it has applied reset, at
@@ -25,6 +30,21 @@ module dvk_dmp_sva #(
 
   localparam integer LATENCY = 8;
   localparam integer SYM_LLR_W = 30;
+  localparam integer LLR_W = 5;
+
+  // LLR slots in use, from the modulation the pack stage saw
+  reg [2:0] used_slots = 3'd2;
+
+  always @(posedge clk) begin
+    used_slots <= mod_64 ? 3'd6 : (mod_16 ? 3'd4 : 3'd2);
+  end
+
+  function automatic bit any_zero(input logic [SYM_LLR_W-1:0] llrs, input logic [2:0] slots);
+    any_zero = 1'b0;
+    for (int slot = 0; slot < 6; slot++) begin
+      if (slot < slots && llrs[slot*LLR_W+:LLR_W] == '0) any_zero = 1'b1;
+    end
+  endfunction
 
   // reset seen by the unit's own register
   reg rst_n_seen = 1'b0;
@@ -51,6 +71,21 @@ module dvk_dmp_sva #(
   a_mon_pulse :
   assert property (@(posedge clk) disable iff (!reset_applied) mon_valid |=> !mon_valid);
 
+  // the monitor words change three clocks ahead of their pulse, or after a restart
+  reg [63:0] mon_words_reg = '0;
+  reg restart_reg = 1'b0;
+
+  always @(posedge clk) begin
+    mon_words_reg <= {mon_sig_pow, mon_noise_var};
+    restart_reg   <= acq_restart;
+  end
+
+  wire mon_words_moved = ({mon_sig_pow, mon_noise_var} != mon_words_reg) && !restart_reg;
+
+  a_mon_words_ahead :
+  assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
+      mon_words_moved |-> ##3 mon_valid);
+
   // erasure rules
   a_force_erase :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
@@ -62,6 +97,13 @@ module dvk_dmp_sva #(
       a_erased_zero :
       assert property (@(posedge clk) disable iff (!reset_applied)
           m_axis_tvalid && m_axis_tuser[1+k] |-> m_axis_tdata[k*SYM_LLR_W+:SYM_LLR_W] == '0);
+
+      // 0 is left for an erasure
+      wire llr_zero = any_zero(m_axis_tdata[k*SYM_LLR_W+:SYM_LLR_W], used_slots);
+
+      a_unerased_nonzero :
+      assert property (@(posedge clk) disable iff (!reset_applied)
+          m_axis_tvalid && !m_axis_tuser[1+k] |-> !llr_zero);
 
       a_erase_passes :
       assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
@@ -76,11 +118,16 @@ bind dvk_dmp dvk_dmp_sva #(
 ) u_dvk_dmp_sva (
     .clk          (clk),
     .rst_n        (rst_n),
+    .acq_restart  (acq_restart),
     .force_erase  (force_erase),
+    .mod_16       (mod_16_reg),
+    .mod_64       (mod_64_reg),
     .s_frm_valid  (s_frm_valid),
     .s_frm_erase  (s_frm_erase),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tuser (m_axis_tuser),
-    .mon_valid    (mon_valid)
+    .mon_valid    (mon_valid),
+    .mon_sig_pow  (mon_sig_pow),
+    .mon_noise_var(mon_noise_var)
 );

@@ -168,7 +168,7 @@ def check_mod(checker, mod):
     checker.check(f"{name} metric integer", from_table == 0, "max-log metric over 2D is an integer for every y")
 
     # latency and LLRs
-    mismatches = latency_errors = float_far = mon_errors = 0
+    mismatches = latency_errors = float_far = mon_errors = kept = 0
     checked = 0
     index = 0
     for clock, row in enumerate(out):
@@ -203,7 +203,12 @@ def check_mod(checker, mod):
                 if not gone:
                     metric = brute_metric(re, bits, d) + brute_metric(im, bits, d)
                     for s, t in enumerate(metric):
-                        want[s] = max(-15, min(15, (int(round(t)) * scale + 8192) >> 14))
+                        product = int(round(t)) * scale
+                        want[s] = max(-15, min(15, (product + 8192) >> 14))
+                        # 0 is left for an erasure
+                        if want[s] == 0:
+                            want[s] = -1 if product < 0 else 1
+                            kept += 1
                 got = llrs[idx * 6:idx * 6 + 6]
                 if [int(v) for v in got] != want:
                     mismatches += 1
@@ -214,6 +219,7 @@ def check_mod(checker, mod):
     checker.check(f"{name} latency", latency_errors == 0 and index == len(scales),
                   f"{latency_errors} beats off the {LATENCY}-clock latency, {index} of {len(scales)} beats out")
     checker.check(f"{name} llr", mismatches == 0, f"{mismatches} mismatches in {checked} symbols against brute force")
+    checker.check(f"{name} llr sign kept", kept > 0, f"{kept} LLRs that round to 0 given +-1 by their sign")
     checker.check(f"{name} monitors", mon_errors == 0, f"{mon_errors} monitor pulses or values differ")
     checker.check(f"{name} float llr", float_far == 0, f"{float_far} float-model symbols more than 1 LSB away")
 

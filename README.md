@@ -95,7 +95,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
 | `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). QPSK never reaches LOCKED: `eq_conv` never rises, and EQ_CMA times out 16 times in 4.7 million symbols. 16QAM and 64QAM reach LOCKED at clocks 3,630 and 3,246 and leave it 16 and 28 times. Over more than 2^22 symbols each from LOCKED on they leave no slipped or misaligned symbol unerased and no LLR wrong at full magnitude, but they release only 18.7 % and 4.2 % of those symbols, at bit error rates of 9.56e-2 and 1.04e-1. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released. All these runs used the earlier CMA thresholds of `eq_conv` for 16QAM and 64QAM (5030 and 5500, now 5350 and 5750) and have not been repeated; the QPSK threshold is unchanged (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps. 16QAM with MODE.PILOTS reaches 2e-2 at 14.42 dB, 1.71 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.46 dB from the floating-point model (13.96 dB, +1.25 dB; 0.3 dB allowed, fails). The bit-exact figure is set by one point (+1.5 dB) that erased 10.8 % of its payload, and its other points cross near +1.3 dB. Blind 16QAM needs 14.58 dB. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 75 to 99 % of its bits (fails). 40 minutes on two processes beside other jobs |
-| `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. The bit-exact model's LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output (16QAM with AWGN alone 1.41e-2 against 1.35e-2), because 0.85 to 1.8 % of its unerased payload LLRs are 0; the floating-point model loses nothing. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
+| `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. In that run the bit-exact model's LLR signs lost 4 to 8 % of bit error rate against hard decisions on the CPR output, because 0.85 to 1.8 % of its unerased payload LLRs were 0. The DMP now gives those LLRs ±1 by their sign, and the AWGN rows run again before and after that change (`BUDGET_ARGS='--rows awgn'`, 17 minutes on two processes beside other jobs) went from 1.448e-2 to 1.393e-2 (16QAM) and from 1.913e-2 to 1.810e-2 (64QAM) against hard decisions of 1.393e-2 and 1.801e-2, with no unerased LLR at 0, and their penalties from 0.50 to 0.44 dB and from 0.99 to 0.88 dB (floating-point model 0.43 and 0.85 dB); the other rows have not been run since. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
 | `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.53 dB with a fixed state, 18.42 dB at 1e-5 rad per symbol and 18.19 dB at 2e-5, LOCKED never left (passes). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
 | `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. With 3072 and 3584, 64QAM does not lock 6 dB below the target's SNR (FRAME figures up to 3641) and falls back once at 3 dB margin (fails); with 4096 and 4608 (`--dq-thr`) every run locks and only 64QAM 6 dB below the target falls back once |
 | `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set): 1.0001 (16QAM) and 1.0007 (64QAM), floating-point model 1.0005 and 1.0003, against 1.0 ± 0.5 % (passes). 96 s on two processes |
@@ -230,7 +230,7 @@ Each failing test below stays in the suite and is listed in
 | QPSK acquisition at the SNR of the BER target (`model_robust`, `model_conv_qpsk`) | The MUP's CMA threshold for `eq_conv` is still 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). A converged QPSK output has a mean F of 3562 at P=8 and 3593 at P=64 at 6.25 dB, against the threshold 3580, and 3800 and 3864 at 5.25 dB, so the flag rises only on a lucky stretch at the target's SNR and never 1 dB below it (`model_conv_qpsk` fails at 5.25 dB at P=8 and at both SNRs at P=64). At P=64 and N=256 pilot-aided QPSK never leaves EQ_CMA in 4.7 million symbols, and at P=8 it got through after nine timeouts. The threshold cannot simply be raised. The CMA loop sets the gain of whatever it sees, and at that gain an output that mixes two QPSK streams at equal power is far from Gaussian: with two streams on each input polarization its F at 16.25 dB is 4129 (P=8) and 4004 (P=64), within about two standard deviations of a converged output at 5.25 dB (`model_conv`). A second measure that sees the mixing itself is needed, for example how the powers of the two outputs move against each other, and it is not built. In model runs outside the suite, the ratio of the summed |rX - rY| to the summed |rX + rY - m| (r the signed radius error of each output's lane, m its running mean) stayed at 0.98 to 1.02 for converged QPSK at 5.25 to 16 dB, and rose to 1.3 to 11 for outputs held at a 45-degree mix from 6.25 to 25 dB, so a rule that this ratio stay below 1.5, beside a QPSK threshold near 4200, would separate the two; mixing with rows that are not orthogonal was not measured. The 16QAM and 64QAM thresholds were raised to 5350 and 5750, and both converge at the target's SNR and 1 dB below in `model_conv`. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
-| LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. In a copy of the model whose DMP gives ±1 by the sign where the LLR would round to 0, 16QAM with AWGN alone lost nothing against hard decisions and its penalty fell from 0.46 to 0.39 dB, the floating-point model's. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
+| 64QAM in the penalty budget (`accuracy_budget`) | 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). The LLRs at 0 that cost the bit-exact model 4 to 8 % of bit error rate against hard decisions are gone: the DMP gives them ±1 by their sign, and the AWGN rows now lose nothing against hard decisions. The other rows have not been run since that change. |
 | DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel 64QAM's FRAME figures reach 3641 6 dB below the target's SNR, above DQ_ENTER, and its LOCKED figures reach 4024 at the target's SNR, above DQ_COLLAPSE. The figures support 4096 and 4608, which are not the reset values yet. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
 | Equalizer gain after a dropout (`model_scale_dropout`) | At P=64 a 10-beat dropout in LOCKED, under the LOS debounce, takes the 64QAM equalizer output to about 0.84 of its gain, and it comes back over some 500 beats. The CPR's input gain leaves the suspect beats out of its average, as the CPR chapter asks, but follows the equalizer one 256-beat block late, so the CPR output runs 1.6 % high on average over the 32,768 symbols after the FE's hold and its hard decisions err at 5.54e-2 against 2.47e-2 before. The MUP chapter has no rule for suspect beats. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
