@@ -130,7 +130,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 50,278 over 11 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them); none of 337,202 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. P=4 and P=64 passed when run by hand before the winner-jump scenario was added |
 | `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
-| `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
+| `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB; -2.37 and -1.72 dB when the test's rules ran those two cases again alone on the current design); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
 | `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,081 clocks, SLIP_CNT 4, no slipped symbol unerased, LLR bit error rate 4.42e-3 on the 63 % of symbols left unerased (floating-point model 4.24e-3), no wrong LLR at full magnitude (floating-point model 0). Before the FE's loops kept their P=64 time constant, on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6: 9.04e-3 on 45 %, 11 wrong LLRs at full magnitude against 6 without the flag |
 | `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,143 and 10,959 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (19 of 19 and 7 of 7), never before FRAME, equal to the model at every read. Run on a copy with the two STATUS bits wired as the interface chapter gives them; on this branch alone they read 0 (fails) |
@@ -236,7 +236,7 @@ Each failing test below stays in the suite and is listed in
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Tap velocity in RDE (`eq`) | The velocity beside every master tap part now acts in RDE as well as DD (MUP chapter). The equalizer testbench equals the model in every closed-loop case, but at SPC=8 its 64QAM convergence case (26 dB, rotating state) ends at 21.53 and 21.45 dB against its limit of 22.22 dB (least-squares bound less 2.0 dB). With the velocity in DD only it reached 22.56 dB, and without any velocity 22.71 dB. QPSK and 16QAM pass. |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
-| Monitors (`ctl_monitors`) | On 64QAM SNR_EST reads 1.88 dB (2 GHz, DGD 1 at 30 degrees) and 1.27 dB (the example channel) below the Es/N0 on average against the 1 dB of the control chapter, because the corner points that it measures carry more of the clipping (0.83 dB without clipping, in a run at the earlier FOE_LEN of 7). The other 17 channels meet every limit. At P=8 FOE_LEN now resets to 10 (13 - log2 P, at most 10), which removed the two failures that a coarse estimate outside the fine loop's trend range caused at the earlier reset value of 7. At P=64 the reset value stays 7, and `model_acq_p64` has not been rerun. |
+| Monitors (`ctl_monitors`) | On 64QAM SNR_EST reads 1.88 dB (2 GHz, DGD 1 at 30 degrees) and 1.27 dB (the example channel) below the Es/N0 on average against the 1 dB of the control chapter, because the known symbols it measures are corners in both polarizations at the same instant, which the 1 % ADC clipping compresses harder than the payload's corners (control chapter, SNR). Run again alone, the two cases read 2.37 and 1.72 dB low, and the first reads 0.57 dB low without the clipping. Leaving the training word out would not be enough (the pilots alone read 2.16 dB low on the first), so a measure that meets the limit would have to use payload symbols. The other 17 channels meet every limit. At P=8 FOE_LEN now resets to 10 (13 - log2 P, at most 10), which removed the two failures that a coarse estimate outside the fine loop's trend range caused at the earlier reset value of 7. At P=64 the reset value stays 7, and `model_acq_p64` has not been rerun. |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
 | Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. Both RAMs of the MUP's beat store (windows and outputs) now register their ports with one address and enable copy per six macros (`mup_store`, `mup_out_store`: +1,463.9 ps into the macros, was -231.8 ps on the 54-load nets). To keep the DD loop at 28 clocks the DD error is formed in the clock the output word arrives, as one 10x14-bit multiply-add and a saturation (bit-exact, `eq` and `eq_latency` pass), and no run times that path. The DMP's miss at SPC=4, NFFT=16 (-26.2 ps from the grid register through the scale select) was fixed with a scale register per polarization (+317.9 ps in `make synth SYN_UNIT=dvk_dmp`). The MEQ passes whole with its lanes as timing models (+300.0 ps), and the CDC bank (+822.1 ps) and the DMP's measure (+459.1 ps, area script) pass. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP, FE, FOE and RSM as whole units, the MUP's beat-number flops and DD multiply-add, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. The top has no netlist at any size: its reduced build at SPC=4, NFFT=16 was refused by the flow's memory check after 35 minutes (1,477 inferred memories, the largest a 10,240-bit CDC delay against the 4,096-bit limit) and was not repeated, so `make gate_x` and the top-level test on the netlist have not run. |
