@@ -672,11 +672,14 @@ nothing about the taps.
   and ``dq_level`` no sample. It still takes the store's read port, and it is
   not counted as dropped.
 
-Nothing else changes. Over a suspect stretch the master taps, the velocities
+Nothing else changes. A suspect beat adds no update and no sample, and it
+clears nothing. Results already in flight still act inside a stretch as the
+rest of this chapter gives them: a centroid result of the last clean update
+can still start a shift or a re-seed, and a restart or a change of state
+clears what it always clears. Without those, the master taps, the velocities
 V, the gain estimate A, the quality average L, F and its count keep their
-values, with no leakage, and ``m_tap_valid`` stays low because no update is
-made. V is not cleared, so after the stretch the taps move on with the
-velocity they had. With a rotating state they fall behind by the rotation
+values over the stretch, with no leakage. V is not cleared, so after the
+stretch the taps move on with the velocity they had. With a rotating state they fall behind by the rotation
 over the stretch, for example 0.068 rad for a 10-beat dropout and its hold
 at P = 64 and 1e-5 rad per symbol, and the loop takes that lag up as any
 other.
