@@ -3,6 +3,7 @@ rtl/dvk_rst_sync.v
 rtl/dvk_ram_1r1w.v
 rtl/dvk_sat.v
 rtl/dvk_rnd_sat.v
+rtl/dvk_delay.v
 rtl/dvk_fe_tree.v
 rtl/dvk_fe.v
 rtl/dvk_cdc_qcos_rom.v
@@ -14,7 +15,6 @@ rtl/dvk_cdc_coef_lane.v
 rtl/dvk_cdc_coef.v
 rtl/dvk_cdc_ofs.v
 rtl/dvk_cdc_scan.v
-rtl/dvk_cdc_delay.v
 rtl/dvk_cdc.v
 rtl/dvk_ted_atan.v
 rtl/dvk_ted_cordic.v
@@ -46,6 +46,7 @@ rtl/dvk_foe_pow4.v
 rtl/dvk_foe_coarse.v
 rtl/dvk_foe.v
 rtl/dvk_cpr_cossin.v
+rtl/dvk_cpr_test_phase.v
 rtl/dvk_cpr_metric.v
 rtl/dvk_cpr_slice.v
 rtl/dvk_cpr_dist.v
@@ -57,7 +58,6 @@ rtl/dvk_cpr_unwrap.v
 rtl/dvk_cpr_product.v
 rtl/dvk_cpr_rot.v
 rtl/dvk_cpr_cand.v
-rtl/dvk_cpr_delay.v
 rtl/dvk_cpr_hist.v
 rtl/dvk_cpr_vpipe.v
 rtl/dvk_cpr_pa_sum.v

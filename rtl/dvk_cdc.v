@@ -149,13 +149,13 @@ module dvk_cdc #(
 
       // without the compensator, the samples at the centring delay
       if (CDC_EN == 0) begin : g_centre
-        dvk_cdc_delay #(
+        dvk_delay #(
             .WIDTH(LANES * SMP_WORD_W),
             .DEPTH(SMP_LAT - 1)
         ) u_smp_delay (
-            .clk   (clk),
-            .s_data(frame_reg[DELAY*SMP_WORD_W+:LANES*SMP_WORD_W]),
-            .m_data(smp_out[p*LANES*SMP_WORD_W+:LANES*SMP_WORD_W])
+            .clk (clk),
+            .din (frame_reg[DELAY*SMP_WORD_W+:LANES*SMP_WORD_W]),
+            .dout(smp_out[p*LANES*SMP_WORD_W+:LANES*SMP_WORD_W])
         );
       end
 
@@ -455,13 +455,13 @@ module dvk_cdc #(
       // bins without a bank
       wire [2*NFFT*WORD_W-1:0] fft_late;
 
-      dvk_cdc_delay #(
+      dvk_delay #(
           .WIDTH(2 * NFFT * WORD_W),
           .DEPTH(2)
       ) u_bin_delay (
-          .clk   (clk),
-          .s_data(fft_out),
-          .m_data(fft_late)
+          .clk (clk),
+          .din (fft_out),
+          .dout(fft_late)
       );
 
       for (k = 0; k < 4 * NFFT; k = k + 1) begin : g_bin

@@ -288,7 +288,7 @@ module dvk_cpr #(
     side_in_reg <= {sym_suspect_reg, sym_beat_reg, sym_data_reg};
   end
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(SIDE_W),
       .DEPTH(TO_WIN - 1)
   ) u_side_delay (

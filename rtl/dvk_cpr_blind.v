@@ -159,7 +159,7 @@ module dvk_cpr_blind #(
   // output rotation
   wire [2*SPC*SYM2_W-1:0] sym_rot_in;
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(2 * SPC * SYM2_W),
       .DEPTH(MAIN_TAIL)
   ) u_sym_delay (
@@ -190,7 +190,7 @@ module dvk_cpr_blind #(
   wire [IDX_W+1:0] turn_index = {unwrap_quad[1:0], unwrap_index[IDX_W-1:0]} - RES_MID;
   wire [RES_W-1:0] res_phase = {turn_index, {RES_SHIFT{1'b0}}};
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(2 * SPC + RES_W + 2 * 2),
       .DEPTH(ROT_LAT)
   ) u_res_delay (
@@ -209,7 +209,7 @@ module dvk_cpr_blind #(
       .dout(m_valid)
   );
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(BEAT_W + 1),
       .DEPTH(OUT_LAT)
   ) u_out_side_delay (

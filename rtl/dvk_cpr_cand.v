@@ -10,7 +10,6 @@ module dvk_cpr_cand #(
 );
 
   localparam integer PROD_W = 2 * PHS_W + 1;
-  localparam integer STEP = 256 / TESTS;
 
   wire signed [PHS_W-1:0] fc = phasor_in[PHS_W-1:0];
   wire signed [PHS_W-1:0] fs = phasor_in[2*PHS_W-1:PHS_W];
@@ -18,8 +17,6 @@ module dvk_cpr_cand #(
   genvar b;
   generate
     for (b = 0; b < TESTS; b = b + 1) begin : g_test
-      localparam integer ADDR = (1024 + (b - TESTS / 2) * STEP) % 1024;
-      localparam [9:0] ADDR_V = ADDR[9:0];
       wire signed [PHS_W-1:0] tc;
       wire signed [PHS_W-1:0] ts;
       reg signed [PROD_W-1:0] re_reg;
@@ -28,10 +25,11 @@ module dvk_cpr_cand #(
       wire [PHS_W-1:0] re_rnd;
       wire [PHS_W-1:0] im_rnd;
 
-      dvk_cpr_cossin #(
+      dvk_cpr_test_phase #(
+          .TESTS(TESTS),
+          .INDEX(b),
           .PHS_W(PHS_W)
       ) u_phase (
-          .address(ADDR_V),
           .cos_val(tc),
           .sin_val(ts)
       );

@@ -60,7 +60,7 @@ module dvk_cpr_decide #(
   // decision codes to the window stage
   wire [2*GRAD_LANES*TESTS*CODE_W-1:0] code_win;
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(2 * GRAD_LANES * TESTS * CODE_W),
       .DEPTH(TO_WIN - 2)
   ) u_code_delay (
@@ -89,7 +89,7 @@ module dvk_cpr_decide #(
     end
   endgenerate
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(GRAD_LANES * TESTS * PHS2_W),
       .DEPTH(TO_WIN - 2)
   ) u_cand_delay (
@@ -199,7 +199,7 @@ module dvk_cpr_decide #(
       .dout(m_dec_valid)
   );
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(BEAT_W),
       .DEPTH(MIN_LAT)
   ) u_dec_beat_delay (

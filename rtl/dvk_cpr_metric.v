@@ -16,7 +16,6 @@ module dvk_cpr_metric #(
   localparam integer PHS_W = 12;
   localparam integer ROT_W = 12;
   localparam integer PROD_W = SYM_W + PHS_W + 1;
-  localparam integer STEP = 256 / TESTS;
 
   localparam [1:0] MOD_16QAM = 2'd1;
   localparam [1:0] MOD_64QAM = 2'd2;
@@ -32,8 +31,6 @@ module dvk_cpr_metric #(
   genvar b;
   generate
     for (b = 0; b < TESTS; b = b + 1) begin : g_test
-      localparam integer ADDR = (1024 + (b - TESTS / 2) * STEP) % 1024;
-      localparam [9:0] ADDR_V = ADDR[9:0];
       wire signed [PHS_W-1:0] tc;
       wire signed [PHS_W-1:0] ts;
       wire signed [PROD_W-1:0] sum_i = sym_i * tc + sym_q * ts;
@@ -50,10 +47,11 @@ module dvk_cpr_metric #(
       reg [5:0] dist_reg;
       wire [5:0] dist_w;
 
-      dvk_cpr_cossin #(
+      dvk_cpr_test_phase #(
+          .TESTS(TESTS),
+          .INDEX(b),
           .PHS_W(PHS_W)
       ) u_phase (
-          .address(ADDR_V),
           .cos_val(tc),
           .sin_val(ts)
       );

@@ -210,7 +210,7 @@ module dvk_cpr_pa_angle #(
       .dout(event_out)
   );
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(SLOTS * 5),
       .DEPTH(ANGLE_LAT)
   ) u_slot_pipe (

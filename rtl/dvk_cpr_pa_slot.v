@@ -73,7 +73,7 @@ module dvk_cpr_pa_slot #(
       .dout(valid_ph)
   );
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(1),
       .DEPTH(1)
   ) u_xseq_delay (
@@ -82,7 +82,7 @@ module dvk_cpr_pa_slot #(
       .dout(xseq_pos)
   );
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(1),
       .DEPTH(2)
   ) u_conj_delay (
@@ -107,7 +107,7 @@ module dvk_cpr_pa_slot #(
 
   assign sym_u = sym_4_reg;
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(5),
       .DEPTH(3)
   ) u_first_delay (
@@ -116,7 +116,7 @@ module dvk_cpr_pa_slot #(
       .dout(first_u)
   );
 
-  dvk_cpr_delay #(
+  dvk_delay #(
       .WIDTH(13),
       .DEPTH(4 + TREE_LAT)
   ) u_pos0_delay (

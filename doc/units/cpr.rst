@@ -192,7 +192,9 @@ Test phases
 
 Test phase b = 0 to B-1 is φ_b = (b - B/2)·2π/(4B), which runs from -π/4 in
 steps of π/(2B). Its cosine and sine (tc_b, ts_b) are the FOE's table entries
-at address (b - B/2)·256/B modulo 1024, with 1024 for 1.0.
+at address (b - B/2)·256/B modulo 1024, with 1024 for 1.0. The metric and
+the decision path's phasor candidates both take them from
+``dvk_cpr_test_phase``.
 
 Distance metric
 ---------------

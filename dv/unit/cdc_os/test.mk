@@ -3,7 +3,7 @@ UNIT_TESTS += cdc_os
 CDC_OS_DIR ?= $(BUILD)/cdc_os
 CDC_OS_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_cdc_qcos_rom.v rtl/dvk_cdc_bfly.v \
   rtl/dvk_cdc_fft.v rtl/dvk_cdc_cmul.v rtl/dvk_cdc_bank.v rtl/dvk_cdc_coef_lane.v \
-  rtl/dvk_cdc_coef.v rtl/dvk_cdc_ofs.v rtl/dvk_cdc_delay.v rtl/dvk_cdc_scan.v rtl/dvk_cdc.v
+  rtl/dvk_cdc_coef.v rtl/dvk_cdc_ofs.v rtl/dvk_delay.v rtl/dvk_cdc_scan.v rtl/dvk_cdc.v
 CDC_OS_SIZES ?= 32 128
 CDC_OS_SPC ?= 8
 CDC_OS_CLOCKS ?= 3200

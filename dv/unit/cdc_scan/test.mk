@@ -6,7 +6,7 @@ LONG_TESTS += cdc_scan_n128
 CDC_SCAN_DIR := $(BUILD)/cdc_scan
 CDC_SCAN_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_cdc_qcos_rom.v rtl/dvk_cdc_bfly.v \
   rtl/dvk_cdc_fft.v rtl/dvk_cdc_cmul.v rtl/dvk_cdc_bank.v rtl/dvk_cdc_coef_lane.v \
-  rtl/dvk_cdc_coef.v rtl/dvk_cdc_ofs.v rtl/dvk_cdc_delay.v rtl/dvk_cdc_scan.v rtl/dvk_cdc.v \
+  rtl/dvk_cdc_coef.v rtl/dvk_cdc_ofs.v rtl/dvk_delay.v rtl/dvk_cdc_scan.v rtl/dvk_cdc.v \
   rtl/dvk_ted_atan.v rtl/dvk_ted_cordic.v rtl/dvk_ted_isqrt.v rtl/dvk_ted.v \
   dv/sva/dvk_cdc_sva.sv dv/sva/dvk_ted_sva.sv dv/unit/cdc_scan/tb_cdc_scan.sv
 CDC_SCAN_MODEL := $(CDC_SCAN_DIR)/scan_model

@@ -60,8 +60,9 @@ def build_command(tests):
     obj = os.path.join(BUILD, "obj" if tests == 32 else f"obj{tests}")
     rtl = ["rtl/dvk_cpr.v"] + sorted(
         os.path.join("rtl", f) for f in os.listdir("rtl") if f.startswith("dvk_cpr_"))
-    rtl += ["rtl/dvk_foe_sincos.v", "rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v", "rtl/dvk_ram_1r1w.v",
-            "rtl/dvk_ted_cordic.v", "rtl/dvk_ted_atan.v", "rtl/dvk_frm_seq.v", "rtl/dvk_dmp_tree.v"]
+    rtl += ["rtl/dvk_delay.v", "rtl/dvk_foe_sincos.v", "rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v",
+            "rtl/dvk_ram_1r1w.v", "rtl/dvk_ted_cordic.v", "rtl/dvk_ted_atan.v", "rtl/dvk_frm_seq.v",
+            "rtl/dvk_dmp_tree.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(),
            f"+define+TB_QAM64={int(tests == 32)}", "--top-module", "tb_cpr",

@@ -1,5 +1,5 @@
 // Free-running delay line of DEPTH clocks for pipeline data
-module dvk_cpr_delay #(
+module dvk_delay #(
     parameter integer WIDTH = 8,
     parameter integer DEPTH = 1
 ) (
