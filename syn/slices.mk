@@ -25,7 +25,9 @@ slice_mup_out_store = dvk_ram_1r1w dvk_mup dvk_mup.u_out_store
 slice_cdc_coef_lane = dvk_cdc_coef_lane dvk_cdc dvk_cdc.g_comp.u_coef.g_lane[0].u_lane
 slice_ted_cordic = dvk_ted_cordic dvk_ted dvk_ted.u_cordic
 slice_ted_isqrt = dvk_ted_isqrt dvk_ted dvk_ted.u_isqrt
-slice_cpr_pa_rot = dvk_cpr_pa_rot dvk_cpr dvk_cpr.u_handover.u_pa.g_rpol[0].g_rlane[0].u_rot
+# The pilot-aided rotator's product is named at its first instance, in the
+# blind rotator, because slang dumps only that one in full (same parameters).
+slice_cpr_pa_rot = dvk_cpr_product dvk_cpr dvk_cpr.u_blind.g_rpol[0].g_rlane[0].u_rot.u_product
 slice_frm_align = dvk_frm_align dvk_frm dvk_frm.u_align
 slice_frm_hold = dvk_frm_hold dvk_frm dvk_frm.g_checks.u_hold
 slice_rsm_farrow = dvk_rsm_farrow dvk_rsm dvk_rsm.g_lane[0].g_part[0].u_farrow
@@ -33,6 +35,7 @@ slice_mup_centre = dvk_mup_centre dvk_mup dvk_mup.u_centre
 slice_cdc_bank = dvk_cdc_bank dvk_cdc dvk_cdc.g_comp.u_bank
 slice_dmp_meas = dvk_dmp_meas dvk_dmp dvk_dmp.g_pol[0].u_llr.u_meas
 slice_foe_coarse = dvk_foe_coarse dvk_foe dvk_foe.u_coarse
+slice_foe_pow4 = dvk_foe_pow4 dvk_foe dvk_foe.u_coarse.g_pow[0].u_pow4
 slice_mup_dd_lane = dvk_mup_dd_lane dvk_mup dvk_mup.u_dd.g_lane[0].u_lane
 slice_mup_quality_lane = dvk_mup_quality_lane dvk_mup dvk_mup.u_quality.g_lane[0].u_lane
 slice_mup_tap_step = dvk_mup_tap_step dvk_mup dvk_mup.u_update.g_filter[0].g_tap[0].u_tap.u_step
@@ -43,3 +46,4 @@ slice_fft_bfly_context = dvk_cdc_bfly_context dvk_cdc dvk_cdc.g_pol[0].u_fft.g_s
 slice_cdc_cmul_context = dvk_cdc_cmul_context dvk_cdc dvk_cdc.g_comp.g_pol_comp[0].g_bin[0].u_cmul
 slice_mup_tap_context = dvk_mup_tap_context dvk_mup dvk_mup.u_update.g_filter[0].g_tap[0].u_tap
 slice_cpr_metric_context = dvk_cpr_metric_context dvk_cpr dvk_cpr.u_search.g_mpol[0].g_mlane[0].u_metric
+slice_mup_dd_lane_context = dvk_mup_dd_lane_context dvk_mup dvk_mup.u_dd.g_lane[0].u_lane

@@ -176,11 +176,15 @@ or not finished, is in `syn/README.rst`.
 | CPR minimum, prefix, window, unwrap | 3,246 to 15,243 | +406.3 to +887.2 | +753.5 to +1,274.0 |
 | Control unit (112 RAM macros) | 70,096 | +131.7 | +131.7 |
 | Control unit DGD estimate, with the framer's offsets | 32,459 | +166.2 | +166.2 |
-| CPR pilot-aided rotator (one of 128) | 4,749 | +394.4 | +573.4 |
+| CPR rotator product (one of 256, blind and pilot-aided) | 4,993 | +394.4 (from an input) | +465.6 |
 | FRM hold (76 RAM macros) | 28,402 | +451.7 | +488.4 |
 | FRM alignment | 164,820 | +682.9 | +958.0 |
 | RSM Farrow lane (one of 516) | 7,287 | +430.1 | +430.1 |
 | CDC coefficient bank | 82,987 | +822.1 | +1,195.7 |
+| MUP tap step, alone and in the tap's context | 2,731, 60,773 | +126.3 (from an input), +76.1 (from an input) | +541.1, +342.3 into the step |
+| MUP DD lane, alone and behind registers | 5,748, 5,826 | +167.2 (from an input), +560.0 | +688.4, +560.0 |
+| FOE coarse estimator's fourth power (one of 128) | 6,602 | +36.9 (from an input) | +397.2 |
+| CPR pilot-aided path, its slot, angle and interpolation units and 128 products as timing models (83 RAM macros) | 8,061 | +342.9 (from an input) | +580.3 |
 
 ### Place and route
 
