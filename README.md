@@ -105,6 +105,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan, then a walk back to CD_SCAN that reloads -1 symbol after FO_COARSE and again after LOCKED, and sweeps again after a reload that did not lock; 11,400 clocks), white noise with a range past the span limit on both sides (cd_fail), and 600 clocks without input that cut a trial short (cd_fail over 8,600 clocks, where the same case without the stretch finds -1 symbol, run by hand) |
+| `make test TEST=cdc_bypass` | The build without the compensator (CDC_EN = 0) equal to the reference model in all 2,600 clocks at P=8 with N=32 and at P=4 with N=16, samples, bins, offset and the cd_* outputs, and 2,008 and 2,014 sample beats equal to the input stream delayed by D at a latency of 8L + 5 clocks, as the CDC chapter gives |
 | `make test TEST=cdc_scan_n128` | Equal to the model in every clock of three runs at N=128 (17,000, 18,600 and 18,600 clocks): the sweep finds +47 symbols for the example's +48, and after a walk back to CD_SCAN the alias retry and the reuse of a span that got past EQ_CMA load what the CDC chapter gives |
 | `make test TEST=model_acq_scan` | Reference model, blind scan on the example channel, 20 seeds at P=8, N=128: LOCKED within 2^19 symbols on 20 of 20. 11 seeds whose sweep found the span lock in 172,296 to 188,688 symbols, 9 that picked the alias lock after the alias retry in 434,568 to 450,960 |
 | `make test TEST=model_ppm_p64` | Reference model at P=64, N=256 with the span set: LOCKED 76,608 to 207,808 symbols after LOS clears on the example channel at 0, +500 and +1,000 ppm (seeds 1 to 3), and 158,528 to 183,232 on the acquisition target's channel at +500 and +1,000 ppm (seeds 11 and 12), against the 2^19 budget. The 64-word mean step stays within 5 % of the channel's from 1,512 to 1,650 words after TIMING begins at +500 ppm and 1,728 to 1,899 at +1,000 ppm |
@@ -124,11 +125,11 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=eq_reseed_delay` | 6 dB PDL at 45 degrees with the signal 0.7 symbols late: the re-seed takes R = 13 from filter 1 where the whole X row gives 14, and both outputs end on different polarizations at the same delay (13.4 and 7.8 dB, the weaker polarization 6 dB down), every output equal to the model |
 | `make test TEST=eq_hysteresis` | 18 tap sets given to the recentering one at a time, equal to the model in all 400 clocks: shifts at exactly the 5 results the MUP chapter gives, none at the 4 results its block holds back, `tap_limit` at offset +2, none in hold or with RECENTRE_EN low. A copy without the block shifts at those 4 results and fails |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
-| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back. `make test TEST=cpr SPC=64` passes as well, its directed case reading the winners of all 64 lanes from the model. The bound checker also holds the chapter's rule that reset clears the registered CPR_CTRL (passed at SPC=8 after it was added) |
+| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back. Pilot-aided restarts in sync at six clocks around a slot end equal to the model (`make test TEST=cpr_restart_slot` alone, 3 minutes; `make test-cpr CPR_PHASES=32` with them passed in 6 minutes). `make test TEST=cpr SPC=64` passes as well, its directed case reading the winners of all 64 lanes from the model. The bound checker also holds the chapter's rule that reset clears the registered CPR_CTRL (passed at SPC=8 after it was added) |
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
 | `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
 | `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 50,278 over 11 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them); none of 337,202 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. P=4 and P=64 passed when run by hand before the winner-jump scenario was added |
-| `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
+| `make test TEST=dmp` | 303,360 LLR fields per build equal to the reference model (295,680 before the case of a restart after a taken result was added), whose LLRs `model_dmp` checks against brute-force max-log |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
@@ -143,7 +144,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. After the FE's loops kept their P=64 time constant: QPSK 3.19e-3 and 64QAM 1.93e-2 (floating-point model 1.64e-2) on the unerased symbols with no wrong LLR at full magnitude and every stream equal to the model, but in the 16QAM case (blind, 5.03e-3) the design's FRM output differs from the model from clock 13,247, a quarter turn on lane 0 of X, with the CPR output and every stream before it equal (fails, see known issues). Before that change every stream was equal and 64QAM failed at 4.93e-2 |
 | `make test` | 46 passed, 3 failed (`seq`, `dr4`, `model_acq`, since listed as known issues), and 11 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_slots_64qam`, `shift`, `offset_edge`, `pdl45`, `scan_noise`), on a clean clone with `.ci/run` before the last README and known-issue edits |
-| `make mutants` | 45 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI and was run on 21 December 2026 before the control unit's configuration moved to `dvk_ctl_cfg`; the scripts of M11 and M48 follow their moved lines and have not been run since. M23 and M35 are waived with their reasons in `dv/mutants/waived.txt`. M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift, and M38 to M49 the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules (M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy; M41 retired with its line, M49 in its place). These are deliberate test bugs, each applied to a copy |
+| `make mutants` | 45 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI and was run on 21 December 2026 before the control unit's configuration moved to `dvk_ctl_cfg`; the scripts of M11 and M48 follow their moved lines and have not been run since. In that run M23 and M35 were waived. M23 is now killed by `cdc_bypass` (`run.py --ids M23`), and M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M50 to M61 came after that run and were run one or two at a time with `run.py --ids`, not yet in a CI run: M50 to M53, M55, M56 and M58 to M61 killed, M54 waived. M57 is held back from the table, neither killed by `cpr` nor yet proved (see `dv/mutants/README.md`). The MUP's new rows run against `eq_loop`, because `eq` fails on the product. M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift, and M38 to M49 the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules (M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy; M41 retired with its line, M49 in its place). These are deliberate test bugs, each applied to a copy |
 | `make coverage` | Over every CI test of both builds on a clean clone: 98.6 % of the lines of `rtl/` (2,614 of 2,651), 98.3 % of the branches (1,020 of 1,038), and 109 of 109 cover points hit. The 266 line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts) are left out with that reason in `dv/cov/exclusions.txt`; without that exclusion the lines would be at 89.6 % (2,614 of 2,917) |
 | `.ci/run` | 26 minutes 8 seconds on a clean clone on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests. The mutant jobs now follow the core count (three on 8 cores, one on 2); a run on 2 cores has not been made |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |

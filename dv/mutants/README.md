@@ -30,6 +30,29 @@ measure, and the control unit's decision-quality rules. M41 was retired with
 its line when the DD gain term became one multiply-add after the output RAM,
 and M49 was drawn on that multiply-add.
 
+M50 to M61 were drawn with ``--files`` on the RTL that came after those
+draws: the CDC's offset tracker, the control unit's configuration block, the
+DMP's estimate, the CPR's input scale and the MUP's decision-quality lane and
+tap step. Each draw has a ``--match`` that picks a line away from the parts
+of those files that were still being changed. The tracker's rows run against
+``cdc_bypass`` first, which is quicker than ``cdc_scan`` and holds the same
+tracker. The MUP's rows M59 to M61 run against ``eq_loop``, the checks of
+``eq`` that pass at SPC=8, because ``eq`` fails its 64QAM convergence case
+(a listed known issue) and a test that fails on the product cannot kill a
+row. The MUP and MEQ rows drawn earlier still name ``eq``, so a kill of
+theirs does not show that the row is caught, and they have not been run
+against ``eq_loop``.
+
+M35 runs against ``cpr_restart_slot``, the pilot-aided restarts next to a
+slot end of ``cpr`` on their own (about three minutes).
+
+M57, drawn on the scale's close flag (``close_reg <= 1'b1`` in a restart), is
+not in the table yet. It survived ``cpr``, and we expect it to be equivalent,
+because the restart also clears the load strobe and the next strobe comes
+from a closing beat whose own close reloads the sums first. A proof with
+Yosys's passes over the 17 clocks from a closing beat to its gain load had
+not finished, so the row waits for it.
+
 .. code-block:: sh
 
    python3 dv/mutants/run.py                          # rows of the units in ci_units.txt
@@ -38,6 +61,7 @@ and M49 was drawn on that multiply-add.
    python3 dv/mutants/draw.py --add cpr:data          # one more row, drawn from the unit's pool
    python3 dv/mutants/draw.py --add cpr:control --files 'rtl/dvk_cpr_pa*.v'
    python3 dv/mutants/draw.py --add ted:data --match 'gear|_slow' --wires
+   python3 dv/mutants/draw.py --add cdc:data --files rtl/dvk_cdc_ofs.v --match term_reg
 
 Equivalent mutants
 ------------------
