@@ -134,12 +134,12 @@ figures of the earlier design.
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
-| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,081 clocks, SLIP_CNT 4, no slipped symbol unerased, LLR bit error rate 4.42e-3 on the 63 % of symbols left unerased (floating-point model 4.24e-3), no wrong LLR at full magnitude (floating-point model 0). Before the FE's loops kept their P=64 time constant, on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6: 9.04e-3 on 45 %, 11 wrong LLRs at full magnitude against 6 without the flag |
-| `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,143 and 10,959 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (19 of 19 and 7 of 7), never before FRAME, equal to the model at every read. Run on a copy with the two STATUS bits wired as the interface chapter gives them; on this branch alone they read 0 (fails) |
-| `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED with every stream equal to the model over 13,649 clocks each; LLR bit error rate 9.94e-3 and 3.71e-3, no wrong LLR at full magnitude |
+| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,081 clocks, LOCKED at ADC beat 10,375 (required by 11,264, before the first jump), SLIP_CNT 4, no slipped symbol unerased, LLR bit error rate 4.25e-3 on the 38 % of symbols left unerased (floating-point model 4.07e-3), no wrong LLR at full magnitude (floating-point model 0), measured after `fe_settled` waited 768 beats. Before that 4.42e-3 on 63 %. Before the FE's loops kept their P=64 time constant, on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6: 9.04e-3 on 45 %, 11 wrong LLRs at full magnitude against 6 without the flag |
+| `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Measured after `fe_settled` waited 768 beats: LOCKED at ADC beat 6,556 in both (the first required by 7,168, before the gained symbol), every stream equal to the model over 13,133 and 10,949 clocks, LLR bit error rate 3.03e-3 and 3.33e-3 (floating-point model 3.05e-3 and 3.21e-3; before the change 3.76e-3 and 3.79e-3), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (15 of 15 and 14 of 14), never before FRAME, equal to the model at every read |
+| `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED at ADC beats 9,301 and 6,475 with every stream equal to the model over 13,649 clocks each; LLR bit error rate 4.61e-3 and 3.28e-3 (floating-point model 4.35e-3 and 3.17e-3), no wrong LLR at full magnitude, measured after `fe_settled` waited 768 beats (9.94e-3 and 3.71e-3 before the FE's loops kept their P=64 time constant) |
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: CD_SCAN from clock 835 to 7,403, then SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and CD_SCAN again at clock 7,411, with every stream equal to the model over 7,405 clocks. Before `fe_settled` counted 96·2^E beats (FE chapter, Power meter, LOS and suspect bit) the scan began at clock 163, while the FE's slower loops were still settling, and left CD_SCAN to TIMING |
-| `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 9.97e-3 on the unerased symbols, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude |
+| `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 0.77 per thousand beats; LOCKED at ADC beat 11,704 of 14,336, LLR bit error rate 4.74e-3 on the 21 % of symbols left unerased, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude, measured after `fe_settled` waited 768 beats (9.97e-3 and 1.05 per thousand before the FE's loops kept their P=64 time constant). The floating-point model times out of FRAME at clock 11,487 on this vector and releases nothing, so its bound on wrong LLRs at full magnitude is 0 |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED after 7,344 ADC beats, within the budget, payload bit error rate 1.59e-2 on 543,440 unerased symbols (floating-point model 1.38e-2), below 2e-2, but 38 unerased LLRs wrong at full magnitude against the floating-point model's 7 (fails, see known issues). With the FE change alone, before the CPR's scale and the MUP's tracking, it passed at 1.28e-2 with none |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
