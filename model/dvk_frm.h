@@ -503,7 +503,7 @@ class Frm {
           entry->jump[idx] = source->beat.jump.empty() ? 0 : source->beat.jump[p * spc_ + source_lane];
         }
         if (source->mode == 0)
-          for (int r = 0; r < f.rot; ++r) s = {s.im, A::sat(-s.re, 10)};
+          s = quarter(s, f.rot);
         if (f.hyp & 1) s.im = A::sat(-s.im, 10);
         out.sym[idx] = s;
         out.erase[idx] = source->beat.suspect ? 1 : 0;
@@ -544,9 +544,18 @@ class Frm {
     std::deque<Slot> slots;
   };
 
+  // turned by -pi/2 times turns in one step, so that each part is negated at most once
   static Cplx<V> quarter(Cplx<V> s, int turns) {
-    for (int r = 0; r < (turns & 3); ++r) s = {s.im, A::sat(-s.re, 10)};
-    return s;
+    switch (turns & 3) {
+      case 1:
+        return {s.im, A::sat(-s.re, 10)};
+      case 2:
+        return {A::sat(-s.re, 10), A::sat(-s.im, 10)};
+      case 3:
+        return {A::sat(-s.im, 10), s.re};
+      default:
+        return s;
+    }
   }
 
   int turn_of(int p, int64_t slot, bool all) const {
@@ -773,9 +782,10 @@ class Frm {
           out.erase[idx] = 1;
           continue;
         }
-        Cplx<V> y = held.raw[idx];
-        if (held.mode[idx] == 0) y = quarter(y, held.rot[o] + it->second.turn - held.tag[idx]);
-        if (held.conj[o]) y.im = A::sat(-y.im, 10);
+        // the correction turns the aligned symbol, in the output domain
+        const int turn = it->second.turn - held.tag[idx];
+        Cplx<V> y = held.beat.sym[idx];
+        if (held.mode[idx] == 0) y = quarter(y, held.conj[o] ? -turn : turn);
         out.sym[idx] = y;
         if (it->second.erase) out.erase[idx] = 1;
       }

@@ -197,8 +197,9 @@ Each symbol of CPR output p is then, in this order:
    ambiguity;
 2. conjugated when output p is conjugated.
 
-Turning by -pi/2 maps (I, Q) to (Q, -I). Negation saturates, so -(-512) is
-+511.
+Turning by -pi/2 maps (I, Q) to (Q, -I). A turn by r quarters is made in
+one step, to (Q, -I), (-I, -Q) or (-Q, I) for r = 1, 2 and 3, so each part
+is negated at most once. Negation saturates, so -(-512) is +511.
 
 Lane j of output beat m is superframe symbol pos = m·P + j of the output
 polarization. It is known when pos < 64 or pos is a multiple of 32, and its
@@ -360,7 +361,10 @@ beat. The check of slot j uses only the slips confirmed before slot j.
 
 Within one sync the swap and the conjugation never change, so the design
 keeps the same correction per output polarization o as R_p, or -R_p when
-output p is conjugated, and negates the tag alike. It maps R_p into that form
+output p is conjugated, and negates the tag alike. The hold output turns the
+symbol of the output stage (already turned by rot_p and conjugated) by that
+correction less that tag. A part at -512 that the two turns negate twice
+therefore leaves as -511, where one turn by the sum would have kept it. It maps R_p into that form
 again each time the checks start.
 
 When the checks start after ``frm_sync`` rises, R_p starts from S_p, the sum
