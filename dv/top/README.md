@@ -157,7 +157,7 @@ NFFT=128.
 | `acq` | `make test TEST=acq VEC=<dir>` runs a `chan.py` vector through the top level with the customer's sequence (modulation from the vector), requires LOCKED within 2^19 symbols, and compares every unerased LLR with the transmitted bits, aligned by frame start. Without VEC the test makes the customer's vector itself (the example channel, seed 11, at `chan.py`'s default length of 80 superframes). The scoreboard runs with `+sb_all` (`LONG_SB_ARGS`), so it reports the first mismatch of every stream and the run goes on to the end. |
 | `slip` | The blind search (MODE.PILOTS off, `+pilots=0`), because the pilot-aided mode takes the quadrant from the pilots and leaves the FRM no slip to correct. A 16QAM vector (1 GHz offset, +100 ppm, 5% idle ADC clocks) with the carrier turned by +90 degrees one symbol after the pilot at 3,264 of superframe 11 and by -90 degrees at symbol 8,170 of superframe 13, both after LOCKED (required by ADC beat 11,264, the start of superframe 11). The scoreboard, SLIP_CNT summed over the run at least 2, and the LLR check. |
 | `shift` | A symbol gained at 4,000 of superframe 9 and one lost at 2,000 of superframe 16 (`chan.py --shift`), for 64QAM and QPSK on the customer channel without dispersion, LOCKED required by ADC beat 9,216, the start of superframe 9. The scoreboard and the LLR check, which finds the misaligned symbols as those that fit the transmitted stream one symbol early or late. |
-| `offset_edge` | The customer channel with 8 symbols of dispersion, the largest span at N=32 (CD_SPAN 64, manual), DGD 2 and polarization rotation, at +4.8 GHz and at -4.8 GHz. LOCKED within the 2^19-symbol budget (ADC beat 65,536), then the scoreboard and the LLR check. The vectors are 24 superframes long to keep the test short, so a lock after superframe 24 fails here although the budget allows 64. `offset_edge_n128` runs the example channel's 48 symbols at N=128 (CD_SPAN 384) over 72 superframes, which covers the whole budget, and is a long test. |
+| `offset_edge` | The customer channel with 8 symbols of dispersion, the largest span at N=32 (CD_SPAN 64, manual), DGD 2 and polarization rotation, at +4.8 GHz and at -4.8 GHz. LOCKED within the 2^19-symbol budget (ADC beat 65,536), then the scoreboard and the LLR check. The vectors are kept short, 24 superframes at +4.8 GHz and 48 at -4.8 GHz, where the coarse offset estimate falls back several times and LOCKED comes in superframe 42, so a lock after the end of the vector fails here although the budget allows 64. `offset_edge_n128` runs the example channel's 48 symbols at N=128 (CD_SPAN 384) over 72 superframes, which covers the whole budget, and is a long test. |
 | `ppm1000` | A 16QAM vector of 14 superframes with the ADC 1,000 ppm fast, so the gearbox idles about once per thousand clocks. LOCKED must come before the vector ends. The scoreboard finds any sample lost or repeated, and `beat_count.py` then requires the LLR beats counted by the AXI4-Stream monitor and dumped to equal the model's, and the resampler to have produced fewer beats than the front end. |
 | `pdl45` | 16QAM with 3 dB and with 6 dB of PDL on an axis at 45 degrees, 16 superframes each, with recentering and the re-seed on (EQ_CTRL = 3, RESEED_CNT summed and printed). The floating-point bound comes from a run with EQ_CTRL = 0, because the model's standalone tool cannot set it. LOCKED within the 2^19-symbol budget and before the vector ends, the scoreboard, and the LLR check on each polarization. |
 | `los_relock` | `make test TEST=los_relock SEED=<n>` makes the example channel with a 4,000-symbol loss of signal in superframe 66 and the polarizations swapped on return, requires lock, the fall-back to SIGNAL, and relock within 2^19 symbols of LOS clearing, and checks the LLRs as `acq` does, with the scoreboard as in `acq`. |
