@@ -94,10 +94,10 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
 | `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). QPSK never reaches LOCKED: `eq_conv` never rises, and EQ_CMA times out 16 times in 4.7 million symbols. 16QAM and 64QAM reach LOCKED at clocks 3,630 and 3,246 and leave it 16 and 28 times. Over more than 2^22 symbols each from LOCKED on they leave no slipped or misaligned symbol unerased and no LLR wrong at full magnitude, but they release only 18.7 % and 4.2 % of those symbols, at bit error rates of 9.56e-2 and 1.04e-1. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released. All these runs used the earlier CMA thresholds of `eq_conv` for 16QAM and 64QAM (5030 and 5500, now 5350 and 5750) and have not been repeated; the QPSK threshold is unchanged (fails) |
-| `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps. 16QAM with MODE.PILOTS reaches 2e-2 at 14.42 dB, 1.71 dB above theory (12.71 dB), against 1.0 dB allowed (fails), and 0.46 dB from the floating-point model (13.96 dB, +1.25 dB; 0.3 dB allowed, fails). The bit-exact figure is set by one point (+1.5 dB) that erased 10.8 % of its payload, and its other points cross near +1.3 dB. Blind 16QAM needs 14.58 dB. 64QAM does not reach 2e-2 up to 6 dB above theory in either model or mode: it leaves LOCKED three times and erases 75 to 99 % of its bits (fails). 40 minutes on two processes beside other jobs |
+| `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps, the CPR's input scale and the MUP's second-order tracking. 16QAM with MODE.PILOTS reaches 2e-2 at 13.48 dB, 0.77 dB above theory (12.71 dB), and 0.10 dB from the floating-point model (13.38 dB, +0.67 dB), within the 1.0 dB and 0.3 dB allowed (passes). 64QAM with MODE.PILOTS needs 21.00 dB, 2.57 dB above theory (18.43 dB), against 1.0 dB (fails), 0.07 dB from the floating-point model (20.92 dB, +2.50 dB). Every pilot-aided point reached LOCKED. 64QAM left it once at +1.75 dB and erased 11.7 % of its bits there (the floating-point model left it at +0.5 and +2.25 dB), and the other pilot-aided points erased 0.08 to 0.28 %. Blind 16QAM needs 15.39 dB, and blind 64QAM does not reach 2e-2 up to 6 dB above theory. 71 minutes on one process (`ACC_ARGS='--jobs 1'`) beside other jobs |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. The bit-exact model's LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output (16QAM with AWGN alone 1.41e-2 against 1.35e-2), because 0.85 to 1.8 % of its unerased payload LLRs are 0; the floating-point model loses nothing. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
 | `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.53 dB with a fixed state, 18.42 dB at 1e-5 rad per symbol and 18.19 dB at 2e-5, LOCKED never left (passes). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
-| `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. With 3072 and 3584, 64QAM does not lock 6 dB below the target's SNR (FRAME figures up to 3641) and falls back once at 3 dB margin (fails); with 4096 and 4608 (`--dq-thr`) every run locks and only 64QAM 6 dB below the target falls back once |
+| `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. Measured after the CPR's input scale and the MUP's second-order tracking, with 3072 and 3584 (10th to 90th percentile, every 64 clocks): 64QAM 6 dB below the target's SNR does not lock (FRAME 3294-4639), 64QAM at the target's SNR locks but leaves LOCKED twice (FRAME 2783-6669, LOCKED 2559-4859), and 16QAM 3 dB above it locks with FRAME figures of 3157-3474, above DQ_ENTER. These three DQ_ENTER checks fail; 16QAM at the target's SNR (FRAME 2508-2544, LOCKED 2104-2237) and 64QAM 3 dB above it (FRAME 2726-3034, LOCKED 1652-2310) pass. 8 minutes on one process (`DQ_ARGS='--jobs 1'`). The runs with 4096 and 4608 (`--dq-thr`), in which every run locked and only 64QAM 6 dB below the target fell back once, were made before those changes and have not been repeated |
 | `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set): 1.0001 (16QAM) and 1.0007 (64QAM), floating-point model 1.0005 and 1.0003, against 1.0 ± 0.5 % (passes). 96 s on two processes |
 | `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold): 16QAM 1.0018 (floating-point model 1.0021), but 64QAM 1.0164 (1.0167) with its hard decisions at 5.54e-2 after the dropout against 2.47e-2 before (fails). With the gain held at 1.0 in a copy of the model the 64QAM output after the dropout sits near 0.84 at 9.5e-2. 38 s on two processes |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
@@ -217,7 +217,7 @@ Each failing test below stays in the suite and is listed in
 | Issue | Reason |
 |---|---|
 | Accuracy target not met (`fw_customer`, `model_llr`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `shift`, `acq`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate) keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but its equalizer output stays about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols; the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_llr`, `model_lock_long`) turned stretches leave unerased, as before. |
-| Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM still misses theory by 1.71 dB and its floating-point model by 0.46 dB, the gap being one bit-exact point that erased 10.8 % of its payload (`accuracy`); the floating-point model is 1.25 dB above theory. 64QAM collapsed as soon as the polarization state rotated, because the first-order tap loop does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols). With the MUP's second-order tracking the budget's rotating row keeps 18.42 dB against 18.53 dB with a fixed state (`model_track_sweep`, `accuracy_budget` rows `fixed,dgd`), but `accuracy` has not been rerun with it. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
+| Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM now meets the target, 0.77 dB above theory and 0.10 dB from its floating-point model (`accuracy`, after the CPR's input scale and the MUP's second-order tracking; it was 1.71 dB and 0.46 dB before them). 64QAM collapsed as soon as the polarization state rotated, because the first-order tap loop does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols). With the MUP's second-order tracking the budget's rotating row keeps 18.42 dB against 18.53 dB with a fixed state (`model_track_sweep`, `accuracy_budget` rows `fixed,dgd`), and with it `accuracy` finds pilot-aided 64QAM at 2e-2 2.57 dB above theory, 0.07 dB from the floating-point model (+2.50 dB), so the remaining loss is common to both models. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM design and model part in `shift` | After the FE's loops kept their P=64 time constant at P=8, the 16QAM case of `shift` (a gained and a lost symbol in LOCKED, blind search) runs a new trajectory, and from clock 13,247 (beat 12,902) the design's FRM output on lane 0 of X is a quarter turn from the model's, expected (-40, 0) and got (0, -40). Every stream before it, the CPR output and its jump flags included, is equal up to that clock, so the FRM's design and model part on the same input. A quarter turn is the step of the FRM's slip correction, but the cause has not been traced. Which side the FRM chapter supports has not been worked out, and the FRM has not been changed. |
@@ -231,7 +231,7 @@ Each failing test below stays in the suite and is listed in
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. In a copy of the model whose DMP gives ±1 by the sign where the LLR would round to 0, 16QAM with AWGN alone lost nothing against hard decisions and its penalty fell from 0.46 to 0.39 dB, the floating-point model's. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
-| DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel 64QAM's FRAME figures reach 3641 6 dB below the target's SNR, above DQ_ENTER, and its LOCKED figures reach 4024 at the target's SNR, above DQ_COLLAPSE. The figures support 4096 and 4608, which are not the reset values yet. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
+| DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel, measured after the CPR's input scale and the MUP's second-order tracking, 64QAM's FRAME figures reach 4639 6 dB below the target's SNR, above DQ_ENTER, so it never locks, 64QAM at the target's SNR leaves LOCKED twice (LOCKED figures up to 4859, above DQ_COLLAPSE), and 16QAM 3 dB above the target waits in FRAME at up to 3474. Earlier runs supported 4096 and 4608, which are not the reset values and have not been rerun on today's model. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
 | Equalizer gain after a dropout (`model_scale_dropout`) | At P=64 a 10-beat dropout in LOCKED, under the LOS debounce, takes the 64QAM equalizer output to about 0.84 of its gain, and it comes back over some 500 beats. The CPR's input gain leaves the suspect beats out of its average, as the CPR chapter asks, but follows the equalizer one 256-beat block late, so the CPR output runs 1.6 % high on average over the 32,768 symbols after the FE's hold and its hard decisions err at 5.54e-2 against 2.47e-2 before. The MUP chapter has no rule for suspect beats. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
 | Tap velocity in RDE (`eq`) | The velocity beside every master tap part now acts in RDE as well as DD (MUP chapter). The equalizer testbench equals the model in every closed-loop case, but at SPC=8 its 64QAM convergence case (26 dB, rotating state) ends at 21.53 and 21.45 dB against its limit of 22.22 dB (least-squares bound less 2.0 dB). With the velocity in DD only it reached 22.56 dB, and without any velocity 22.71 dB. QPSK and 16QAM pass. |
