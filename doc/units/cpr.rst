@@ -19,6 +19,24 @@ With ``cfg_pilots`` at 1 the main output takes its phase from the known
 symbols instead, on the FRM's timebase (see Pilot-aided mode). The blind
 search keeps running for the decisions and the residual phase word.
 
+The unit's top, ``dvk_cpr``, holds the input scale, the symbol input
+register, the configuration and slip registers and the delay of the symbols
+to the window stage. The rest is placed in four sub-modules:
+
+=====================  =======================================================
+Module                 Content
+=====================  =======================================================
+``dvk_cpr_search``     Distance metrics, prefix sums, windows and minima of
+                       every lane and test phase
+``dvk_cpr_decide``     Decision codes and phasor candidates of the gradient
+                       lanes, carried as the minimum's payload, and the
+                       decision stream
+``dvk_cpr_blind``      Unwrap, rotation of the main output, residual phase
+                       word and winner-jump flags
+``dvk_cpr_handover``   Pilot-aided path, choice of the main output by
+                       ``cfg_pilots`` and ``pa_mode``
+=====================  =======================================================
+
 Ports
 -----
 
@@ -90,7 +108,9 @@ gains, and the registers hold them from clock c + 16 on. The sums and the
 count start again from zero with the next counted beat. A beat that does not
 count neither adds nor counts, and the gains hold between updates, so a
 dropout or clipping burst shorter than the LOS debounce does not move the
-scale of the symbols after it.
+scale of the symbols after it. This relies on the equalizer's gain holding
+too, which it does because the MUP makes no update on suspect beats (MUP
+chapter, section Suspect beats).
 
 Reset, ``acq_restart`` and the clock in which ``seq_state`` first shows
 SIGNAL after another state (compared with its value in the clock before, as
@@ -174,7 +194,9 @@ Test phases
 
 Test phase b = 0 to B-1 is φ_b = (b - B/2)·2π/(4B), which runs from -π/4 in
 steps of π/(2B). Its cosine and sine (tc_b, ts_b) are the FOE's table entries
-at address (b - B/2)·256/B modulo 1024, with 1024 for 1.0.
+at address (b - B/2)·256/B modulo 1024, with 1024 for 1.0. The metric and
+the decision path's phasor candidates both take them from
+``dvk_cpr_test_phase``.
 
 Distance metric
 ---------------

@@ -40,6 +40,8 @@ Port               Dir  Meaning
 seq_state          in   sequencer state, selects the algorithm
 cfg_mod            in   modulation, selects the CMA radius and the RDE rings
 s_sym_*            in   MEQ output (``m_sym`` of the MEQ), lanes 0 to S-1 used
+s_sym_suspect      in   suspect bit of the MEQ output beat (section Suspect
+                        beats)
 s_win_*            in   MEQ input window and its offset, see the MEQ chapter
 s_dec_valid        in   one decision beat from the CPR
 s_dec_beat         in   beat number of the decisions
@@ -234,8 +236,8 @@ the DD error takes the output word in the clock of the error register (see
 the pipeline below), so the clocks of the update are those of a RAM without
 input registers. Both ports are delayed alike, so a read of the entry that is
 being written in the same clock still returns the old entry, and a decision
-32 clocks after its beat is still served. Beat numbers and valid bits
-(14 bits per entry) stay in flops beside the RAM, because a decision is
+32 clocks after its beat is still served. Beat numbers, valid and suspect
+bits (15 bits per entry) stay in flops beside the RAM, because a decision is
 matched against them in the clock it arrives.
 
 Gradient and update
@@ -413,10 +415,13 @@ first LOCKED on:
 =====================  =========  ===========  ==============
 Rotation (rad/symbol)  LOCKED at  LOCKED left  MEQ output
 =====================  =========  ===========  ==============
-0                      1,324      0 times      18.53 dB
-1e-5                   1,324      0 times      18.42 dB
-2e-5                   1,324      0 times      18.19 dB
+0                      1,196      0 times      18.55 dB
+1e-5                   1,196      0 times      18.43 dB
+2e-5                   1,196      0 times      18.18 dB
 =====================  =========  ===========  ==============
+
+These figures were measured with the rule of section Suspect beats. Before
+it the run gave 18.53, 18.42 and 18.19 dB.
 
 V acts in RDE because of this sweep. With V in DD alone, the first-order
 RDE stage lagged the rotation so far that FRAME ended at 14 to 15 dB
@@ -454,13 +459,14 @@ floating-point model and in every other run.
 At small P the loop is overdamped, because σ is the same per beat at every
 P while the integral gain falls by 4 per halving of P. Its slow mode relaxes
 in 2^(8 + 2·log2(64/P)) beats, 256 at P = 64 but 16,384 at P = 8, so a
-velocity that V learned in RDE stays far into DD at P = 8. The equalizer
-test's 64QAM case (``eq``, DGD and a rotating state at 26 dB, P = 8) loses
-about 1 dB of output SNR to V in RDE, which we take to be this slow mode
-(not confirmed), while the budget's DGD
-rows at P = 8 and N = 128 (24 superframes) give 16QAM the same output with V
-and without it (12.79 and 12.78 dB with a fixed state, 12.65 and 12.64 dB
-rotating). Clearing V at the change from RDE to DD does not help, because at
+velocity that V learned in RDE stays far into DD at P = 8. This costs little.
+The budget's DGD rows at P = 8 and N = 128 (24 superframes) give 16QAM the
+same output with V and without it (12.79 and 12.78 dB with a fixed state,
+12.65 and 12.64 dB rotating). The equalizer test's 64QAM case (``eq``, DGD
+and a rotating state at 26 dB, P = 8) also ends at the same output with V,
+with V in DD only and without V, in closed-loop runs of the reference model
+on its input outside the suite, so V is not what holds that case below its
+limit. Clearing V at the change from RDE to DD does not help, because at
 P = 64 the velocity carried over is what holds the first DD beats: with that
 rule ``model_track_sweep`` gave 18.00 dB at 1e-5 and a collapse at 2e-5.
 
@@ -651,6 +657,61 @@ QPSK output passes either pair. The gate is therefore a guard against a
 lost equalizer for 16QAM and 64QAM. P = 8 has not been measured with the
 measure at the slicer's scale.
 
+Suspect beats
+-------------
+
+A beat whose suspect bit is set takes no part in the adaptation. The bit
+arrives with the MEQ output on ``s_sym_suspect`` and covers a dropout or a
+clipping burst and the FE's hold of 96 beats after it (FE chapter, section
+Power meter, LOS and suspect bit), so the output of such a beat tells us
+nothing about the taps.
+
+* A CMA or RDE beat with the bit set makes no update.
+* The beat store keeps the bit beside the beat number. A decision beat whose
+  entry holds a suspect beat makes no DD update and gives the gain estimate
+  and ``dq_level`` no sample. It still takes the store's read port, and it is
+  not counted as dropped.
+
+Nothing else changes. A suspect beat adds no update and no sample, and it
+clears nothing. Results already in flight still act inside a stretch as the
+rest of this chapter gives them: a centroid result of the last clean update
+can still start a shift or a re-seed, and a restart or a change of state
+clears what it always clears. Without those, the master taps, the velocities
+V, the gain estimate A, the quality average L, F and its count keep their
+values over the stretch, with no leakage. V is not cleared, so after the
+stretch the taps move on with the velocity they had. With a rotating state they fall behind by the rotation
+over the stretch, for example 0.068 rad for a 10-beat dropout and its hold
+at P = 64 and 1e-5 rad per symbol, and the loop takes that lag up as any
+other.
+
+Without this rule the updates of the suspect beats moved the taps' gain far
+from the scale, and V carried the recovery past it. At P = 64 a 10-beat
+dropout under the LOS debounce left the MEQ output near zero and then, while
+the FE's AGC settled from the gain it had raised during the dropout, at up
+to 1.7 times its power for about 30 beats. The DD updates of those beats took
+the gain of the XX taps to 0.73, and V took it to 1.07 about 300 beats
+later. The CPR's input gain, which leaves suspect beats out, followed the
+output one 256-beat block late. On the same channel with the rule the taps
+do not move over the stretch (``make test TEST=model_scale_dropout``):
+
+===============================  ===============  ================
+64QAM, P = 64, after a dropout   Updates on all   Suspect beats
+                                 beats            left out
+===============================  ===============  ================
+CPR output gain, fixed (float)   1.0174 (1.0158)  1.0002 (0.9975)
+Hard decisions after (before)    8.65e-2          2.73e-2
+                                 (2.66e-2)        (2.66e-2)
+LOCKED left                      once             never
+===============================  ===============  ================
+
+At P = 8 the clipping burst of ``dr4`` (12 dB over 80 symbols) drove the
+MEQ input to the ADC's rails for 10 beats, and its DD updates took the XX
+taps' gain to 0.64 within the burst. The output came back over about 1,000
+beats and overshot by 10 to 19 %, while the CPR's gain of 1.095 came from a block
+of 2,048 beats in which the output had been low, so the slicer saw the
+output about 20 % high until the next block and the LLRs there were
+confidently wrong.
+
 Loop latency
 ------------
 
@@ -691,6 +752,14 @@ with ``m_tap_valid``. Reset and ``acq_restart`` clear
 every pipeline valid bit, so no update from an earlier beat is applied after
 either, and beats or decisions arriving in the ``acq_restart`` clock are
 ignored.
+
+After a restart in clock t the start taps in t+1 are the only strobe up to
+t+9. The earliest update after it is that of a decision in t+2 on the beat of
+t+1, which strobes in t+10. A further restart inside that stretch is allowed
+and strobes its own start taps in the clock after it. This happens when a
+timeout falls back to SIGNAL and the firmware writes ACQ_START a few clocks
+later: the entry to SIGNAL restarts the MUP in clock t, ``acq_restart`` does
+it again in t+5, and the start taps go out in t+1 and t+6.
 
 Convergence flag
 ----------------

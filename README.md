@@ -81,30 +81,33 @@ The customer's runs are `python3 model/chan.py ... --out build/vec`,
 
 All figures are at SPC=8 on seed 1 unless the row says otherwise, and come
 from the make target named in the row. The accuracy and robustness targets
-of the requirements have not been met (see known issues). Two changes alter
+of the requirements have not been met (see known issues). Three changes alter
 every P=8 run: the FE's loops now keep their P=64 time constant in symbols
-(FE chapter, Loops), and FOE_LEN resets to 13 - log2(P), 10 at P=8 (it was 7),
-which lengthens FO_COARSE by about 900 clocks. Rows that do not say they were
-measured after both keep the figures of the earlier design.
+(FE chapter, Loops), `fe_settled` waits for them with a count of 96·2^E beats
+(768 at P=8, so SIGNAL lasts 672 beats longer), and FOE_LEN resets to
+13 - log2(P), 10 at P=8 (it was 7), which lengthens FO_COARSE by about 900
+clocks. Rows that do not say they were measured after all three keep the
+figures of the earlier design.
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 33,642 clocks through LOCKED at clock 7,691 (16QAM with MODE.PILOTS, N=32), the CPR's input gains and the DMP's noise words included, measured on the design with every change above (the FE's loops, FOE_LEN, the CPR's scale, the MUP's tracking). LLR bit error rate 4.85e-3 on the 14 % of symbols left unerased (floating-point model 4.87e-3; 9.92e-3 and 9.39e-3 before these changes, when FO_COARSE was about 900 clocks shorter and 26 % were unerased), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 34,734 clocks through LOCKED at clock 8,783 (16QAM with MODE.PILOTS, N=32, 81,920 symbols), the CPR's input gains and the DMP's noise words included, measured on the design with every change above and the MUP's tracking. LLR bit error rate 4.51e-3 on the 21 % of symbols left unerased (floating-point model 4.19e-3). Before `fe_settled` waited 768 beats the 65,536-symbol vector locked at clock 7,691 with 4.85e-3 on 14 % (floating-point model 4.87e-3), and 9.92e-3 on 26 % before the FE's loops and FOE_LEN changed. No slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): every modulation locks within the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.16 and 0.47 for 16QAM and 64QAM, whose turned stretches leave unerased without the checks (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
 | `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). Measured after the CPR's input scale and the MUP's second-order tracking (64QAM in a second run, `MODEL_ROBUST_ARGS='--mods 64qam --pilots 64qam'`, after the first run's vector generation was killed for lack of memory): QPSK reaches LOCKED only at clock 57,289, 3.66 million symbols after LOS clears, so only 1,053,888 symbols follow it against 2^22 (fails the length check). 16QAM and 64QAM reach LOCKED at clocks 2,989 and 2,605 and never leave it. Over the symbols from LOCKED on (more than 2^22 for 16QAM and 64QAM) no modulation leaves a slipped or misaligned symbol unerased or an LLR wrong at full magnitude, and QPSK, 16QAM and 64QAM release 93.3 %, 100.0 % and 99.6 % of them at bit error rates of 2.80e-2, 2.77e-2 and 3.80e-2. Before those changes QPSK never reached LOCKED, and 16QAM and 64QAM left it 16 and 28 times and released 18.7 % and 4.2 %. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released. All these runs used the earlier CMA thresholds of `eq_conv` for 16QAM and 64QAM (5030 and 5500, now 5350 and 5750) and have not been repeated; the QPSK threshold is unchanged (fails) |
 | `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps, the CPR's input scale and the MUP's second-order tracking. 16QAM with MODE.PILOTS reaches 2e-2 at 13.48 dB, 0.77 dB above theory (12.71 dB), and 0.10 dB from the floating-point model (13.38 dB, +0.67 dB), within the 1.0 dB and 0.3 dB allowed (passes). 64QAM with MODE.PILOTS needs 21.00 dB, 2.57 dB above theory (18.43 dB), against 1.0 dB (fails), 0.07 dB from the floating-point model (20.92 dB, +2.50 dB). Every pilot-aided point reached LOCKED. 64QAM left it once at +1.75 dB and erased 11.7 % of its bits there (the floating-point model left it at +0.5 and +2.25 dB), and the other pilot-aided points erased 0.08 to 0.28 %. Blind 16QAM needs 15.39 dB, and blind 64QAM does not reach 2e-2 up to 6 dB above theory. 71 minutes on one process (`ACC_ARGS='--jobs 1'`) beside other jobs |
-| `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. The bit-exact model's LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output (16QAM with AWGN alone 1.41e-2 against 1.35e-2), because 0.85 to 1.8 % of its unerased payload LLRs are 0; the floating-point model loses nothing. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
-| `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.53 dB with a fixed state, 18.42 dB at 1e-5 rad per symbol and 18.19 dB at 2e-5, LOCKED never left (passes). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
+| `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. In that run the bit-exact model's LLR signs lost 4 to 8 % of bit error rate against hard decisions on the CPR output, because 0.85 to 1.8 % of its unerased payload LLRs were 0. The DMP now gives those LLRs ±1 by their sign, and the AWGN rows run again before and after that change (`BUDGET_ARGS='--rows awgn'`, 17 minutes on two processes beside other jobs) went from 1.448e-2 to 1.393e-2 (16QAM) and from 1.913e-2 to 1.810e-2 (64QAM) against hard decisions of 1.393e-2 and 1.801e-2, with no unerased LLR at 0, and their penalties from 0.50 to 0.44 dB and from 0.99 to 0.88 dB (floating-point model 0.43 and 0.85 dB); the other rows have not been run since. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
+| `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.55 dB with a fixed state, 18.43 dB at 1e-5 rad per symbol and 18.18 dB at 2e-5, LOCKED never left (passes), measured with the MUP's rule for suspect beats (18.53, 18.42 and 18.19 dB before it). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
 | `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. Measured after the CPR's input scale and the MUP's second-order tracking, with 3072 and 3584 (10th to 90th percentile, every 64 clocks): 64QAM 6 dB below the target's SNR does not lock (FRAME 3294-4639), 64QAM at the target's SNR locks but leaves LOCKED twice (FRAME 2783-6669, LOCKED 2559-4859), and 16QAM 3 dB above it locks with FRAME figures of 3157-3474, above DQ_ENTER. These three DQ_ENTER checks fail; 16QAM at the target's SNR (FRAME 2508-2544, LOCKED 2104-2237) and 64QAM 3 dB above it (FRAME 2726-3034, LOCKED 1652-2310) pass. 8 minutes on one process (`DQ_ARGS='--jobs 1'`). The runs with 4096 and 4608 (`--dq-thr`), in which every run locked and only 64QAM 6 dB below the target fell back once, were made before those changes and have not been repeated |
 | `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set): 1.0001 (16QAM) and 1.0007 (64QAM), floating-point model 1.0005 and 1.0003, against 1.0 ± 0.5 % (passes). 96 s on two processes |
-| `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold): 16QAM 1.0018 (floating-point model 1.0021), but 64QAM 1.0164 (1.0167) with its hard decisions at 5.54e-2 after the dropout against 2.47e-2 before (fails). With the gain held at 1.0 in a copy of the model the 64QAM output after the dropout sits near 0.84 at 9.5e-2. 38 s on two processes |
+| `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold), with the MUP making no update on suspect beats (MUP chapter, Suspect beats): 16QAM 1.0016 (floating-point model 1.0018), 64QAM 1.0002 (0.9975) with its hard decisions at 2.73e-2 after the dropout against 2.66e-2 before, LOCKED never left (passes). With updates on every beat the same run gave 64QAM 1.0174 (1.0158), 8.65e-2 after the dropout and one exit from LOCKED. 49 s on two processes |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_slots` | Reference model on the example channel at P=8, N=128 (32 superframes, FRM checks on, blind search): RMS radial error of the 16QAM payload in slots 2 to 7 after the training word 0.199 of the point spacing against 0.195 in slots 8 to 255, at the MEQ output and at the framer output (ratio 1.02, limit 1.05). No payload of slots 2 to 7 erased, unerased bit error rate 5.7e-3 there and 5.2e-3 elsewhere. With the FE loops as they were before, the ratio was 1.28, 29 % of that payload was erased, and the rest of the superframe had 0.216 at 9.8e-3. `model_slots_64qam` gives 1.11 (was 1.96) and 12,071 of 13,732 slots released (was 268 of 13,220), most of the excess in slot 2 from the ADC clipping of the training word, 1.04 without clipping (fails, see known issues). At P=64, N=256 (`SPC=64 NFFT=256`, 64 superframes), where the FE is unchanged, 16QAM gives 0.202 against 0.202 (ratio 1.00) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan, then a walk back to CD_SCAN that reloads -1 symbol after FO_COARSE and again after LOCKED, and sweeps again after a reload that did not lock; 11,400 clocks), white noise with a range past the span limit on both sides (cd_fail), and 600 clocks without input that cut a trial short (cd_fail over 8,600 clocks, where the same case without the stretch finds -1 symbol, run by hand) |
+| `make test TEST=cdc_bypass` | The build without the compensator (CDC_EN = 0) equal to the reference model in all 2,600 clocks at P=8 with N=32 and at P=4 with N=16, samples, bins, offset and the cd_* outputs, and 2,008 and 2,014 sample beats equal to the input stream delayed by D at a latency of 8L + 5 clocks, as the CDC chapter gives |
 | `make test TEST=cdc_scan_n128` | Equal to the model in every clock of three runs at N=128 (17,000, 18,600 and 18,600 clocks): the sweep finds +47 symbols for the example's +48, and after a walk back to CD_SCAN the alias retry and the reuse of a span that got past EQ_CMA load what the CDC chapter gives |
 | `make test TEST=model_acq_scan` | Reference model, blind scan on the example channel, 20 seeds at P=8, N=128: LOCKED within 2^19 symbols on 20 of 20. 11 seeds whose sweep found the span lock in 172,296 to 188,688 symbols, 9 that picked the alias lock after the alias retry in 434,568 to 450,960 |
 | `make test TEST=model_ppm_p64` | Reference model at P=64, N=256 with the span set: LOCKED 76,608 to 207,808 symbols after LOS clears on the example channel at 0, +500 and +1,000 ppm (seeds 1 to 3), and 158,528 to 183,232 on the acquisition target's channel at +500 and +1,000 ppm (seeds 11 and 12), against the 2^19 budget. The 64-word mean step stays within 5 % of the channel's from 1,512 to 1,650 words after TIMING begins at +500 ppm and 1,728 to 1,899 at +1,000 ppm |
@@ -118,32 +121,32 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
-| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. With the second-order tracking acting in RDE as well as DD, the 64QAM convergence case at SPC=8 ends at 21.53 and 21.45 dB against its allowance of 22.22 dB, with every output equal to the model (fails, see known issues); the SPC=4 leg passes |
+| `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. A second restart from 3 clocks before to 8 clocks after an entry to SIGNAL in mid-CMA (case `restart`) strobes the start taps in the clock after each restart and nothing else up to 9 clocks after the last, every output equal to the model; with the MUP checker's earlier rule every case with two restarts stopped on it. The 64QAM convergence case at SPC=8 ends at 21.53 and 21.45 dB against its allowance of 22.22 dB, with every output equal to the model (fails, see known issues); the SPC=4 leg passes. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34 |
 | `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
 | `make test TEST=model_conv_qpsk` | The converged cases of `model_conv` for QPSK: at 6.25 dB the flag rises at update 2,134 of 5,998 at P=8 (mean F 3562 against the threshold 3580) and never in 4,095 updates at P=64 (3593), and at 5.25 dB never (3800 and 3864) (fails) |
 | `make test TEST=eq_reseed_delay` | 6 dB PDL at 45 degrees with the signal 0.7 symbols late: the re-seed takes R = 13 from filter 1 where the whole X row gives 14, and both outputs end on different polarizations at the same delay (13.4 and 7.8 dB, the weaker polarization 6 dB down), every output equal to the model |
 | `make test TEST=eq_hysteresis` | 18 tap sets given to the recentering one at a time, equal to the model in all 400 clocks: shifts at exactly the 5 results the MUP chapter gives, none at the 4 results its block holds back, `tap_limit` at offset +2, none in hold or with RECENTRE_EN low. A copy without the block shifts at those 4 results and fails |
 | `make test TEST=eq_latency` | Equalizer loop 28 clocks (DD) and 18 clocks (CMA, RDE) at SPC=64, against the 32-clock budget; 29 and 18 at SPC=8 |
-| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back. `make test TEST=cpr SPC=64` passes as well, its directed case reading the winners of all 64 lanes from the model. The bound checker also holds the chapter's rule that reset clears the registered CPR_CTRL (passed at SPC=8 after it was added) |
+| `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back. Pilot-aided restarts in sync at six clocks around a slot end equal to the model (`make test TEST=cpr_restart_slot` alone, 3 minutes; `make test-cpr CPR_PHASES=32` with them passed in 6 minutes). `make test TEST=cpr SPC=64` passes as well, its directed case reading the winners of all 64 lanes from the model. The bound checker also holds the chapter's rule that reset clears the registered CPR_CTRL (passed at SPC=8 after it was added) |
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
 | `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
 | `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 50,278 over 11 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them); none of 337,202 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. P=4 and P=64 passed when run by hand before the winner-jump scenario was added |
-| `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
+| `make test TEST=dmp` | 303,360 LLR fields per build equal to the reference model (295,680 before the case of a restart after a taken result was added), whose LLRs `model_dmp` checks against brute-force max-log |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
-| `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
+| `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB; -2.37 and -1.72 dB when the test's rules ran those two cases again alone on the current design); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
-| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,081 clocks, SLIP_CNT 4, no slipped symbol unerased, LLR bit error rate 4.42e-3 on the 63 % of symbols left unerased (floating-point model 4.24e-3), no wrong LLR at full magnitude (floating-point model 0). Before the FE's loops kept their P=64 time constant, on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6: 9.04e-3 on 45 %, 11 wrong LLRs at full magnitude against 6 without the flag |
-| `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Every stream equal to the model over 13,143 and 10,959 clocks, LLR bit error rate 3.76e-3 and 3.79e-3, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (19 of 19 and 7 of 7), never before FRAME, equal to the model at every read. Run on a copy with the two STATUS bits wired as the interface chapter gives them; on this branch alone they read 0 (fails) |
-| `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED with every stream equal to the model over 13,649 clocks each; LLR bit error rate 9.94e-3 and 3.71e-3, no wrong LLR at full magnitude |
+| `make test TEST=slip` | Quarter-turn phase jumps after LOCKED, blind search with the winner-jump flag at WJ_THR 6: every stream equal to the model, the CPR's jump flags included, over 18,081 clocks, LOCKED at ADC beat 10,375 (required by 11,264, before the first jump), SLIP_CNT 4, no slipped symbol unerased, LLR bit error rate 4.25e-3 on the 38 % of symbols left unerased (floating-point model 4.07e-3), no wrong LLR at full magnitude (floating-point model 0), measured after `fe_settled` waited 768 beats. Before that 4.42e-3 on 63 %. Before the FE's loops kept their P=64 time constant, on a copy whose control unit and model held CPR_CTRL at WJ_EN 1, WJ_THR 6: 9.04e-3 on 45 %, 11 wrong LLRs at full magnitude against 6 without the flag |
+| `make test TEST=pilot_aided` | Pilot-aided QPSK (MODE.PILOTS, PA_LEN 8): a symbol gained in LOCKED, and a channel that leaves the CPR outputs swapped and one conjugated. Measured after `fe_settled` waited 768 beats: LOCKED at ADC beat 6,556 in both (the first required by 7,168, before the gained symbol), every stream equal to the model over 13,133 and 10,949 clocks, LLR bit error rate 3.03e-3 and 3.33e-3 (floating-point model 3.05e-3 and 3.21e-3; before the change 3.76e-3 and 3.79e-3), no slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0 and 0). STATUS.PA_X and PA_Y set in every read in LOCKED (15 of 15 and 14 of 14), never before FRAME, equal to the model at every read |
+| `make test TEST=min_chain` | Build without CDC, 64QAM and snapshot: 16QAM and QPSK without dispersion LOCKED at ADC beats 9,301 and 6,475 with every stream equal to the model over 13,649 clocks each; LLR bit error rate 4.61e-3 and 3.28e-3 (floating-point model 4.35e-3 and 3.17e-3), no wrong LLR at full magnitude, measured after `fe_settled` waited 768 beats (9.94e-3 and 3.71e-3 before the FE's loops kept their P=64 time constant) |
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
-| `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan. Since the FE's loops keep their P=64 time constant at P=8, the scan on noise leaves CD_SCAN to TIMING after 6,616 clocks instead, with no stream differing from the model (fails, see known issues) |
-| `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 9.97e-3 on the unerased symbols, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude |
+| `make test TEST=scan_noise` | Blind scan on noise at the top level: CD_SCAN from clock 835 to 7,403, then SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and CD_SCAN again at clock 7,411, with every stream equal to the model over 7,405 clocks. Before `fe_settled` counted 96·2^E beats (FE chapter, Power meter, LOS and suspect bit) the scan began at clock 163, while the FE's slower loops were still settling, and left CD_SCAN to TIMING |
+| `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 0.77 per thousand beats; LOCKED at ADC beat 11,704 of 14,336, LLR bit error rate 4.74e-3 on the 21 % of symbols left unerased, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude, measured after `fe_settled` waited 768 beats (9.97e-3 and 1.05 per thousand before the FE's loops kept their P=64 time constant). The floating-point model times out of FRAME at clock 11,487 on this vector and releases nothing, so its bound on wrong LLRs at full magnitude is 0 |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED after 7,344 ADC beats, within the budget, payload bit error rate 1.59e-2 on 543,440 unerased symbols (floating-point model 1.38e-2), below 2e-2, but 38 unerased LLRs wrong at full magnitude against the floating-point model's 7 (fails, see known issues). With the FE change alone, before the CPR's scale and the MUP's tracking, it passed at 1.28e-2 with none |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. After the FE's loops kept their P=64 time constant: QPSK 3.19e-3 and 64QAM 1.93e-2 (floating-point model 1.64e-2) on the unerased symbols with no wrong LLR at full magnitude and every stream equal to the model, but in the 16QAM case (blind, 5.03e-3) the design's FRM output differs from the model from clock 13,247, a quarter turn on lane 0 of X, with the CPR output and every stream before it equal (fails, see known issues). Before that change every stream was equal and 64QAM failed at 4.93e-2 |
 | `make test` | 46 passed, 3 failed (`seq`, `dr4`, `model_acq`, since listed as known issues), and 11 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_slots_64qam`, `shift`, `offset_edge`, `pdl45`, `scan_noise`), on a clean clone with `.ci/run` before the last README and known-issue edits |
-| `make mutants` | 45 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI and was run on 21 December 2026 before the control unit's configuration moved to `dvk_ctl_cfg`; the scripts of M11 and M48 follow their moved lines and have not been run since. M23 and M35 are waived with their reasons in `dv/mutants/waived.txt`. M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift, and M38 to M49 the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules (M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy; M41 retired with its line, M49 in its place). These are deliberate test bugs, each applied to a copy |
+| `make mutants` | 45 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI and was run on 21 December 2026 before the control unit's configuration moved to `dvk_ctl_cfg`; the scripts of M11 and M48 follow their moved lines and have not been run since. In that run M23 and M35 were waived. M23 is now killed by `cdc_bypass` (`run.py --ids M23`), and M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M50 to M61 came after that run and were run one or two at a time with `run.py --ids`, not yet in a CI run: M50 to M53, M55, M56 and M58 to M61 killed, M54 waived. M57 is held back from the table, neither killed by `cpr` nor yet proved (see `dv/mutants/README.md`). The MUP's new rows run against `eq_loop`, because `eq` fails on the product. M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift, and M38 to M49 the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules (M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy; M41 retired with its line, M49 in its place). These are deliberate test bugs, each applied to a copy |
 | `make coverage` | Over every CI test of both builds on a clean clone: 98.6 % of the lines of `rtl/` (2,614 of 2,651), 98.3 % of the branches (1,020 of 1,038), and 109 of 109 cover points hit. The 266 line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts) are left out with that reason in `dv/cov/exclusions.txt`; without that exclusion the lines would be at 89.6 % (2,614 of 2,917) |
 | `.ci/run` | 26 minutes 8 seconds on a clean clone on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests. The mutant jobs now follow the core count (three on 8 cores, one on 2); a run on 2 cores has not been made |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
@@ -176,11 +179,15 @@ or not finished, is in `syn/README.rst`.
 | CPR minimum, prefix, window, unwrap | 3,246 to 15,243 | +406.3 to +887.2 | +753.5 to +1,274.0 |
 | Control unit (112 RAM macros) | 70,096 | +131.7 | +131.7 |
 | Control unit DGD estimate, with the framer's offsets | 32,459 | +166.2 | +166.2 |
-| CPR pilot-aided rotator (one of 128) | 4,749 | +394.4 | +573.4 |
+| CPR rotator product (one of 256, blind and pilot-aided) | 4,993 | +394.4 (from an input) | +465.6 |
 | FRM hold (76 RAM macros) | 28,402 | +451.7 | +488.4 |
 | FRM alignment | 164,820 | +682.9 | +958.0 |
 | RSM Farrow lane (one of 516) | 7,287 | +430.1 | +430.1 |
 | CDC coefficient bank | 82,987 | +822.1 | +1,195.7 |
+| MUP tap step, alone and in the tap's context | 2,731, 60,773 | +126.3 (from an input), +76.1 (from an input) | +541.1, +342.3 into the step |
+| MUP DD lane, alone and behind registers | 5,748, 5,826 | +167.2 (from an input), +560.0 | +688.4, +560.0 |
+| FOE coarse estimator's fourth power (one of 128) | 6,602 | +36.9 (from an input) | +397.2 |
+| CPR pilot-aided path, its slot, angle and interpolation units and 128 products as timing models (83 RAM macros) | 8,061 | +342.9 (from an input) | +580.3 |
 
 ### Place and route
 
@@ -221,22 +228,18 @@ Each failing test below stays in the suite and is listed in
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM design and model part in `shift` | After the FE's loops kept their P=64 time constant at P=8, the 16QAM case of `shift` (a gained and a lost symbol in LOCKED, blind search) runs a new trajectory, and from clock 13,247 (beat 12,902) the design's FRM output on lane 0 of X is a quarter turn from the model's, expected (-40, 0) and got (0, -40). Every stream before it, the CPR output and its jump flags included, is equal up to that clock, so the FRM's design and model part on the same input. A quarter turn is the step of the FRM's slip correction, but the cause has not been traced. Which side the FRM chapter supports has not been worked out, and the FRM has not been changed. |
-| MUP restart strobe in `seq` | The MUP checker's rule that the taps strobe once after a restart and then stay quiet for 8 clocks fires in `seq` at about clock 5,530, after a restart in EQ_CMA. Run again with `+verilator+error+limit+1000`, the design equals the model in every clock and every firmware check passes, so design and model strobe alike. Which strobe it is (an update, or a centroid result of a tap set from before the restart, which the MUP chapter says must not count) has not been traced. |
 | Wrong LLRs at full magnitude in `dr4` | With the CPR's input scale and the MUP's second-order tracking, `dr4` leaves 38 unerased LLRs wrong at full magnitude, against the floating-point model's 7, while the design equals the model in every clock and the bit error rate is 1.59e-2. With the FE change alone it left none. The likely cause is the equalizer's gain dip after each dropout, which `model_scale_dropout` shows at P=64 (0.84 of its gain), but it has not been traced. The block must never hand the FEC a confident wrong LLR, so this must be fixed before release. |
-| Scan without tone in `model_acq` | The model's case "scan without tone" leaves CD_SCAN to TIMING at clock 6,693 instead of falling back with CD_FAIL, for the same reason as `scan_noise` below. Its lock case passes. |
-| Blind scan on noise after the FE change (`scan_noise`) | At P=8 the FE's loops are now 8 times slower in beats than before, and on the noise of `scan_noise` the blind scan leaves CD_SCAN to TIMING after 6,616 clocks instead of raising CD_FAIL, so INT_STATUS.CD_FAIL stays clear. The design equals the model in every clock. The cause is that `fe_settled` still rises 96 beats after LOS clears, when the slower loops at P=8 have moved only about a third of the way. On a copy whose settle count is 96·2^E beats (768 at P=8) `scan_noise` passes (CD_FAIL at clock 7,403, every clock equal to the model), and `fe`, `top_front`, `slip`, `ppm1000` and `quality` pass too, but SIGNAL then lasts about 1,100 clocks at P=8 instead of 150, so `top_chain`'s vector no longer reached LOCKED until it was lengthened to 81,920 symbols. The other top-level tests with vectors of fixed length have not been run with it, so the change is not in. In the `fe` test the slower loops also leave the output power at 3,140 (I) and 4,616 (Q) against the 4,096 target after its 1,400 beats, which its checks do not hold against a limit. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). At the product's N=256 the range holds no alias. |
 | QPSK acquisition at the SNR of the BER target (`model_robust`, `model_conv_qpsk`) | The MUP's CMA threshold for `eq_conv` is still 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). A converged QPSK output has a mean F of 3562 at P=8 and 3593 at P=64 at 6.25 dB, against the threshold 3580, and 3800 and 3864 at 5.25 dB, so the flag rises only on a lucky stretch at the target's SNR and never 1 dB below it (`model_conv_qpsk` fails at 5.25 dB at P=8 and at both SNRs at P=64). At P=64 and N=256 pilot-aided QPSK left EQ_CMA for LOCKED only 3.66 million symbols after LOS cleared (`model_robust`), and at P=8 it got through after nine timeouts. The threshold cannot simply be raised. The CMA loop sets the gain of whatever it sees, and at that gain an output that mixes two QPSK streams at equal power is far from Gaussian: with two streams on each input polarization its F at 16.25 dB is 4129 (P=8) and 4004 (P=64), within about two standard deviations of a converged output at 5.25 dB (`model_conv`). A second measure that sees the mixing itself is needed, for example how the powers of the two outputs move against each other, and it is not built. In model runs outside the suite, the ratio of the summed |rX - rY| to the summed |rX + rY - m| (r the signed radius error of each output's lane, m its running mean) stayed at 0.98 to 1.02 for converged QPSK at 5.25 to 16 dB, and rose to 1.3 to 11 for outputs held at a 45-degree mix from 6.25 to 25 dB, so a rule that this ratio stay below 1.5, beside a QPSK threshold near 4200, would separate the two; mixing with rows that are not orthogonal was not measured. The 16QAM and 64QAM thresholds were raised to 5350 and 5750, and both converge at the target's SNR and 1 dB below in `model_conv`. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
-| LLRs at 0 and the penalty budget (`accuracy_budget`) | Between 0.85 and 1.8 % of the bit-exact model's unerased payload LLRs are 0 at 1 dB above the target's SNR, and the FEC gets no sign for them, so the LLR signs lose 4 to 8 % of bit error rate against hard decisions on the CPR output, which is most of the 0.07 to 0.17 dB between the two models' penalties. In a copy of the model whose DMP gives ±1 by the sign where the LLR would round to 0, 16QAM with AWGN alone lost nothing against hard decisions and its penalty fell from 0.46 to 0.39 dB, the floating-point model's. 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). |
+| 64QAM in the penalty budget (`accuracy_budget`) | 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). The LLRs at 0 that cost the bit-exact model 4 to 8 % of bit error rate against hard decisions are gone: the DMP gives them ±1 by their sign, and the AWGN rows now lose nothing against hard decisions. The other rows have not been run since that change. |
 | DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel, measured after the CPR's input scale and the MUP's second-order tracking, 64QAM's FRAME figures reach 4639 6 dB below the target's SNR, above DQ_ENTER, so it never locks, 64QAM at the target's SNR leaves LOCKED twice (LOCKED figures up to 4859, above DQ_COLLAPSE), and 16QAM 3 dB above the target waits in FRAME at up to 3474. Earlier runs supported 4096 and 4608, which are not the reset values and have not been rerun on today's model. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
-| Equalizer gain after a dropout (`model_scale_dropout`) | At P=64 a 10-beat dropout in LOCKED, under the LOS debounce, takes the 64QAM equalizer output to about 0.84 of its gain, and it comes back over some 500 beats. The CPR's input gain leaves the suspect beats out of its average, as the CPR chapter asks, but follows the equalizer one 256-beat block late, so the CPR output runs 1.6 % high on average over the 32,768 symbols after the FE's hold and its hard decisions err at 5.54e-2 against 2.47e-2 before. The MUP chapter has no rule for suspect beats. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED with its LLRs released. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
-| Tap velocity in RDE (`eq`) | The velocity beside every master tap part now acts in RDE as well as DD (MUP chapter). The equalizer testbench equals the model in every closed-loop case, but at SPC=8 its 64QAM convergence case (26 dB, rotating state) ends at 21.53 and 21.45 dB against its limit of 22.22 dB (least-squares bound less 2.0 dB). With the velocity in DD only it reached 22.56 dB, and without any velocity 22.71 dB. QPSK and 16QAM pass. |
+| 64QAM convergence in `eq` | At SPC=8 the 64QAM convergence case (26 dB, rotating state) ends at 21.53 and 21.45 dB against its limit of 22.22 dB (least-squares bound less 2.0 dB), with every output equal to the model. The loss came with the equalizer test's CPR decision latency one clock longer (a decision delay of 15 clocks at P=8, was 14), not with the tap velocity. The model's MEQ and MUP in closed loop on the case's input, run outside the suite, give 21.56 and 21.47 dB without any velocity and 21.56 and 21.46 dB with the velocity in DD only, and at the earlier delay of 14 clocks 22.56 dB with the velocity in DD only, where the earlier figures came from. Without the DD gain term W_D the case ends at 23.1 dB at every delay from 13 to 16 clocks, and with W_D at half its strength (A >> 6) at 23.09 dB, so the gain loop through the decisions is the likely cause. The gain term has not been changed. QPSK and 16QAM pass. |
 | Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At the reset value one re-seed is counted, the outputs carry X and Y, LOCKED comes at clock 7,691 (3 dB) and 34,159 (6 dB, after three TIMING timeouts) and the design equals the model in every clock. The LLR check still fails on Y: 4.03e-2 at 3 dB (floating-point model 3.81e-2) and 1.14e-1 at 6 dB (1.08e-1), with X at 8.0e-3. The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
-| Monitors (`ctl_monitors`) | On 64QAM SNR_EST reads 1.88 dB (2 GHz, DGD 1 at 30 degrees) and 1.27 dB (the example channel) below the Es/N0 on average against the 1 dB of the control chapter, because the corner points that it measures carry more of the clipping (0.83 dB without clipping, in a run at the earlier FOE_LEN of 7). The other 17 channels meet every limit. At P=8 FOE_LEN now resets to 10 (13 - log2 P, at most 10), which removed the two failures that a coarse estimate outside the fine loop's trend range caused at the earlier reset value of 7. At P=64 the reset value stays 7, and `model_acq_p64` passes with it (latest lock 387,456 symbols after LOS clears). |
+| Monitors (`ctl_monitors`) | On 64QAM SNR_EST reads 1.88 dB (2 GHz, DGD 1 at 30 degrees) and 1.27 dB (the example channel) below the Es/N0 on average against the 1 dB of the control chapter, because the known symbols it measures are corners in both polarizations at the same instant, which the 1 % ADC clipping compresses harder than the payload's corners (control chapter, SNR). Run again alone, the two cases read 2.37 and 1.72 dB low, and the first reads 0.57 dB low without the clipping. Leaving the training word out would not be enough (the pilots alone read 2.16 dB low on the first), so a measure that meets the limit would have to use payload symbols. The other 17 channels meet every limit. At P=8 FOE_LEN now resets to 10 (13 - log2 P, at most 10), which removed the two failures that a coarse estimate outside the fine loop's trend range caused at the earlier reset value of 7. At P=64 the reset value stays 7, and `model_acq_p64` passes with it (latest lock 387,456 symbols after LOS clears). |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
 | Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. Both RAMs of the MUP's beat store (windows and outputs) now register their ports with one address and enable copy per six macros (`mup_store`, `mup_out_store`: +1,463.9 ps into the macros, was -231.8 ps on the 54-load nets). To keep the DD loop at 28 clocks the DD error is formed in the clock the output word arrives, as one 10x14-bit multiply-add and a saturation (bit-exact, `eq` and `eq_latency` pass), and no run times that path. The DMP's miss at SPC=4, NFFT=16 (-26.2 ps from the grid register through the scale select) was fixed with a scale register per polarization (+317.9 ps in `make synth SYN_UNIT=dvk_dmp`). The MEQ passes whole with its lanes as timing models (+300.0 ps), and the CDC bank (+822.1 ps) and the DMP's measure (+459.1 ps, area script) pass. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP, FE, FOE and RSM as whole units, the MUP's beat-number flops and DD multiply-add, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. The top has no netlist at any size: its reduced build at SPC=4, NFFT=16 was refused by the flow's memory check after 35 minutes (1,477 inferred memories, the largest a 10,240-bit CDC delay against the 4,096-bit limit) and was not repeated, so `make gate_x` and the top-level test on the netlist have not run. |
