@@ -362,12 +362,11 @@ MUP, CPR, DMP, FOE, FRM and verification chapters. Its findings are below.
      - ``cpr``: single suspect beats and a burst of 33 against the model,
        whose gains follow the chapter's rule in every clock.
        ``model_scale_dropout``: a 10-beat dropout in LOCKED at P = 64. It
-       passes for 16QAM (gain 1.0018 after the dropout) and fails for
-       64QAM (1.0164, hard decisions at 5.54e-2 after against 2.47e-2
-       before), because the equalizer's own gain falls to about 0.84 after
-       the dropout and the input gain follows it one block late. ``dr4``
-       runs eight dropouts with 64QAM at the top level against the model,
-       but the LLRs after its dropouts are not scored on their own.
+       passes for 16QAM (gain 1.0016 after the dropout) and for 64QAM
+       (1.0002) since the MUP leaves suspect beats out of its updates
+       (T-7). ``dr4`` runs eight dropouts with 64QAM at the top level
+       against the model, but the LLRs after its dropouts are not scored
+       on their own.
    * - T-5
      - At P = 8 the same dynamics per symbol need s_V near 16.6, so
        G >> s_V is only 0 or -1 and V never acts. CI would never exercise
@@ -510,3 +509,83 @@ from the project's model.
      - Minor
      - The chapter gives the one figure of ``eq_latency``.
      - ``eq_latency``.
+
+Suspect beats, settle count and LLR signs
+-----------------------------------------
+
+The fix for the wrong LLRs of ``dr4`` added a rule to the MUP (T-7), and
+with it came a longer settle count in the FE, a sync bit in the FRM's hold,
+a second restart rule for the MUP's tap output and a new rounding rule in
+the DMP. A reviewer who had only the requirements and the changed chapters
+worked cases through them. The reviewer's figures for U-1, U-3 and U-4 come
+from short NumPy runs of the chapters' formulas, not from the project's
+model. The restart rule, the settle count on its own and the FRM's sync bit
+were found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-7
+     - The MUP adapted on every beat, suspect or not. The 12 dB clipping
+       burst of ``dr4`` took the XX taps' gain to 0.64 within 10 beats at
+       P = 8, and V carried the recovery 10 to 19 % past the scale. The
+       CPR's input gain, taken from a block in which the output was low,
+       was applied when the output was already high, so the slicer saw
+       64QAM about 20 % high for a block. ``dr4`` left 38 LLRs wrong at
+       full magnitude against the floating-point model's 7.
+     - Serious
+     - A suspect beat makes no CMA, RDE or DD update and gives the gain
+       estimate and ``dq_level`` no sample. The beat store keeps the bit
+       beside the beat number (MUP chapter, Suspect beats).
+     - ``eq`` case ``suspect``, ``model_scale_dropout``, ``dr4``.
+   * - U-1
+     - P = 8, 64QAM in LOCKED, after a 40-beat dropout under the LOS
+       debounce or ``dr4``'s burst. The FE's loops are 2^E times slower in
+       beats, but the suspect hold stays 96 beats, about 0.75 of the AGC's
+       time constant at P = 8. At the first clean beat the FE gain is 5.5 to
+       6.5 % high (dropout) or 6 to 9.5 % low (burst), and the MUP adapts
+       on those beats.
+     - Serious
+     - FIXU1
+     - COVU1
+   * - U-2
+     - The section Suspect beats said that taps, V, A, L and F hold over a
+       stretch and no tap strobes. A centroid result of the last clean
+       update can still start a shift or a re-seed inside the stretch, and a
+       state change still clears its registers.
+     - Minor
+     - The chapter now says only that a suspect beat adds no update and no
+       sample, and that results in flight act as before.
+     - ``eq`` case ``suspect`` compares design and model in every clock of
+       its stretches. A stretch that starts right after an update whose
+       result starts a shift or a re-seed is not built.
+   * - U-3
+     - P = 64, 64QAM, state rotating at 1e-5 rad per symbol, a 45-beat
+       dropout just under the LOS debounce. The held taps lag by 0.092 rad
+       after the stretch, and the SINR falls from 18.4 to 16.4 dB for about
+       a superframe (13.2 dB at 2e-5). No requirement figure is broken,
+       because the example channel has no dropouts.
+     - Minor
+     - None. Moving the taps by V alone on suspect beats, up to a limit,
+       would remove the lag. Known issue.
+     - None yet (``model_scale_dropout`` with a rotating state).
+   * - U-4
+     - The DMP now gives ±1 by the sign where an unerased LLR would round
+       to 0. At the SNR of the BER target 1.1 to 2.5 % of the bits did so,
+       and only 54 to 58 % of them have the right sign, while an LLR of 1
+       stands for 73 %. The bitwise mutual information falls a little for
+       every bit (64QAM bit 2 from 0.8690 to 0.8680).
+     - Minor
+     - Kept. The accuracy target is a pre-FEC bit error rate, which the
+       verification chapter takes from the LLR signs with an LLR of 0 at
+       half an error, so a 0 for a bit whose sign is known costs bit error
+       rate (4 to 8 % in ``accuracy_budget``). TUSER marks an erasure on
+       its own. The calibration loss is listed.
+     - ``dmp`` (no unerased LLR of 0, checker). A calibration check of each
+       LLR value against a NumPy max-log is not built.
