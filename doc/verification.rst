@@ -333,8 +333,8 @@ written says so.
        flags at the end of a slot, on a pilot, in neighbouring slots and at
        the end of a superframe: exactly the flagged slots and the slots
        after them must be erased there. Pilots received with I exactly 0
-       while a waiting slip request leaves them under a correction of 2, and
-       a resync with both offsets below P after a slip of a conjugated
+       while a waiting slip request leaves them under a correction of 2, a
+       payload symbol at -512 under a rotation of 3, and a resync with both offsets below P after a slip of a conjugated
        output, where the beats aligned out of sync must leave the hold as
        the output stage gave them.
      - see README

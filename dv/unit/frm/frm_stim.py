@@ -321,7 +321,7 @@ def checks_main(args):
 
     def scenario(name, mod, swap, conj, rot, offsets, superframes=3.4, seq=ST_FRAME, slips=(), shifts=(),
                  suspect_spans=(), chance=None, no_training=(), changes=(), leave=(), pilot_runs=(), turns=(),
-                 jumps=(), zeros=()):
+                 jumps=(), forced=()):
         """slips: (p, n, pos, turn) turn CPR output p from superframe n, position pos on (counted from
         the offset of the channel in force there); shifts: (p, n, pos, +1 gained or -1 lost);
         suspect_spans: (p, n, first, last) positions whose beats are suspect; chance: (p, n, first_slot,
@@ -329,8 +329,8 @@ def checks_main(args):
         channel from that input beat on; leave: (beat, count, state) beats presented in another
         sequencer state; pilot_runs: (first, last) input beats tagged pilot-aided; turns: (p, n, pos,
         turn, mode) known symbols turned on a beat of that mode; jumps: (p, n, pos) symbols of CPR
-        output p that carry the CPR's winner-jump flag; zeros: (p, n, pos) symbols of CPR output p
-        whose I is received as exactly 0."""
+        output p that carry the CPR's winner-jump flag; forced: (p, n, pos, value) symbols of CPR
+        output p whose I is received as exactly that value."""
         tx = [superframe_mod(0, rng, mod), superframe_mod(1, rng, mod)]
         total = int(superframes * bpf) * spc
         beats = total // spc
@@ -423,9 +423,9 @@ def checks_main(args):
             sym = sym + noise * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
             streams.append((np.clip(np.rint(sym.real), -512, 511).astype(np.int64),
                             np.clip(np.rint(sym.imag), -512, 511).astype(np.int64)))
-            for q, n, pos in zeros:
+            for q, n, pos, value in forced:
                 if q == p:
-                    streams[p][0][n * SF + pos + offsets[p]] = 0
+                    streams[p][0][n * SF + pos + offsets[p]] = value
             for q, n, first, last in suspect_spans:
                 if q == p:
                     lo = (n * SF + first + offsets[p]) // spc
@@ -597,9 +597,12 @@ def checks_main(args):
     # A slip of a half turn before the first release, whose request waits, so
     # that the pilots after it are checked under a correction of 2 against a tag
     # of 0. Two of them arrive with I exactly 0, which lands on the other side
-    # of an axis when turned and must be checked as the turned symbol.
-    results["axis"] = scenario("axis", 1, 0, (0, 0), (1, 0), [base + 2, base],
-                               slips=[(0, 1, 32 * 5 + 1, 2)], zeros=[(0, 1, 32 * 12), (0, 1, 32 * 15)])
+    # of an axis when turned and must be checked as the turned symbol. A payload
+    # symbol at -512 before the slip meets the rotation of 3 alone, which must
+    # not negate it.
+    results["axis"] = scenario("axis", 1, 0, (0, 0), (3, 0), [base + 2, base],
+                               slips=[(0, 1, 32 * 5 + 1, 2)],
+                               forced=[(0, 1, 32 * 12, 0), (0, 1, 32 * 15, 0), (0, 1, 32 * 4 + 7, -512)])
     # Offsets below P put superframe beat 0 at input beat 0, so the beats aligned
     # out of sync carry the numbers that the hold predicts for them once the frame
     # is in sync again. The slip of the conjugated output 0 is requested before the
