@@ -127,7 +127,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=cpr` | Equal to the reference model in every clock, blind, with FRM slip requests and pilot-aided; blind symbol error rate 1.04e-4, 7.30e-4 and 1.04e-3 for QPSK, 16QAM and 64QAM at 12, 19 and 25 dB with 200 kHz linewidth; pilot-aided 4.95e-2 (QPSK, PA_LEN 8) and 8.82e-2 (16QAM, PA_LEN 15) at 6.25 and 12.71 dB against floating-point targets of 4.95e-2 and 8.80e-2. Winner-jump flags equal to the model in the random channels, the directed unwrap steps (a step of B/2 flagged, B/2 - 1 not) and the pilot-aided cases, and MODE.PILOTS and PA_LEN changed with acq_restart in traffic, blind to pilot-aided and back. `make test TEST=cpr SPC=64` passes as well, its directed case reading the winners of all 64 lanes from the model. The bound checker also holds the chapter's rule that reset clears the registered CPR_CTRL (passed at SPC=8 after it was added) |
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
 | `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
-| `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 59,960 over 13 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them, pilots with I exactly 0 under a waiting slip correction and a symbol at -512 under a rotation of 3, and a resync with both offsets below P); none of 383,482 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. The last two scenarios fail on the design before the hold kept its sync bit and the checks sorted each correction on its own, and the -512 symbol on the model before its turns were made in one step. P=4 and P=64 passed when run by hand before the winner-jump scenario was added |
+| `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 59,960 over 13 scenarios (slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them, pilots with I exactly 0 under a waiting slip correction and a symbol at -512 under a rotation of 3, and a resync with both offsets below P); none of 383,482 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. The last two scenarios fail on the design before the hold kept its sync bit and the checks sorted each correction on its own, and the -512 symbol on the model before its turns were made in one step. P=4 passed by hand with every scenario (119,474 clocks); P=64 passed by hand before the winner-jump scenario was added and has not been rerun |
 | `make test TEST=dmp` | 295,680 LLR fields per build equal to the reference model, whose LLRs `model_dmp` checks against brute-force max-log |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
