@@ -50,8 +50,10 @@ M57, drawn on the scale's close flag (``close_reg <= 1'b1`` in a restart), is
 not in the table yet. It survived ``cpr``, and we expect it to be equivalent,
 because the restart also clears the load strobe and the next strobe comes
 from a closing beat whose own close reloads the sums first. A proof with
-Yosys's passes over the 17 clocks from a closing beat to its gain load had
-not finished, so the row waits for it.
+Yosys's passes, with the flag, the closed sums and the gain stages after them
+left unmatched, proved every other signal in one clock, but its 17-clock
+pass for the gain registers gave no result in 50 minutes, so the row waits
+for a proof.
 
 .. code-block:: sh
 
