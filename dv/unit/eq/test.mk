@@ -41,7 +41,7 @@ test-eq_loop:
 	$(unit_model)
 	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_loop --spc 8 --seed $(SEED) \
-	  --conv-mods qpsk,16qam exact pairing conv snr fallback pdl drift
+	  --conv-mods qpsk,16qam exact pairing conv snr fallback restart pdl drift suspect
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model
 test-eq_latency:
