@@ -139,7 +139,7 @@ measured after both keep the figures of the earlier design.
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: cd_fail, fall-back to SIGNAL with cause CD_FAIL and a new scan. Since the FE's loops keep their P=64 time constant at P=8, the scan on noise leaves CD_SCAN to TIMING after 6,616 clocks instead, with no stream differing from the model (fails, see known issues) |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 1.05 per thousand beats; LLR bit error rate 9.97e-3 on the unerased symbols, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
-| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): every stream equal to the model over 49,876 clocks, LOCKED after 7,344 ADC beats, within the budget, payload bit error rate 1.59e-2 on 543,440 unerased symbols (floating-point model 1.38e-2), below 2e-2, but 38 unerased LLRs wrong at full magnitude against the floating-point model's 7 (fails, see known issues). With the FE change alone, before the CPR's scale and the MUP's tracking, it passed at 1.28e-2 with none |
+| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.21e-2 on 638,612 unerased symbols (floating-point model 1.10e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the MUP's rule for suspect beats (MUP chapter, Suspect beats). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. After the FE's loops kept their P=64 time constant: QPSK 3.19e-3 and 64QAM 1.93e-2 (floating-point model 1.64e-2) on the unerased symbols with no wrong LLR at full magnitude and every stream equal to the model, but in the 16QAM case (blind, 5.03e-3) the design's FRM output differs from the model from clock 13,247, a quarter turn on lane 0 of X, with the CPR output and every stream before it equal (fails, see known issues). Before that change every stream was equal and 64QAM failed at 4.93e-2 |
 | `make test` | 46 passed, 3 failed (`seq`, `dr4`, `model_acq`, since listed as known issues), and 11 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_slots_64qam`, `shift`, `offset_edge`, `pdl45`, `scan_noise`), on a clean clone with `.ci/run` before the last README and known-issue edits |
@@ -222,7 +222,6 @@ Each failing test below stays in the suite and is listed in
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM design and model part in `shift` | After the FE's loops kept their P=64 time constant at P=8, the 16QAM case of `shift` (a gained and a lost symbol in LOCKED, blind search) runs a new trajectory, and from clock 13,247 (beat 12,902) the design's FRM output on lane 0 of X is a quarter turn from the model's, expected (-40, 0) and got (0, -40). Every stream before it, the CPR output and its jump flags included, is equal up to that clock, so the FRM's design and model part on the same input. A quarter turn is the step of the FRM's slip correction, but the cause has not been traced. Which side the FRM chapter supports has not been worked out, and the FRM has not been changed. |
 | MUP restart strobe in `seq` | The MUP checker's rule that the taps strobe once after a restart and then stay quiet for 8 clocks fires in `seq` at about clock 5,530, after a restart in EQ_CMA. Run again with `+verilator+error+limit+1000`, the design equals the model in every clock and every firmware check passes, so design and model strobe alike. Which strobe it is (an update, or a centroid result of a tap set from before the restart, which the MUP chapter says must not count) has not been traced. |
-| Wrong LLRs at full magnitude in `dr4` | With the CPR's input scale and the MUP's second-order tracking, `dr4` leaves 38 unerased LLRs wrong at full magnitude, against the floating-point model's 7, while the design equals the model in every clock and the bit error rate is 1.59e-2. With the FE change alone it left none. The likely cause is the equalizer's gain dip after each dropout, which `model_scale_dropout` shows at P=64 (0.84 of its gain), but it has not been traced. The block must never hand the FEC a confident wrong LLR, so this must be fixed before release. |
 | Scan without tone in `model_acq` | The model's case "scan without tone" leaves CD_SCAN to TIMING at clock 6,693 instead of falling back with CD_FAIL, for the same reason as `scan_noise` below. Its lock case passes. |
 | Blind scan on noise after the FE change (`scan_noise`) | At P=8 the FE's loops are now 8 times slower in beats than before, and on the noise of `scan_noise` the blind scan leaves CD_SCAN to TIMING after 6,616 clocks instead of raising CD_FAIL, so INT_STATUS.CD_FAIL stays clear. The design equals the model in every clock. The cause is that `fe_settled` still rises 96 beats after LOS clears, when the slower loops at P=8 have moved only about a third of the way. On a copy whose settle count is 96·2^E beats (768 at P=8) `scan_noise` passes (CD_FAIL at clock 7,403, every clock equal to the model), and `fe`, `top_front`, `slip`, `ppm1000` and `quality` pass too, but SIGNAL then lasts about 1,100 clocks at P=8 instead of 150, so `top_chain`'s vector no longer reached LOCKED until it was lengthened to 81,920 symbols. The other top-level tests with vectors of fixed length have not been run with it, so the change is not in. In the `fe` test the slower loops also leave the output power at 3,140 (I) and 4,616 (Q) against the 4,096 target after its 1,400 beats, which its checks do not hold against a limit. |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
