@@ -223,7 +223,11 @@ written says so.
        the model clock by clock at the SNR of the BER target and 1 dB below
        for each modulation, where 16QAM and 64QAM must raise the flag in
        EQ_CMA, and on outputs that stay mixed 10 dB above it, which must
-       never raise it.
+       never raise it. Dropouts in CMA, RDE and DD and a clipping burst in
+       DD with suspect stretches after them (case ``suspect``): every
+       output against the model, no tap set and no new ``dq_level`` from a
+       suspect beat, and the DD output's gain within 2 % and its SNR
+       within 1 dB of what they were before the stretch.
      - see README
    * - ``model_conv``
      - model
