@@ -236,6 +236,11 @@ written says so.
        after an entry to SIGNAL in mid-CMA, where each restart must strobe
        the start taps in the next clock and nothing else may strobe, with
        every output against the model.
+       Dropouts in CMA, RDE and DD and a clipping burst in
+       DD with suspect stretches after them (case ``suspect``): every
+       output against the model, no tap set and no new ``dq_level`` from a
+       suspect beat, and the DD output's gain within 2 % and its SNR
+       within 1 dB of what they were before the stretch.
      - see README
    * - ``model_conv``
      - model
