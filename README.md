@@ -249,4 +249,5 @@ Each failing test below stays in the suite and is listed in
 | LLRs of ±1 | Where an unerased LLR would round to 0, the DMP gives ±1 by its sign, so the LLR signs lose nothing against hard decisions. By the design review's estimate (U-4) only 54 to 58 % of those bits have the right sign at the SNR of the BER target, while an LLR of 1 stands for 73 %, and the bitwise mutual information falls slightly. No test checks the LLRs' calibration. |
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. By the design review's estimate (U-1) the FE gain at the first clean beat after a 40-beat dropout or `dr4`'s clipping burst is still 5.5 to 9.5 % off, and the MUP adapts on those beats. `dr4` passes with no wrong LLR at full magnitude. |
 | Layout, gate level and CI on two cores | No unit has a finished layout. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two (see Place and route), each time killed for memory or stopped while other jobs shared the machine, so both are listed, and the FOE, FRM, TED, FE, RSM, CDC, CPR, MEQ and MUP were not started. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run takes about 26 minutes, up to about 210 core-minutes, so 100 minutes on 2 cores may need smaller CI sizes, which has not been measured. |
+| Restarts in the unit tests | Two differences between model and chapter were found by reading and are not fixed. The DMP's model drops the beats in flight at a restart, while the DMP chapter defines them, so no model-based case reaches an apply beat in flight at a restart (mutant M54 is waived for this reason). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
 | Coverage (`make coverage`) | The 37 line points still unhit in CI have not all been named. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
