@@ -96,7 +96,7 @@ figures of the earlier design.
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
 | `make test TEST=model_robust SPC=64 NFFT=256` | Robustness target on the reference model at the product size (example channel at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 576 superframes, MODE.PILOTS set). Measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it (64QAM in a second run, `MODEL_ROBUST_ARGS='--mods 64qam --pilots 64qam'`, after the first run's vector generation was killed for lack of memory): QPSK reaches LOCKED only at clock 57,289, 3.66 million symbols after LOS clears, so only 1,053,888 symbols follow it against 2^22 (fails the length check). 16QAM and 64QAM reach LOCKED at clocks 2,989 and 2,605 and never leave it. Over the symbols from LOCKED on (more than 2^22 for 16QAM and 64QAM) no modulation leaves a slipped or misaligned symbol unerased or an LLR wrong at full magnitude, and QPSK, 16QAM and 64QAM release 93.3 %, 100.0 % and 99.6 % of them at bit error rates of 2.80e-2, 2.77e-2 and 3.80e-2. Before those changes QPSK never reached LOCKED, and 16QAM and 64QAM left it 16 and 28 times and released 18.7 % and 4.2 %. At P=8, N=128 (`check_robust.py --mods qpsk --pilots qpsk --superframes 528`) pilot-aided QPSK reaches LOCKED at clock 321,902 after nine EQ_CMA timeouts, releases 50.2 % at 3.18e-2 with no LLR wrong at full magnitude, and leaves 82 symbols unerased in 13 eight-symbol windows that fit a turned or shifted transmission (50 wrong-sign LLRs), which are noise on slots whose pilot-aided phase is 25 to 40 degrees off (see known issues). The floating-point model on the same vector, which locks at clock 13,523, leaves 159 such symbols among 3.1 million unerased, the same rate as the 82 among 1.7 million of the fixed-point model. With PA_LEN 15 the fixed-point model gave 403 on that vector. Earlier P=8 runs, not repeated: blind 16QAM with the winner-jump flag (`check_robust.py --mods 16qam --pilots none`, CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy) left no slipped symbol unerased at 3.85e-2 on 28.7 % released (414 slipped symbols unerased without the flag), and pilot-aided 16QAM had nothing uncorrected at 4.27e-2 on 99.9 % released. All these runs used the earlier CMA thresholds of `eq_conv` for 16QAM and 64QAM (5030 and 5500, now 5350 and 5750) and have not been repeated; the QPSK threshold is unchanged (fails) |
-| `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps, the CPR's input scale, the MUP's second-order tracking and its rule for suspect beats, and the DMP's sign for unerased LLRs that round to 0. 16QAM with MODE.PILOTS reaches 2e-2 at 13.39 dB, 0.67 dB above theory (12.71 dB), and 0.01 dB from the floating-point model (13.38 dB), within the 1.0 dB and 0.3 dB allowed (passes). 64QAM with MODE.PILOTS needs 20.88 dB, 2.46 dB above theory (18.43 dB), against 1.0 dB (fails), 0.04 dB below the floating-point model (20.92 dB, +2.50 dB). Every point reached LOCKED. 64QAM left it once at +1.75 dB and erased 11.7 % of its bits there (the floating-point model left it at +0.5 and +2.25 dB), and the other points erased 0.08 to 0.28 %. 15 minutes on one process with `ACC_ARGS='--jobs 1 --runs fixed_pilots,float_pilots'`, so the blind search was not run; on the model before the suspect-beat rule, with it, blind 16QAM needed 15.39 dB and blind 64QAM did not reach 2e-2 up to 6 dB above theory |
+| `make test TEST=accuracy` | Accuracy target on the reference model at P=64, N=256 on the full example channel (SNR of a payload bit error rate of 2e-2 by a 0.25 dB sweep, at least 2^22 bits a point from the first LOCKED on, an erased bit at half an error), with the MUP's low-pass start taps, the CPR's input scale, the MUP's second-order tracking and its rule for suspect beats, and the DMP's sign for unerased LLRs that round to 0. 16QAM with MODE.PILOTS reaches 2e-2 at 13.39 dB, 0.67 dB above theory (12.71 dB), and 0.01 dB from the floating-point model (13.38 dB), within the 1.0 dB and 0.3 dB allowed (passes). 64QAM with MODE.PILOTS needs 20.88 dB, 2.46 dB above theory (18.43 dB), against 1.0 dB (fails), 0.04 dB below the floating-point model (20.92 dB, +2.50 dB). Every point reached LOCKED. 64QAM left it once at +1.75 dB and erased 11.7 % of its bits there (the floating-point model left it at +0.5 and +2.25 dB), and the other points erased 0.08 to 0.28 %. 15 minutes on one process with `ACC_ARGS='--jobs 1 --runs fixed_pilots,float_pilots'`, so the blind search was not run. On the model before the suspect-beat rule blind 16QAM needed 15.39 dB, and blind 64QAM did not reach 2e-2 up to 6 dB above theory |
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. In that run the bit-exact model's LLR signs lost 4 to 8 % of bit error rate against hard decisions on the CPR output, because 0.85 to 1.8 % of its unerased payload LLRs were 0. The DMP now gives those LLRs ±1 by their sign, and the AWGN rows run again before and after that change (`BUDGET_ARGS='--rows awgn'`, 17 minutes on two processes beside other jobs) went from 1.448e-2 to 1.393e-2 (16QAM) and from 1.913e-2 to 1.810e-2 (64QAM) against hard decisions of 1.393e-2 and 1.801e-2, with no unerased LLR at 0, and their penalties from 0.50 to 0.44 dB and from 0.99 to 0.88 dB (floating-point model 0.43 and 0.85 dB); the other rows have not been run since. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
 | `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.55 dB with a fixed state, 18.43 dB at 1e-5 rad per symbol and 18.18 dB at 2e-5, LOCKED never left (passes), measured with the MUP's rule for suspect beats (18.53, 18.42 and 18.19 dB before it). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
 | `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. Measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it, with 3072 and 3584 (10th to 90th percentile, every 64 clocks): 64QAM 6 dB below the target's SNR does not lock (FRAME 3294-4639), 64QAM at the target's SNR locks but leaves LOCKED twice (FRAME 2783-6669, LOCKED 2559-4859), and 16QAM 3 dB above it locks with FRAME figures of 3157-3474, above DQ_ENTER. These three DQ_ENTER checks fail; 16QAM at the target's SNR (FRAME 2508-2544, LOCKED 2104-2237) and 64QAM 3 dB above it (FRAME 2726-3034, LOCKED 1652-2310) pass. 8 minutes on one process (`DQ_ARGS='--jobs 1'`). The runs with 4096 and 4608 (`--dq-thr`), in which every run locked and only 64QAM 6 dB below the target fell back once, were made before those changes and have not been repeated |
