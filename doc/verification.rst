@@ -629,10 +629,14 @@ process. On the shared machine a sweep took 33 minutes at P = 8 and 16
 minutes at P = 64, in which the collapsed 64QAM curves took only two points
 each. A sweep in which every curve crosses 2e-2 will take longer.
 
-The figures below come from today's model, which misses the target. The
-first row is the target's measurement on the whole example channel at
-P = 64 and N = 256, with the MUP's low-pass start taps (MUP chapter, section
-Master taps). The other two rows are older sweeps before those taps, at
+The figures below come from today's model, which meets the target for
+16QAM and misses it for 64QAM. The first row is the target's measurement on
+the whole example channel at P = 64 and N = 256, pilot-aided runs only
+(``ACC_ARGS='--runs fixed_pilots,float_pilots'``), with the CPR's input scale,
+the MUP's second-order tracking and its rule for suspect beats, and the
+DMP's rule for LLRs that round to 0. The second row is the whole sweep on
+the model before the last two rules. The other rows are older sweeps before
+the MUP's low-pass start taps (MUP chapter, section Master taps), at
 P = 64 without the clock offset (``ACC_ARGS='--without ppm'``) and at P = 8
 and N = 128 (``ACC_SPC=8 ACC_NFFT=128``). P = 8 still starts from the spike.
 
@@ -646,11 +650,16 @@ and N = 128 (``ACC_SPC=8 ACC_NFFT=128``). P = 8 still starts from the spike.
      - 16QAM, blind search
      - 64QAM
    * - P = 64, N = 256, example channel
-     - 14.42 dB (+1.71)
-     - 13.96 dB (+1.25)
-     - 14.58 dB (+1.87)
-     - none up to +6 dB, where 75 % of the payload is erased (LOCKED left
-       three times in either model)
+     - 13.39 dB (+0.67)
+     - 13.38 dB (+0.66)
+     - not run
+     - 20.88 dB (+2.46), floating-point model 20.92 dB (+2.50)
+   * - Same, before the rules for suspect beats and LLRs at 0
+     - 13.48 dB (+0.77)
+     - 13.38 dB (+0.67)
+     - 15.39 dB (+2.68)
+     - 21.00 dB (+2.57) with MODE.PILOTS, floating-point model 20.92 dB
+       (+2.50); blind search none up to +6 dB
    * - P = 64, N = 256, without the clock offset, spike start
      - 16.37 dB (+3.66)
      - 16.85 dB (+4.14)
@@ -663,7 +672,10 @@ and N = 128 (``ACC_SPC=8 ACC_NFFT=128``). P = 8 still starts from the spike.
      - none up to +6 dB, where the bit error rate is 0.22 with 39.8 %
        erased (floating-point model 0.12)
 
-Before the low-pass start the same sweep as the first row gave 14.45 dB
+Before the CPR's input scale and the MUP's second-order tracking the first
+row's sweep gave 14.42 dB (+1.71) with MODE.PILOTS set and 13.96 dB (+1.25)
+in the floating-point model, and 64QAM did not reach 2e-2 up to +6 dB.
+Before the low-pass start the same sweep gave 14.45 dB
 (+1.74) with MODE.PILOTS set and 14.23 dB (+1.52) in the floating-point
 model. The floating-point model gained 0.27 dB. The bit-exact model's
 figure is set by one point. At +1.5 dB it erased 10.8 % of its payload
