@@ -651,7 +651,7 @@ and N = 128 (``ACC_SPC=8 ACC_NFFT=128``). P = 8 still starts from the spike.
      - 64QAM
    * - P = 64, N = 256, example channel
      - 13.39 dB (+0.67)
-     - 13.38 dB (+0.66)
+     - 13.38 dB (+0.67)
      - not run
      - 20.88 dB (+2.46), floating-point model 20.92 dB (+2.50)
    * - Same, before the rules for suspect beats and LLRs at 0
