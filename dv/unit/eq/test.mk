@@ -33,15 +33,20 @@ test-eq:
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) \
 	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
 
-# The mutant rows of the MUP run against the checks of eq that pass at SPC=8,
+# The mutant rows of the MEQ and MUP run against the checks of eq that pass,
 # because eq fails on the 64QAM convergence case (a listed known issue), and a
 # test that already fails cannot kill a row.
 .PHONY: test-eq_loop
 test-eq_loop:
 	$(unit_model)
-	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
-	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_loop --spc 8 --seed $(SEED) \
-	  --conv-mods qpsk,16qam exact pairing conv snr fallback restart pdl drift suspect
+	mkdir -p $(BUILD)/eq $(BUILD)/eq_spc4; rm -f $(BUILD)/eq_spc4/make.rc
+	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
+	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
+	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_loop --spc 8 --seed $(SEED) \
+	    --conv-mods qpsk,16qam exact pairing conv snr fallback restart pdl drift suspect; rc=$$?; wait; \
+	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; \
+	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_loop_spc4 --spc 4 --seed $(SEED) \
+	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model
 test-eq_latency:
