@@ -552,8 +552,18 @@ were found sound.
        6.5 % high (dropout) or 6 to 9.5 % low (burst), and the MUP adapts
        on those beats.
      - Serious
-     - FIXU1
-     - COVU1
+     - None. In the bit-exact model the gain at the first clean beat of
+       ``dr4`` is +0.7 to +1.6 % after its dropouts (of 40 symbols, 5
+       beats at P = 8) and -4.6 to -5.9 % after the burst, back within 1 %
+       13 to 47 and about 225 beats after the hold ends. The bit error rate
+       of the unerased symbols in the 3,200 after each event is 1.06e-2
+       and 1.14e-2 against 1.13e-2 elsewhere. A hold of 96·2^E beats
+       brought the gain within 0.2 % but raised the erased share of
+       ``dr4`` from 6.8 to 20.9 % with no gain in bit error rate (1.130e-2
+       against 1.120e-2), so the hold stays 96 beats.
+     - ``dr4`` (no unerased LLR wrong at full magnitude). The measurement
+       of the gain and of the errors after each event was made outside the
+       suite.
    * - U-2
      - The section Suspect beats said that taps, V, A, L and F hold over a
        stretch and no tap strobes. A centroid result of the last clean
