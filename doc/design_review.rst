@@ -555,7 +555,7 @@ were found sound.
      - None. In the bit-exact model the gain at the first clean beat of
        ``dr4`` is +0.7 to +1.6 % after its dropouts (of 40 symbols, 5
        beats at P = 8) and -4.6 to -5.9 % after the burst, back within 1 %
-       13 to 47 and about 225 beats after the hold ends. The bit error rate
+       13 to 47 and about 210 beats after the hold ends. The bit error rate
        of the unerased symbols in the 3,200 after each event is 1.06e-2
        and 1.14e-2 against 1.13e-2 elsewhere. A hold of 96·2^E beats
        brought the gain within 0.2 % but raised the erased share of
