@@ -1,6 +1,6 @@
 # Equivalence of a mutant with the original RTL, e.g. make -f dv/mutants/eqy/eqy.mk eqy-M11
 EQY_IDS := M11
-YOSYS_EQUIV_IDS := M16 M30 M33 M46 M48
+YOSYS_EQUIV_IDS := M16 M30 M33 M46 M48 M57
 EQY_JOBS ?= 8
 
 .PHONY: eqy $(addprefix eqy-,$(EQY_IDS) $(YOSYS_EQUIV_IDS))

@@ -46,14 +46,14 @@ against ``eq_loop``.
 M35 runs against ``cpr_restart_slot``, the pilot-aided restarts next to a
 slot end of ``cpr`` on their own (about three minutes).
 
-M57, drawn on the scale's close flag (``close_reg <= 1'b1`` in a restart), is
-not in the table yet. It survived ``cpr``, and we expect it to be equivalent,
-because the restart also clears the load strobe and the next strobe comes
-from a closing beat whose own close reloads the sums first. A proof with
-Yosys's passes, with the flag, the closed sums and the gain stages after them
-left unmatched, proved every other signal in one clock, but its 17-clock
-pass for the gain registers gave no result in 50 minutes, so the row waits
-for a proof.
+M57 sets the scale's close flag in a restart (``close_reg <= 1'b1``), so the
+clock after a restart copies whatever the accumulators hold, often the
+partial sums of the block that the restart broke off, into the closed sums.
+It survived ``cpr`` and is equivalent, because the restart also clears the
+load strobe. The next strobe comes 15 clocks after a closing beat, whose own
+close reloads the closed sums six clocks after the beat (at SPC = 8), and a
+restart in between clears the strobe again. The gain worked out from the
+extra close is therefore never loaded.
 
 .. code-block:: sh
 
@@ -99,6 +99,21 @@ M48's proof keeps the snapshot RAM a black box on both sides, which
 ``equiv_struct -icells`` pairs, because Yosys's SAT passes cannot take the
 memory. The same script fails, as it must, on a copy of the control unit
 with ``>=`` in place of ``>`` in the flag's compare.
+
+M57's proof leaves the flag, the closed sums and the gain stages unmatched
+(``M57.blacklist``) and proves every other signal in one clock. Yosys's
+17-clock induction over the gain stages gave no result in 50 minutes, and
+25 minutes without the symbol products and powers, so the 84 gain-register
+bits are proved in two parts. The check in ``eqy/M57_close.sv`` proves with
+``sat -tempinduct`` that both copies hold the same closed sums whenever a
+gain load is five clocks away (``apply_pipe_reg[9]``), taking the first clock
+as a restart. Its other checks carry a closing beat down the flag pipelines,
+so that the induction closes in one clock and the proof takes about a minute.
+The gain stages then turn equal sums into equal gains, because they are the
+same five-clock pipeline without enables in both copies. That last step is
+read from the RTL and not checked by the script. The proof runs at the
+module's default size (SPC = 8). The same script fails on copies of the scale
+whose restart does not clear the load strobe.
 
 Retired rows
 ------------
