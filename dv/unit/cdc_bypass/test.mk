@@ -3,7 +3,7 @@ UNIT_TESTS += cdc_bypass
 
 CDC_BYPASS_DIR := $(BUILD)/cdc_bypass
 CDC_BYPASS_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_cdc_qcos_rom.v rtl/dvk_cdc_bfly.v \
-  rtl/dvk_cdc_fft.v rtl/dvk_cdc_ofs.v rtl/dvk_cdc_delay.v rtl/dvk_cdc.v dv/unit/cdc_bypass/tb_cdc_bypass.sv
+  rtl/dvk_cdc_fft.v rtl/dvk_cdc_ofs.v rtl/dvk_delay.v rtl/dvk_cdc.v dv/unit/cdc_bypass/tb_cdc_bypass.sv
 CDC_BYPASS_MODEL := $(CDC_BYPASS_DIR)/bypass_model
 CDC_BYPASS_CASES ?= p8_n32 p4_n16
 
