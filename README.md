@@ -62,7 +62,7 @@ be on `PATH`.
 | `make elab` | Yosys with slang on both builds at SPC=8, NFFT=32: no latch, loop, undriven or multiply driven net |
 | `make test [TEST=name] [SEED=n] [VEC=dir] [SPC=p] [NFFT=n]` | Unit and top-level tests, listed in `doc/verification.rst` |
 | `make formal` | SymbiYosys proofs of the gearbox, the bank swap, the sequencer and saturation |
-| `make coverage` | Over every CI test of both builds on a clean clone: 98.5 % of the lines of `rtl/` (2,679 of 2,719), 98.2 % of the branches (1,064 of 1,084), and 111 of 111 cover points hit. Left out with their reasons in `dv/cov/exclusions.txt`: the line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and the entries of the CPR scale's two root tables, of which CI runs read only those near the nominal power. Without the tables' exclusion the lines were at 86.1 % (2,782 of 3,233) in that run |
+| `make coverage` | Over every CI test of both builds on a clean clone of the merged tree: 98.6 % of the lines of `rtl/` (2,682 of 2,721), 98.2 % of the branches (1,065 of 1,084), and 112 of 112 cover points hit. Left out with their reasons in `dv/cov/exclusions.txt`: the line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and the entries of the CPR scale's two root tables, of which CI runs read only those near the nominal power |
 | `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass |
 | `make synth SYN_UNIT=module` or `SYN_SLICE=name` | OpenROAD flow synthesis of one module or slice on ASAP7 (outside CI, see `syn/README.rst`) |
 | `make pnr SYN_UNIT=module` | The whole OpenROAD flow on one unit at SPC=4, NFFT=16, then its size, slack at both corners and routing (outside CI) |
@@ -144,11 +144,11 @@ figures of the earlier design.
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.21e-2 on 638,612 unerased symbols (floating-point model 1.10e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the MUP's rule for suspect beats (MUP chapter, Suspect beats). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
-| `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock. QPSK 3.11e-3 (floating-point model 3.03e-3) and blind 16QAM 4.40e-3 (4.24e-3) on the unerased symbols with no wrong LLR at full magnitude. 64QAM falls back from EQ_DD to EQ_RDE, never reaches LOCKED and releases nothing (floating-point model 6.0e-2 on 4,256 symbols), with the reference model before the FRM fixes giving the same run (fails, see known issues). Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes removed (FRM chapter, Known-symbol checks and Hold delay line) |
-| `make test` | 46 passed, 3 failed (`seq`, `dr4`, `model_acq`, since listed as known issues), and 11 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_slots_64qam`, `shift`, `offset_edge`, `pdl45`, `scan_noise`), on a clean clone with `.ci/run` before the last README and known-issue edits |
-| `make mutants` | 45 rows of the eleven units, all run in CI on a clean clone: every row killed by its test, proved equivalent or waived. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI and was run on 21 December 2026 before the control unit's configuration moved to `dvk_ctl_cfg`; the scripts of M11 and M48 follow their moved lines and have not been run since. In that run M23 and M35 were waived. M23 is now killed by `cdc_bypass` (`run.py --ids M23`), and M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M50 to M61 came after that run and were run one or two at a time with `run.py --ids`, not yet in a CI run: M50 to M53, M55, M56 and M58 to M61 killed, M54 waived. M57 is held back from the table, neither killed by `cpr` nor yet proved (see `dv/mutants/README.md`). The MUP's new rows run against `eq_loop`, because `eq` fails on the product. M34 to M37 cover the CPR's pilot-aided path and the TED's gear shift, and M38 to M49 the winner-jump flag, the MUP's gain term and decision-quality measure and the sequencer's decision-quality rules (M38 killed by the CPR checker's rule that reset clears CPR_CTRL's copy; M41 retired with its line, M49 in its place). These are deliberate test bugs, each applied to a copy |
-| `make coverage` | Over every CI test of both builds on a clean clone: 98.6 % of the lines of `rtl/` (2,614 of 2,651), 98.3 % of the branches (1,020 of 1,038), and 109 of 109 cover points hit. The 266 line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts) are left out with that reason in `dv/cov/exclusions.txt`; without that exclusion the lines would be at 89.6 % (2,614 of 2,917) |
-| `.ci/run` | 26 minutes 8 seconds on a clean clone on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests. The mutant jobs now follow the core count (three on 8 cores, one on 2); a run on 2 cores has not been made |
+| `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
+| `make test` | On a clean clone of the merged tree with `.ci/run`: 51 passed, 1 failed (`cdc_bypass`, whose file list still named the CDC's delay line by its name before the fold into `dvk_delay`; fixed after that run and passed alone, with M23, M50 and M51 killed by it), and 9 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`). `shift`, `dr4`, `seq`, `scan_noise` and `model_acq` passed and left the known issues |
+| `make mutants` | 56 rows of the eleven units in CI on a clean clone of the merged tree, with M57 added after that run: 53 killed, proved equivalent or waived, and M23, M50 and M51 not killed only because their test `cdc_bypass` did not build in that run; run alone after the fix, all three are killed by it. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums give equal gains through the same five-clock stages. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). These are deliberate test bugs, each applied to a copy |
+| `make coverage` | See the build and test table above: 98.6 % of lines, 98.2 % of branches and 112 of 112 cover points on the merged tree |
+| `.ci/run` | 47 minutes 41 seconds on a clean clone of the merged tree on 8 cores beside two other jobs (two Yosys proofs of 4 GB), with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests; 26 minutes 8 seconds on a quiet machine before this merge. The mutant jobs follow the core count (three on 8 cores, one on 2). A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -250,4 +250,4 @@ Each failing test below stays in the suite and is listed in
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
 | Layout, gate level and CI on two cores | No unit has a finished layout. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two (see Place and route), each time killed for memory or stopped while other jobs shared the machine, so both are listed, and the FOE, FRM, TED, FE, RSM, CDC, CPR, MEQ and MUP were not started. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run takes about 26 minutes, up to about 210 core-minutes, so 100 minutes on 2 cores may need smaller CI sizes, which has not been measured. |
 | Restarts in the unit tests | Two differences between model and chapter were found by reading and are not fixed. The DMP's model drops the beats in flight at a restart, while the DMP chapter defines them, so no model-based case reaches an apply beat in flight at a restart (mutant M54 is waived for this reason). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
-| Coverage (`make coverage`) | The 37 line points still unhit in CI have not all been named. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
+| Coverage (`make coverage`) | The 39 line points still unhit in the clean-clone run of the merged tree have no test or exclusion of their own yet. By file in that run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
