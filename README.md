@@ -145,10 +145,10 @@ figures of the earlier design.
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.21e-2 on 638,612 unerased symbols (floating-point model 1.10e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the MUP's rule for suspect beats (MUP chapter, Suspect beats). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
-| `make test` | On a clean clone of the merged tree with `.ci/run`: 51 passed, 1 failed (`cdc_bypass`, whose file list still named the CDC's delay line by its name before the fold into `dvk_delay`; fixed after that run and passed alone, with M23, M50 and M51 killed by it), and 9 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`). `shift`, `dr4`, `seq`, `scan_noise` and `model_acq` passed and left the known issues |
-| `make mutants` | 56 rows of the eleven units in CI on a clean clone of the merged tree, with M57 added after that run: 53 killed, proved equivalent or waived, and M23, M50 and M51 not killed only because their test `cdc_bypass` did not build in that run; run alone after the fix, all three are killed by it. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46 and M48 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums give equal gains through the same five-clock stages. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). These are deliberate test bugs, each applied to a copy |
+| `make test` | On a clean clone of the merged tree with `.ci/run`: 52 passed, and 9 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`). `shift`, `dr4`, `seq`, `scan_noise` and `model_acq` pass and left the known issues |
+| `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums give equal gains through the same five-clock stages. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
 | `make coverage` | See the build and test table above: 98.6 % of lines, 98.2 % of branches and 112 of 112 cover points on the merged tree |
-| `.ci/run` | 47 minutes 41 seconds on a clean clone of the merged tree on 8 cores beside two other jobs (two Yosys proofs of 4 GB), with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests; 26 minutes 8 seconds on a quiet machine before this merge. The mutant jobs follow the core count (three on 8 cores, one on 2). A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
+| `.ci/run` | 23 minutes 34 seconds on a clean clone of the merged tree on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests. The mutant jobs follow the core count (three on 8 cores, one on 2). A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
 ### Synthesis
