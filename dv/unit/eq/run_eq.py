@@ -308,9 +308,9 @@ def check_reseed_rule(trace, event_clock):
         event_clock - 17, meas["singular"], point, row, np.array_equal(new[:2], old[:2]), worst)
 
 
-def polarization_fit(y, sym, first_out, count, spc):
+def best_fits(y, sym, first_out, count, spc):
     """For each output polarization over output beats first_out.., the sent polarization and delay that fit
-    best with a complex gain, and the SNR of that fit."""
+    best with a complex gain, as (SNR of that fit, polarization, delay, gain)."""
     hb = -(-23 // (2 * spc))
     res = []
     for p in range(2):
@@ -326,9 +326,14 @@ def polarization_fit(y, sym, first_out, count, spc):
                 err = np.mean(np.abs(yp - gain * ref) ** 2)
                 snr = 10 * np.log10(np.abs(gain) ** 2 * np.mean(np.abs(ref) ** 2) / err)
                 if best is None or snr > best[0]:
-                    best = (snr, q, delay_sym)
+                    best = (snr, q, delay_sym, gain)
         res.append(best)
     return res
+
+
+def polarization_fit(y, sym, first_out, count, spc):
+    """The best fit of each output polarization as (SNR, sent polarization, delay)."""
+    return [None if fit is None else fit[:3] for fit in best_fits(y, sym, first_out, count, spc)]
 
 
 def window_snr(y, sym, first_out, count, spc):
@@ -737,24 +742,8 @@ def check_latency(args):
 def gain_fit(y, sym, first_out, count, spc):
     """Magnitude of the least-squares gain and the SNR of each output polarization over output beats
     first_out.., on the sent polarization and delay that fit best."""
-    hb = -(-23 // (2 * spc))
-    res = []
-    for p in range(2):
-        best = None
-        yp = y[p, first_out * spc:(first_out + count) * spc]
-        for q in range(2):
-            for delay_sym in range(-8, 9):
-                first = first_out * spc + hb * spc - 6 - delay_sym
-                if first < 0 or first + len(yp) > sym.shape[1]:
-                    continue
-                ref = sym[q, first:first + len(yp)]
-                gain = np.vdot(ref, yp) / np.vdot(ref, ref)
-                err = np.mean(np.abs(yp - gain * ref) ** 2)
-                snr = 10 * np.log10(np.abs(gain) ** 2 * np.mean(np.abs(ref) ** 2) / err)
-                if best is None or snr > best[1]:
-                    best = (float(np.abs(gain)), snr)
-        res.append(best)
-    return res
+    return [None if fit is None else (float(np.abs(fit[3])), fit[0])
+            for fit in best_fits(y, sym, first_out, count, spc)]
 
 
 # suspect stretches in input beats: first beat, beats of dropout or burst, input gain in them, suspect beats
