@@ -228,7 +228,13 @@ written says so.
        three modulations, and the MEQ filter bit for bit. With EQ_CTRL on:
        the re-seed under 3 dB and 6 dB of PDL at 45 degrees, and recentering
        both ways up to the offset limit under a ±3.3-symbol delay walk, every
-       output against the model. ``eq_conv`` and every output beat equal to
+       output against the model. RECENTRE_EN cleared while ``tap_limit`` is
+       high, once alone as a COMMIT does and once with ``acq_restart`` as
+       ACQ_START does (case ``limit_clear``), where the flag must still be
+       high in the first clock with the bit low and low in the next, and
+       RESEED_EN cleared in the clock a re-seed starts, which must still run
+       to its load (case ``reseed_stop``), every output against the model.
+       ``eq_conv`` and every output beat equal to
        the model clock by clock at the SNR of the BER target and 1 dB below
        for each modulation, where 16QAM and 64QAM must raise the flag in
        EQ_CMA, and on outputs that stay mixed 10 dB above it, which must

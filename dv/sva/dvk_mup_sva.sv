@@ -153,11 +153,17 @@ module dvk_mup_sva #(
   assert property (@(posedge clk) disable iff (!reset_applied || clear)
       !recentre_seen && !cfg_recentre_en |-> m_tap_offset == 3'd0);
 
+  // A low RECENTRE_EN clears tap_limit at the end of the clock, so the flag may still be high in
+  // the first clock after a COMMIT or ACQ_START that clears the bit.
   p_limit_needs_recentre :
-  assert property (@(posedge clk) disable iff (!reset_applied) !cfg_recentre_en |-> !tap_limit);
+  assert property (@(posedge clk) disable iff (!reset_applied) !cfg_recentre_en |=> !tap_limit);
 
+  // A re-seed that starts in clock V runs to its load whatever RESEED_EN does later, and its event
+  // is high in V + 6, so the enable is checked where the re-seed started.
   p_reseed_needs_enable :
-  assert property (@(posedge clk) disable iff (!reset_applied) !cfg_reseed_en |-> !reseed_event);
+  assert property (@(posedge clk) disable iff (!reset_applied) reseed_event |-> $past(
+      cfg_reseed_en, 6
+  ));
 
   p_reseed_pulse :
   assert property (@(posedge clk) disable iff (!reset_applied) reseed_event |=> !reseed_event);

@@ -828,17 +828,18 @@ def check_suspect(args):
     return ok
 
 
-def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0))):
+def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0)), stop=False):
     """45-degree polarization state with 3 dB and 6 dB of loss on one transmitted polarization, so both
     rows converge on the stronger one under CMA. With the enables on, the re-seed must fire, and the two
     outputs must end on different sent polarizations with the same delay. Every output equals the model
-    clock by clock, and each re-seed is checked against the chapter's rule."""
+    clock by clock, and each re-seed is checked against the chapter's rule. With stop, RESEED_EN is cleared
+    at the end of the clock in which the re-seed starts, and the re-seed must still run to its load."""
     spc = args.spc
     ok = True
     mod = 0
     ncma, ndd = 1600, 1000
     for pdl, delay in cases:
-        tag = "pdl%d%s" % (pdl, "_late" if delay else "")
+        tag = "pdl%d%s%s" % (pdl, "_late" if delay else "", "_stop" if stop else "")
         nbeat = ncma + ndd
         sym, rx = em.pdl_channel(mod, nbeat * spc, 14.0, pdl, args.seed + int(pdl), delay)
         inp = os.path.join(args.work, tag + ".in")
@@ -847,10 +848,16 @@ def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0))):
         # TRACK_EN low for 100 clocks of DD, which clears V and runs the first-order update there
         ctl = os.path.join(args.work, tag + ".ctl")
         write_ctl(ctl, nbeat + 1200, seed=args.seed + 50 + int(pdl), track_off=(ncma + 411, ncma + 511))
-        out, _ = run_tb(args.bin, args.work, tag,
-                        ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=0",
-                         "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
-                         "+recentre=1", "+reseed=1", "+trace=" + trace_path, "+ctl=" + ctl])
+        try:
+            out, _ = run_tb(args.bin, args.work, tag,
+                            ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=0",
+                             "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
+                             "+recentre=1", "+reseed=1", "+trace=" + trace_path, "+ctl=" + ctl,
+                             "+reseed_stop=%d" % stop])
+        except RuntimeError as error:
+            print("%s: %s: FAIL" % (tag, error))
+            ok = False
+            continue
         trace = read_trace(trace_path)
         same, _ = model_loop(args, inp, out, trace, mod, tag)
         clocks, _, _, data = read_output(out, spc)
@@ -863,6 +870,13 @@ def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0))):
         rules = [check_reseed_rule(trace, e) for e in events]
         this_ok = (same and len(events) >= 1 and before is not None and before[0][1] == before[1][1]
                    and after[0][1] != after[1][1] and after[0][2] == after[1][2] and all(r[0] for r in rules))
+        if stop:
+            # the event of a re-seed that started in V is in V + 6
+            at = {row[0]: row for row in trace}
+            enable = [at[e - k][13] for e in events for k in range(6) if e - k in at]
+            this_ok = this_ok and len(events) == 1 and enable == [0] * 6 and at[events[0] - 6][13] == 1
+            print("%s: RESEED_EN from the start of the re-seed to its event %s: %s" % (
+                tag, enable[::-1], "ok" if this_ok else "FAIL"))
         for _, text in rules:
             print("%s re-seed against the chapter: %s" % (tag, text))
         show = lambda fit: "X on %d, Y on %d, delays %d and %d symbols (%.1f / %.1f dB)" % (
@@ -878,6 +892,11 @@ def check_pdl_late(args):
     """The 6 dB case with the signal 0.7 symbols late, so the X row's centroid sits off the centre tap and
     the Y row has to be reversed about another point than tap 7 to keep the delay of the X output."""
     return check_pdl(args, cases=((6.0, 0.7),))
+
+
+def check_reseed_stop(args):
+    """The 6 dB case with RESEED_EN cleared as the re-seed starts."""
+    return check_pdl(args, cases=((6.0, 0.0),), stop=True)
 
 
 def check_drift(args):
@@ -951,6 +970,47 @@ def check_drift(args):
           "shift, %d differ from the model; last 300 beats X on %d, Y on %d (%.1f / %.1f dB): %s" % (
               shifts, limits, limit_offsets, len(shifts) + len(limits), len(rule_bad), len(near), len(near_bad),
               fit[0][1], fit[1][1], fit[0][0], fit[1][0], "ok" if this_ok else "FAIL"))
+    return this_ok
+
+
+def check_limit_clear(args):
+    """RECENTRE_EN cleared while tap_limit is high. The delay walks to +3.3 symbols under CMA and stays there,
+    so the offset reaches +2 and tap_limit rises. The testbench then clears RECENTRE_EN alone, as a COMMIT
+    does, sets it again 100 clocks later, and once tap_limit is back clears it together with acq_restart, as
+    ACQ_START does. tap_limit must still be high in the first clock with RECENTRE_EN low and low in the
+    next, and every output equals the model clock by clock."""
+    spc = args.spc
+    mod = 0
+    nbeat = 9000
+    count = nbeat * spc
+    amp = 3.3
+    delay = lambda t: np.interp(t / spc, [0, 400, 6400, nbeat], [0, 0, amp, amp])
+    dgd = lambda t: np.full_like(t, 0.4)
+    sym, rx = em.drift_channel(mod, count, 14.0, delay, dgd, args.seed + 23)
+    inp = os.path.join(args.work, "limit_clear.in")
+    write_input(inp, rx, spc)
+    trace_path = os.path.join(args.work, "limit_clear.trace")
+    ctl = os.path.join(args.work, "limit_clear.ctl")
+    write_ctl(ctl, nbeat + 1200)
+    try:
+        out, _ = run_tb(args.bin, args.work, "limit_clear",
+                        ["+in=" + inp, "+mod=%d" % mod, "+cma=1000000", "+maxcycles=%d" % (nbeat + 1000),
+                         "+recentre=1", "+reseed=1", "+limit_wait=40", "+limit_hold=100", "+trace=" + trace_path,
+                         "+ctl=" + ctl])
+    except RuntimeError as error:
+        print("limit_clear: %s: FAIL" % error)
+        return False
+    trace = read_trace(trace_path)
+    same, _ = model_loop(args, inp, out, trace, mod, "limit_clear")
+
+    # each clock where RECENTRE_EN falls: (clock, acq_restart, tap_limit there, tap_limit in the next clock)
+    falls = [(trace[i][0], trace[i][2], trace[i][10], trace[i + 1][10]) for i in range(1, len(trace) - 1)
+             if trace[i][1] and not trace[i][12] and trace[i - 1][12]]
+    paths = [restart for _, restart, _, _ in falls]
+    cleared = all(before == 1 and after == 0 for _, _, before, after in falls)
+    this_ok = same and paths == [0, 1] and cleared
+    print("limit_clear: RECENTRE_EN falls (clock, acq_restart, tap_limit there, in the next clock) %s: %s" % (
+        falls, "ok" if this_ok else "FAIL"))
     return this_ok
 
 
@@ -1051,14 +1111,15 @@ def main():
     parser.add_argument("--conv-mods", default="", help="conv for these modulations only, all by default")
     parser.add_argument("checks", nargs="+",
                         choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "restart", "pdl",
-                                 "pdl_late", "drift", "hysteresis", "suspect"])
+                                 "pdl_late", "reseed_stop", "drift", "limit_clear", "hysteresis", "suspect"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
     for check in args.checks:
         ok = {"exact": check_exact, "conv": check_conv, "snr": check_snr, "latency": check_latency,
               "pairing": check_pairing, "fallback": check_fallback, "restart": check_restart, "pdl": check_pdl,
-              "pdl_late": check_pdl_late, "drift": check_drift, "hysteresis": check_hysteresis,
+              "pdl_late": check_pdl_late, "reseed_stop": check_reseed_stop, "drift": check_drift,
+              "limit_clear": check_limit_clear, "hysteresis": check_hysteresis,
               "suspect": check_suspect}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))

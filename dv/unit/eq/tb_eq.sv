@@ -58,6 +58,20 @@ module tb_eq #(
   reg recentre_en = 1'b0;
   reg reseed_en = 1'b0;
 
+  // RECENTRE_EN cleared while tap_limit is high, once alone as a COMMIT does and once with
+  // acq_restart as ACQ_START does, each after limit_wait clocks of tap_limit and for limit_hold clocks
+  integer limit_wait = -1;
+  integer limit_hold = 100;
+  integer limit_run = 0;
+  integer limit_step = 0;
+  integer limit_low = 0;
+  integer started = 0;
+
+  // RESEED_EN cleared at the end of the clock in which a re-seed starts
+  integer reseed_stop = 0;
+  wire limit_due = (limit_wait >= 0) && (started != 0) && (limit_step == 0 || limit_step == 2) && recentre_en &&
+      tap_limit && (limit_run == limit_wait);
+
   // TRACK_EN and the CPR's gains per clock, from +ctl (line i in clock i)
   reg track_en = 1'b1;
   reg [2*DVK_SCALE_W-1:0] scale = {2{DVK_SCALE_ONE[DVK_SCALE_W-1:0]}};
@@ -170,7 +184,6 @@ module tb_eq #(
   integer dec_delay;
   integer max_cycles;
   integer modulation;
-  integer started = 0;
   integer done = 0;
   integer tail = 0;
   integer conv_first = -1;
@@ -215,6 +228,9 @@ module tb_eq #(
     if (!$value$plusargs("signal_len=%d", signal_len)) signal_len = 0;
     if ($value$plusargs("recentre=%d", code)) recentre_en = (code != 0);
     if ($value$plusargs("reseed=%d", code)) reseed_en = (code != 0);
+    if (!$value$plusargs("limit_wait=%d", limit_wait)) limit_wait = -1;
+    if (!$value$plusargs("limit_hold=%d", limit_hold)) limit_hold = 100;
+    if (!$value$plusargs("reseed_stop=%d", reseed_stop)) reseed_stop = 0;
     if ($value$plusargs("trace=%s", trace_name)) begin
       ftrace = $fopen(trace_name, "w");
       if (ftrace == 0) $fatal(1, "cannot open %s", trace_name);
@@ -264,6 +280,25 @@ module tb_eq #(
     end
   end
 
+  always @(posedge clk) begin
+    limit_run <= tap_limit ? limit_run + 1 : 0;
+    if (limit_due) begin
+      recentre_en <= 1'b0;
+      limit_step  <= limit_step + 1;
+      limit_low   <= 0;
+    end else if (limit_step == 1 || limit_step == 3) begin
+      limit_low <= limit_low + 1;
+      if (limit_low == limit_hold) begin
+        recentre_en <= 1'b1;
+        limit_step  <= limit_step + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reseed_stop != 0 && u_mup.u_centre.reseed_start) reseed_en <= 1'b0;
+  end
+
   // per-clock trace of the MUP inputs and outputs, taps in clocks with a tap strobe
   always @(posedge clk) begin
     integer t;
@@ -293,7 +328,7 @@ module tb_eq #(
     cycles <= cycles + 1;
     if (cycles > max_cycles) $fatal(1, "watchdog: %0d cycles", cycles);
     rst_n <= (cycles >= 4);
-    acq_restart <= (restart_line >= 0) && (cycles == 10 + restart_line);
+    acq_restart <= ((restart_line >= 0) && (cycles == 10 + restart_line)) || (limit_due && limit_step == 2);
     fixed_valid <= fixed_mode && (cycles == 8);
     pair_valid <= 1'b0;
     if (cycles >= 10 && done == 0) begin

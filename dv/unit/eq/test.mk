@@ -28,7 +28,7 @@ test-eq:
 	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
 	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
 	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) \
-	    exact pairing conv snr fallback restart pdl drift suspect; rc=$$?; wait; \
+	    exact pairing conv snr fallback restart pdl reseed_stop drift limit_clear suspect; rc=$$?; wait; \
 	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; \
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) \
 	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
@@ -43,7 +43,7 @@ test-eq_loop:
 	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
 	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
 	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_loop --spc 8 --seed $(SEED) \
-	    --conv-mods qpsk,16qam exact pairing conv snr fallback restart pdl drift suspect; rc=$$?; wait; \
+	    --conv-mods qpsk,16qam exact pairing conv snr fallback restart pdl reseed_stop drift limit_clear suspect; rc=$$?; wait; \
 	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; \
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_loop_spc4 --spc 4 --seed $(SEED) \
 	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
