@@ -77,6 +77,7 @@ class Dmp {
       mon_est_[p] = Estimate{initial_scale()};
       out_sig_[p] = out_mon_sig_[p] = 0;
       out_var_[p] = out_mon_var_[p] = 1024;
+      has_[p] = mixed_[p] = fresh_[p] = measured_[p] = false;
     }
     since_start_ = -1;
   }
@@ -84,10 +85,14 @@ class Dmp {
   void restart() { reset(); }
 
   // One clock; returns the output of the beat presented DMP_LATENCY clocks ago.
-  Out step(const FrameBeat<V>& in, bool force_erase) {
+  Out step(const FrameBeat<V>& in, bool force_erase, bool frm_sync) {
     Stage stage;
     stage.valid = in.valid;
-    if (in.valid) stage = process(in, force_erase);
+    if (in.valid) {
+      stage = process(in, force_erase, frm_sync);
+    } else if (!frm_sync) {
+      lose_sync();
+    }
     pipe_.push_back(stage);
 
     // the monitor words change when the apply beat reads its scale
@@ -209,7 +214,16 @@ class Dmp {
     V mon_var[2] = {0, 0};
   };
 
-  Stage process(const FrameBeat<V>& in, bool force_erase) {
+  // A scale counts as measured only when its superframe held no counted
+  // symbol from before a clock out of sync, so a relock never uses the old one.
+  void lose_sync() {
+    for (int p = 0; p < 2; ++p) {
+      if (has_[p]) mixed_[p] = true;
+      fresh_[p] = measured_[p] = false;
+    }
+  }
+
+  Stage process(const FrameBeat<V>& in, bool force_erase, bool frm_sync) {
     const int spc = config_.spc;
     const int mod = modulation();
     const int bits = dim_bits(mod);
@@ -221,6 +235,8 @@ class Dmp {
     // close the measurement on frame start
     if (in.start) {
       for (int p = 0; p < 2; ++p) {
+        fresh_[p] = !mixed_[p] && llr_est_[p].count >= DMP_MIN_COUNT;
+        has_[p] = mixed_[p] = false;
         close(llr_est_[p]);
         close(mon_est_[p]);
       }
@@ -232,6 +248,7 @@ class Dmp {
     // new scale from beat 32 on
     if (since_start_ == DMP_UPDATE_BEAT) {
       for (int p = 0; p < 2; ++p) {
+        if (fresh_[p]) measured_[p] = true;
         take(llr_est_[p]);
         take(mon_est_[p]);
         stage.sig[p] = llr_est_[p].sig;
@@ -254,9 +271,13 @@ class Dmp {
         const V error = ei * ei + eq * eq;
         const V power = in.sym[idx].re * in.sym[idx].re + in.sym[idx].im * in.sym[idx].im;
         add(mon_est_[p], error, power);
-        if (!in.erase[idx]) add(llr_est_[p], error, power);
+        if (!in.erase[idx]) {
+          add(llr_est_[p], error, power);
+          has_[p] = true;
+        }
       }
     }
+    if (!frm_sync) lose_sync();
 
     // LLRs
     stage.beat.start = in.start;
@@ -265,7 +286,7 @@ class Dmp {
     for (int p = 0; p < 2; ++p) {
       for (int lane = 0; lane < spc; ++lane) {
         int idx = p * spc + lane;
-        if (in.erase[idx] || force_erase) {
+        if (in.erase[idx] || force_erase || !measured_[p]) {
           stage.beat.erase[idx] = 1;
           continue;
         }
@@ -290,6 +311,10 @@ class Dmp {
   Estimate llr_est_[2], mon_est_[2];
   V out_sig_[2], out_var_[2], out_mon_sig_[2], out_mon_var_[2];
   int since_start_;
+  // per polarization: counted symbols in the open sums, some of them from
+  // before a clock out of sync, a clean result waiting for its apply beat, and
+  // a scale in use that was measured since the last clock out of sync
+  bool has_[2], mixed_[2], fresh_[2], measured_[2];
 };
 
 }  // namespace dvk

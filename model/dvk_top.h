@@ -229,7 +229,7 @@ class Top {
     out.frm_sync = frm.frm_sync;
     foe_.advance(meq, state, int(cfg.foe_len), cpr.res_valid, cpr.res_phase, frm.fcorr_valid, frm.fcorr_sign);
 
-    auto dmp = dmp_.step(frm.beat, cfg.force_erase);
+    auto dmp = dmp_.step(frm.beat, cfg.force_erase, frm.frm_sync);
     out.llr = dmp.beat;
     out.mon_valid = dmp.mon_valid;
     for (int p = 0; p < 2; ++p) {

@@ -10,6 +10,11 @@ GRID = {0: 128, 1: 57, 2: 28}
 BITS = {0: 1, 1: 2, 2: 3}
 LATENCY = 8
 CLOSE_BEAT = 32
+SUPERFRAMES = 7
+FIRST_START = 100
+# frm_sync is low for a few clocks twice, from the beats given: in the middle of
+# a superframe, and between a frame start and its apply beat
+UNSYNCED = ((FIRST_START + (2 * 8192 + 2816) // SPC, 12), (FIRST_START + 5 * 8192 // SPC + 2, 3))
 
 
 def gray_labels(bits):
@@ -57,17 +62,19 @@ def stimulus(mod, seed, beats):
     side = 2 ** BITS[mod]
     amp = (side - 1) * d
     sigma = (8.0, 18.0)
-    lines, beats_in = [], []
-    pos = (8192 - 100 * SPC) % 8192
+    lines, beats_in, syncs = [], [], []
+    pos = (8192 - FIRST_START * SPC) % 8192
     sent = 0
     while sent < beats:
+        sync = int(not any(first <= sent < first + length for first, length in UNSYNCED))
+        syncs.append(sync)
         if rng.random() < 0.1:
-            lines.append("0 0 0 " + " ".join(["0 0 0 0 0"] * 2 * SPC))
+            lines.append(f"0 0 0 {sync} " + " ".join(["0 0 0 0 0"] * 2 * SPC))
             beats_in.append(None)
             continue
         start = pos == 0
         force = int(rng.random() < 0.02)
-        fields = [1, int(start), force]
+        fields = [1, int(start), force, sync]
         syms = []
         for p in range(2):
             for lane in range(SPC):
@@ -94,13 +101,14 @@ def stimulus(mod, seed, beats):
         pos = (pos + SPC) % 8192
         sent += 1
     for _ in range(LATENCY):
-        lines.append("0 0 0 " + " ".join(["0 0 0 0 0"] * 2 * SPC))
+        lines.append("0 0 0 1 " + " ".join(["0 0 0 0 0"] * 2 * SPC))
         beats_in.append(None)
-    return lines, beats_in
+        syncs.append(1)
+    return lines, beats_in, syncs
 
 
-def expected(mod, beats_in):
-    """Scale per valid beat and the monitor updates, from the rules of the DMP chapter."""
+def expected(mod, beats_in, syncs):
+    """Scale and measured flags per valid beat and the monitor updates, from the rules of the DMP chapter."""
     d = GRID[mod]
     amp = (2 ** BITS[mod] - 1) * d
     scale = [16 * d, 16 * d]
@@ -111,13 +119,20 @@ def expected(mod, beats_in):
     count = [0, 0]
     pending = None
     since = -1
-    scales, monitors, floats = [], [], []
-    for beat in beats_in:
+    # counted symbols in the open sums, some before a clock out of sync, clean result waiting, scale measured
+    has, mixed, fresh, measured = [False] * 2, [False] * 2, [False] * 2, [False] * 2
+    scales, monitors, floats, released = [], [], [], []
+    for beat, sync in zip(beats_in, syncs):
         if beat is None:
+            if not sync:
+                mixed = [m or h for m, h in zip(mixed, has)]
+                fresh, measured = [False] * 2, [False] * 2
             continue
         start, _, syms = beat
         mon = None
         if start:
+            fresh = [not mixed[p] and count[p] >= 64 for p in range(2)]
+            has, mixed = [False] * 2, [False] * 2
             pending = []
             for p in range(2):
                 if count[p] >= 64:
@@ -134,6 +149,7 @@ def expected(mod, beats_in):
         if since == CLOSE_BEAT:
             for p in range(2):
                 scale[p], var[p], sig[p] = pending[p]
+                measured[p] = measured[p] or fresh[p]
             mon = (sig[0], var[0], sig[1], var[1])
             since = -1
         for p in range(2):
@@ -145,19 +161,24 @@ def expected(mod, beats_in):
                     err[p] += (re - ci) ** 2 + (im - cq) ** 2
                     power[p] += re * re + im * im
                     count[p] += 1
+                    has[p] = True
+        if not sync:
+            mixed = [m or h for m, h in zip(mixed, has)]
+            fresh, measured = [False] * 2, [False] * 2
         scales.append(tuple(scale))
         monitors.append(mon)
-    return scales, monitors, floats
+        released.append(tuple(measured))
+    return scales, monitors, floats, released
 
 
 def check_mod(checker, mod):
     name = ["qpsk", "16qam", "64qam"][mod]
     bits, d = BITS[mod], GRID[mod]
-    beats = 3 * 8192 // SPC + 200
-    lines, beats_in = stimulus(mod, 40 + mod, beats)
-    out = run_unit("dmp", mod, lines, f"dmp_{name}")
-    out_float = run_unit("dmp", mod, lines, f"dmp_{name}_float", use_float=True)
-    scales, monitors, floats = expected(mod, beats_in)
+    beats = SUPERFRAMES * 8192 // SPC + 200
+    lines, beats_in, syncs = stimulus(mod, 40 + mod, beats)
+    out = run_unit("dmp", mod, lines, f"dmp_{name}", extra=["sync"])
+    out_float = run_unit("dmp", mod, lines, f"dmp_{name}_float", use_float=True, extra=["sync"])
+    scales, monitors, floats, released = expected(mod, beats_in, syncs)
 
     # metric table against brute force over the full 10-bit range
     from_table = 0
@@ -169,7 +190,7 @@ def check_mod(checker, mod):
 
     # latency and LLRs
     mismatches = latency_errors = float_far = mon_errors = kept = 0
-    checked = 0
+    checked = unmeasured = 0
     index = 0
     for clock, row in enumerate(out):
         source = clock - LATENCY
@@ -196,7 +217,8 @@ def check_mod(checker, mod):
             for lane in range(SPC):
                 idx = p * SPC + lane
                 re, im, er, _, _ = syms[idx]
-                gone = er or force
+                gone = er or force or not released[index][p]
+                unmeasured += int(not er and not force and not released[index][p])
                 if erase[idx] != int(bool(gone)):
                     mismatches += 1
                 want = [0] * 6
@@ -220,6 +242,11 @@ def check_mod(checker, mod):
                   f"{latency_errors} beats off the {LATENCY}-clock latency, {index} of {len(scales)} beats out")
     checker.check(f"{name} llr", mismatches == 0, f"{mismatches} mismatches in {checked} symbols against brute force")
     checker.check(f"{name} llr sign kept", kept > 0, f"{kept} LLRs that round to 0 given +-1 by their sign")
+    # both spans of symbols erased for their scale must show up, and LLRs both before and after them
+    spans = sum(1 for a, b in zip(released, released[1:]) if a != b)
+    checker.check(f"{name} scale erasure", unmeasured > 0 and spans >= 5,
+                  f"{unmeasured} symbols erased for a scale not measured since the last clock out of sync, "
+                  f"{spans} changes of the flags")
     checker.check(f"{name} monitors", mon_errors == 0, f"{mon_errors} monitor pulses or values differ")
     checker.check(f"{name} float llr", float_far == 0, f"{float_far} float-model symbols more than 1 LSB away")
 

@@ -23,7 +23,8 @@ using namespace dvk;
 
 // Options from the command line. "restart" puts the acq_restart bit first on every stimulus line,
 // acting at the end of its clock as in the chain, and "modfield" puts the DMP's modulation after
-// it. "full" ends every FOE output line with the beat number and suspect bit. "scale" ends every
+// it. "sync" puts the framer's frm_sync after the DMP's force_erase, which is 1 without it.
+// "full" ends every FOE output line with the beat number and suspect bit. "scale" ends every
 // CPR stimulus line with seq_state and the DMP's sig_pow and noise_var words, and every CPR output
 // line with the gains. With "-" as the files the driver runs as a coprocess and flushes every
 // output line.
@@ -34,6 +35,7 @@ static bool g_snapshot = true;
 static bool g_flush = false;
 static bool g_timebase = false;
 static bool g_scale = false;
+static bool g_sync = false;
 
 static void end_line(std::ostream& out) {
   out << '\n';
@@ -52,7 +54,7 @@ static int read_mod(std::istringstream& fields, int mod) {
 }
 
 static int usage() {
-  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|gearbox|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc] [noqam64] [nosnap] [restart] [modfield] [full] [tb] [scale]\n");
+  std::fprintf(stderr, "usage: dvk_unit dmp|fe|rsm|gearbox|fft|cdc|meq|ctl|frm|foe|cpr|mup|ted SPC MOD STIMULUS OUTPUT [float] [nfft=N] [nocdc] [noqam64] [nosnap] [restart] [modfield] [sync] [full] [tb] [scale]\n");
   return 2;
 }
 
@@ -65,10 +67,11 @@ static int run_dmp(const Config& config, std::istream& in, std::ostream& out) {
     if (line.empty() || line[0] == '#') continue;
     std::istringstream fields(line);
     FrameBeat<typename A::V> beat;
-    int valid, start, force;
+    int valid, start, force, sync = 1;
     const bool restart = read_restart(fields);
     dmp.set_modulation(read_mod(fields, config.mod));
     fields >> valid >> start >> force;
+    if (g_sync) fields >> sync;
     beat.valid = valid;
     beat.start = start;
     beat.sym.resize(lanes);
@@ -88,7 +91,7 @@ static int run_dmp(const Config& config, std::istream& in, std::ostream& out) {
       std::fprintf(stderr, "dvk_unit: bad stimulus line\n");
       return 1;
     }
-    auto result = dmp.step(beat, force);
+    auto result = dmp.step(beat, force, sync != 0);
     if (restart) dmp.restart();
     out << int(result.beat.valid) << ' ' << int(result.beat.valid && result.beat.start) << ' '
         << int(result.mon_valid);
@@ -677,6 +680,7 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[i], "noqam64") == 0) config.qam64_en = false;
     if (std::strcmp(argv[i], "restart") == 0) g_restart = true;
     if (std::strcmp(argv[i], "modfield") == 0) g_mod_field = true;
+    if (std::strcmp(argv[i], "sync") == 0) g_sync = true;
     if (std::strcmp(argv[i], "full") == 0) g_full = true;
     if (std::strcmp(argv[i], "nosnap") == 0) g_snapshot = false;
     if (std::strcmp(argv[i], "tb") == 0) g_timebase = true;
