@@ -7,6 +7,7 @@ module dvk_dmp #(
     acq_restart,
     cfg_mod,
     force_erase,
+    frm_sync,
     s_frm_valid,
     s_frm_data,
     s_frm_erase,
@@ -30,6 +31,7 @@ module dvk_dmp #(
   input wire acq_restart;
   input wire [2-1:0] cfg_mod;
   input wire force_erase;
+  input wire frm_sync;
   input wire s_frm_valid;
   input wire [2 * SPC * 2 * DVK_SYM_W-1:0] s_frm_data;
   input wire [2 * SPC-1:0] s_frm_erase;
@@ -118,13 +120,16 @@ module dvk_dmp #(
   reg [NSYM-1:0] in_count_reg;
   reg [NSYM-1:0] in_known_reg;
   reg [2*NSYM-1:0] in_ref_reg;
+  reg in_sync_reg;
   reg [FIDX_W-1:0] fidx_reg;
 
   always @(posedge clk) begin
     if (~rst_n_reg) begin
       in_valid_reg <= 1'b0;
+      in_sync_reg  <= 1'b0;
     end else begin
       in_valid_reg <= s_frm_valid;
+      in_sync_reg  <= frm_sync;
     end
     in_start_reg <= s_frm_start;
     in_data_reg  <= s_frm_data;
@@ -147,11 +152,32 @@ module dvk_dmp #(
     end
   end
 
+  // Sums that held a counted symbol in a clock out of sync are mixed, and a
+  // scale taken from them is not measured on the current sync.
+  reg [1:0] has_reg;
+  reg [1:0] mixed_reg;
+  wire in_first = in_valid_reg & in_start_reg;
+  wire [1:0] in_counted = {|in_count_reg[SPC+:SPC], |in_count_reg[0+:SPC]};
+  wire [1:0] has_next = (in_first ? 2'b00 : has_reg) | in_counted;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      has_reg   <= 2'b00;
+      mixed_reg <= 2'b00;
+    end else begin
+      has_reg   <= has_next;
+      mixed_reg <= (in_first ? 2'b00 : mixed_reg) | (has_next & {2{~in_sync_reg}});
+    end
+  end
+
   // control flags alongside the LLR pipeline
   reg [CTL_STAGES-1:1] valid_pipe_reg;
   reg [CTL_STAGES-1:1] start_pipe_reg;
   reg [CTL_STAGES-1:1] mon_pipe_reg;
   reg [NSYM-1:0] erase_pipe_reg[1:CTL_STAGES-1];
+  reg [APPLY_STAGE:1] sync_pipe_reg;
+  reg [1:0] clean_pipe_reg[1:APPLY_STAGE];
+  reg [1:0] measured_reg;
 
   wire in_apply = in_valid_reg & (fidx_reg == FIDX_APPLY);
 
@@ -160,14 +186,27 @@ module dvk_dmp #(
     if (~rst_n_reg) begin
       valid_pipe_reg <= {(CTL_STAGES - 1) {1'b0}};
       mon_pipe_reg   <= {(CTL_STAGES - 1) {1'b0}};
+      sync_pipe_reg  <= {APPLY_STAGE{1'b0}};
+      for (s = 1; s <= APPLY_STAGE; s = s + 1) begin
+        clean_pipe_reg[s] <= 2'b00;
+      end
     end else begin
       valid_pipe_reg <= {valid_pipe_reg[CTL_STAGES-2:1], in_valid_reg};
-      mon_pipe_reg   <= {mon_pipe_reg[CTL_STAGES-2:1], in_apply};
+      mon_pipe_reg <= {mon_pipe_reg[CTL_STAGES-2:1], in_apply};
+      sync_pipe_reg <= {sync_pipe_reg[APPLY_STAGE-1:1], in_sync_reg};
+      clean_pipe_reg[1] <= ~mixed_reg;
+      for (s = 2; s <= APPLY_STAGE; s = s + 1) begin
+        clean_pipe_reg[s] <= clean_pipe_reg[s-1];
+      end
     end
     start_pipe_reg <= {start_pipe_reg[CTL_STAGES-2:1], in_start_reg};
     erase_pipe_reg[1] <= in_erase_reg;
     for (s = 2; s < CTL_STAGES; s = s + 1) begin
-      erase_pipe_reg[s] <= erase_pipe_reg[s-1];
+      if (s == APPLY_STAGE + 2) begin
+        erase_pipe_reg[s] <= erase_pipe_reg[s-1] | {{SPC{~measured_reg[1]}}, {SPC{~measured_reg[0]}}};
+      end else begin
+        erase_pipe_reg[s] <= erase_pipe_reg[s-1];
+      end
     end
   end
 
@@ -183,6 +222,23 @@ module dvk_dmp #(
   wire out_mon_next = valid_pipe_reg[CTL_STAGES-1] & mon_pipe_reg[CTL_STAGES-1];
   wire [2*DVK_POW_W-1:0] llr_noise_var;
   wire [2*DVK_POW_W-1:0] llr_sig_pow;
+
+  // A symbol is erased while its polarization has no scale measured since the
+  // last clock out of sync. The flags change with the apply beat's take and
+  // are read with the scale, one clock after the apply stage.
+  reg [1:0] fresh_reg;
+  wire first_apply = valid_pipe_reg[APPLY_STAGE] & start_pipe_reg[APPLY_STAGE];
+  wire [1:0] fresh_now = first_apply ? clean_pipe_reg[APPLY_STAGE] : fresh_reg;
+
+  always @(posedge clk) begin
+    if (clear | ~sync_pipe_reg[APPLY_STAGE]) begin
+      fresh_reg    <= 2'b00;
+      measured_reg <= 2'b00;
+    end else begin
+      fresh_reg    <= fresh_now;
+      measured_reg <= measured_reg | (take & fresh_now);
+    end
+  end
 
   genvar p;
   generate

@@ -468,6 +468,7 @@ module dvk_top #(
       .acq_restart  (acq_restart),
       .cfg_mod      (cfg_mod),
       .force_erase  (force_erase),
+      .frm_sync     (frm_sync),
       .s_frm_valid  (frm_frm_valid),
       .s_frm_data   (frm_frm_data),
       .s_frm_erase  (frm_frm_erase),
