@@ -362,8 +362,13 @@ written says so.
    * - ``dmp``
      - unit
      - LLRs for the three modulations, erasures, packing, noise variance with
-       erased pilots left out (R-4), and an acq_restart after a superframe
-       whose result was taken, after which the LLRs keep the initial scale.
+       erased pilots left out (R-4), and the erasure of a polarization
+       without a measured scale: after an acq_restart with a measured scale
+       in hand, after ``frm_sync`` low in the middle of a superframe and
+       between a frame start and its apply beat, with Y measured a
+       superframe after X, and with sync lost before the new sums counted a
+       symbol. The stimulus checks the model's erasures of these frames
+       against the DMP chapter's rule before the design is compared.
        The bound checker also holds that an unerased symbol has no LLR of 0
        in the slots of its modulation, and that the monitor words change
        only three clocks ahead of ``mon_valid`` or after a restart.

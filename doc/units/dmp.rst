@@ -5,7 +5,9 @@ The DMP turns each aligned symbol from the FRM into six 5-bit max-log LLRs
 and sends them out on AXI4-Stream. Each dimension (I and Q) is demapped on
 its own. The LLRs are scaled by the reciprocal of a noise variance that the
 DMP measures on the known symbols of every superframe, so the FEC sees LLRs
-in natural units. The same measurement feeds the SNR monitor.
+in natural units. A polarization's symbols leave erased until its variance
+has been measured since the frame was last found. The same measurement feeds
+the SNR monitor.
 
 Ports
 -----
@@ -15,6 +17,7 @@ Port                Dir    Meaning
 ==================  =====  ===================================================
 ``cfg_mod``         in     Modulation (0 QPSK, 1 16QAM, 2 64QAM)
 ``force_erase``     in     Erase every symbol of the beat sampled with it
+``frm_sync``        in     Frame sync from the FRM
 ``s_frm_*``         in     Frame stream from the FRM (see the FRM chapter)
 ``m_axis_tvalid``   out    High on every beat that carries LLRs
 ``m_axis_tdata``    out    60P bits of LLRs
@@ -74,9 +77,10 @@ sign that a hard decision on the symbol would give, right more often than
 not. A t_b of exactly 0 (y on a region boundary) gives +1. The I bits go to
 slots 0 to m-1 and the Q bits to slots m to 2m-1, and the other slots are 0.
 
-A symbol is erased when its ``s_frm_erase`` bit is set or ``force_erase`` is
-high in the clock its beat is sampled. An erased symbol has all six slots 0
-and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In
+A symbol is erased when its ``s_frm_erase`` bit is set, when ``force_erase``
+is high in the clock its beat is sampled, or when its polarization has no
+measured scale (see Noise variance and scale). An erased symbol has all six
+slots 0 and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In
 the build with ``QAM64_EN`` = 0 the 64QAM tables are left out and a
 ``cfg_mod`` of 2 is demapped as 16QAM.
 
@@ -84,8 +88,10 @@ Noise variance and scale
 ------------------------
 
 A symbol is **counted** when it is valid, known and not erased by the FRM.
-``force_erase`` does not stop counting, so the variance is ready when the
-sequencer reaches LOCKED. With its known-symbol checks built in, the FRM
+The DMP's own erasures (``force_erase`` and the rule for an unmeasured
+scale below) do not stop counting. They could not, because the first
+measure has to be made on symbols that the DMP still erases. With its
+known-symbol checks built in, the FRM
 also erases the known symbols around a failed check and every symbol of a
 misaligned frame, so payload symbols that have moved into pilot positions
 never enter the variance. For a counted symbol r with reference point
@@ -135,6 +141,56 @@ After reset, and until the first update, the variance reads 1024, the signal
 power 0 and the scale is 16·D (the value for σ² = 1024). The sums and count
 start from zero.
 
+Measured scale
+~~~~~~~~~~~~~~
+
+From LOCKED on, every unerased symbol is scaled with a noise variance that
+was measured on its own polarization's counted symbols since ``frm_sync``
+last rose. Symbols of a polarization whose scale is not yet measured in
+this sense leave erased. The variance, signal power and scale are still
+taken at every update as described above, so ``noise_var`` and ``sig_pow``
+do not depend on this rule.
+
+Each polarization p has a flag M_p (scale measured) and the rule is applied
+in the order of the beats presented at the DMP's inputs. In every clock the
+beat presented in that clock (if any) is counted and takes its update first,
+and then ``frm_sync`` of the same clock is applied:
+
+* The open sums of p are **mixed** when they received a counted symbol and
+  then, in the same or a later clock, ``frm_sync`` was low. Sums that
+  received no counted symbol before ``frm_sync`` went low stay clean, so a
+  loss of sync before the first counted symbol costs nothing. Reset and
+  ``acq_restart`` leave empty sums that are not mixed.
+* The frame-start beat closes the sums. The closed result is **clean** when
+  its sums were not mixed and n is at least 64.
+* The update on the beat with index 32 sets M_p when its result is clean
+  and ``frm_sync`` was high in every clock from that of the frame-start beat
+  to that of the index-32 beat. Otherwise M_p keeps its value.
+* M_p is cleared in every clock in which ``frm_sync`` is low and by reset.
+  ``acq_restart`` clears it for the beats in flight as well (see Timing).
+* A symbol of p is erased when M_p is 0 after the clock in which its beat
+  was presented. So the beat that takes a clean update already leaves with
+  the new scale unerased, and a beat presented in a clock with ``frm_sync``
+  low leaves erased.
+
+M_0 and M_1 are separate, so a polarization whose known symbols are still
+erased by the FRM does not hold back the other.
+
+Every fall-back from LOCKED, to FRAME on a frame loss or to an earlier state,
+takes ``frm_sync`` low until the FRM has found the frame again on two
+training words, and ``acq_restart`` clears M_p as well. The first LLRs released after
+a relock or an ACQ_START are therefore always scaled with a variance of the
+new sync. For example, when the frame is lost in LOCKED, the sums open at
+the loss hold symbols of the old sync. They are closed at the first frame
+start after the new sync and their result is taken, but it does not set
+M_p, and the symbols stay erased until the update of the next superframe
+with 64 counted symbols.
+
+In practice the first clean update comes about one superframe after the
+sequencer enters LOCKED, because the FRM releases the known symbols of a
+slot only after its checks of the following slots, and the symbols of that
+superframe leave erased.
+
 Monitors
 --------
 
@@ -181,13 +237,19 @@ measurement path goes from the input register through the error, the
 squares, their sum, a tree of log2(P) levels over the lanes, the
 accumulators and ten stages of reciprocal arithmetic.
 
-Reset clears the valid bits, the accumulators, the monitors and the
-variance. Pipeline data is not reset.
+Reset clears the valid bits, the accumulators, the monitors, the variance
+and the flags of the measured scale. Pipeline data is not reset.
 
 A pulse on ``acq_restart`` at clock c returns the variance, signal power and
 scale to their reset values and drops any unfinished measurement, but it
 does not drop beats: every beat in flight still leaves the unit. Beats
-presented at clock c-4 or later are scaled by the initial scale 16·D, and
-the new sums contain exactly the counted symbols of beats presented at
-clock c or later. A frame start presented at clock c itself does not start
-the beat index, so no update follows it.
+presented at clock c-4 or later are scaled by the initial scale 16·D and
+leave erased because M_p is 0. The new sums contain exactly the counted
+symbols of beats presented at clock c or later. A frame start presented at
+clock c itself does not start the beat index, so no update follows it.
+
+The flags are applied alongside the scale. The sums' mixed state is kept at
+the input register, and ``frm_sync`` is registered with the beat and carried
+along the control pipeline to the stage ahead of the scale multiply, where
+the update and the clear of M_p act, so the scale and the flag a beat reads
+always belong together.
