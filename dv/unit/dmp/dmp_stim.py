@@ -20,8 +20,8 @@ DRAIN = 16
 def model_beats(spc, lines, qam64, work):
     """Output beats of the C++ model in order: tdata, tuser, mon, noise_var, sig_pow as the ports pack them."""
     lanes = 2 * spc
-    idle = "0 0 0 0 0 " + " ".join(["0 0 0 0 0"] * lanes)
-    options = ["restart", "modfield"] + ([] if qam64 else ["noqam64"])
+    idle = "0 0 0 0 0 1 " + " ".join(["0 0 0 0 0"] * lanes)
+    options = ["restart", "modfield", "sync"] + ([] if qam64 else ["noqam64"])
     rows = refmodel.run("dmp", spc, 0, lines + [idle] * DRAIN, options, work)
     beats = []
     for row in rows:
@@ -73,18 +73,18 @@ def main():
     beats = [0]
     counted = [[0, 0]]
 
-    def emit_idle(count, mod, restart_first=False):
+    def emit_idle(count, mod, restart_first=False, sync=1):
         for n in range(count):
             acq = 1 if (restart_first and n == 0) else 0
-            stim.append(f"0 {acq} 0 0 0 {mod} 0 0 0 0")
-            lines.append(f"{acq} {mod} 0 0 0 " + " ".join(["0 0 0 0 0"] * (2 * spc)))
+            stim.append(f"0 {acq} 0 0 {sync} 0 {mod} 0 0 0 0")
+            lines.append(f"{acq} {mod} 0 0 0 {sync} " + " ".join(["0 0 0 0 0"] * (2 * spc)))
 
-    def emit_beat(mod, force, start, data, erase, known, ref):
-        stim.append("0 0 1 %d %d %d %x %x %x %x" % (
-            force, start, mod, pack_data(data), bits(erase), bits(known), bits(ref)))
+    def emit_beat(mod, force, start, data, erase, known, ref, sync=1):
+        stim.append("0 0 1 %d %d %d %d %x %x %x %x" % (
+            force, sync, start, mod, pack_data(data), bits(erase), bits(known), bits(ref)))
         lanes = [f"{i} {q} {int(e)} {int(k)} {ref[2 * idx] | (ref[2 * idx + 1] << 1)}"
                  for idx, ((i, q), e, k) in enumerate(zip(data, erase, known))]
-        lines.append(f"0 {mod} 1 {start} {force} " + " ".join(lanes))
+        lines.append(f"0 {mod} 1 {start} {force} {sync} " + " ".join(lanes))
         beats[0] += 1
         if start:
             counted[0] = [0, 0]
@@ -93,15 +93,19 @@ def main():
                 counted[0][idx // spc] += 1
 
     def frame(mod, beats, noise, erase_rate=0.1, known_lanes=(0, 3), force_rate=0.05,
-              known_erase=None, idle_rate=0.2, dropout=None, wild=False, extra_known=0.02):
-        """One short frame: start beat, then beats with known symbols in fixed lanes."""
+              known_erase=None, idle_rate=0.2, dropout=None, wild=False, extra_known=0.02,
+              unsynced=(), quiet=()):
+        """One short frame: start beat, then beats with known symbols in fixed lanes. frm_sync is low
+        in the clocks of the beats numbered in unsynced, known_erase may give a rate per
+        polarization, and the beats numbered in quiet have every symbol erased."""
         shape = 1 if (mod == 2 and not args.qam64) else mod
         A = CORNER[shape]
         d = GRID[shape]
         m = BITS[shape]
         for b in range(beats):
+            sync = 0 if b in unsynced else 1
             if rng.random() < idle_rate:
-                emit_idle(int(rng.integers(1, 3)), mod)
+                emit_idle(int(rng.integers(1, 3)), mod, sync=sync)
             data, erase, known, ref = [], [], [], []
             for idx in range(2 * spc):
                 lane = idx % spc
@@ -123,13 +127,16 @@ def main():
                 if dropout is not None and dropout[0] <= b < dropout[1]:
                     i, q = 0, 0
                     er = True
-                if known_erase is not None and is_known and rng.random() < known_erase:
+                if known_erase is not None and is_known:
+                    rate = known_erase[idx // spc] if isinstance(known_erase, tuple) else known_erase
+                    er = er or rng.random() < rate
+                if b in quiet:
                     er = True
                 data.append((int(i), int(q)))
                 erase.append(er)
                 known.append(is_known or (rng.random() < extra_known))
             force = int(rng.random() < force_rate)
-            emit_beat(mod, force, int(b == 0), data, erase, known, ref)
+            emit_beat(mod, force, int(b == 0), data, erase, known, ref, sync)
 
     sparse_checks = []
     mods = [0, 1, 2]
@@ -165,16 +172,53 @@ def main():
     after_beat = beats[0]
     emit_idle(20, 2)
     # A restart while the last result taken had enough symbols. The frame after it has its apply
-    # beat before any new result, so its LLRs must keep the initial scale.
+    # beat before any new result, so it keeps the initial scale and leaves erased.
     emit_idle(4, 2, restart_first=True)
     emit_idle(40, 2)
-    frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0)
+    clean = dict(erase_rate=0.0, force_rate=0.0, extra_known=0.0)
+    # expected scale erasure per frame: (first beat, frame beats, X from, X until, Y from, Y until),
+    # every symbol of the polarization released from beat "from" of the frame to "until" and erased
+    # elsewhere
+    rule = []
+
+    def checked_frame(x_span, y_span, **kwargs):
+        rule.append((beats[0], 80) + x_span + y_span)
+        frame(2, 80, 15.0, **clean, **kwargs)
+
+    checked_frame((80, 80), (80, 80))
+    checked_frame((32, 80), (32, 80))
+    # sync lost in the middle of a frame with a measured scale in hand
+    checked_frame((0, 40), (0, 40), unsynced=range(40, 46))
+    # closes the sums that saw the loss, whose result is taken but does not release
+    checked_frame((80, 80), (80, 80), known_erase=(0.0, 0.95))
+    # X is measured, Y had too few counted symbols and waits a frame
+    checked_frame((32, 80), (80, 80))
+    checked_frame((0, 80), (32, 80))
+    # sync lost between a frame start and its apply beat
+    checked_frame((0, 5), (0, 5), unsynced=(5, 6))
+    checked_frame((80, 80), (80, 80))
+    checked_frame((32, 80), (32, 80))
+    # sync lost before the new sums have counted a symbol, so they stay clean
+    checked_frame((80, 80), (80, 80), unsynced=(1,), quiet=(0, 1, 2))
+    checked_frame((32, 80), (32, 80))
     emit_idle(20, 2)
 
     os.makedirs(args.out, exist_ok=True)
     expect = model_beats(spc, lines, args.qam64 != 0, args.out)
     if len(expect) != beats[0]:
         raise SystemExit(f"FAIL dmp: the reference model gave {len(expect)} beats for {beats[0]}")
+
+    # scale erasure against the rule of the DMP chapter
+    for first, count, x_from, x_until, y_from, y_until in rule:
+        for pol, (lo, hi) in enumerate(((x_from, x_until), (y_from, y_until))):
+            for n in range(count):
+                tuser = expect[first + n][1]
+                erased = (tuser >> (1 + pol * spc)) & ((1 << spc) - 1)
+                want = 0 if lo <= n < hi else (1 << spc) - 1
+                if erased != want:
+                    raise SystemExit(f"FAIL dmp: the model erases {erased:x} in beat {n} of polarization "
+                                     f"{'XY'[pol]} of the frame at beat {first}, the scale rule gives {want:x}")
+    print(f"scale erasure of {len(rule)} frames after a restart and losses of sync as the rule gives")
 
     # every sparse frame keeps the monitors of the frame before
     for end in sparse_checks:

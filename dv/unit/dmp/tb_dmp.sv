@@ -15,6 +15,7 @@ module tb_dmp;
   reg acq_restart = 1'b0;
   reg [1:0] cfg_mod = 2'd0;
   reg force_erase = 1'b0;
+  reg frm_sync = 1'b1;
   reg s_valid = 1'b0;
   reg [DATA_W-1:0] s_data = '0;
   reg [2*SPC-1:0] s_erase = '0;
@@ -37,6 +38,7 @@ module tb_dmp;
       .acq_restart  (acq_restart),
       .cfg_mod      (cfg_mod),
       .force_erase  (force_erase),
+      .frm_sync     (frm_sync),
       .s_frm_valid  (s_valid),
       .s_frm_data   (s_data),
       .s_frm_erase  (s_erase),
@@ -149,6 +151,7 @@ module tb_dmp;
     integer f_acq;
     integer f_valid;
     integer f_force;
+    integer f_sync;
     integer f_start;
     integer f_mod;
     reg [DATA_W-1:0] f_data;
@@ -169,11 +172,12 @@ module tb_dmp;
     )) begin
       code = $fscanf(
           stim_fd,
-          "%d %d %d %d %d %d %h %h %h %h\n",
+          "%d %d %d %d %d %d %d %h %h %h %h\n",
           f_rst,
           f_acq,
           f_valid,
           f_force,
+          f_sync,
           f_start,
           f_mod,
           f_data,
@@ -181,11 +185,12 @@ module tb_dmp;
           f_known,
           f_ref
       );
-      if (code == 10) begin
+      if (code == 11) begin
         rst_n <= (f_rst == 0);
         acq_restart <= (f_acq != 0);
         s_valid <= (f_valid != 0);
         force_erase <= (f_force != 0);
+        frm_sync <= (f_sync != 0);
         s_start <= (f_start != 0);
         cfg_mod <= f_mod[1:0];
         s_data <= f_data;
