@@ -70,7 +70,9 @@ Bit of ``m_axis_tuser``           Meaning
 
 An erased symbol has all six slots zero, and an unerased symbol has no zero
 in the slots its modulation uses. Every symbol is erased while the
-acquisition sequencer is in any state other than LOCKED.
+acquisition sequencer is in any state other than LOCKED, and in LOCKED the
+symbols of a polarization stay erased until its noise variance has been
+measured since the frame was last found (DMP chapter, Measured scale).
 
 Reset
 -----
