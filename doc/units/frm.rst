@@ -420,7 +420,9 @@ QPSK        40   8    4.5e-13                   2.1e-5 per slot
 ==========  ===  ===  ========================  ==========================
 
 On an aligned stream in LOCKED a slot is erased only by this rule, a
-suspect beat or a winner-jump flag.
+suspect beat or a winner-jump flag. Behind the framer, the demapper also
+erases a polarization until its noise variance has been measured on the
+current sync (DMP chapter, Noise variance and scale).
 
 The third column is the chance that a slot of a misaligned stream is
 released, with payload symbols passing one check in 4, 4 and 16. The fourth
