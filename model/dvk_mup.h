@@ -313,7 +313,7 @@ class Mup {
 
     // gain estimate and quality average; hold and a change of algorithm restart them
     while (!gains_.empty() && gains_.front().clock <= c) {
-      const int weight = gains_.front().mod == MOD_64QAM ? 1 : 2;
+      const int weight = gains_.front().mod == MOD_64QAM ? 2 : 3;
       gain_ = sat_signed(gain_ + floor_shift(gains_.front().value, lg_ + 1 + weight) - floor_shift(gain_, 4), 22);
       gains_.pop_front();
     }

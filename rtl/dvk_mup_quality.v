@@ -150,18 +150,19 @@ module dvk_mup_quality #(
       .dout(power_sum_tree)
   );
 
-  // gain estimate A, 8 (64QAM) or 4 (16QAM) times the smoothed mean of Re(u conj(u - y))
+  // gain estimate A, 4 (64QAM) or 2 (16QAM) times the smoothed mean of Re(u conj(u - y))
   reg signed [GAIN_W-1:0] gain_reg;
   wire quality_qam = (quality_mod_reg[6] == DVK_MOD_16QAM) || (quality_mod_reg[6] == DVK_MOD_64QAM);
   // the low bits fall off the mean
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [QG_W-1:0] gain_sum = gain_sum_tree;
   /* verilator lint_on UNUSEDSIGNAL */
-  // 64QAM adds half and 16QAM a quarter of the mean, the most each gain loop takes without ringing
+  // 64QAM adds a quarter and 16QAM an eighth of the mean. Twice that rings at P=8 with a
+  // period of about 170 beats and swings the output scale by 10 to 20 %.
   wire quality_64qam = (quality_mod_reg[6] == DVK_MOD_64QAM);
   wire signed [GNEXT_W-1:0] gain_mean = $signed(
-      quality_64qam ? {{(GNEXT_W - QG_W + LOG_S + 2) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+2]}
-                    : {{(GNEXT_W - QG_W + LOG_S + 3) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+3]}
+      quality_64qam ? {{(GNEXT_W - QG_W + LOG_S + 3) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+3]}
+                    : {{(GNEXT_W - QG_W + LOG_S + 4) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+4]}
   );
   wire signed [GNEXT_W-1:0] gain_wide = $signed(
       {{(GNEXT_W - GAIN_W) {gain_reg[GAIN_W-1]}}, gain_reg}

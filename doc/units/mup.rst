@@ -524,8 +524,8 @@ A 22-bit register A keeps a smoothed G. Every beat of 16QAM or 64QAM sets
     A \leftarrow \mathrm{sat}_{22}\left(A + (G \gg (\log_2 S + 1 + w))
     - (A \gg 4)\right)
 
-with w = 1 for 64QAM and w = 2 for 16QAM, so A settles at 8 times the mean
-of G per lane (4 times for 16QAM) with a time constant of 16 beats. For QPSK
+with w = 2 for 64QAM and w = 3 for 16QAM, so A settles at 4 times the mean
+of G per lane (2 times for 16QAM) with a time constant of 16 beats. For QPSK
 A stays zero. The two gain terms are
 
 .. math::
@@ -536,19 +536,28 @@ W_R is added to the RDE radius error, in units of s, and W_D scales the
 output in the DD error, so y·W_D/4096 is y·A/2^17. A beat on ``s_sym`` in
 clock c uses A as it is in clock c, and a decision in clock q uses A as it is
 in clock q. Referred to the normalized error, both terms add k·(G/Es)·y with
-k = 4 for RDE and 2 for DD for 64QAM, and 2 and 1 for 16QAM. These are the
-strongest settings whose gain loops do not ring. With twice the 64QAM
-strength a 64QAM output at 26 dB settles 8 dB below its bound in the
-equalizer test, and with the 64QAM strength 16QAM loses 5 dB of output SNR
-on the example channel. The strength is also the limit of what the term can
-hold: at P = 8, before the second-order tracking and the CPR's gain, a
-64QAM output on the example channel at the SNR of the BER target collapsed
-in DD. At P = 64 with both it held its gain within 1 % (section Measured
-figures).
+k = 2 for RDE and 1 for DD for 64QAM, and 1 and 0.5 for 16QAM.
+
+The strength is set by the loop through the decisions, which closes about
+36 clocks after a beat. At twice the strength above the loop rings at P = 8
+with a period of about 170 beats, and on a clean 64QAM channel the output
+scale then swings by 10 to 20 % in FRAME and in LOCKED. A low swing puts
+outer points on inner decisions, the DD error pulls the output towards them,
+and the CPR's gain, which follows only once per block, overshoots when the
+output comes back. So the output can fall far below the scale with nothing
+changing outside. At the strength above A stays within a tenth of its
+former swing on that channel. The term is still needed at P = 64, where
+64QAM at the SNR of the BER target holds a gain of 0.9999 with it
+(``make test TEST=model_scale``), and a copy of the model without it left
+LOCKED once at a gain of 1.0127.
 
 For example, a 64QAM output 5 % low with correct decisions gives G = 1646
-per lane, A = 13,168, W_R = 6584 and W_D = 411. A lane at y = 196 + 196j
-then has r' raised by about 103 and its DD error raised by 20 per part.
+per lane, A = 6584, W_R = 3292 and W_D = 205. A lane at y = 196 + 196j then
+has r' raised by about 51 and its DD error raised by 10 per part.
+
+The other figures of this chapter that depend on the term (sections
+Second-order tracking, Decision quality and Suspect beats) were measured at
+twice the present strength and have not been repeated.
 
 The term cannot reach g = 1 exactly. In RDE it balances the ring term, in DD
 the MMSE bias, and where decisions are wrong G itself is biased low: its zero

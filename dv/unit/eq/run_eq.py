@@ -739,6 +739,44 @@ def check_latency(args):
     return ok
 
 
+# output gain in DD on a clean 64QAM channel: every window's least-squares gain within this of 1.0
+SCALE_BEATS = 64
+SCALE_ROOM = 0.05
+
+
+def check_scale(args):
+    """64QAM at 34 dB without DGD or rotation through CMA, RDE and DD. The gain loop through the
+    decisions must hold the output at the constellation scale: the least-squares gain of every
+    64-beat window of the second half of DD lies within SCALE_ROOM of 1.0, and every output and
+    eq_conv equals the model."""
+    spc = args.spc
+    mod, snr, ncma, nrde, ndd = 2, 34.0, 800, 800, 3200
+    nbeat = ncma + nrde + ndd + 8
+    sym, rx = em.channel(mod, nbeat * spc, snr, 0.0, 0.0, args.seed + 70)
+    inp = os.path.join(args.work, "scale.in")
+    write_input(inp, rx, spc)
+    trace_path = os.path.join(args.work, "scale.trace")
+    ctl = os.path.join(args.work, "scale.ctl")
+    write_ctl(ctl, nbeat + 1200)
+    out, _ = run_tb(args.bin, args.work, "scale",
+                    ["+in=" + inp, "+mod=%d" % mod, "+cma=%d" % ncma, "+rde=%d" % nrde,
+                     "+dddelay=%d" % decision_delay(spc), "+maxcycles=%d" % (nbeat + 1000),
+                     "+trace=" + trace_path, "+ctl=" + ctl])
+    clocks, _, _, data = read_output(out, spc)
+    y = np.concatenate(data, axis=1)
+    same = check_loop(inp, out, read_trace(trace_path), mod, spc, "scale", args.work)
+    first = ncma + nrde + ndd // 2
+    gains = []
+    for start in range(first, len(clocks) - SCALE_BEATS, SCALE_BEATS):
+        gains += [abs(fit[3]) for fit in best_fits(y, sym, start, SCALE_BEATS, spc) if fit is not None]
+    this_ok = bool(gains) and same and all(abs(g - 1.0) <= SCALE_ROOM for g in gains)
+    print("scale 64qam %.1f dB: %d window gains from beat %d, %.4f to %.4f (1.0 +- %.2f allowed), "
+          "equal to the model %s: %s" % (snr, len(gains), first, min(gains) if gains else float("nan"),
+                                         max(gains) if gains else float("nan"), SCALE_ROOM, same,
+                                         "ok" if this_ok else "FAIL"))
+    return this_ok
+
+
 def gain_fit(y, sym, first_out, count, spc):
     """Magnitude of the least-squares gain and the SNR of each output polarization over output beats
     first_out.., on the sent polarization and delay that fit best."""
@@ -1051,7 +1089,7 @@ def main():
     parser.add_argument("--conv-mods", default="", help="conv for these modulations only, all by default")
     parser.add_argument("checks", nargs="+",
                         choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "restart", "pdl",
-                                 "pdl_late", "drift", "hysteresis", "suspect"])
+                                 "pdl_late", "drift", "hysteresis", "suspect", "scale"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     ok = True
@@ -1059,7 +1097,7 @@ def main():
         ok = {"exact": check_exact, "conv": check_conv, "snr": check_snr, "latency": check_latency,
               "pairing": check_pairing, "fallback": check_fallback, "restart": check_restart, "pdl": check_pdl,
               "pdl_late": check_pdl_late, "drift": check_drift, "hysteresis": check_hysteresis,
-              "suspect": check_suspect}[check](args) and ok
+              "suspect": check_suspect, "scale": check_scale}[check](args) and ok
     if not ok:
         print("FAIL", " ".join(args.checks))
         return 1

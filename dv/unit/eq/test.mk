@@ -1,4 +1,4 @@
-# MEQ/MUP unit tests: convergence, recentering, re-seed, suspect beats and the filter bit-exact against the reference model (eq), loop latency (eq_latency)
+# MEQ/MUP unit tests: convergence, output scale, recentering, re-seed, suspect beats and the filter bit-exact against the reference model (eq), loop latency (eq_latency)
 
 UNIT_TESTS += eq eq_latency eq_reseed_delay eq_hysteresis
 
@@ -28,7 +28,7 @@ test-eq:
 	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
 	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
 	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) \
-	    exact pairing conv snr fallback restart pdl drift suspect; rc=$$?; wait; \
+	    exact pairing conv snr fallback restart pdl drift suspect scale; rc=$$?; wait; \
 	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; \
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) \
 	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
