@@ -546,7 +546,11 @@ outer points on inner decisions, the DD error pulls the output towards them,
 and the CPR's gain, which follows only once per block, overshoots when the
 output comes back. So the output can fall far below the scale with nothing
 changing outside. At the strength above A stays within a tenth of its
-former swing on that channel. The term is still needed at P = 64, where
+former swing on that channel. In the equalizer test (``make test
+TEST=eq``) the 64QAM convergence case (DGD and a rotating state at 26 dB)
+ends at 23.11 and 23.13 dB against its least-squares bound of 24.22 dB, and
+the scale case (64QAM at 34 dB) holds the output gain between 0.9963 and
+1.0019 over the second half of DD. The term is still needed at P = 64, where
 64QAM at the SNR of the BER target holds a gain of 0.9999 with it
 (``make test TEST=model_scale``), and a copy of the model without it left
 LOCKED once at a gain of 1.0127.
