@@ -23,6 +23,9 @@ constexpr int FRM_CHECK_LATENCY = 21;
 constexpr int FRM_CONFIRM = 18;
 constexpr int FRM_SLOT = 32;
 constexpr int FRM_SLOTS = SF_LEN / FRM_SLOT;
+// scale check: level and spread means over 2^S and 2^SPREAD slots
+constexpr int FRM_SCALE_SHIFT = 3;
+constexpr int FRM_SPREAD_SHIFT = 5;
 
 // 9-bit LFSR sequence, (I bit, Q bit) per symbol, 1 gives +A
 inline std::vector<std::array<int, 2>> frm_sequence(int seed, int count) {
@@ -145,6 +148,12 @@ class Frm {
     window_slots_ = mod == MOD_QPSK ? 40 : (mod == MOD_16QAM ? 20 : 10);
     allowed_ = mod == MOD_QPSK ? 8 : 0;
     clear_level_ = mod == MOD_64QAM ? 4 * grid_step(MOD_64QAM) : 0;
+
+    // scale check, QPSK unchecked; the spread starts near its value at the SNR of the BER target
+    scale_on_ = mod == MOD_16QAM || mod == MOD_64QAM;
+    scale_nominal_ = int64_t(2 * corner(mod)) << FRM_SCALE_SHIFT;
+    scale_margin_ = scale_nominal_ >> 5;
+    spread_start_ = (int64_t(2 * corner(mod)) << FRM_SPREAD_SHIFT) >> (mod == MOD_64QAM ? 4 : 3);
   }
 
   // slips confirmed since reset, both polarizations
@@ -155,6 +164,8 @@ class Frm {
     int64_t result[4] = {0, 0, 0, 0};  // none, good, turn, bad
     int64_t hard = 0, decided = 0, released = 0, failed = 0, misaligned = 0, slip = 0, confirmed = 0;
     int64_t jump = 0;  // slots erased by the CPR's winner-jump flag alone
+    int64_t scale = 0;  // failed scale checks
+    int64_t scale_erased = 0;  // slots erased by the scale check alone
   };
   const CheckCounts& check_counts() const { return counts_; }
 
@@ -521,6 +532,7 @@ class Frm {
     bool hard = false;
     bool slip_erase = false;
     bool jump = false;  // a symbol of the slot carries the CPR's winner-jump flag
+    bool scale = false;  // the running mean of the known amplitude left its bounds
   };
 
   struct Decision {
@@ -541,6 +553,10 @@ class Frm {
     bool misaligned = false, training_good = false;
     bool released = false;  // a slot released since the checks started
     bool jump = false, jump_before = false;  // flag in the current slot, and in the slot decided last
+    int amplitude = 0;  // |I| + |Q| of the slot's first symbol
+    int64_t level = 0;  // 2^S times the running mean of those amplitudes
+    int64_t spread = 0;  // 2^SPREAD times the running mean of their steps
+    int previous = 0;  // amplitude of the last slot with a check
     std::deque<Slot> slots;
   };
 
@@ -593,6 +609,9 @@ class Frm {
         t.first = entry.m * spc_ / FRM_SLOT;
         t.last_m = entry.m;
         t.last_good = t.first - 1;
+        t.level = scale_nominal_;
+        t.spread = spread_start_;
+        t.previous = int(scale_nominal_ >> FRM_SCALE_SHIFT);
       }
       if (entry.m < t.last_m) ++t.epoch;
       t.last_m = entry.m;
@@ -621,6 +640,10 @@ class Frm {
           continue;
         }
         if (entry.suspect[idx]) t.none = true;
+        if (pos % FRM_SLOT == 0) {
+          const auto& s = entry.beat.sym[idx];
+          t.amplitude = int(std::llabs(std::llround(A::real(s.re))) + std::llabs(std::llround(A::real(s.im))));
+        }
 
         // turn and clear flag of the known symbol
         Cplx<V> y = entry.raw[idx];
@@ -667,6 +690,16 @@ class Frm {
     t.slots.push_back(Slot{slot, result, false, false, t.jump});
     ++counts_.result[result];
 
+    // level and spread of the known amplitude, on slots with a check
+    if (scale_on_ && result != CHECK_NONE) {
+      const int64_t bound = scale_margin_ + (t.spread >> 2);
+      t.spread += std::abs(t.amplitude - t.previous) - (t.spread >> FRM_SPREAD_SHIFT);
+      t.previous = t.amplitude;
+      t.level += t.amplitude - (t.level >> FRM_SCALE_SHIFT);
+      t.slots.back().scale = std::llabs(t.level - scale_nominal_) > bound;
+      counts_.scale += t.slots.back().scale;
+    }
+
     // pending suspect from the slot before
     bool taken = false;
     if (t.pending) {
@@ -704,15 +737,18 @@ class Frm {
     // misalignment: bad training slot or too many hard failures, cleared by a good
     // training word only when neither holds
     const int position = int(slot % FRM_SLOTS);
-    int hard = 0, failed = 0;
+    int hard = 0, failed = 0, unscaled = 0;
     const int64_t decided = slot - window_slots_;
     for (const auto& r : t.slots)
       if (r.index > decided) {
         hard += r.hard;
-        failed += r.check != CHECK_GOOD;
+        failed += r.check != CHECK_GOOD || r.scale;
+        unscaled += r.check != CHECK_GOOD;
       }
     // slots before sync are in the window without a check
-    failed += int(std::max<int64_t>(0, std::min(t.first, slot + 1) - (decided + 1)));
+    const int before_sync = int(std::max<int64_t>(0, std::min(t.first, slot + 1) - (decided + 1)));
+    failed += before_sync;
+    unscaled += before_sync;
     if (position == 0) t.training_good = result == CHECK_GOOD;
     if ((position < 2 && result == CHECK_BAD) || hard > allowed_)
       t.misaligned = true;
@@ -727,6 +763,8 @@ class Frm {
       const bool jump = t.slots.front().jump || t.jump_before;
       d.erase = before_failed > allowed_ || t.misaligned || t.slots.front().slip_erase || jump;
       counts_.jump += jump && !(before_failed > allowed_ || t.misaligned || t.slots.front().slip_erase);
+      counts_.scale_erased += before_failed > allowed_ && unscaled <= allowed_ && !t.misaligned &&
+                              !t.slots.front().slip_erase && !jump;
       t.jump_before = t.slots.front().jump;
       ++counts_.decided;
       counts_.released += !d.erase;
@@ -857,6 +895,8 @@ class Frm {
   bool checks_ = false;
   int hold_ = 0, window_slots_ = 20, allowed_ = 0;
   int64_t clear_level_ = 0;
+  bool scale_on_ = false;
+  int64_t scale_nominal_ = 0, scale_margin_ = 0, spread_start_ = 0;
   Track track_[2];
   int base_[2] = {0, 0};
   std::deque<std::pair<int64_t, int>> confirmed_[2];

@@ -5,7 +5,9 @@
 // window and a misalignment flag. One decision per slot (erase and quadrant
 // correction) is written to a table that the hold output reads, and each
 // confirmation becomes a turn request for the CPR output that feeds the
-// polarization. A slot with a CPR winner jump is erased with the slot after it.
+// polarization. A slot with a CPR winner jump is erased with the slot after it,
+// and a running mean of the known amplitude outside its bounds fails the
+// slot's check for the release.
 module dvk_frm_check #(
     parameter integer SPC    = 8,
     parameter integer SYM_W  = 10,
@@ -88,6 +90,21 @@ module dvk_frm_check #(
 
   localparam integer COUNT_LAT = 3;
 
+  // scale check: level and spread means of the known amplitude |I| + |Q|
+  localparam integer AMP_W = SYM_W + 1;
+  localparam integer SCALE_SHIFT = 3;
+  localparam integer SPREAD_SHIFT = 5;
+  localparam integer LEVEL_W = AMP_W + SCALE_SHIFT;
+  localparam integer SPREAD_W = AMP_W + SPREAD_SHIFT;
+  localparam integer NOMINAL_16QAM = (2 * DVK_CORNER_16QAM) << SCALE_SHIFT;
+  localparam integer NOMINAL_64QAM = (2 * DVK_CORNER_64QAM) << SCALE_SHIFT;
+  localparam integer SPREAD_16QAM = ((2 * DVK_CORNER_16QAM) << SPREAD_SHIFT) >> 3;
+  localparam integer SPREAD_64QAM = ((2 * DVK_CORNER_64QAM) << SPREAD_SHIFT) >> 4;
+  localparam [LEVEL_W-1:0] LEVEL_16QAM = NOMINAL_16QAM[LEVEL_W-1:0];
+  localparam [LEVEL_W-1:0] LEVEL_64QAM = NOMINAL_64QAM[LEVEL_W-1:0];
+  localparam [SPREAD_W-1:0] START_16QAM = SPREAD_16QAM[SPREAD_W-1:0];
+  localparam [SPREAD_W-1:0] START_64QAM = SPREAD_64QAM[SPREAD_W-1:0];
+
   genvar o;
   genvar j;
   genvar g;
@@ -148,6 +165,24 @@ module dvk_frm_check #(
       always @(posedge clk) begin
         bucket_reg[AIDED*2*SPC+j]  <= usable && !s_blind[j] && (turn_raw == 2'd0);
         bucket_reg[ERASED*2*SPC+j] <= s_known[j] && s_erase[j];
+      end
+    end
+  endgenerate
+
+  // amplitude of the first symbol of each group
+  reg [2*GROUPS*AMP_W-1:0] amp_reg;
+
+  generate
+    for (o = 0; o < 2; o = o + 1) begin : g_apol
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_agroup
+        localparam integer LANE = o * SPC + g * GROUP_LANES;
+        wire signed [SYM_W-1:0] sym_i = s_data[LANE*2*SYM_W+:SYM_W];
+        wire signed [SYM_W-1:0] sym_q = s_data[LANE*2*SYM_W+SYM_W+:SYM_W];
+        wire [SYM_W-1:0] mag_i = sym_i[SYM_W-1] ? (~sym_i + 1'b1) : sym_i;
+        wire [SYM_W-1:0] mag_q = sym_q[SYM_W-1] ? (~sym_q + 1'b1) : sym_q;
+        always @(posedge clk) begin
+          amp_reg[(o*GROUPS+g)*AMP_W+:AMP_W] <= {1'b0, mag_i} + {1'b0, mag_q};
+        end
       end
     end
   endgenerate
@@ -248,6 +283,7 @@ module dvk_frm_check #(
   reg [COUNT_LAT-1:0] cnt_last_pipe_reg;
   reg [GROUPS*SLOT_W-1:0] cnt_slot_pipe_reg[0:COUNT_LAT-1];
   reg [2*GROUPS-1:0] cnt_jump_pipe_reg[0:COUNT_LAT-1];
+  reg [2*GROUPS*AMP_W-1:0] cnt_amp_pipe_reg[0:COUNT_LAT-1];
 
   always @(posedge clk) begin : count_side
     integer s;
@@ -263,9 +299,11 @@ module dvk_frm_check #(
     cnt_last_pipe_reg <= {cnt_last_pipe_reg[COUNT_LAT-2:0], last_reg};
     cnt_slot_pipe_reg[0] <= slot_reg;
     cnt_jump_pipe_reg[0] <= jump_reg;
+    cnt_amp_pipe_reg[0] <= amp_reg;
     for (s = 1; s < COUNT_LAT; s = s + 1) begin
       cnt_slot_pipe_reg[s] <= cnt_slot_pipe_reg[s-1];
       cnt_jump_pipe_reg[s] <= cnt_jump_pipe_reg[s-1];
+      cnt_amp_pipe_reg[s]  <= cnt_amp_pipe_reg[s-1];
     end
   end
 
@@ -277,6 +315,7 @@ module dvk_frm_check #(
   wire cnt_last = cnt_last_pipe_reg[COUNT_LAT-1];
   wire [GROUPS*SLOT_W-1:0] cnt_slot = cnt_slot_pipe_reg[COUNT_LAT-1];
   wire [2*GROUPS-1:0] cnt_jump = cnt_jump_pipe_reg[COUNT_LAT-1];
+  wire [2*GROUPS*AMP_W-1:0] cnt_amp = cnt_amp_pipe_reg[COUNT_LAT-1];
 
   // slot totals over the beats of a slot
   reg [2*GROUPS*BUCKETS*COUNT_W-1:0] acc_reg;
@@ -322,6 +361,19 @@ module dvk_frm_check #(
     end
     tot_jump_reg <= jump_sum;
     cls_jump_reg <= tot_jump_reg;
+  end
+
+  // amplitude of the slot's first symbol, kept over its beats
+  reg [2*GROUPS*AMP_W-1:0] acc_amp_reg;
+  reg [2*GROUPS*AMP_W-1:0] tot_amp_reg;
+  reg [2*GROUPS*AMP_W-1:0] cls_amp_reg;
+
+  always @(posedge clk) begin
+    if (cnt_valid && cnt_first) begin
+      acc_amp_reg <= cnt_amp;
+    end
+    tot_amp_reg <= cnt_first ? cnt_amp : acc_amp_reg;
+    cls_amp_reg <= tot_amp_reg;
   end
 
   always @(posedge clk) begin
@@ -428,6 +480,35 @@ module dvk_frm_check #(
     endcase
   end
 
+  // nominal level and starting spread, no scale check for QPSK
+  reg scale_on;
+  reg [LEVEL_W-1:0] scale_nominal;
+  reg [SPREAD_W-1:0] spread_start;
+
+  always @(*) begin
+    scale_on = 1'b1;
+    case (mod_reg)
+      DVK_MOD_16QAM: begin
+        scale_nominal = LEVEL_16QAM;
+        spread_start  = START_16QAM;
+      end
+      DVK_MOD_64QAM: begin
+        scale_nominal = LEVEL_64QAM;
+        spread_start  = START_64QAM;
+      end
+      default: begin
+        scale_on = 1'b0;
+        scale_nominal = {LEVEL_W{1'b0}};
+        spread_start = {SPREAD_W{1'b0}};
+      end
+    endcase
+  end
+
+  // fixed part of the scale bound, 1/32 of the nominal level
+  wire [SPREAD_W-1:0] scale_margin = {
+    {(SPREAD_W - LEVEL_W + 5) {1'b0}}, scale_nominal[LEVEL_W-1:5]
+  };
+
   wire restart = clear || (cls_valid_reg && !cls_sync_reg);
   wire step = cls_valid_reg && cls_sync_reg && cls_last_reg;
 
@@ -462,6 +543,9 @@ module dvk_frm_check #(
       reg misaligned_reg;
       reg train0_good_reg;
       reg [CNT_W-1:0] since_good_reg;
+      reg [LEVEL_W-1:0] level_reg;
+      reg [SPREAD_W-1:0] spread_reg;
+      reg [AMP_W-1:0] previous_reg;
       reg [GROUPS-1:0] erase_out_reg;
       reg [2*GROUPS-1:0] corr_out_reg;
       reg confirm_reg;
@@ -483,6 +567,14 @@ module dvk_frm_check #(
         reg misaligned;
         reg train0_good;
         reg [CNT_W-1:0] since_good;
+        reg [LEVEL_W-1:0] level;
+        reg [SPREAD_W-1:0] spread;
+        reg [AMP_W-1:0] previous;
+        reg [AMP_W-1:0] amp;
+        reg [AMP_W-1:0] amp_step;
+        reg [SPREAD_W-1:0] bound;
+        reg [LEVEL_W-1:0] deviation;
+        reg scale_bad;
         integer back;
         reg no_check;
         reg [3:0] goods;
@@ -517,6 +609,9 @@ module dvk_frm_check #(
         misaligned = misaligned_reg;
         train0_good = train0_good_reg;
         since_good = since_good_reg;
+        level = level_reg;
+        spread = spread_reg;
+        previous = previous_reg;
         erase_out = {GROUPS{1'b1}};
         corr_out = {(2 * GROUPS) {1'b0}};
         confirm_any = 1'b0;
@@ -534,6 +629,19 @@ module dvk_frm_check #(
           turn = turns[{corr, 1'b0}+:2];
           bad = !good && !turned && !no_check;
           confirm = pend && turned && (turn == pend_turn);
+
+          // level and spread of the known amplitude, bound from the spread before this slot
+          amp = cls_amp_reg[(o*GROUPS+n)*AMP_W+:AMP_W];
+          scale_bad = 1'b0;
+          if (scale_on && !no_check) begin
+            bound = scale_margin + (spread >> 2);
+            amp_step = (amp >= previous) ? (amp - previous) : (previous - amp);
+            spread = spread + {{(SPREAD_W - AMP_W) {1'b0}}, amp_step} - (spread >> SPREAD_SHIFT);
+            previous = amp;
+            level = level + {{(LEVEL_W - AMP_W) {1'b0}}, amp} - (level >> SCALE_SHIFT);
+            deviation = (level >= scale_nominal) ? (level - scale_nominal) : (scale_nominal - level);
+            scale_bad = {{(SPREAD_W - LEVEL_W) {1'b0}}, deviation} > bound;
+          end
 
           // a suspect that a real check leaves unconfirmed is a hard failure
           if (pend && !confirm && !no_check) begin
@@ -560,9 +668,10 @@ module dvk_frm_check #(
           // slot k enters the windows
           leave_fail = fail[window_len-1'b1];
           leave_hard = hard[window_len-1'b1];
-          fail = {fail[WIN_MAX-2:0], !good};
+          fail = {fail[WIN_MAX-2:0], !good || scale_bad};
           hard = {hard[WIN_MAX-2:0], bad};
-          fail_cnt = fail_cnt + {{(CNT_W - 1) {1'b0}}, !good} - {{(CNT_W - 1) {1'b0}}, leave_fail};
+          fail_cnt = fail_cnt + {{(CNT_W - 1) {1'b0}}, !good || scale_bad} -
+              {{(CNT_W - 1) {1'b0}}, leave_fail};
           hard_cnt = hard_cnt + {{(CNT_W - 1) {1'b0}}, bad} - {{(CNT_W - 1) {1'b0}}, leave_hard};
           slip_erase = {slip_erase[WIN_MAX-1:0], 1'b0};
           jump_hist = {jump_hist[WIN_MAX:0], cls_jump_reg[o*GROUPS+n]};
@@ -610,6 +719,9 @@ module dvk_frm_check #(
           misaligned_reg <= 1'b0;
           train0_good_reg <= 1'b0;
           since_good_reg <= WIN_MAX[CNT_W-1:0];
+          level_reg <= scale_nominal;
+          spread_reg <= spread_start;
+          previous_reg <= scale_nominal[LEVEL_W-1:SCALE_SHIFT];
           confirm_reg <= 1'b0;
           counted_reg <= 1'b0;
         end else if (step) begin
@@ -628,6 +740,9 @@ module dvk_frm_check #(
           misaligned_reg <= misaligned;
           train0_good_reg <= train0_good;
           since_good_reg <= since_good;
+          level_reg <= level;
+          spread_reg <= spread;
+          previous_reg <= previous;
           confirm_reg <= confirm_any;
           counted_reg <= counted_any;
         end else begin

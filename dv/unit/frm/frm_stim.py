@@ -321,7 +321,7 @@ def checks_main(args):
 
     def scenario(name, mod, swap, conj, rot, offsets, superframes=3.4, seq=ST_FRAME, slips=(), shifts=(),
                  suspect_spans=(), chance=None, no_training=(), changes=(), leave=(), pilot_runs=(), turns=(),
-                 jumps=(), forced=()):
+                 jumps=(), forced=(), gains=()):
         """slips: (p, n, pos, turn) turn CPR output p from superframe n, position pos on (counted from
         the offset of the channel in force there); shifts: (p, n, pos, +1 gained or -1 lost);
         suspect_spans: (p, n, first, last) positions whose beats are suspect; chance: (p, n, first_slot,
@@ -330,7 +330,8 @@ def checks_main(args):
         sequencer state; pilot_runs: (first, last) input beats tagged pilot-aided; turns: (p, n, pos,
         turn, mode) known symbols turned on a beat of that mode; jumps: (p, n, pos) symbols of CPR
         output p that carry the CPR's winner-jump flag; forced: (p, n, pos, value) symbols of CPR
-        output p whose I is received as exactly that value."""
+        output p whose I is received as exactly that value; gains: (p, ((n, pos, gain), ...)) gain of CPR
+        output p, linear between those points and held outside them."""
         tx = [superframe_mod(0, rng, mod), superframe_mod(1, rng, mod)]
         total = int(superframes * bpf) * spc
         beats = total // spc
@@ -369,6 +370,10 @@ def checks_main(args):
         for q, n, pos in jumps:
             jump_at[q, n * SF + pos + offsets[q]] = True
         turned_truth = [dict(), dict()]
+        gain_at = np.ones((2, total))
+        for q, points in gains:
+            at = [n * SF + pos + offsets[q] for n, pos, _ in points]
+            gain_at[q] = np.interp(g, at, [gain for _, _, gain in points])
         for p in range(2):
             blind = np.zeros(total, dtype=complex)
             aided = np.zeros(total, dtype=complex)
@@ -418,7 +423,7 @@ def checks_main(args):
                     if phase_of(at // spc) > 0:
                         at = n * SF + pos + phases[phase_of(at // spc)][4][p]
                     blind = np.where(g >= at, blind * (1j ** turn), blind)
-            sym = np.where(mode_at.repeat(spc) == 1, aided, blind)
+            sym = np.where(mode_at.repeat(spc) == 1, aided, blind) * gain_at[p]
             source.append(index_all)
             sym = sym + noise * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
             streams.append((np.clip(np.rint(sym.real), -512, 511).astype(np.int64),
@@ -466,6 +471,10 @@ def checks_main(args):
         after_loss = 0
         misaligned = 0
         jump_erased = jump_kept = 0
+        # unerased symbols at a gain 10 % or more off, and after the last gain change
+        scaled_kept = scaled_total = settled_kept = 0
+        settled_from = [max((n * SF + pos + offsets[q] for n, pos, _ in points), default=total) for q, points in gains]
+        settled_from = min(settled_from, default=total)
         # slots of each output polarization that hold a flag, with the channel of the first phase
         flagged = [set(), set()]
         for q, n, pos in jumps:
@@ -525,6 +534,11 @@ def checks_main(args):
                         if outputs and near_jump:
                             jump_erased += int(lanes[o * spc + j, 2])
                             jump_kept += int(not lanes[o * spc + j, 2])
+                        off = 0 <= g_in < total and abs(gain_at[p][g_in] - 1.0) >= 0.1
+                        if outputs:
+                            scaled_total += int(off)
+                            scaled_kept += int(off and not lanes[o * spc + j, 2])
+                            settled_kept += int(g_in >= settled_from and not lanes[o * spc + j, 2])
                         if outputs and not lanes[o * spc + j, 2]:
                             unerased += 1
                             unerased_in[number] += 1
@@ -548,7 +562,8 @@ def checks_main(args):
         totals["outputs"] += outputs
         outcome.append((name, counted, requests, misaligned_seen, unerased, wrong))
         return dict(counted=counted, requests=requests, misaligned=misaligned_seen, unerased=unerased,
-                    jump_erased=jump_erased, jump_kept=jump_kept,
+                    jump_erased=jump_erased, jump_kept=jump_kept, scaled_kept=scaled_kept,
+                    scaled_total=scaled_total, settled_kept=settled_kept,
                     jump_slots=sum(len(f | {k + 1 for k in f}) for f in flagged),
                     after_loss=after_loss, misaligned_requests=misaligned_requests, results=results,
                     request_lines=request_lines, beat_line=beat_line, unerased_in=unerased_in,
@@ -611,6 +626,18 @@ def checks_main(args):
     low_leave = [(int(2.5 * bpf), 3, ST_TIMING)]
     results["low_offset"] = scenario("low_offset", 1, 0, (1, 0), (0, 1), [2, 0], superframes=5.0,
                                      leave=low_leave, slips=[(0, 2, 32 * 20 + 1, 1)])
+    # Scale changes of the CPR output: a step down and back up on one output and a
+    # step up on the other (16QAM), then a slow sag that stays down and a short
+    # burst (64QAM). No symbol 10 % or more off may leave unerased.
+    results["scale_step"] = scenario("scale_step", 1, 0, (0, 0), (0, 1), [base + 1, base], superframes=3.8,
+                                     gains=[(0, ((2, 32 * 60 + 7, 1.0), (2, 32 * 60 + 8, 0.85), (2, 32 * 140, 0.85),
+                                                 (2, 32 * 140 + 1, 1.0))),
+                                            (1, ((2, 32 * 180 + 20, 1.0), (2, 32 * 180 + 21, 1.15),
+                                                 (2, 32 * 220, 1.15), (2, 32 * 220 + 1, 1.0)))])
+    results["scale_sag"] = scenario("scale_sag", 2, 1, (0, 1), (1, 0), [base, base + 4], superframes=3.8,
+                                    gains=[(1, ((2, 32 * 20, 1.0), (2, 32 * 120, 0.85))),
+                                           (0, ((2, 32 * 200, 1.0), (2, 32 * 200 + 1, 0.7), (2, 32 * 203, 0.7),
+                                                (2, 32 * 203 + 1, 1.0)))])
 
     with open(os.path.join(args.out, "frm_stim.txt"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
@@ -634,6 +661,9 @@ def checks_main(args):
     jumped = results["jumps"]
     print(f"frm_checks jumps: {jumped['jump_erased']} symbols erased in the flagged slots and the slots after them, "
           f"{jumped['jump_kept']} left unerased there, {jumped['jump_slots']} slots")
+    for name in ("scale_step", "scale_sag"):
+        print(f"frm_checks {name}: {results[name]['scaled_kept']} of {results[name]['scaled_total']} symbols 10 % or "
+              f"more off the scale left unerased, {results[name]['settled_kept']} unerased after the last change")
     for line in examples:
         print(f"frm_checks wrong unerased symbol: {line}")
     failures = []
@@ -667,6 +697,12 @@ def checks_main(args):
     if jumped["jump_kept"] or jumped["jump_erased"] != 32 * jumped["jump_slots"]:
         failures.append(f"jumps: {jumped['jump_kept']} symbols unerased in a flagged slot or the slot after it, "
                         f"{jumped['jump_erased']} erased in {jumped['jump_slots']} slots")
+    for name in ("scale_step", "scale_sag"):
+        if results[name]["scaled_kept"] or not results[name]["scaled_total"]:
+            failures.append(f"{name}: {results[name]['scaled_kept']} of {results[name]['scaled_total']} symbols 10 % "
+                            f"or more off the scale left unerased")
+    if results["scale_step"]["settled_kept"] < 3000:
+        failures.append(f"scale_step released {results['scale_step']['settled_kept']} symbols after the scale came back")
     if totals["wrong"]:
         failures.append(f"{totals['wrong']} unerased symbols on slipped or shifted stretches in the model")
     if failures:
