@@ -408,7 +408,8 @@ Release and misalignment
 While ``frm_sync`` is 1, symbol erasure comes from the release rule. The
 symbols of slot j (its known symbols and its payload) leave unerased only
 when, among the checks of slots j + 1 to j + W, at most F have failed. A
-check has failed unless it is good. W and F depend on the modulation, and a
+check has failed unless it is good and, for 16QAM and 64QAM, its scale is
+right (see Scale check below). W and F depend on the modulation, and a
 ``cfg_mod`` of 3 is checked as QPSK:
 
 ==========  ===  ===  ========================  ==========================
@@ -425,6 +426,88 @@ is the chance that a slot of an aligned stream is erased at the SNR of the
 accuracy target, from the noise figures of the checks above. For QPSK a rule
 of 20 good checks in a row would erase more than half of the slots there, so
 QPSK allows 8 failures in 40.
+
+Scale check
+~~~~~~~~~~~
+
+The DMP scales its LLRs by the noise variance measured on the superframe
+before, against the fixed grid, and the quadrant check does not see the
+amplitude. When the equalizer output shrinks or grows, outer points are
+decided as inner ones (or the other way round) with the confidence of a
+clean channel, and at high SNR those LLRs leave at full magnitude. So for
+16QAM and 64QAM every slot with a check also checks the scale of its known
+symbols, and a slot whose scale check fails counts as failed in the release
+window above. It is not a hard failure, so it never makes a polarization
+misaligned, confirms no slip and leaves the misalignment flag and the
+slip correction as they were.
+
+Each slot gives one amplitude ``a = |I| + |Q|`` of its first symbol (its pilot,
+or training symbol 0 or 32), which is 2A at the right scale. We use the
+magnitudes rather than the projection on the expected corner because they
+do not change under the quarter turns and the conjugation, so one value
+serves all four corrections. At the SNR of the BER target a corner component
+changes sign by noise with a chance of about 3e-9 (16QAM) and far less
+(64QAM), so the two agree. Per output polarization two running means are
+kept over the slots with a check, with divisions by shifts that round down:
+
+* the level ``L = L + a - L/8``, which is 8 times the mean amplitude and
+  settles with a time constant of about 8 slots (256 symbols);
+* the spread ``V = V + |a - a'| - V/32``, where a' is the amplitude of the
+  slot checked before, which is 32 times the mean step between neighbouring
+  amplitudes.
+
+The scale check of a slot fails when, after its update,
+``|L - 16A| > A/2 + V/4``, with V taken before the update. In terms of
+the mean amplitude this is a deviation of more than 1/32 plus the mean step
+relative to 2A. The mean step of white noise is 1.13 times the standard
+deviation of a single amplitude, and the level averages about 15 of them,
+so the bound sits about 4.4 standard deviations of the level above the
+fixed 1/32. The 1/32 covers the small bias of the corner points, for
+example from ADC clipping, which the noise term would not.
+
+The bound follows the noise because the harm of a scale error does. A
+wrong outer decision reaches full magnitude when the point crosses the
+decision threshold by more than about 7.5·σ²/D, so at high SNR a small scale
+error is enough, and a bound set for the noise at the SNR of the BER target
+would be several times too loose there. A fixed bound set for high SNR would
+in turn fail most checks at the SNR of the target. The step between
+neighbouring amplitudes measures the noise but not the slow changes of the
+level, and a step in the scale adds only one large step to V. When the
+checks start, L is 16A, a' is 2A and V is 64A/8 for 16QAM and 64A/16 for
+64QAM, close to its value at the SNR of the BER target.
+
+==========  =========  ===================  ===================
+Modulation  Es/N0      Mean step            Bound on the scale
+==========  =========  ===================  ===================
+16QAM       12.71 dB   0.138                16.9 %
+16QAM       28 dB      0.024                5.5 %
+64QAM       18.43 dB   0.063                9.4 %
+64QAM       34 dB      0.010                4.2 %
+==========  =========  ===================  ===================
+
+The mean steps are relative to 2A and come from AWGN theory, with the
+equalizer loss left out. At the SNR of the BER target the fixed 1/32 adds
+1.0 (16QAM) and 2.2 (64QAM) standard deviations of the level, so the bound
+is 5.4 and 6.6 of them away and noise alone fails a check far less often
+than once in 10^6 slots. Each such failure erases at most W + 1 slots,
+against a budget of about 0.3 % of the payload bits for the erasure of
+aligned symbols (0.1 dB).
+
+A scale step larger than the bound is seen once the level crosses it. With a level
+time constant of 8 slots a step of 1.36 times the bound is seen within
+W = 10 slots and a step of 1.07 times the bound within W = 20, so every slot
+after the step is erased for 64QAM and 16QAM. A step closer to the bound
+leaves the first slots after it released. The slots after the scale has come
+back stay erased until the level is inside the bound and W checks have
+passed. For example, a 16QAM stream at 28 dB whose scale drops by 20 % at a
+pilot fails the scale check 2 to 3 slots later, so the 20 slots before that
+check, the step among them, are erased, and the stream is released again
+about W slots after its level is back within 5.5 % of A.
+
+QPSK has no scale check. Its decisions do not depend on the scale and its
+LLRs are linear in the symbol, so a scale s makes them 1/s times too
+confident only until the DMP's next estimate, which takes the error
+(1 - s)²A² into the noise variance.
 
 In every slot the unit also erases a symbol when its beat is suspect, and
 when the polarization is misaligned. It becomes misaligned when a training
