@@ -163,7 +163,9 @@ and then ``frm_sync`` of the same clock is applied:
   then, in the same or a later clock, ``frm_sync`` was low. Sums that
   received no counted symbol before ``frm_sync`` went low stay clean, so a
   loss of sync before the first counted symbol costs nothing. Reset and
-  ``acq_restart`` leave empty sums that are not mixed.
+  ``acq_restart`` leave empty sums that are not mixed. A counted symbol of a
+  beat that the framer's hold still delivers after ``acq_restart`` mixes
+  them, which only delays M_p by a superframe.
 * The frame-start beat closes the sums. The closed result is **clean** when
   its sums were not mixed and n is at least 64.
 * The update on the beat with index 32 sets M_p when its result is clean

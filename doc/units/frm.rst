@@ -462,7 +462,8 @@ kept over the slots with a check, with divisions by shifts that round down:
   amplitudes.
 
 The scale check of a slot fails when, after its update,
-``|L - 16A| > A/2 + V/4``, with V taken before the update. In terms of
+``|L - 16A| > floor(A/2) + floor(V/4)``, with V taken before the update
+(85 + floor(V/4) for 16QAM and 98 + floor(V/4) for 64QAM). In terms of
 the mean amplitude this is a deviation of more than 1/32 plus the mean step
 relative to 2A. The mean step of white noise is 1.13 times the standard
 deviation of a single amplitude, and the level averages about 15 of them,
@@ -498,9 +499,11 @@ than once in 10^6 slots. Each such failure erases at most W + 1 slots,
 against a budget of about 0.3 % of the payload bits for the erasure of
 aligned symbols (0.1 dB).
 
-A scale step larger than the bound is seen once the level crosses it. With a level
-time constant of 8 slots a step of 1.36 times the bound is seen within
-W = 10 slots and a step of 1.07 times the bound within W = 20, so every slot
+A scale step larger than the bound is seen once the level crosses it. The
+step also adds one large step to V, which raises the bound for a while, so
+with a level time constant of 8 slots a step of 1.34 times the bound (at a
+pilot) to 1.41 times (in the middle of a slot) is seen within W = 10 slots,
+and a step of 1.09 to 1.10 times the bound within W = 20, so every slot
 after the step is erased for 64QAM and 16QAM. A step closer to the bound
 leaves the first slots after it released. The slots after the scale has come
 back stay erased until the level is inside the bound and W checks have
@@ -510,8 +513,8 @@ check, the step among them, are erased, and the stream is released again
 about W slots after its level is back within 5.5 % of A.
 
 QPSK has no scale check. Its decisions do not depend on the scale and its
-LLRs are linear in the symbol, so a scale s makes them 1/s times too
-confident only until the DMP's next estimate, which takes the error
+LLRs are linear in the symbol, so a stream that has grown by s > 1 leaves
+with LLRs s times too large until the DMP's next estimate, which takes the error
 (1 - s)²A² into the noise variance.
 
 In every slot the unit also erases a symbol when its beat is suspect, and
