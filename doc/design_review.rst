@@ -599,3 +599,81 @@ were found sound.
        its own. The calibration loss is listed.
      - ``dmp`` (no unerased LLR of 0, checker). A calibration check of each
        LLR value against a NumPy max-log is not built.
+
+Measured scale in the DMP and the framer's scale check
+------------------------------------------------------
+
+Two rules were added on the release path: the DMP erases a polarization
+until its noise variance has been measured on the current sync, and the
+framer checks the amplitude of the known symbols for 16QAM and 64QAM. A
+reviewer who had only the requirements, the overview and the two changed
+chapters worked cases through them. The figures for V-1 to V-3 come from the
+reviewer's hand calculations and a short noise-only script of the bound
+(300,000 slots at each SNR of the table), not from the project's model. The
+reviewer found the DMP's flag sound against a loss of sync in the clock of a
+frame start or of the update beat, a restart with a result in flight, a
+dropout over pilots, a relock with the polarizations swapped, and the
+absence of a deadlock inside the DMP, and found no false scale failure from
+noise alone at the SNRs of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V-1
+     - Symbols erased by the scale check are not counted by the DMP, so a
+       scale error that lasts keeps the noise variance and ``sig_pow`` of
+       the superframe before, and after a new sync M_p cannot set. With 64QAM
+       at 34 dB and a static scale error of 5 % at the first sync the
+       check fails from about slot 57, fewer than 64 known symbols are
+       released in that superframe, and no LLR is released while LOCKED
+       holds. The CPR's input gain follows the power with or without the
+       DMP's words (only its noise term N_p comes from the DMP), so a scale
+       error of that size needs another cause than the CPR's target, and no
+       run has shown one.
+     - Serious
+     - Not fixed. The proposed fix marks the symbols erased by the scale
+       check alone and lets the DMP count them, so the variance takes the
+       error in and the LLRs shrink. Known issue.
+     - None yet (64QAM at 34 dB with a 5 % scale error from the first sync,
+       and a 6 % gain step in LOCKED, each to check that LLRs are released
+       again within 2^19 symbols).
+   * - V-2
+     - A step in the scale also adds one large step to V, which raises the
+       bound. The chapter gave 1.36 and 1.07 times the bound as the steps
+       seen within W slots, and they are 1.34 to 1.41 and 1.09 to 1.10.
+       With 16QAM at 16.2 dB a step of 13.3 % at a pilot is first failed
+       at the 23rd check, so the two slots of the step are released.
+     - Minor
+     - Figures corrected in the FRM chapter. The bound is unchanged.
+     - ``frm_checks`` scenarios ``scale_step`` and ``scale_sag`` (steps of
+       15 % and more). A step at 1.1 times the bound is not built.
+   * - V-3
+     - Between the SNRs of the table a scale error just inside the bound
+       still harms. 64QAM at 23 dB with a 6.7 % step leaves the outer
+       margin at 0.52·D, and until the DMP's next estimate an outer bit is
+       wrong at -15 with a chance of about 2.7e-5 instead of 1.9e-8.
+     - Minor
+     - Not fixed. Adding ((L - 16A)/16)² to the variance that the DMP
+       scales with would keep such bits off ±15. Known issue.
+     - None yet.
+   * - V-4
+     - The chapter gave the bound as A/2 + V/4 without its rounding, so a
+       model and a design could differ at the boundary.
+     - Minor
+     - The FRM chapter now gives floor(A/2) + floor(V/4), as the model and
+       the design compute it.
+     - ``frm_checks`` compares every check with the model. No scenario sits
+       exactly on the boundary.
+   * - V-5
+     - Three sentences were wrong. After ``acq_restart`` beats still in the
+       framer's hold can be counted and mix the sums, QPSK LLRs grow (not
+       shrink) with a grown scale, and the step figures of V-2.
+     - Minor
+     - The DMP and FRM chapters are corrected.
+     - Reading only.
