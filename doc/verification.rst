@@ -28,11 +28,16 @@ path and the TED's gear shift, and eleven on the CPR's winner-jump flag, the
 MUP's decision-aided gain term and decision-quality measure, and the
 sequencer's decision-quality rules, and one that replaced a row whose line
 was rewritten. The table in ``dv/mutants/table.tsv``
-names the test that runs against each row. A mutant counts as killed only
-when that test's simulation fails (an assertion, a mismatch or the cycle
-watchdog). A build error or a wall-clock time-out is not a kill. A mutant
-that no test can kill is proved equivalent to the design, and at most two
-survivors may be waived with their reason.
+names the test that runs against each row. Before any row, the runner runs
+every test that the rows name once on an unmutated copy of the tree, at the
+size the rows use, and fails without judging a row when one of these runs
+fails, unless it fails only on its listed checks (see Known issues below). A
+mutant counts as killed only when its test's simulation fails on a check
+that is not listed for that test: a ``FAIL`` line, an assertion, a mismatch
+or the cycle watchdog. A build error, a wall-clock time-out or a failure of
+only a listed check is not a kill. A mutant that no test can kill is proved
+equivalent to the design, and at most two survivors may be waived with their
+reason.
 
 The channel vectors that the top-level tests make are written down as
 ``chan.py`` arguments, one case per file in ``dv/tests/cases``. After every
@@ -42,6 +47,43 @@ magnitude, the comparison looks for unerased symbols that fit the
 transmitted ones turned by a quarter turn or one symbol early or late, which
 are slipped or misaligned. No LLR of such a symbol may have the wrong sign.
 The rule is given with the top-level testbench.
+
+Known issues
+------------
+
+``make test`` fails when a test fails, unless every failure of that test is
+listed in ``dv/known_issues.txt``. Each line of the file names the test, one
+of its checks and the reason, which the README's known issues also give. The
+check is a regular expression without spaces (``\s`` stands for a space)
+that must match the check's line in the test's log, and a test can have
+several lines.
+
+Every test prints one line for each check that fails, in the form
+``FAIL <check>: <details>``. The check's name has no spaces and names the leg
+it belongs to where a test has several, for example
+``cdc_os.n128.example_48.loss`` or ``pdl45_6db.ber_y``, so a waiver covers
+that check of that leg and nothing else. A listed test that fails is counted
+as a known issue only when all of these hold:
+
+- It ended within the runner's wall-clock limit (3,600 s for a test in the
+  whole suite, 14,400 s for a test run by name).
+- At least one ``FAIL <check>:`` line of its log matches a line of the file
+  for that test.
+- Every other line of its log that holds the word ``FAIL`` is such a listed
+  line too.
+- No line of its log holds a sign of a build error, a crash or a mismatch,
+  which is never waived: ``%Error``, ``%Fatal``, ``Assertion failed``,
+  ``Traceback``, ``Segmentation``, ``core dumped``, ``Killed``, ``Aborted``,
+  ``MISMATCH``, a count of mismatches above zero, ``TIMEOUT``, a watchdog,
+  a compiler's ``error:``, or a make line with ``***`` other than make's
+  own ``Error 1`` or ``Error 2`` for a ``test-`` or ``case-`` recipe.
+
+Otherwise the test fails the suite. A checker prints its check's line only
+after the simulation of that leg has ended, so a test that stops on a build
+error, a crash or a time-out has no listed line. A listed test that passes is
+reported as passing, with a note that it is still listed. ``make coverage``
+reads the same file for its three targets, and there the expression is
+matched against the miss that it prints.
 
 Coverage
 --------
@@ -76,8 +118,8 @@ A point that no run reached fails the target. Covergroups are not used,
 because under Verilator ``get_coverage()`` returns 0 and ``binsof`` is
 ignored. A missed target fails ``make coverage`` unless
 ``dv/known_issues.txt`` lists it as ``coverage_lines``,
-``coverage_branches`` or ``coverage_points``, and a listed miss is reported
-as a known issue, as ``make test`` does with a failing test.
+``coverage_branches`` or ``coverage_points`` (see Known issues), and a
+listed miss is reported as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -241,6 +283,11 @@ written says so.
        output against the model, no tap set and no new ``dq_level`` from a
        suspect beat, and the DD output's gain within 2 % and its SNR
        within 1 dB of what they were before the stretch.
+     - see README
+   * - ``eq_loop``
+     - unit
+     - Every check of ``eq`` but its 64QAM convergence case. The MEQ and MUP
+       mutant rows run against it.
      - see README
    * - ``model_conv``
      - model

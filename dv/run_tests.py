@@ -3,23 +3,73 @@
 import argparse
 import concurrent.futures
 import os
+import re
+import signal
 import subprocess
 import sys
 import time
 
+# a failed check prints one line of its own
+CHECK_LINE = re.compile(r"^FAIL \S+: ")
+FAIL_WORD = re.compile(r"\bFAIL\b")
+# A build error, a crash, a time-out or a mismatch is never waived.
+NEVER_WAIVED = re.compile(r"%Error|%Fatal|Assertion failed|Traceback|Segmentation|core dumped|\bKilled\b|"
+                          r"\bAborted\b|MISMATCH|\b[1-9][0-9]* mismatch|mismatches [1-9]|mismatching|"
+                          r"TIMEOUT|(?i:watchdog)|: (fatal )?error:|\*\*\*")
+# make's own line when a test or case recipe ends on its failed checks, or a make inside it does
+RECIPE_EXIT = re.compile(r"^make(\[\d+\])?: \*\*\* \[[^\]]*: (test|case)-[\w.-]+\] Error [12]$")
+
 
 def known_issues(path):
-    names = {}
+    """Waivers by test: the test, a regular expression without spaces for the failed check's line, the reason."""
+    waivers = {}
     if not os.path.exists(path):
-        return names
+        return waivers
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            name, _, reason = line.partition(" ")
-            names[name] = reason.strip()
-    return names
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                raise SystemExit(f"{path}:{number}: a waiver needs a test, a check and a reason")
+            name, check, reason = fields
+            waivers.setdefault(name, []).append((re.compile(check), reason))
+    return waivers
+
+
+def failure_lines(text, waivers):
+    """The log's lines of waived checks, and its other failure lines."""
+    waived, other = [], []
+    for line in text.splitlines():
+        line = line.strip()
+        if RECIPE_EXIT.match(line):
+            continue
+        if NEVER_WAIVED.search(line):
+            other.append(line)
+        elif FAIL_WORD.search(line):
+            if CHECK_LINE.match(line) and any(check.search(line) for check, _ in waivers):
+                waived.append(line)
+            else:
+                other.append(line)
+    return waived, other
+
+
+def classify(code, text, waivers):
+    """pass, known (only waived checks failed) or fail, with the reason for a listed test."""
+    if code == 0 and "\nPASS" in "\n" + text:
+        return "pass", ""
+    if not waivers:
+        return "fail", ""
+    if code is None:
+        return "fail", "wall-clock time-out, never waived"
+    waived, other = failure_lines(text, waivers)
+    if other:
+        return "fail", "listed, but this is not a waived check: " + other[0]
+    if not waived:
+        return "fail", "listed, but no waived check failed"
+    reasons = [reason for check, reason in waivers if any(check.search(line) for line in waived)]
+    return "known", "; ".join(reasons)
 
 
 def main():
@@ -74,12 +124,15 @@ def main():
         log_path = os.path.join(build, "logs", f"{name}.log")
         start = time.time()
         with open(log_path, "w") as log:
+            # own process group, so that a time-out stops the simulations too
+            process = subprocess.Popen(["make", "-s", f"test-{name}"], stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
             try:
-                result = subprocess.run(["make", "-s", f"test-{name}"], stdout=log,
-                                        stderr=subprocess.STDOUT, timeout=args.timeout)
-                code = result.returncode
+                code = process.wait(timeout=args.timeout)
             except subprocess.TimeoutExpired:
-                code = -1
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
                 log.write("\nTIMEOUT (wall clock)\n")
         with open(log_path) as log:
             text = log.read()
@@ -87,18 +140,18 @@ def main():
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, code, text, took, log_path in pool.map(run, tests):
-            ok = code == 0 and "\nPASS" in "\n" + text
-            if ok:
+            outcome, reason = classify(code, text, waived.get(name, []))
+            if outcome == "pass":
                 passed.append(name)
-                state = "pass"
-            elif name in waived:
+                state = "pass" + (" (listed in dv/known_issues.txt)" if name in waived else "")
+            elif outcome == "known":
                 known.append(name)
-                state = "FAIL (known issue: " + waived[name] + ")"
+                state = "FAIL (known issue: " + reason + ")"
             else:
                 failed.append(name)
-                state = "FAIL"
+                state = "FAIL" + (" (" + reason + ")" if reason else "")
             print(f"{name:28s} {state}  {took:6.1f} s  {log_path}")
-            if not ok:
+            if outcome != "pass":
                 for line in text.splitlines()[-15:]:
                     print("    " + line)
             sys.stdout.flush()

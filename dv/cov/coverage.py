@@ -14,13 +14,14 @@ SUMMARY = re.compile(r"^\s*(line|branch|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s
 
 
 def known_issues(path):
+    """Waivers by name: the regular expression for the miss's line and the reason."""
     names = {}
     with open(path) as handle:
         for line in handle:
             line = line.strip()
             if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                names[name] = reason.strip()
+                name, check, reason = (line.split(None, 2) + ["", ""])[:3]
+                names[name] = (re.compile(check), reason)
     return names
 
 
@@ -217,8 +218,8 @@ def main():
     for name, ok, what in checks:
         if ok:
             print(f"{name:18s} pass")
-        elif name in listed:
-            print(f"{name:18s} FAIL (known issue: {listed[name]})  {what}")
+        elif name in listed and listed[name][0].search(what):
+            print(f"{name:18s} FAIL (known issue: {listed[name][1]})  {what}")
         else:
             print(f"{name:18s} FAIL  {what}")
             failed.append(name)
