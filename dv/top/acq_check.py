@@ -263,13 +263,14 @@ def main():
                         help="require unerased payload and the BER limit on each polarization")
     parser.add_argument("--no-ber-limit", action="store_true",
                         help="print the payload BER without a limit, for runs at the SNR of the BER target itself")
+    parser.add_argument("--case", default="acq_check", help="prefix of the check names in the FAIL lines")
     args = parser.parse_args()
     spc = args.spc
 
     with open(os.path.join(args.vec, "header.json")) as handle:
         header = json.load(handle)
     if header["spc"] != spc:
-        print(f"FAIL vector made for P={header['spc']}, run at P={spc}")
+        print(f"FAIL {args.case}.vector: made for P={header['spc']}, run at P={spc}")
         return 1
     slot_bits = 2 * header["bits_per_dim"]
     position, kind, labels, levels = read_truth(os.path.join(args.vec, "truth.txt"), slot_bits)
@@ -295,25 +296,28 @@ def main():
 
     failures = []
     if rtl["wrong_full"] > reference["wrong_full"]:
-        failures.append(f"{rtl['wrong_full']} wrong LLRs at full magnitude, the floating-point model gives "
-                        f"{reference['wrong_full']}")
+        failures.append(("wrong_full", f"{rtl['wrong_full']} wrong LLRs at full magnitude, the floating-point model "
+                                       f"gives {reference['wrong_full']}"))
     if rtl["slip_wrong"]:
-        failures.append(f"{rtl['slip_wrong']} unerased LLRs with the wrong sign on slipped or misaligned symbols")
+        failures.append(("slip", f"{rtl['slip_wrong']} unerased LLRs with the wrong sign on slipped or misaligned "
+                                 "symbols"))
     if args.both_pols:
         for pol, name in enumerate("XY"):
             if rtl["pol_bits"][pol] == 0:
-                failures.append(f"no unerased payload LLRs on polarization {name}")
+                failures.append((f"payload_{name.lower()}", f"no unerased payload LLRs on polarization {name}"))
             elif rtl["pol_ber"][pol] > 2e-2 and not args.no_ber_limit:
-                failures.append(f"BER {rtl['pol_ber'][pol]:.3e} above 2e-2 on polarization {name}")
+                failures.append((f"ber_{name.lower()}", f"BER {rtl['pol_ber'][pol]:.3e} above 2e-2 on polarization "
+                                                        f"{name}"))
     if rtl["unaligned"]:
-        failures.append(f"{rtl['unaligned']} unerased symbols outside a known frame alignment")
+        failures.append(("unaligned", f"{rtl['unaligned']} unerased symbols outside a known frame alignment"))
     if not args.lock_optional and rtl["payload_bits"] == 0:
-        failures.append("no unerased payload LLRs to check")
+        failures.append(("payload", "no unerased payload LLRs to check"))
     if rtl["payload_bits"] and rtl["ber"] > 2e-2 and not args.no_ber_limit:
-        failures.append(f"BER {rtl['ber']:.3e} above 2e-2 on a vector with {header['params'].get('margin', 0)} dB "
-                        "margin")
+        failures.append(("ber", f"BER {rtl['ber']:.3e} above 2e-2 on a vector with "
+                                f"{header['params'].get('margin', 0)} dB margin"))
+    for name, text in failures:
+        print(f"FAIL {args.case}.{name}: {text}")
     if failures:
-        print("FAIL " + "; ".join(failures))
         return 1
     print("PASS acq_check")
     return 0

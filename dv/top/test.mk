@@ -161,7 +161,7 @@ test-fw_customer:
 	  +llr_dump=$(CUSTOMER_RUN)/llr.txt +fo_khz=$(call vec_fo_khz,$(CUSTOMER_VEC)) \
 	  +cd_eighths=$(call vec_cd_eighths,$(CUSTOMER_VEC)) \
 	  +max_clocks=$$(( $(call vec_clocks,$(CUSTOMER_VEC)) + 1000 ))
-	$(call float_check,$(CUSTOMER_VEC),$(CUSTOMER_RUN),$(NFFT),,)
+	$(call float_check,$(CUSTOMER_VEC),$(CUSTOMER_RUN),$(NFFT),,--case fw_customer)
 
 # The long acquisition runs compare with the model as well, with the
 # scoreboard reporting the first mismatch of every stream and letting the run
@@ -251,7 +251,7 @@ $(call top_make,$(call case_vec,$(1))/header.json $(MODEL_SO) $(MODEL_TOOL) $(BU
 	    --mod $(call vec_mod,$(call case_vec,$(1))) --float $(FLOAT_MODE) $(5) > $(call case_run,$(1))/float.log \
 	    || code=1; \
 	  python3 dv/top/acq_check.py --vec $(call case_vec,$(1)) --llr $(call case_run,$(1))/llr.txt \
-	    --float-llr $(call case_run,$(1))/float/llr.txt --spc $(SPC) --both-pols $(6) || code=1; \
+	    --float-llr $(call case_run,$(1))/float/llr.txt --spc $(SPC) --both-pols --case $(1) $(6) || code=1; \
 	  $(if $(7),$(7) || code=1;) exit $$code
 endef
 

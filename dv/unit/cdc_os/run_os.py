@@ -161,7 +161,8 @@ def check(args, name, cfg_span, offset, ideal, streams):
             if fields[1] == "1":
                 source = clock - smp_lat
                 if source not in beat_of_clock:
-                    problems.append(f"sample beat at clock {clock} has no valid input {smp_lat} clocks earlier")
+                    problems.append(("sample", f"sample beat at clock {clock} has no valid input {smp_lat} "
+                                                "clocks earlier"))
                     continue
                 data = int(fields[3], 16)
                 words = []
@@ -172,7 +173,7 @@ def check(args, name, cfg_span, offset, ideal, streams):
             if fields[4] == "1":
                 bins.append(clock - bin_lat)
     if last is None:
-        return False, ["no output file lines"]
+        return False, [("output", "no output file lines")]
     # last clock at which the offset estimate was outside the tolerance
     settle = 0
     estimates = []
@@ -187,16 +188,16 @@ def check(args, name, cfg_span, offset, ideal, streams):
     last_clock = int(last[0]) - 1
     bins = [c for c in bins if c + smp_lat <= last_clock]
     if sorted(bins) != sample_sources:
-        problems.append(f"bins beats {len(bins)} do not pair with sample beats {len(sample_sources)}")
+        problems.append(("bins", f"bins beats {len(bins)} do not pair with sample beats {len(sample_sources)}"))
     # first beats fill the history only
     first = min(outputs) if outputs else None
     if first is None or first < hist:
-        problems.append(f"first output beat {first}, history needs {hist}")
+        problems.append(("history", f"first output beat {first}, history needs {hist}"))
     # suspect window
     for b, (_, suspect) in outputs.items():
         expect = any(b - hist <= s <= b for s in [args.suspect_beat])
         if suspect != expect:
-            problems.append(f"beat {b}: suspect {suspect}, expected {expect}")
+            problems.append(("suspect", f"beat {b}: suspect {suspect}, expected {expect}"))
             break
     # error against the ideal compensation over the last quarter of the run
     beats = sorted(outputs)
@@ -247,15 +248,16 @@ def check(args, name, cfg_span, offset, ideal, streams):
           f"cd_est {cd_est}, cd_done {last[8]}"
           + ("" if in_frame else ", error not checked beyond the frame"))
     if in_frame and err_db > ERROR_LIMIT_DB:
-        problems.append(f"error {err_db:.1f} dB above {ERROR_LIMIT_DB} dB")
+        problems.append(("error", f"error {err_db:.1f} dB above {ERROR_LIMIT_DB} dB"))
     if in_frame and err_db > word_db + args.loss_limit:
-        problems.append(f"loss {err_db - word_db:.1f} dB against the floating-point model")
+        problems.append(("loss", f"loss {err_db - word_db:.1f} dB against the floating-point model"))
     if abs(final_offset - offset) > args.offset_tol:
-        problems.append(f"offset estimate {final_offset} not within {args.offset_tol} of {offset}")
+        problems.append(("offset", f"offset estimate {final_offset} not within {args.offset_tol} of {offset}"))
     if settle > window_start:
-        problems.append(f"offset estimate settled at clock {settle}, after the error window starts at {window_start}")
+        problems.append(("settle", f"offset estimate settled at clock {settle}, after the error window starts "
+                                   f"at {window_start}"))
     if cd_est != clamp(cfg_span) or last[8] != "1" or last[9] != "0":
-        problems.append(f"cd_est {cd_est}, cd_done {last[8]} or cd_fail {last[9]} wrong")
+        problems.append(("cd", f"cd_est {cd_est}, cd_done {last[8]} or cd_fail {last[9]} wrong"))
     return not problems, problems
 
 
@@ -314,17 +316,24 @@ def main():
     if args.mode == "cases":
         print(" ".join(f"{name}:{span}" for name, span, _ in cases))
         return 0
-    ok = True
+    failed = []
     for number, (name, span, offset) in enumerate(cases):
         ideal, streams = build(args, name, span, offset, args.seed * 100 + number)
         if args.mode == "check":
-            passed, problems = check(args, name, span, offset, ideal, streams)
-            for problem in problems[:5]:
+            _, problems = check(args, name, span, offset, ideal, streams)
+            for _, problem in problems[:5]:
                 print(f"  {name}: {problem}")
-            ok = ok and passed
+            # one line per failed check, the first problem of each kind
+            for kind in dict.fromkeys(kind for kind, _ in problems):
+                check_id = f"cdc_os.n{args.nfft}.{name}.{kind}"
+                failed.append(check_id)
+                print(f"FAIL {check_id}: " + next(text for k, text in problems if k == kind))
     if args.mode == "check":
-        print(("PASS" if ok else "FAIL") + f" cdc_os N={args.nfft} P={args.spc}")
-        return 0 if ok else 1
+        if failed:
+            print(f"cdc_os N={args.nfft} P={args.spc}: checks failed: {' '.join(failed)}")
+            return 1
+        print(f"PASS cdc_os N={args.nfft} P={args.spc}")
+        return 0
     return 0
 
 

@@ -166,16 +166,17 @@ def check(args):
     names = ["clock", "bin_valid", "bin_bank", "bin_offset", "tone_valid", "tone", "tone_bank", "cd_est", "cd_done",
              "cd_fail", "tim_lock", "scan_own", "scan_span", "scan_state", "smp_valid"]
     if len(rows["model"]) != clocks or len(rows["rtl"]) != clocks:
-        problems.append(f"{len(rows['model'])} model and {len(rows['rtl'])} design lines, expected {clocks}")
+        problems.append(("lines", f"{len(rows['model'])} model and {len(rows['rtl'])} design lines, "
+                                  f"expected {clocks}"))
     mismatches = 0
     for model, rtl in zip(rows["model"], rows["rtl"]):
         if model != rtl:
             if mismatches < 5:
                 diff = [f"{n} {m}/{r}" for n, m, r in zip(names, model, rtl) if m != r]
-                problems.append(f"clock {model[0]}: model/design " + ", ".join(diff))
+                problems.append(("model", f"clock {model[0]}: model/design " + ", ".join(diff)))
             mismatches += 1
     if mismatches:
-        problems.append(f"{mismatches} clocks differ")
+        problems.append(("model", f"{mismatches} clocks differ"))
 
     # outcome of the model's scan, which the design matched above, before any later entry to CD_SCAN
     walk = WALKS.get(args.case, [])
@@ -191,11 +192,11 @@ def check(args):
         # the alias case's sweep picks the peak one alias period below the channel's span
         aim = 8 * truth - (alias_period(nfft) if expected == "alias" else 0)
         if state != SC_DONE or int(final[8]) != 1:
-            problems.append(f"no win: {detail}")
+            problems.append(("no_win", f"no win: {detail}"))
         elif abs(span - aim) > TOLERANCE:
-            problems.append(f"wrong span: {detail}, expected {aim / 8:+.3f}")
+            problems.append(("wrong_span", f"wrong span: {detail}, expected {aim / 8:+.3f}"))
     elif state != SC_FAIL or int(final[9]) != 1:
-        problems.append(f"no cd_fail: {detail}")
+        problems.append(("no_cd_fail", f"no cd_fail: {detail}"))
 
     # each later entry: a retry without a sweep, or a new sweep
     limit = 4 * (nfft - 16)
@@ -224,11 +225,15 @@ def check(args):
             want = f"{load} {target / 8:+.3f} symbols"
         detail += f"; entry at {at}: {want}, {got}"
         if not ok:
-            problems.append(f"entry at clock {at}: expected {want}, got {got}")
-    status = "PASS" if not problems else "FAIL"
-    print(f"{status} cdc_scan {args.case} (N={nfft}): {detail}, {clocks - mismatches} of {clocks} clocks equal")
-    for problem in problems:
+            problems.append(("entry", f"entry at clock {at}: expected {want}, got {got}"))
+    status = "PASS " if not problems else ""
+    print(f"{status}cdc_scan {args.case} (N={nfft}): {detail}, {clocks - mismatches} of {clocks} clocks equal")
+    for _, problem in problems:
         print(f"  {problem}")
+    # one line per failed check, the first problem of each kind
+    for kind in dict.fromkeys(kind for kind, _ in problems):
+        text = next(text for k, text in problems if k == kind)
+        print(f"FAIL cdc_scan.n{nfft}.{args.case}.{kind}: {text}")
     return 0 if not problems else 1
 
 

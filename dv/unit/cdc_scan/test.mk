@@ -29,7 +29,7 @@ define cdc_scan_run
 	  clocks=$$(python3 dv/unit/cdc_scan/run_scan.py gen --case $$c --dir $$dir --seed $(SEED)); \
 	  $(CDC_SCAN_MODEL) 8 $(1) $$dir/stim.txt $$dir/model.txt >$$dir/model.log; \
 	  $$obj/tb +dir=$$dir +nclk=$$clocks $(call cov_file,cdc_scan_n$(1)_$$c) >$$dir/sim.log 2>&1 || { tail -20 $$dir/sim.log; fail=1; continue; }; \
-	  ! grep -q "Assertion failed\|%Error" $$dir/sim.log || { echo "FAIL cdc_scan $$c: assertion"; fail=1; }; \
+	  ! grep -q "Assertion failed\|%Error" $$dir/sim.log || { echo "FAIL cdc_scan.n$(1).$$c.assertion: see $$dir/sim.log"; fail=1; }; \
 	  python3 dv/unit/cdc_scan/run_scan.py check --case $$c --dir $$dir | tee $$dir/check.log; \
 	  grep -q '^PASS' $$dir/check.log || fail=1; \
 	done; [ $$fail = 0 ]

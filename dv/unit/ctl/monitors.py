@@ -102,6 +102,7 @@ def corner_snr(received, sent, known, ratio_db):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--vec", required=True)
+    parser.add_argument("--case", default="case", help="channel case, for the check names")
     parser.add_argument("--monitors", required=True)
     parser.add_argument("--spc", type=int, required=True)
     parser.add_argument("--fo-limit", type=float, required=True, help="FO_EST limit in LSB at LOCKED")
@@ -120,7 +121,7 @@ def main():
     failures = []
     locked = [s for s in sets if s[1] == LOCKED]
     if not locked:
-        print("FAIL ctl_monitors: the model never read LOCKED")
+        print(f"FAIL ctl_monitors.{args.case}.locked: the model never read LOCKED")
         return 1
     lock_clock = locked[0][0]
 
@@ -131,13 +132,13 @@ def main():
           f"mean {np.mean(fo_errors):+.0f}, rms {np.sqrt(np.mean(np.square(fo_errors))):.0f}, "
           f"largest {max(fo_errors, key=abs):+.0f} LSB")
     if abs(fo_errors[0]) > args.fo_limit:
-        failures.append(f"FO_EST error {fo_errors[0]:+.0f} LSB at LOCKED, limit {args.fo_limit:.0f}")
+        failures.append(("fo", f"FO_EST error {fo_errors[0]:+.0f} LSB at LOCKED, limit {args.fo_limit:.0f}"))
 
     # SNR_EST at the read that saw LOCKED holds a measure on both polarizations
     first = locked[0][2]
     print(f"SNR_EST at LOCKED {first:08x}: X {signed(first, 16) / 256:.2f} dB, Y {signed(first >> 16, 16) / 256:.2f} dB")
     if (first & 0xFFFF) == 0x8000 or (first >> 16) == 0x8000:
-        failures.append(f"SNR_EST {first:08x} at LOCKED holds no measure")
+        failures.append(("snr_locked", f"SNR_EST {first:08x} at LOCKED holds no measure"))
 
     # CD_EST at LOCKED against the channel's span, reported only: it is the span of the active bank
     print(f"CD_EST at LOCKED {locked[0][5]}, channel span {round(params.get('cd', 0.0) * 8)} (1/8 symbol)")
@@ -178,8 +179,8 @@ def main():
             error = 0.0 if formula == -128.0 and half == 0x8000 else estimate - formula
             worst = max(worst, abs(error))
             if abs(error) > args.snr_limit:
-                failures.append(f"SNR_EST {'XY'[pol]} {estimate:.2f} dB for the superframe from clock {start}, "
-                                f"formula {formula:.2f} dB")
+                failures.append(("snr_formula", f"SNR_EST {'XY'[pol]} {estimate:.2f} dB for the superframe from "
+                                                f"clock {start}, formula {formula:.2f} dB"))
             if not slipped and not slip_before and half != 0x8000:
                 snr, gain = true_snr(rx, sent[pol], kind[k:k + SUPERFRAME] == 0)
                 clean.append((estimate - snr, f"{'XY'[pol]} {estimate:.2f} dB against {snr:.2f} dB "
@@ -191,16 +192,17 @@ def main():
         for _, line in clean[:2]:
             print(f"  without slips, framer output Es/N0: {line}")
         if not checked:
-            failures.append("no superframe after LOCKED to check SNR_EST on")
+            failures.append(("snr_formula", "no superframe after LOCKED to check SNR_EST on"))
         if clean:
             differences = [d for d, _ in clean]
             mean = float(np.mean(differences))
             print(f"SNR_EST against the framer output's Es/N0 over {len(clean)} superframes and polarizations without "
                   f"slips: mean {mean:+.2f} dB, from {min(differences):+.2f} to {max(differences):+.2f} dB")
             if args.snr_es_limit is not None and abs(mean) > args.snr_es_limit:
-                failures.append(f"SNR_EST {mean:+.2f} dB from the Es/N0 on average, limit {args.snr_es_limit}")
+                failures.append(("snr_es", f"SNR_EST {mean:+.2f} dB from the Es/N0 on average, "
+                                           f"limit {args.snr_es_limit}"))
         elif args.snr_es_limit is not None:
-            failures.append("no superframe without slips to compare SNR_EST with the Es/N0")
+            failures.append(("snr_es", "no superframe without slips to compare SNR_EST with the Es/N0"))
 
     # DGD_EST in LOCKED against the channel's DGD
     dgd = [s[4] / 256 for s in locked]
@@ -208,12 +210,16 @@ def main():
           f"max {max(dgd):.3f} symbols; channel DGD {params['dgd']:.3f} symbols, axes at "
           f"{params['sop_angle']:.1f} degrees")
     if args.dgd_limit is not None and abs(np.mean(dgd) - params["dgd"]) > args.dgd_limit:
-        failures.append(f"DGD_EST mean {np.mean(dgd):.3f} symbols, channel {params['dgd']:.3f}, "
-                        f"limit {args.dgd_limit}")
+        failures.append(("dgd", f"DGD_EST mean {np.mean(dgd):.3f} symbols, channel {params['dgd']:.3f}, "
+                                f"limit {args.dgd_limit}"))
 
-    for line in failures:
+    for _, line in failures:
         print("  " + line)
-    print("FAIL ctl_monitors" if failures else "PASS ctl_monitors")
+    # one line per failed check, the first problem of each kind
+    for kind in dict.fromkeys(kind for kind, _ in failures):
+        print(f"FAIL ctl_monitors.{args.case}.{kind}: " + next(text for k, text in failures if k == kind))
+    if not failures:
+        print("PASS ctl_monitors")
     return 1 if failures else 0
 
 

@@ -90,18 +90,18 @@ test-ctl_monitors:
 	$(MAKE) -j2 -k ctl-mon-cases; \
 	fail=0; for c in $(CTL_MON_CASES); do echo "case $$c"; cat $(CTL_MON_DIR)/check_$$c.txt; \
 	  grep -q '^PASS ctl_monitors' $(CTL_MON_DIR)/check_$$c.txt || fail=1; done; \
-	[ $$fail = 0 ] && echo "PASS ctl_monitors" || { echo "FAIL ctl_monitors"; exit 1; }
+	[ $$fail = 0 ] && echo "PASS ctl_monitors" || { echo "ctl_monitors: checks failed"; exit 1; }
 
 ctl-mon-cases: $(addprefix $(CTL_MON_DIR)/check_,$(addsuffix .txt,$(CTL_MON_CASES)))
 
 $(CTL_MON_DIR)/check_%.txt:
 	python3 model/chan.py $(CTL_MON_COMMON) $(CTL_MON_CHAN_$*) --out $(CTL_MON_DIR)/vec_$* \
-	  > $(CTL_MON_DIR)/chan_$*.log 2>&1 || { echo "FAIL ctl_monitors: chan.py on case $*" > $@; exit 1; }
+	  > $(CTL_MON_DIR)/chan_$*.log 2>&1 || { echo "FAIL ctl_monitors.$*.chan: chan.py failed" > $@; exit 1; }
 	$(BUILD)/model/dvk_model --vec $(CTL_MON_DIR)/vec_$* --out $(CTL_MON_DIR)/run_$* \
 	  --nfft $(if $(CTL_MON_NFFT_$*),$(CTL_MON_NFFT_$*),32) --mod $(if $(CTL_MON_MOD_$*),$(CTL_MON_MOD_$*),1) \
 	  $(if $(CTL_MON_CD_$*),$(CTL_MON_CD_$*),--cd-mode 2) --monitors $(CTL_MON_DIR)/monitors_$*.txt \
-	  > $(CTL_MON_DIR)/model_$*.log 2>&1 || { echo "FAIL ctl_monitors: model on case $*" > $@; exit 1; }
+	  > $(CTL_MON_DIR)/model_$*.log 2>&1 || { echo "FAIL ctl_monitors.$*.model: the model failed" > $@; exit 1; }
 	rm -rf $(CTL_MON_DIR)/run_$*
-	python3 dv/unit/ctl/monitors.py --vec $(CTL_MON_DIR)/vec_$* --monitors $(CTL_MON_DIR)/monitors_$*.txt \
+	python3 dv/unit/ctl/monitors.py --case $* --vec $(CTL_MON_DIR)/vec_$* --monitors $(CTL_MON_DIR)/monitors_$*.txt \
 	  --spc 8 --fo-limit $(CTL_FO_LIMIT) --snr-limit $(CTL_SNR_LIMIT) --snr-es-limit $(CTL_SNR_ES_LIMIT) \
 	  $(if $(CTL_MON_DGD_$*),,--dgd-limit $(CTL_DGD_LIMIT)) > $@ 2>&1 || true

@@ -359,6 +359,17 @@ def window_snr(y, sym, first_out, count, spc):
     return min(res)
 
 
+FAILED = []
+SPC_TAG = ""
+
+
+def fail(check_id, detail):
+    """One line per failed check, in the form that dv/known_issues.txt names."""
+    name = "eq.%s.%s" % (SPC_TAG, check_id)
+    FAILED.append(name)
+    print("FAIL %s: %s" % (name, detail))
+
+
 def coverage_file(name):
     """The run's coverage file when the Makefile builds with coverage."""
     if not os.environ.get("COV_VFLAGS"):
@@ -535,12 +546,22 @@ def check_conv(args):
         bound_db = min(b[0] for b in bound)
         summary = [x for x in text.splitlines() if x.startswith("tb_eq:")][0]
         conv_end = int(summary.split("eq_conv at end")[1].split(",")[0])
-        this_ok = (all(m[0] >= bound_db - allow for m in meas) and meas[0][1] != meas[1][1] and conv_end == 1
-                   and flag_ok)
+        snr_ok = all(m[0] >= bound_db - allow for m in meas)
+        this_ok = snr_ok and meas[0][1] != meas[1][1] and conv_end == 1 and flag_ok
         print("conv %-5s input SNR %.1f dB, LS bound %.2f dB, output %.2f / %.2f dB (pol %d/%d), "
               "allowance %.1f dB: %s  [%s]" % (name, snr, bound_db, meas[0][0], meas[1][0], meas[0][1],
-                                                 meas[1][1], allow, "ok" if this_ok else "FAIL",
+                                                 meas[1][1], allow, "ok" if this_ok else "failed",
                                                  summary))
+        # each part of the case fails on its own line
+        if not snr_ok:
+            fail("conv.%s.snr" % name, "output %.2f / %.2f dB against %.2f dB (LS bound %.2f dB less %.1f dB)" % (
+                meas[0][0], meas[1][0], bound_db - allow, bound_db, allow))
+        if meas[0][1] == meas[1][1]:
+            fail("conv.%s.pols" % name, "both outputs carry input polarization %d" % meas[0][1])
+        if conv_end != 1:
+            fail("conv.%s.flag_end" % name, "eq_conv %d at the end" % conv_end)
+        if not flag_ok:
+            fail("conv.%s.flag" % name, "eq_conv or an output differs from the model, or the flag rule failed")
         ok = ok and this_ok
     return ok
 
@@ -1054,14 +1075,18 @@ def main():
                                  "pdl_late", "drift", "hysteresis", "suspect"])
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
-    ok = True
+    global SPC_TAG
+    SPC_TAG = "p%d" % args.spc
     for check in args.checks:
-        ok = {"exact": check_exact, "conv": check_conv, "snr": check_snr, "latency": check_latency,
-              "pairing": check_pairing, "fallback": check_fallback, "restart": check_restart, "pdl": check_pdl,
-              "pdl_late": check_pdl_late, "drift": check_drift, "hysteresis": check_hysteresis,
-              "suspect": check_suspect}[check](args) and ok
-    if not ok:
-        print("FAIL", " ".join(args.checks))
+        before = len(FAILED)
+        passed = {"exact": check_exact, "conv": check_conv, "snr": check_snr, "latency": check_latency,
+                  "pairing": check_pairing, "fallback": check_fallback, "restart": check_restart, "pdl": check_pdl,
+                  "pdl_late": check_pdl_late, "drift": check_drift, "hysteresis": check_hysteresis,
+                  "suspect": check_suspect}[check](args)
+        if not passed and len(FAILED) == before:
+            fail(check, "see the lines above")
+    if FAILED:
+        print("eq checks failed at SPC=%d: %s" % (args.spc, " ".join(FAILED)))
         return 1
     print("PASS", " ".join(args.checks), "SPC=%d" % args.spc)
     return 0

@@ -15,13 +15,15 @@ class Checker:
         self.failures = []
 
     def check(self, label, ok, detail):
+        # one word per check, so that dv/known_issues.txt can name it
+        label = "_".join(label.split())
         print(f"{'ok  ' if ok else 'FAIL'} {label}: {detail}")
         if not ok:
             self.failures.append(label)
 
     def finish(self):
         if self.failures:
-            print(f"FAIL {self.name}: {len(self.failures)} checks failed: {' '.join(self.failures)}")
+            print(f"{self.name}: {len(self.failures)} checks failed: {' '.join(self.failures)}")
             return 1
         print(f"PASS {self.name}")
         return 0
