@@ -120,7 +120,7 @@ test-list:
 
 # Tests that take longest start first, and the two top-level builds start with
 # them, so that no runner slot waits on a build while short tests queue.
-SLOW_TESTS := cdc_scan top_front eq_latency cdc_os cdc_os_p64 cpr ted eq frm_checks cdc_fft model_acq ctl_unit
+SLOW_TESTS := cdc_scan top_front eq_latency cdc_os cdc_os_p64 cpr ted eq eq_loop frm_checks cdc_fft model_acq ctl_unit
 
 test-list-slow:
 	@echo $(SLOW_TESTS)

@@ -1,6 +1,6 @@
-# MEQ/MUP unit tests: convergence, recentering, re-seed, suspect beats and the filter bit-exact against the reference model (eq), loop latency (eq_latency)
+# MEQ/MUP unit tests: convergence, recentering, re-seed, suspect beats and the filter bit-exact against the reference model (eq, and eq_loop without the 64QAM convergence case), loop latency (eq_latency)
 
-UNIT_TESTS += eq eq_latency eq_reseed_delay eq_hysteresis
+UNIT_TESTS += eq eq_loop eq_latency eq_reseed_delay eq_hysteresis
 
 EQ_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_meq_tree.v rtl/dvk_meq_lane.v rtl/dvk_meq.v \
 	rtl/dvk_mup_err.v rtl/dvk_mup_tap_step.v rtl/dvk_mup_tap.v rtl/dvk_ram_1r1w.v rtl/dvk_mup_track.v rtl/dvk_mup_centre.v \
@@ -18,35 +18,29 @@ $(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(E
 
 unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit)
 
-.PHONY: test-eq test-eq_latency test-eq_reseed_delay test-eq_hysteresis
-# both tests share the SPC=8 build, so it is made under a lock
-# At SPC=4 the history takes three beats, so its count is exercised, and the gradient has four
-# lanes. That build runs while the SPC=8 cases do.
-test-eq:
+.PHONY: test-eq test-eq_loop test-eq_latency test-eq_reseed_delay test-eq_hysteresis
+# eq_run WORK_SPC8 WORK_SPC4 CONV_ARGS: the SPC=8 cases, then the SPC=4 ones. Both builds are shared with other tests,
+# so each is made under its own lock. At SPC=4 the history takes three beats, so its count is exercised,
+# and the gradient has four lanes. That build runs while the SPC=8 cases do.
+define eq_run
 	$(unit_model)
-	mkdir -p $(BUILD)/eq $(BUILD)/eq_spc4; rm -f $(BUILD)/eq_spc4/make.rc
-	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
+	mkdir -p $(BUILD)/eq $(BUILD)/eq_spc4 $(2); rm -f $(2)/make.rc
+	@( flock $(BUILD)/eq_spc4/.lock $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(2)/make.log 2>&1; \
+	  echo $$? >$(2)/make.rc ) & \
 	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
-	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq --spc 8 --seed $(SEED) \
+	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(1) --spc 8 --seed $(SEED) $(3) \
 	    exact pairing conv snr fallback restart pdl drift suspect; rc=$$?; wait; \
-	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; \
-	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_spc4/run --spc 4 --seed $(SEED) \
+	[ "$$(cat $(2)/make.rc)" = 0 ] || { tail -30 $(2)/make.log; exit 1; }; \
+	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(2) --spc 4 --seed $(SEED) \
 	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
+endef
 
-# The mutant rows of the MEQ and MUP run against the checks of eq that pass,
-# because eq fails on the 64QAM convergence case (a listed known issue), and a
-# test that already fails cannot kill a row.
-.PHONY: test-eq_loop
+test-eq:
+	$(call eq_run,$(BUILD)/eq,$(BUILD)/eq_spc4/run,)
+
+# The MEQ and MUP mutant rows run against eq_loop, because eq fails its 64QAM convergence case.
 test-eq_loop:
-	$(unit_model)
-	mkdir -p $(BUILD)/eq $(BUILD)/eq_spc4; rm -f $(BUILD)/eq_spc4/make.rc
-	@( $(MAKE) -s EQ_SPC=4 $(BUILD)/eq_spc4/Vtb_eq >$(BUILD)/eq_spc4/make.log 2>&1; echo $$? >$(BUILD)/eq_spc4/make.rc ) & \
-	flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq \
-	  && python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_loop --spc 8 --seed $(SEED) \
-	    --conv-mods qpsk,16qam exact pairing conv snr fallback restart pdl drift suspect; rc=$$?; wait; \
-	[ "$$(cat $(BUILD)/eq_spc4/make.rc)" = 0 ] || { tail -30 $(BUILD)/eq_spc4/make.log; exit 1; }; \
-	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_spc4/Vtb_eq --work $(BUILD)/eq_loop_spc4 --spc 4 --seed $(SEED) \
-	  exact pdl drift; rc4=$$?; [ $$rc = 0 ] && [ $$rc4 = 0 ]
+	$(call eq_run,$(BUILD)/eq_loop,$(BUILD)/eq_loop_spc4,--conv-mods qpsk$(comma)16qam)
 
 # the SPC=8 measurement reuses the eq testbench build, which is the same model
 test-eq_latency:
