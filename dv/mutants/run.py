@@ -3,12 +3,20 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from run_tests import classify, failure_lines, known_issues  # noqa: E402
 
 # a simulation that ran and failed prints one of these; a compile error does not
-SIM_FAIL_MARKS = ("FAIL", "Assertion failed", "WATCHDOG", "MISMATCH")
+SIM_FAIL = re.compile(r"\bFAIL\b|Assertion failed|(?i:watchdog)|MISMATCH|\b[1-9][0-9]* mismatch|mismatches [1-9]")
+# a build error: Verilator's or the compiler's, or make stopping on a target that is not a test
+BUILD_ERROR = re.compile(r"%Error: Exiting due to|: (fatal )?error:|^make(\[\d+\])?: \*\*\* \[(?![^\]]*: (test|case)-)")
 
 # Each row's test runs at its smallest size. A size left out here still runs in `make test`.
 SMALL = {
@@ -50,11 +58,11 @@ def mutate_lines(lines, row):
     return index
 
 
-def run_one(row, files, build, timeout, driver):
+def run_one(row, files, build, timeout, driver, waivers):
     """Run one row in its own copy, then delete the copy's sources and build and keep its log."""
     copy = os.path.join(build, "mutants", row["id"])
     try:
-        return run_in_copy(row, files, copy, timeout, driver)
+        return run_in_copy(row, files, copy, timeout, driver, waivers)
     finally:
         # a top-level build is several hundred megabytes, and a row's outcome needs only the log
         for entry in os.listdir(copy) if os.path.isdir(copy) else []:
@@ -66,7 +74,7 @@ def run_one(row, files, build, timeout, driver):
                     os.remove(target)
 
 
-def run_in_copy(row, files, copy, timeout, driver):
+def copy_tree(files, copy):
     shutil.rmtree(copy, ignore_errors=True)
     for name in files:
         # a file that another change removed since the list was taken is left out
@@ -75,6 +83,44 @@ def run_in_copy(row, files, copy, timeout, driver):
         target = os.path.join(copy, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
+
+
+def run_test(test, copy, timeout, driver):
+    """Run one test in a copy at its smallest size: the exit code (None on a time-out) and the output."""
+    env = dict(os.environ, BUILD="build", DVK_UNIT=driver, COVERAGE="0", **SMALL.get(test, {}))
+    log = os.path.join(copy, f"run_{test}.log")
+    with open(log, "w") as handle:
+        # own process group, so that a time-out stops the simulations too
+        process = subprocess.Popen(["make", "-s", f"test-{test}"], cwd=copy, env=env, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    with open(log, errors="replace") as handle:
+        return code, handle.read()
+
+
+def judge(code, text, waivers):
+    """killed, passed or the reason a failed run is no kill."""
+    if code is None:
+        return "wall-clock time-out (not a kill)"
+    if code == 0 and "\nPASS" in "\n" + text:
+        return "passed"
+    if any(BUILD_ERROR.search(line) for line in text.splitlines()):
+        return "build error (not a kill)"
+    waived, other = failure_lines(text, waivers)
+    if any(SIM_FAIL.search(line) for line in other):
+        return "killed"
+    if waived:
+        return "failed only on its waived check (not a kill)"
+    return "no simulation result (not a kill)"
+
+
+def run_in_copy(row, files, copy, timeout, driver, waivers):
+    copy_tree(files, copy)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -92,22 +138,45 @@ def run_in_copy(row, files, copy, timeout, driver):
     # a row may name several tests, run in turn until one kills it
     log = ""
     for test in row["test"].split(","):
-        env = dict(os.environ, BUILD="build", DVK_UNIT=driver, COVERAGE="0", **SMALL.get(test, {}))
-        try:
-            result = subprocess.run(["make", "-s", f"test-{test}"], cwd=copy, env=env,
-                                    capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return row, f"wall-clock time-out in {test} (not a kill)", log
-        text = result.stdout + result.stderr
+        code, text = run_test(test, copy, timeout, driver)
         log += f"== {test}\n" + text
         with open(os.path.join(copy, "mutant.log"), "w") as handle:
             handle.write(log)
-        if result.returncode == 0 and "\nPASS" in "\n" + text:
+        verdict = judge(code, text, waivers.get(test, []))
+        if verdict == "passed":
             continue
-        if any(mark in text for mark in SIM_FAIL_MARKS):
+        if verdict == "killed":
             return row, f"killed by {test}", log
-        return row, f"no simulation result in {test} (build error, not a kill)", log
+        return row, f"{verdict.replace(' (', f' in {test} (', 1)}", log
     return row, "survived", log
+
+
+def run_baseline(tests, files, build, timeout, driver, waivers, jobs):
+    """Each kill test once on an unmutated copy. Returns the tests whose run fails, with the reason."""
+    copy = os.path.join(build, "mutants", "baseline")
+    copy_tree(files, copy)
+
+    def one(test):
+        code, text = run_test(test, copy, timeout, driver)
+        with open(os.path.join(build, "mutants", f"baseline_{test}.log"), "w") as handle:
+            handle.write(text)
+        outcome, reason = classify(code, text, waivers.get(test, []))
+        if code is None:
+            outcome, reason = "fail", "wall-clock time-out"
+        return test, outcome, reason, text
+
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, outcome, reason, text in pool.map(one, tests):
+            state = {"pass": "passes", "known": "fails only on its waived check"}.get(outcome, "FAILS")
+            print(f"baseline {test:16s} {state}" + (f" ({reason})" if reason else ""))
+            if outcome == "fail":
+                failed.append(test)
+                for line in text.splitlines()[-15:]:
+                    print("    " + line)
+            sys.stdout.flush()
+    shutil.rmtree(copy, ignore_errors=True)
+    return failed
 
 
 def main():
@@ -120,6 +189,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--test", default="", help="run the rows against this test instead")
     parser.add_argument("--ids", default="", help="comma-separated rows to run, all selected units by default")
+    parser.add_argument("--baseline-only", action="store_true", help="run the kill tests unmutated and stop")
     args = parser.parse_args()
 
     with open(args.units) as handle:
@@ -160,9 +230,22 @@ def main():
     listed = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
                             capture_output=True, text=True, check=True).stdout.split()
     files = [name for name in listed if os.path.isfile(name) and not name.startswith("build")]
+    known = known_issues("dv/known_issues.txt")
+
+    # A kill test that fails on the clean tree cannot tell a kill, so every one runs unmutated first.
+    tests = list(dict.fromkeys(test for row in rows for test in row["test"].split(",")))
+    start = time.time()
+    broken = run_baseline(tests, files, build, args.timeout, driver, known, args.jobs)
+    print(f"baseline: {len(tests)} tests in {time.time() - start:.0f} s")
+    if broken:
+        print("FAIL mutants: the unmutated tree fails " + " ".join(broken) + ", so no row can be judged")
+        return 1
+    if args.baseline_only:
+        return 0
+
     survivors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, _ in pool.map(lambda r: run_one(r, files, build, args.timeout, driver), rows):
+        for row, outcome, _ in pool.map(lambda r: run_one(r, files, build, args.timeout, driver, known), rows):
             print(f"{row['id']} {row['unit']:4s} {row['file']}:{row['line']} {row['test']:12s} {outcome}")
             sys.stdout.flush()
             if not outcome.startswith("killed"):

@@ -3,8 +3,15 @@ Mutants
 
 Each row of ``table.tsv`` changes one RTL line. ``run.py`` applies the row to
 a copy of the tree under ``$BUILD/mutants/<id>`` and runs the row's test in
-that copy. A row counts as killed only when the simulation of its test fails,
-so a build error or a wall-clock time-out is never a kill. The copy holds the
+that copy. First it runs every test that the selected rows name once on an
+unmutated copy (``$BUILD/mutants/baseline``, logs in
+``$BUILD/mutants/baseline_<test>.log``), with the same settings, and fails
+before any row if one of them fails other than on its checks listed in
+``dv/known_issues.txt``. ``--baseline-only`` stops after that step. A row
+counts as killed only when the simulation of its test fails on a check that
+is not listed for that test (a ``FAIL`` line, an assertion, a mismatch or the
+cycle watchdog), so a build error, a wall-clock time-out or a failure of only
+a listed check is never a kill. The copy holds the
 tracked files and the new ones not yet committed. Only the mutated module is
 linted, the reference model's unit driver is built once for all copies, and
 each test runs at its smallest size (``SMALL`` in ``run.py``), for example the
@@ -36,12 +43,8 @@ DMP's estimate, the CPR's input scale and the MUP's decision-quality lane and
 tap step. Each draw has a ``--match`` that picks a line away from the parts
 of those files that were still being changed. The tracker's rows run against
 ``cdc_bypass`` first, which is quicker than ``cdc_scan`` and holds the same
-tracker. The MUP's rows M59 to M61 run against ``eq_loop``, the checks of
-``eq`` that pass at SPC=8, because ``eq`` fails its 64QAM convergence case
-(a listed known issue) and a test that fails on the product cannot kill a
-row. The MUP and MEQ rows drawn earlier still name ``eq``, so a kill of
-theirs does not show that the row is caught, and they have not been run
-against ``eq_loop``.
+tracker. The MEQ and MUP rows run against ``eq_loop``, the checks of ``eq``
+without its 64QAM convergence case, which fails (a listed known issue).
 
 M35 runs against ``cpr_restart_slot``, the pilot-aided restarts next to a
 slot end of ``cpr`` on their own (about three minutes).
