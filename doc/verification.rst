@@ -58,7 +58,9 @@ check is a regular expression without spaces (``\s`` stands for a space)
 that must match the check's line in the test's log, and a test can have
 several lines.
 
-Every test prints one line for each check that fails, in the form
+The checkers of the listed tests (``run_eq.py``, ``run_os.py``,
+``run_scan.py``, ``acq_check.py``, ``monitors.py`` and the model checks)
+print one line for each check that fails, in the form
 ``FAIL <check>: <details>``. The check's name has no spaces and names the leg
 it belongs to where a test has several, for example
 ``cdc_os.n128.example_48.loss`` or ``pdl45_6db.ber_y``, so a waiver covers

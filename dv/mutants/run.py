@@ -83,6 +83,8 @@ def copy_tree(files, copy):
         target = os.path.join(copy, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
+    # newer than the model's sources in the copy, so make finds it up to date
+    shutil.copytree(os.path.join(os.environ.get("BUILD", "build"), "model"), os.path.join(copy, "build", "model"))
 
 
 def run_test(test, copy, timeout, driver):
@@ -152,7 +154,7 @@ def run_in_copy(row, files, copy, timeout, driver, waivers):
 
 
 def run_baseline(tests, files, build, timeout, driver, waivers, jobs):
-    """Each kill test once on an unmutated copy. Returns the tests whose run fails, with the reason."""
+    """Each kill test once on an unmutated copy. Returns the tests whose run fails."""
     copy = os.path.join(build, "mutants", "baseline")
     copy_tree(files, copy)
 
@@ -221,9 +223,12 @@ def main():
     # a mutant proved equivalent to the design cannot be killed by any test
     waived.update(reasons(args.equivalent))
     build = os.environ.get("BUILD", "build")
-    made = subprocess.run(["make", "-s", "-f", "model/model.mk", f"BUILD={build}", f"{build}/model/dvk_unit"])
+    # the reference model does not change with a row, so every copy starts from this build of it
+    os.makedirs(build, exist_ok=True)
+    made = subprocess.run(["flock", f"{build}/.lock_model", "make", "-s", "-f", "model/model.mk", f"BUILD={build}",
+                           f"{build}/model/dvk_unit", f"{build}/model/dvk_model"])
     if made.returncode != 0:
-        print("FAIL mutants: the reference model driver does not build")
+        print("FAIL mutants: the reference model does not build")
         return 1
     driver = os.path.abspath(os.path.join(build, "model", "dvk_unit"))
     # tracked files and new ones not yet committed, outside the build folders

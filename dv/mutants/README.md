@@ -1,30 +1,31 @@
 Mutants
 =======
 
-Each row of ``table.tsv`` changes one RTL line. ``run.py`` applies the row to
-a copy of the tree under ``$BUILD/mutants/<id>`` and runs the row's test in
-that copy. First it runs every test that the selected rows name once on an
-unmutated copy (``$BUILD/mutants/baseline``, logs in
+Each row of ``table.tsv`` changes one RTL line. ``run.py`` applies the row
+to a copy of the tree under ``$BUILD/mutants/<id>`` and runs the row's test
+in that copy. First it runs every test that the selected rows name once on
+an unmutated copy (``$BUILD/mutants/baseline``, logs in
 ``$BUILD/mutants/baseline_<test>.log``), with the same settings, and fails
 before any row if one of them fails other than on its checks listed in
 ``dv/known_issues.txt``. ``--baseline-only`` stops after that step. A row
 counts as killed only when the simulation of its test fails on a check that
-is not listed for that test (a ``FAIL`` line, an assertion, a mismatch or the
-cycle watchdog), so a build error, a wall-clock time-out or a failure of only
-a listed check is never a kill. The copy holds the
-tracked files and the new ones not yet committed. Only the mutated module is
-linted, the reference model's unit driver is built once for all copies, and
-each test runs at its smallest size (``SMALL`` in ``run.py``), for example the
-``ted`` test at N=32 only and the ``dmp`` test on the 64QAM build only.
-The copies are built without coverage (``COVERAGE=0``). A row may name
-several tests separated by commas, which run in turn until one kills it. The
-CDC's rows run against ``cdc_scan``, because ``cdc_os`` fails at N=128 and
-``cdc_os_p64`` at the product size, and ``cdc_fft`` holds neither
-``dvk_cdc`` nor its offset tracker. M02 takes the compensator out of the
-default build, and ``cdc_scan``'s testbench then does not build because it
-probes that block, so M02 runs against ``cdc_os`` at N=32, where it passes.
-M23 removes the sample delay line of the build without the compensator, and
-runs against ``cdc_bypass``, which builds ``dvk_cdc`` with CDC_EN = 0.
+is not listed for that test (a ``FAIL`` line, an assertion, a mismatch or
+the cycle watchdog), so a build error, a wall-clock time-out or a failure of
+only a listed check is never a kill. The copy holds the tracked files and
+the new ones not yet committed. Only the mutated module is linted, the
+reference model (its unit driver and tool) is built once and copied into
+every copy, and each test runs at its smallest size (``SMALL`` in
+``run.py``), for example the ``ted`` test at N=32 only and the ``dmp`` test
+on the 64QAM build only. The copies are built without coverage
+(``COVERAGE=0``). A row may name several tests separated by commas, which
+run in turn until one kills it. The CDC's rows run against ``cdc_scan``,
+because ``cdc_os`` fails at N=128 and ``cdc_os_p64`` at the product size,
+and ``cdc_fft`` holds neither ``dvk_cdc`` nor its offset tracker. M02 takes
+the compensator out of the default build, and ``cdc_scan``'s testbench then
+does not build because it probes that block, so M02 runs against ``cdc_os``
+at N=32, where it passes. M23 removes the sample delay line of the build
+without the compensator, and runs against ``cdc_bypass``, which builds
+``dvk_cdc`` with CDC_EN = 0.
 
 ``--files`` and ``--match`` narrow a later draw to a path that no row covers,
 and keep the order of the unit's shuffled pool. The first draw skipped wires
