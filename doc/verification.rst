@@ -37,11 +37,51 @@ survivors may be waived with their reason.
 The channel vectors that the top-level tests make are written down as
 ``chan.py`` arguments, one case per file in ``dv/tests/cases``. After every
 top-level run with a vector, the LLRs are compared with the transmitted
-bits. Besides the floating-point model's bound on wrong LLRs at full
-magnitude, the comparison looks for unerased symbols that fit the
-transmitted ones turned by a quarter turn or one symbol early or late, which
-are slipped or misaligned. No LLR of such a symbol may have the wrong sign.
-The rule is given with the top-level testbench.
+bits. The FEC must never be handed confident LLRs that are wrong, and an
+unerased LLR of ±15 on a calibrated scale stands for an error probability of
+at most 1/(1 + e^15), about 3.1e-7. The top-level LLR rule therefore counts
+the unerased LLRs at ±15 (n) and those of them whose sign disagrees with the
+transmitted bit (w), and allows w up to the 1e-6 upper tail of a Poisson
+count with mean 4·n/(1 + e^15). The factor of 4 leaves room for a noise
+variance measured about 10 % low on one superframe of known symbols. The
+bound depends on neither model. For example, 30,000 saturated LLRs allow 3
+wrong ones, and a million allow 9. A single wrong LLR never exceeds the
+bound, so a test aimed at a rare event repeats it over several seeds or
+bursts. The count of the floating-point model on the same vector with the
+same settings is reported beside it, and more wrong LLRs at ±15 than that
+model gives fails as a separate check. The comparison also looks for
+unerased symbols that fit the transmitted ones turned by a quarter turn or
+one symbol early or late, which are slipped or misaligned. No LLR of such a
+symbol may have the wrong sign. How the LLR output is aligned with the
+transmitted superframes is described with the top-level testbench.
+
+Every check of an LLR comparison that fails prints one line of the form
+``FAIL <check>: <details>``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Fails when
+   * - ``llr_confident``
+     - w exceeds the bound of the LLR rule
+   * - ``llr_float``
+     - w exceeds the floating-point model's count on the same vector
+   * - ``llr_slip``
+     - an unerased LLR of a slipped or misaligned symbol has the wrong sign
+   * - ``llr_unaligned``
+     - an unerased symbol lies outside a known frame alignment
+   * - ``llr_payload``, ``llr_payload_x``, ``llr_payload_y``
+     - no unerased payload LLR came out, in all or on one polarization
+   * - ``llr_ber``, ``llr_ber_x``, ``llr_ber_y``
+     - the payload bit error rate of the unerased LLRs is above 2e-2, in all
+       or on one polarization
+   * - ``llr_input``
+     - a dump or vector cannot be read, or was made for another P
+
+The model checks of ``model_lock_long_pilots`` use the same names with the
+modulation appended, for example ``llr_confident_64qam``.
 
 Coverage
 --------
@@ -434,10 +474,9 @@ written says so.
      - top
      - Quarter-turn carrier jumps one symbol after a pilot and at symbol 8170
        of a superframe, in LOCKED (DR-5), blind, with the winner-jump flag
-       on at 6 test phases. SLIP_CNT must count both, no unerased LLR of a
-       slipped symbol may have the wrong sign, and there may be no more
-       wrong LLRs at full magnitude than the floating-point model gives with
-       the flag on.
+       on at 6 test phases. SLIP_CNT must count both, and the LLRs must
+       meet the LLR rule, with the floating-point model run with the flag
+       on.
      - written, fails, listed as a known issue
    * - ``shift``
      - top
@@ -468,9 +507,8 @@ written says so.
      - Pilot-aided phase recovery in QPSK (MODE.PILOTS on): a symbol gained
        in LOCKED, so that payload symbols move onto pilot positions (R-3),
        and a channel that leaves the CPR outputs swapped with one of them
-       conjugated (DR-3). No unerased LLR of a slipped or misaligned symbol
-       may have the wrong sign, and there may be no more wrong LLRs at full
-       magnitude than the floating-point model gives with the mode on.
+       conjugated (DR-3). The LLRs must meet the LLR rule, with the
+       floating-point model run with the mode on.
        STATUS.PA_X and PA_Y, compared with the model at every read, must be
        0 before FRAME, set in LOCKED and equal to each other.
      - see README. The CPR's own part (swap, conjugation, offsets and sync
@@ -503,11 +541,9 @@ written says so.
        QPSK, 16QAM and 64QAM. Each must reach LOCKED within the 2^19-symbol
        budget and give a payload BER of at most 2e-2 on the unerased
        symbols, with no unerased symbol outside a known frame alignment.
-       The LLRs then follow the top-level rule: no more wrong LLRs at full
-       magnitude than the floating-point model gives on the same vector with
-       the same settings, and no wrong sign on an unerased slipped or
-       misaligned symbol. The share of symbols released from LOCKED on is
-       printed.
+       The LLRs must then meet the LLR rule, with the floating-point model
+       run on the same vector with the same settings. The share of symbols
+       released from LOCKED on is printed.
      - written, fails for 64QAM, listed as a known issue
    * - ``model_robust``
      - model (long, by name)

@@ -24,6 +24,29 @@ SLIP_WINDOW = 8
 SLIP_FIT = 0.85
 SLIP_MISFIT = 0.7
 
+# An unerased bit at +-15 stands for an error probability of at most
+# 1/(1 + e^15) when the LLRs are calibrated. The count of such bits with the
+# wrong sign may reach the 1e-6 upper tail of a Poisson count whose mean is
+# CONFIDENT_MARGIN times the saturated bits times that probability. The
+# margin lets the DMP's noise variance, measured on one superframe of known
+# symbols, be about 10 % low.
+CONFIDENT_ERROR = 1.0 / (1.0 + np.exp(LLR_MAX))
+CONFIDENT_MARGIN = 4.0
+CONFIDENT_TAIL = 1e-6
+
+
+def confident_limit(saturated):
+    """Mean and largest allowed count of wrong unerased LLRs at +-15 among saturated ones."""
+    mean = CONFIDENT_MARGIN * saturated * CONFIDENT_ERROR
+    term = np.exp(-mean)
+    below = term
+    limit = 0
+    while 1.0 - below > CONFIDENT_TAIL:
+        limit += 1
+        term *= mean / limit
+        below += term
+    return mean, limit
+
 
 def read_truth(path, slot_bits):
     position, kind, labels, levels = [], [], [], []
@@ -103,7 +126,7 @@ def read_dump(path, spc):
         for number, line in enumerate(handle, 1):
             fields = line.split()
             if len(fields) != 2:
-                raise SystemExit(f"FAIL {path}:{number} unparsed line")
+                raise SystemExit(f"FAIL llr_input: {path}:{number} unparsed line")
             users.append(int(fields[0], 16))
             datas.append(fields[1])
     count = len(users)
@@ -156,6 +179,8 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
     payload_bits = 0
     bit_errors = 0.0
     wrong_full = 0
+    saturated = 0
+    pol_wrong_full = np.zeros(2, dtype=np.int64)
     checked = 0
     pol_bits = np.zeros(2, dtype=np.int64)
     pol_errors = np.zeros(2)
@@ -205,10 +230,13 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
         wrong = ((values > 0) & (truth == 1)) | ((values < 0) & (truth == 0))
         zero = values == 0
         bit_errors += float((wrong & payload[..., None]).sum()) + 0.5 * float((zero & payload[..., None]).sum())
-        wrong_full += int((wrong & (np.abs(values) >= LLR_MAX) & use[..., None]).sum())
+        full = (np.abs(values) >= LLR_MAX) & use[..., None]
+        wrong_full += int((wrong & full).sum())
+        saturated += int(full.sum())
         payload_bits += int(payload.sum()) * slot_bits
         for pol in (0, 1):
             pol_bits[pol] += int(payload[:, pol].sum()) * slot_bits
+            pol_wrong_full[pol] += int((wrong[:, pol] & full[:, pol]).sum())
             pol_errors[pol] += float((wrong[:, pol] & payload[:, pol, :, None]).sum()) + \
                 0.5 * float((zero[:, pol] & payload[:, pol, :, None]).sum())
             keep = use[:, pol].reshape(-1)
@@ -218,6 +246,7 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
     ber = bit_errors / payload_bits if payload_bits else float("nan")
     pol_ber = [pol_errors[p] / pol_bits[p] if pol_bits[p] else float("nan") for p in (0, 1)]
     result = {"checked": checked, "payload_bits": payload_bits, "ber": ber, "wrong_full": wrong_full,
+              "saturated": saturated, "pol_wrong_full": pol_wrong_full.tolist(),
               "unaligned": unaligned, "pol_bits": pol_bits.tolist(), "pol_ber": pol_ber}
     if levels is not None:
         symbols = [(np.concatenate(i) if i else np.zeros(0, dtype=np.int64),
@@ -235,7 +264,7 @@ def read_model_dump(path, spc):
                 continue
             fields = line.split()
             if len(fields) != 3 + 2 * spc * SLOTS or len(fields[2]) != 2 * spc:
-                raise SystemExit(f"FAIL {path}:{number} unparsed line")
+                raise SystemExit(f"FAIL llr_input: {path}:{number} unparsed line")
             starts.append(fields[1] == "1")
             erasures.append(fields[2])
             values.append(fields[3:])
@@ -269,7 +298,7 @@ def main():
     with open(os.path.join(args.vec, "header.json")) as handle:
         header = json.load(handle)
     if header["spc"] != spc:
-        print(f"FAIL vector made for P={header['spc']}, run at P={spc}")
+        print(f"FAIL llr_input: vector made for P={header['spc']}, run at P={spc}")
         return 1
     slot_bits = 2 * header["bits_per_dim"]
     position, kind, labels, levels = read_truth(os.path.join(args.vec, "truth.txt"), slot_bits)
@@ -279,11 +308,14 @@ def main():
           f"{int((~erased).sum())} unerased symbols of {erased.size}")
 
     rtl = score(start, erased, llr, spc, position, kind, labels, slot_bits, levels)
+    mean, limit = confident_limit(rtl["saturated"])
     print(f"acq_check: {rtl['checked']} unerased symbols checked, {rtl['payload_bits']} payload bits, "
-          f"BER {rtl['ber']:.3e}, wrong LLRs at full magnitude {rtl['wrong_full']}, "
-          f"unerased symbols without alignment {rtl['unaligned']}")
+          f"BER {rtl['ber']:.3e}, unerased symbols without alignment {rtl['unaligned']}")
     print(f"acq_check: payload bits X {rtl['pol_bits'][0]} (BER {rtl['pol_ber'][0]:.3e}), "
           f"Y {rtl['pol_bits'][1]} (BER {rtl['pol_ber'][1]:.3e})")
+    print(f"acq_check: {rtl['saturated']} unerased LLRs at full magnitude, {rtl['wrong_full']} of them wrong "
+          f"(X {rtl['pol_wrong_full'][0]}, Y {rtl['pol_wrong_full'][1]}), limit {limit} "
+          f"(Poisson mean {mean:.3g})")
     fits = ", ".join(f"{turns} quarter turns {shift:+d} symbol: {count} windows"
                      for (turns, shift), count in sorted(rtl["slip_fits"].items()))
     print(f"acq_check: {rtl['slip_symbols']} unerased symbols slipped or misaligned, "
@@ -291,29 +323,36 @@ def main():
     f_start, f_erased, f_llr = read_model_dump(args.float_llr, spc)
     reference = score(f_start, f_erased, f_llr, spc, position, kind, labels, slot_bits)
     print(f"acq_check: floating-point model on the same vector: {reference['checked']} unerased symbols checked, "
-          f"BER {reference['ber']:.3e}, wrong LLRs at full magnitude {reference['wrong_full']}")
+          f"BER {reference['ber']:.3e}, {reference['saturated']} LLRs at full magnitude, "
+          f"{reference['wrong_full']} of them wrong")
 
     failures = []
+    if rtl["wrong_full"] > limit:
+        failures.append(("llr_confident", f"{rtl['wrong_full']} unerased LLRs wrong at full magnitude of "
+                         f"{rtl['saturated']}, limit {limit}"))
     if rtl["wrong_full"] > reference["wrong_full"]:
-        failures.append(f"{rtl['wrong_full']} wrong LLRs at full magnitude, the floating-point model gives "
-                        f"{reference['wrong_full']}")
+        failures.append(("llr_float", f"{rtl['wrong_full']} unerased LLRs wrong at full magnitude, the "
+                         f"floating-point model gives {reference['wrong_full']}"))
     if rtl["slip_wrong"]:
-        failures.append(f"{rtl['slip_wrong']} unerased LLRs with the wrong sign on slipped or misaligned symbols")
+        failures.append(("llr_slip", f"{rtl['slip_wrong']} unerased LLRs with the wrong sign on slipped or "
+                         "misaligned symbols"))
     if args.both_pols:
         for pol, name in enumerate("XY"):
             if rtl["pol_bits"][pol] == 0:
-                failures.append(f"no unerased payload LLRs on polarization {name}")
+                failures.append((f"llr_payload_{name.lower()}", f"no unerased payload LLRs on polarization {name}"))
             elif rtl["pol_ber"][pol] > 2e-2 and not args.no_ber_limit:
-                failures.append(f"BER {rtl['pol_ber'][pol]:.3e} above 2e-2 on polarization {name}")
+                failures.append((f"llr_ber_{name.lower()}",
+                                 f"BER {rtl['pol_ber'][pol]:.3e} above 2e-2 on polarization {name}"))
     if rtl["unaligned"]:
-        failures.append(f"{rtl['unaligned']} unerased symbols outside a known frame alignment")
+        failures.append(("llr_unaligned", f"{rtl['unaligned']} unerased symbols outside a known frame alignment"))
     if not args.lock_optional and rtl["payload_bits"] == 0:
-        failures.append("no unerased payload LLRs to check")
+        failures.append(("llr_payload", "no unerased payload LLRs to check"))
     if rtl["payload_bits"] and rtl["ber"] > 2e-2 and not args.no_ber_limit:
-        failures.append(f"BER {rtl['ber']:.3e} above 2e-2 on a vector with {header['params'].get('margin', 0)} dB "
-                        "margin")
+        failures.append(("llr_ber", f"BER {rtl['ber']:.3e} above 2e-2 on a vector with "
+                         f"{header['params'].get('margin', 0)} dB margin"))
+    for check, detail in failures:
+        print(f"FAIL {check}: {detail}")
     if failures:
-        print("FAIL " + "; ".join(failures))
         return 1
     print("PASS acq_check")
     return 0

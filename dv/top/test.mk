@@ -140,7 +140,7 @@ test-seq:
 	$(TOP_FULL) +fw=$(BUILD)/fw/seq.so $(TOP_ARGS_full) +max_clocks=100000 $(call cov_file,top_seq)
 
 # The floating-point model runs on the same vector with the same settings, and
-# its count of wrong LLRs at full magnitude bounds the design's.
+# its count of wrong LLRs at full magnitude is a check beside the LLR rule.
 MODEL_TOOL := $(BUILD)/model/dvk_model
 # The firmware writes MODE with PILOTS set unless told otherwise (+pilots=0),
 # so the floating-point model runs with the pilot-aided mode on as well.
@@ -205,7 +205,7 @@ test-top_chain:
 # Dropouts of 40 symbols, shorter than the LOS debounce of 16 beats, starting
 # at each of the P symbol positions of a beat, one per 20,000 symbols after
 # the lock, and a 12 dB clipping burst over the training word of superframe
-# 40. No unerased LLR may be wrong beyond the floating-point model's count.
+# 40. The LLRs must meet the LLR rule.
 DR4_SUPERFRAMES := 48
 DR4_VEC := $(BUILD)/vec_dr4_p$(SPC)
 DR4_RUN := $(BUILD)/run_dr4

@@ -12,7 +12,7 @@ from common import BUILD, SPC, Checker, main_guard, read_status
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
-from acq_check import read_model_dump, read_truth, score  # noqa: E402
+from acq_check import confident_limit, read_model_dump, read_truth, score  # noqa: E402
 
 NFFT = 128
 SPAN = 48
@@ -202,26 +202,33 @@ def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False,
     start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), SPC)
     result = score(start, erased, llr, SPC, position, kind, labels, slot_bits, levels)
     exits = sum(1 for a, b in zip(states, states[1:]) if a == 9 and b != 9)
-    checker.check(f"{mod} llr", result["payload_bits"] > 0 and result["ber"] <= 2e-2 and result["unaligned"] == 0,
-                  f"{result['payload_bits']} payload bits unerased, BER {result['ber']:.3e} "
-                  f"(theory 2e-2 at 3 dB less SNR), wrong at full magnitude {result['wrong_full']}, "
-                  f"unerased without alignment {result['unaligned']}, wrong signs on turned or shifted runs "
-                  f"{result['slip_wrong']} of {result['slip_symbols']}, LOCKED left {exits} times, "
-                  f"FRM checks {'on' if frm_checks else 'off'}, pilots {'on' if pilots else 'off'}, "
-                  f"slips confirmed {slips}, {released_share(run, locked, SPC):.1%} of the symbols from LOCKED on "
-                  f"released")
+    print(f"{mod} llr: {result['payload_bits']} payload bits unerased, BER {result['ber']:.3e} "
+          f"(theory 2e-2 at 3 dB less SNR), {result['saturated']} unerased LLRs at full magnitude, "
+          f"{result['wrong_full']} of them wrong, unerased without alignment {result['unaligned']}, wrong signs on "
+          f"turned or shifted runs {result['slip_wrong']} of {result['slip_symbols']}, LOCKED left {exits} times, "
+          f"FRM checks {'on' if frm_checks else 'off'}, pilots {'on' if pilots else 'off'}, slips confirmed "
+          f"{slips}, {released_share(run, locked, SPC):.1%} of the symbols from LOCKED on released")
+    checker.check(f"llr_payload_{mod}", result["payload_bits"] > 0,
+                  f"{result['payload_bits']} payload bits unerased")
+    checker.check(f"llr_ber_{mod}", result["ber"] <= 2e-2, f"BER {result['ber']:.3e} against 2e-2")
+    checker.check(f"llr_unaligned_{mod}", result["unaligned"] == 0,
+                  f"{result['unaligned']} unerased symbols outside a known frame alignment")
     if not float_bound:
         return
 
-    # the top-level LLR rules, with the bound from the floating-point model on the same vector
+    # the top-level LLR rules, with the floating-point model on the same vector as an extra check
+    mean, limit = confident_limit(result["saturated"])
+    checker.check(f"llr_confident_{mod}", result["wrong_full"] <= limit,
+                  f"{result['wrong_full']} unerased LLRs wrong at full magnitude of {result['saturated']}, "
+                  f"limit {limit} (Poisson mean {mean:.3g})")
     reference = run_model(vec, run + "_float", mod, options, use_float=True)
     f_start, f_erased, f_llr = read_model_dump(os.path.join(run + "_float", "llr.txt"), SPC)
     bound = score(f_start, f_erased, f_llr, SPC, position, kind, labels, slot_bits)
-    checker.check(f"{mod} wrong at full magnitude", result["wrong_full"] <= bound["wrong_full"],
-                  f"{result['wrong_full']} LLRs, floating-point model {bound['wrong_full']} "
-                  f"(its BER {bound['ber']:.3e} on {bound['payload_bits']} payload bits, "
+    checker.check(f"llr_float_{mod}", result["wrong_full"] <= bound["wrong_full"],
+                  f"{result['wrong_full']} unerased LLRs wrong at full magnitude, floating-point model "
+                  f"{bound['wrong_full']} (its BER {bound['ber']:.3e} on {bound['payload_bits']} payload bits, "
                   f"slips confirmed {summary_field(reference, 'frm slips ').split()[0]})")
-    checker.check(f"{mod} slipped or misaligned", result["slip_wrong"] == 0,
+    checker.check(f"llr_slip_{mod}", result["slip_wrong"] == 0,
                   f"{result['slip_symbols']} unerased symbols fit a turned or shifted transmission, "
                   f"{result['slip_wrong']} of their LLRs with the wrong sign")
 

@@ -99,11 +99,15 @@ with or without `+model`.
 
 `dv/top/acq_check.py` runs after every top-level test with a vector. Each run
 of beats between two frame starts is matched to the transmitted superframe
-that agrees best with its signs. The floating-point model is run on the same
-vector with the same settings, MODE.PILOTS included (`--pilots` wherever the
-firmware writes it, which is every test but `slip`), and the check fails where the design has more
-unerased LLRs at full magnitude whose sign disagrees with `truth.txt` than the
-floating-point model has. It also fails on any unerased symbol outside a known
+that agrees best with its signs. The unerased LLRs at ±15 whose sign
+disagrees with `truth.txt` are then held to the LLR rule of the verification
+chapter (Verification, the paragraph on LLR comparisons), which bounds them by
+what Gaussian noise gives on that many saturated LLRs. The floating-point
+model is run on the same vector with the same settings, MODE.PILOTS included
+(`--pilots` wherever the firmware writes it, which is every test but `slip`),
+and more wrong LLRs at ±15 than it gives fail as a check of their own. Each
+failed check prints `FAIL <check>: <details>` with the names of the
+verification chapter. The check also fails on any unerased symbol outside a known
 frame alignment and on a payload BER above 2e-2, and, except in `top_chain`,
 where no unerased payload LLR came out. With `--no-ber-limit` the BER is
 printed but not limited, which `robust` uses because its vector sits at the
@@ -148,7 +152,7 @@ NFFT=128.
 | Test | What it checks |
 |---|---|
 | `top_chain` | The scoreboard on a 16QAM vector of 65,536 symbols without dispersion (1 GHz offset, +100 ppm, 1% clipping, 5% idle ADC clocks) at N=32, with STATUS polled and every monitor read, then the LLR check. At the first STATUS read that shows LOCKED, the firmware (`+snap_src=2`) starts a capture at the CPR tap, polls SNAP_CTRL until DONE, and reads all 8,192 entries back to back from SNAP_ADDR 0. The scoreboard compares every read with the model, and each entry must also equal the recorded tap stream. SNAP_ADDR must be back at 0 after the 8,192 reads. The read-out adds about 25,000 clocks after the vector. |
-| `dr4` | Eight dropouts of 40 symbols (shorter than the LOS debounce of 16 beats) starting at each of the P symbol positions of a beat, 20,001 symbols apart after the lock, and a 12 dB clipping burst over the training word of superframe 40, on the customer's 64QAM channel without dispersion (48 superframes). The LLR check then requires no more wrong full-magnitude LLRs than the floating-point model gives. |
+| `dr4` | Eight dropouts of 40 symbols (shorter than the LOS debounce of 16 beats) starting at each of the P symbol positions of a beat, 20,001 symbols apart after the lock, and a 12 dB clipping burst over the training word of superframe 40, on the customer's 64QAM channel without dispersion (48 superframes). The LLR check then holds the LLRs to the LLR rule. |
 | `top_front` | The scoreboard on the FE to RSM streams and the control unit, with XQ two samples late and a second ACQ_START with beats in flight, at N=32. `top_front_n128` runs the same on a vector with the example channel's dispersion at N=128 and is a long test. |
 | `regs` | On both CI builds: the reset value and access type of every register (the size-dependent ones computed from SPC and NFFT), read-back of every RW field with undefined bits ignored, W1C, RC and WO behaviour, five back-to-back transfers that each complete three clocks after the one before, SNR_EST zero when latched before any superframe, every PSLVERR case with nothing changed, PRDATA zero on writes and errors, exactly one wait state per transfer, a write during reset that never completes, the first access after reset completing at R4, a one-clock reset, and the meeting cases that can be driven from the ports: counter read at an increment, W1C at an event, STATUS read at a state change, ACQ_STOP and ACQ_START at a timeout edge, and a shadow write after ACQ_START. SIGNAL timeouts with the ADC idle give the exact event edges. The clip counters are compared with the clipped codes that the ADC model sent. |
 | `reset` | From a random initial state (`+verilator+rand+reset+2`, seeded by SEED), a STATUS read set up in the clock in which the power-on reset ends, then six resets of one to four clocks at random points of running traffic. PREADY and TVALID low during reset, the first access after each reset (read or write) completing at R4, the sequencer back in IDLE with registers at reset values, and LLR beats flowing again. Every bound checker runs from the second rising edge after `rst_n` first falls, which is when the units have applied their reset, and never earlier. |
@@ -163,7 +167,7 @@ NFFT=128.
 | `los_relock` | `make test TEST=los_relock SEED=<n>` makes the example channel with a 4,000-symbol loss of signal in superframe 66 and the polarizations swapped on return, requires lock, the fall-back to SIGNAL, and relock within 2^19 symbols of LOS clearing, and checks the LLRs as `acq` does, with the scoreboard as in `acq`. |
 | `min_chain` | The build without CDC, 64QAM and snapshot, with the scoreboard's model opened for the same build: QPSK and 16QAM without dispersion (1 GHz offset, +100 ppm, 1% clipping, 5% idle ADC clocks, 12 superframes), LOCKED within the 2^19-symbol budget, and the LLR check on each polarization. |
 | `pilot_aided` | Pilot-aided phase recovery in QPSK, with MODE.PILOTS on (`+pilots=1`) and PA_LEN at its reset value. `pa_shift_qpsk` (12 superframes) gains a symbol at 4,000 of superframe 7 in LOCKED (required by ADC beat 7,168), so that payload symbols move onto pilot positions. `pa_swap_conj` (10 superframes) sets the polarization state at 90 degrees, which the equalizer's identity start leaves on swapped outputs, and inverts Y's Q in the receiver (`--iq-phase 0 180`), which conjugates it. That channel has no frequency offset, because the conjugated polarization would carry it with the opposite sign. `cpr_pols.py` then requires the floating-point model's CPR output 0 to carry Y and output 1 to carry X conjugated, found by correlating the last 2,048 symbols of each output with the transmitted ones, so that the case cannot quietly lose its point. The scoreboard, then the LLR check on each polarization, with the floating-point model run with `--pilots`. The tests cannot yet see whether a beat was pilot-aided, because the CPR's mode tag reaches neither a port nor a register. |
-| `robust` | The robustness target on 16QAM at the SNR of the BER target (no margin), 2 GHz offset, 200 kHz linewidth, 500 ppm, polarization rotating at 1e-5 rad per symbol and 1% clipping, 528 superframes, so at least 2^22 symbols follow a lock within the first 16 superframes (required by ADC beat 16,384). The scoreboard is left out, because the model alongside takes 2.6 times the CPU time of the design alone (measured on 16 superframes), and `ROBUST_SB_ARGS=+sb_all` puts it back. The LLR check must find no unerased slipped or misaligned symbol with a wrong-sign LLR, no unerased symbol outside a known frame alignment and no more wrong LLRs at full magnitude than the floating-point model, and it prints the BER without a limit. `ROBUST_SUPERFRAMES=<n>` runs the first n superframes of the same channel in its own directory. A long test. |
+| `robust` | The robustness target on 16QAM at the SNR of the BER target (no margin), 2 GHz offset, 200 kHz linewidth, 500 ppm, polarization rotating at 1e-5 rad per symbol and 1% clipping, 528 superframes, so at least 2^22 symbols follow a lock within the first 16 superframes (required by ADC beat 16,384). The scoreboard is left out, because the model alongside takes 2.6 times the CPU time of the design alone (measured on 16 superframes), and `ROBUST_SB_ARGS=+sb_all` puts it back. The LLR check must find no unerased slipped or misaligned symbol with a wrong-sign LLR, no unerased symbol outside a known frame alignment and the LLR rule met, and it prints the BER without a limit. `ROBUST_SUPERFRAMES=<n>` runs the first n superframes of the same channel in its own directory. A long test. |
 | `quality` | The sequencer's decision-quality rules on 12 superframes of the `top_chain` channel (16QAM, 98,304 symbols), four runs of `dv/fw/quality.c` with the scoreboard, one per rule (`+case=0` to 3). Case 0 writes DQ_ENTER 0 and TIMEOUT_FRAME 3,000 before ACQ_START: FRAME, polled without a gap so that no state of five clocks is missed, must show FRM_SYNC and then time out to SIGNAL with cause TIMEOUT, RETRY_CNT 1 and no EQ_DD. Case 1 sets TIMEOUT_EQ_DD 3,000 and lowers DQ_ENTER to 0 with COMMIT once EQ_DD is seen: EQ_DD must time out to SIGNAL and LOCKED must never show. Cases 2 and 3 set DQ_WIN 64 and lower DQ_COLLAPSE to 0 with COMMIT once EQ_DD or LOCKED is seen: the state must fall back to EQ_RDE with cause QUALITY, `irq` high, INT_STATUS.QUALITY (with LOCK_LOST from LOCKED, never TIMEOUT), DQ_CNT 1 and then 0, and after DQ_THR is restored EQ_RDE must hand on to FRAME with the cause kept. The thresholds sit at 0 because no real measure reaches 0, so the test needs no figure from the MUP. |
 | `scan_noise` | The blind scan (CD_CTRL = CD_SCAN) on ADC noise, which has no clock tone, with the scoreboard: CD_SCAN must end in SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and start again, with every LLR erased. |
 
