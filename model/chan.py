@@ -25,7 +25,7 @@ KIND_PAYLOAD, KIND_TRAIN, KIND_PILOT, KIND_INSERTED = 0, 1, 2, 3
 IMPAIRMENT_ORDER = [
     "rrc pulse shaping, roll-off 0.2, 2 samples per symbol",
     "dispersion all-pass H(f) = exp(j pi S (f/Rs)^2 / (1+beta))",
-    "polarization rotation at --sop-rate, then DGD between the fixed axes",
+    "polarization rotation at --sop-rate with the phase --sop-phase, then DGD between the fixed axes",
     "polarization-dependent loss",
     "loss of signal, dropouts and polarization swap",
     "laser phase noise",
@@ -33,7 +33,7 @@ IMPAIRMENT_ORDER = [
     "awgn",
     "i/q imbalance",
     "adc clock offset (resampling)",
-    "dc offset, clipping burst gain",
+    "tributary gain, dc offset, clipping burst gain",
     "quantization to 8 bits and clipping",
     "tributary skew",
     "adc valid gaps",
@@ -185,6 +185,9 @@ def parse_args(argv):
     p.add_argument("--dgd", type=float, default=0.0, help="differential group delay in symbol periods")
     p.add_argument("--sop-rate", type=float, default=0.0, help="polarization rotation in rad per symbol")
     p.add_argument("--sop-angle", type=float, default=0.0, help="initial rotation angle in degrees")
+    p.add_argument("--sop-phase", type=float, default=0.0,
+                   help="phase in degrees between the polarizations' shares of the rotation "
+                        "(x = cos a X - sin a e^-jp Y, y = sin a e^jp X + cos a Y)")
     p.add_argument("--pdl", type=float, default=0.0, help="polarization-dependent loss in dB")
     p.add_argument("--pdl-angle", type=float, default=0.0, help="axis of the PDL in degrees")
     p.add_argument("--fo", type=float, default=0.0, help="frequency offset in Hz")
@@ -205,6 +208,10 @@ def parse_args(argv):
                    help="Q gain relative to I per polarization in dB")
     p.add_argument("--iq-phase", type=float, nargs=2, default=[0.0, 0.0], metavar=("X", "Y"),
                    help="Q phase error per polarization in degrees")
+    p.add_argument("--trib-gain", type=float, nargs=4, default=[0.0] * 4, metavar=("XI", "XQ", "YI", "YQ"),
+                   help="receiver gain per tributary in dB, after the ADC scale is set")
+    p.add_argument("--adc-rms", type=float, default=None,
+                   help="ADC scale set to this RMS in codes per tributary instead of by --clip")
     p.add_argument("--los", type=interval, action="append", default=[], metavar="START:LEN",
                    help="loss-of-signal interval in symbols, repeatable; the light is lost before the "
                         "receiver, so the channel's noise is left out too and only the ADC quantization remains")
@@ -232,6 +239,8 @@ def parse_args(argv):
         p.error("--ppm must be within 0 to 1000")
     if not 0 <= args.clip < 0.5:
         p.error("--clip must be within 0 and 0.5")
+    if args.adc_rms is not None and (args.clip or not 0 < args.adc_rms < 2 ** (ADC_BITS - 1)):
+        p.error("--adc-rms takes a level within 0 and 127 codes and no --clip")
     if any(abs(s) > 8 for s in args.skew):
         p.error("--skew must be within -8 to 8")
     if args.gap_pattern and set(args.gap_pattern) - {"0", "1"}:
@@ -344,7 +353,8 @@ def run(args):
     # rotating polarization state, then DGD
     angle = np.deg2rad(args.sop_angle) + args.sop_rate * t_sym
     cos_a, sin_a = np.cos(angle), np.sin(angle)
-    field = np.stack([cos_a * field[0] - sin_a * field[1], sin_a * field[0] + cos_a * field[1]])
+    turn = np.exp(1j * np.deg2rad(args.sop_phase))
+    field = np.stack([cos_a * field[0] - sin_a * np.conj(turn) * field[1], sin_a * turn * field[0] + cos_a * field[1]])
     if args.dgd:
         delay = np.exp(-1j * np.pi * freq * args.dgd)
         spectrum = np.fft.fft(field, axis=1)
@@ -412,10 +422,14 @@ def run(args):
     # full scale from the undisturbed samples
     disturbed = symbol_mask(args.los + args.dropout + [(s, n) for s, n, _ in args.clip_burst], adc_sym)
     magnitude = np.abs(trib[:, ~disturbed]).ravel()
-    full_scale = np.quantile(magnitude, 1 - args.clip) if args.clip > 0 else magnitude.max()
+    if args.adc_rms is not None:
+        full_scale = np.sqrt(np.mean(magnitude ** 2)) * (2 ** (ADC_BITS - 1) - 1) / args.adc_rms
+    else:
+        full_scale = np.quantile(magnitude, 1 - args.clip) if args.clip > 0 else magnitude.max()
     lsb = full_scale / (2 ** (ADC_BITS - 1) - 1)
 
-    # dc offset and clipping bursts
+    # tributary gains, dc offset and clipping bursts
+    trib = trib * 10 ** (np.asarray(args.trib_gain)[:, None] / 20)
     trib = trib + np.asarray(args.dc)[:, None] * lsb
     for start, length, gain_db in args.clip_burst:
         trib[:, symbol_mask([(start, length)], adc_sym)] *= 10 ** (gain_db / 20)
