@@ -19,7 +19,7 @@ static int usage() {
                "usage: dvk_model --vec DIR --out DIR [--nfft N] [--mod 0|1|2] [--skew XI XQ YI YQ]\n"
                "                 [--los-level L] [--cd-span EIGHTHS] [--cd-mode M] [--cd-range R] [--no-cdc] [--no-firmware] [--tone-thr T] [--foe-len L]\n"
                "                 [--frm-checks | --no-frm-checks] [--eq-ctrl V] [--pilots] [--pa-len N] [--cpr-ctrl V] [--float]\n"
-               "                 [--monitors FILE] [--timing FILE] [--quality FILE] [--dq-thr V]\n");
+               "                 [--monitors FILE] [--timing FILE] [--quality FILE] [--dq-thr V] [--rde-dwell C] [--dd-dwell C]\n");
   return 2;
 }
 
@@ -69,6 +69,8 @@ struct FirmwareOptions {
   int pa_len = -1;
   int cpr_ctrl = -1;
   int64_t dq_thr = -1;
+  int rde_dwell = -1;
+  int dd_dwell = -1;
   bool pilots = false;
 };
 
@@ -93,6 +95,8 @@ class Firmware {
     if (options.cpr_ctrl >= 0) queue_.push_back({true, CPR_CTRL_ADDRESS, uint32_t(options.cpr_ctrl)});
     if (options.eq_ctrl >= 0) queue_.push_back({true, REG_EQ_CTRL, uint32_t(options.eq_ctrl)});
     if (options.dq_thr >= 0) queue_.push_back({true, REG_DQ_THR, uint32_t(options.dq_thr)});
+    if (options.rde_dwell >= 0) queue_.push_back({true, REG_RDE_DWELL, uint32_t(options.rde_dwell)});
+    if (options.dd_dwell >= 0) queue_.push_back({true, REG_DD_DWELL, uint32_t(options.dd_dwell)});
     queue_.push_back({true, REG_ACQ_CTRL, 1});
   }
 
@@ -257,6 +261,8 @@ int main(int argc, char** argv) {
     else if (arg == "--pa-len" && i + 1 < argc) options.pa_len = std::atoi(argv[++i]);
     else if (arg == "--cpr-ctrl" && i + 1 < argc) options.cpr_ctrl = int(std::strtol(argv[++i], nullptr, 0));
     else if (arg == "--dq-thr" && i + 1 < argc) options.dq_thr = std::strtoll(argv[++i], nullptr, 0);
+    else if (arg == "--rde-dwell" && i + 1 < argc) options.rde_dwell = std::atoi(argv[++i]);
+    else if (arg == "--dd-dwell" && i + 1 < argc) options.dd_dwell = std::atoi(argv[++i]);
     else if (arg == "--monitors" && i + 1 < argc) monitors = argv[++i];
     else if (arg == "--quality" && i + 1 < argc) quality = argv[++i];
     else if (arg == "--timing" && i + 1 < argc) timing = argv[++i];
