@@ -70,6 +70,9 @@ void fw_main(void) {
   uint32_t pa_status = tb_plusarg("pa_status", 0);
   uint32_t pa_early = 0, pa_locked = 0, pa_apart = 0, framed = 0, locked_reads = 0;
   uint32_t snapped = 0;
+  // +restart_after: ACQ_START again that many clocks after each LOCKED
+  uint32_t restart_after = tb_plusarg("restart_after", 0);
+  uint32_t lock_clock = 0;
   uint32_t build, status, last_state = DVK_ST_IDLE, polls = 0, locked_at = 0;
 
   // The scoreboard's model starts at R3, so the first transfer is set up after it.
@@ -83,6 +86,9 @@ void fw_main(void) {
     fw_wr_ok(DVK_CD_SPAN, tb_plusarg("cd_span", 0) & DVK_CD_SPAN_MASK);
   }
   if (tb_plusarg_str("tone_thr")) fw_wr_ok(DVK_TONE_THR, tb_plusarg("tone_thr", 0));
+  if (tb_plusarg_str("skew")) fw_wr_ok(DVK_SKEW, tb_plusarg("skew", 0));
+  if (tb_plusarg_str("rde_dwell")) fw_wr_ok(DVK_RDE_DWELL, tb_plusarg("rde_dwell", 0));
+  if (tb_plusarg_str("dd_dwell")) fw_wr_ok(DVK_DD_DWELL, tb_plusarg("dd_dwell", 0));
   if (tb_plusarg_str("eq_ctrl")) fw_wr_ok(DVK_EQ_CTRL, tb_plusarg("eq_ctrl", 0));
   if (tb_plusarg_str("wj_thr")) fw_wr_ok(DVK_CPR_CTRL, DVK_CPR_WJ_EN | DVK_CPR_WJ_THR(tb_plusarg("wj_thr", 6)));
   fw_wr_ok(DVK_INT_ENABLE, DVK_INT_ALL);
@@ -99,6 +105,15 @@ void fw_main(void) {
       last_state = DVK_STATUS_STATE(status);
     }
     if (!locked_at && (status & DVK_STATUS_LOCKED)) locked_at = tb_query(TB_Q_ADC_BEATS);
+    if (DVK_STATUS_STATE(status) != DVK_ST_LOCKED) {
+      lock_clock = 0;
+    } else if (!lock_clock) {
+      lock_clock = tb_query(TB_Q_CLOCK);
+    } else if (restart_after && tb_query(TB_Q_CLOCK) - lock_clock >= restart_after) {
+      tb_note("clock %u: ACQ_START after %u clocks in LOCKED", tb_query(TB_Q_CLOCK), restart_after);
+      fw_wr_ok(DVK_ACQ_CTRL, DVK_ACQ_START);
+      lock_clock = 0;
+    }
     if (DVK_STATUS_STATE(status) >= DVK_ST_FRAME) framed = 1;
     if (!framed && (status & (DVK_STATUS_PA_X | DVK_STATUS_PA_Y))) pa_early++;
     if (!(status & DVK_STATUS_PA_X) != !(status & DVK_STATUS_PA_Y)) pa_apart++;

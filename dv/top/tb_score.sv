@@ -551,9 +551,31 @@ module tb_score #(
     end
   end
 
+  // The TED's timing words, for checks of the step in LOCKED
+  int tim_fd = 0;
+
+  initial begin
+    string path;
+    if ($value$plusargs("tim_dump=%s", path)) begin
+      tim_fd = $fopen(path, "w");
+      if (tim_fd == 0) begin
+        $display("FAIL scoreboard: timing dump %s not opened", path);
+        $fatal(1);
+      end
+      $fdisplay(tim_fd, "# clock seq_state step (signed, 2^-21 sample per sample) mu");
+    end
+  end
+
+  always @(negedge clk) begin
+    if (tim_fd != 0 && rst_n && ted_tim_valid) begin
+      $fdisplay(tim_fd, "%0d %0d %0d %0d", clock, seq_state, $signed(ted_tim_step), ted_tim_mu);
+    end
+  end
+
   final begin
     string text = "";
     if (cpr_fd != 0) $fclose(cpr_fd);
+    if (tim_fd != 0) $fclose(tim_fd);
     if (enabled) begin
       foreach (beats[stream]) text = {text, $sformatf(" %s %0d", stream, beats[stream])};
       $display("scoreboard: %0d clocks compared, valid beats matched:%s", compared, text);
