@@ -3,12 +3,16 @@
 TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
 TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain pilot_aided robust
 TOP_TESTS += quality
+TOP_TESTS += llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step
+TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
 LONG_TESTS += acq los_relock offset_edge_n128
 # 2^22 symbols after the lock, about 540,000 clocks
 LONG_TESTS += robust
+# the 2^19-symbol budget at +1,000 ppm, and model runs on six seeds over it
+LONG_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds
 
 # every unit's checker runs in every top-level test
 TOP_SVA := $(sort $(wildcard dv/sva/dvk_*_sva.sv)) dv/unit/gearbox/dvk_rsm_gearbox_sva.sv dv/top/tb_bind.sv
@@ -377,6 +381,133 @@ case-pa_swap_conj:
 	$(call case_test,pa_swap_conj,$(TOP_FULL),$(NFFT),+pilots=1 +pa_status=1 +lock_by=$(lock_budget),,,\
 	  python3 dv/top/cpr_pols.py --cpr $(call case_run,pa_swap_conj)/float/cpr.txt \
 	    --vec $(call case_vec,pa_swap_conj) --spc $(SPC) --expect 'Y$(comma)X*')
+
+# LLR scale and timing loop cases, written after reset as the acquisition
+# runs write them: MODE with the blind search unless a case says otherwise,
+# RDE_DWELL and DD_DWELL at 256, CD_CTRL manual with the span given, every
+# other register at its reset value. TONE_THR stays at its reset value. The
+# run's sequencer states come from the firmware's notes (lock_check.py), and
+# the LLRs must meet the LLR rule.
+DWELL_ARGS := +rde_dwell=256 +dd_dwell=256
+DWELL_MODEL := --rde-dwell 256 --dd-dwell 256
+lock_check = python3 dv/top/lock_check.py --log $(call case_run,$(1))/sim.log $(2)
+
+.PHONY: $(addprefix test-,llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step)
+.PHONY: $(addprefix test-,ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds)
+.PHONY: $(addprefix case-,llr_clean_64qam llr_clean_64qam_pilots llr_span_16qam llr_clip_burst llr_first_scale)
+.PHONY: $(addprefix case-,ppm1000_reset ppm1000_reset_long p4_clean p4_step)
+
+# 64QAM at 34 dB without dispersion, blind (MODE 2) and pilot-aided (MODE
+# 0x12), LOCKED by superframe 5 so that three superframes of LLRs follow.
+test-llr_clean_64qam:
+	$(call run_cases,llr_clean_64qam llr_clean_64qam_pilots)
+
+case-llr_clean_64qam: FLOAT_MODE :=
+case-llr_clean_64qam:
+	$(call case_test,llr_clean_64qam,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL),,\
+	  $(call lock_check,llr_clean_64qam,--lock-by $(call lock_before,5)))
+
+case-llr_clean_64qam_pilots:
+	$(call case_test,llr_clean_64qam_pilots,$(TOP_FULL),$(NFFT),+pilots=1 $(DWELL_ARGS),$(DWELL_MODEL),,\
+	  $(call lock_check,llr_clean_64qam_pilots,--lock-by $(call lock_before,5)))
+
+# 16QAM at 28 dB with the dispersion of the span limit at N=32 (CD_SPAN 64),
+# tributary skew removed by SKEW (XI +8, XQ +8, YI +7, YQ -3), tributary gains,
+# DC, quadrature errors and swapped polarizations, blind.
+test-llr_span_16qam:
+	$(call run_cases,llr_span_16qam)
+
+case-llr_span_16qam: FLOAT_MODE :=
+case-llr_span_16qam:
+	$(call case_test,llr_span_16qam,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS) +cd_span=64 +skew=0x1D070808,\
+	  $(DWELL_MODEL) --cd-span 64 --skew 8 8 7 -3,,\
+	  $(call lock_check,llr_span_16qam,--lock-by $(call lock_before,5)))
+
+# 16QAM at 28 dB, blind, with five pairs of a dropout and a 12 dB clipping
+# burst over a training word, all in LOCKED. One burst leaves at most a few
+# wrong LLRs, so the five together are needed to exceed the LLR rule.
+test-llr_clip_burst:
+	$(call run_cases,llr_clip_burst)
+
+case-llr_clip_burst: FLOAT_MODE :=
+case-llr_clip_burst:
+	$(call case_test,llr_clip_burst,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL),,\
+	  $(call lock_check,llr_clip_burst,--lock-by $(call lock_before,7)))
+
+# QPSK at 9.25 dB, blind. The firmware starts the acquisition again 2,048
+# clocks after each LOCKED, so that every LLR checked comes from the first two
+# superframes after a LOCKED, where the DMP still scales by its initial noise
+# variance. Four or five acquisitions fit in the vector and at least four are
+# wanted. The floating-point model runs without the restarts, so its count
+# covers one acquisition.
+test-llr_first_scale:
+	$(call run_cases,llr_first_scale)
+
+case-llr_first_scale: FLOAT_MODE :=
+case-llr_first_scale:
+	$(call case_test,llr_first_scale,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS) +restart_after=2048,\
+	  $(DWELL_MODEL),,$(call lock_check,llr_first_scale,--locks-min 4))
+
+# QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its reset value,
+# blind. The LLRs are checked only if it locks. The requirement is LOCKED
+# within 2^19 symbols, which ppm1000_reset_long holds over 66 superframes and
+# ppm1000_reset_seeds on the model on more seeds. The CI run has 16
+# superframes and asks LOCKED by superframe 12, over twice the time that the
+# same channel takes from 0 to +500 ppm.
+test-ppm1000_reset:
+	$(call run_cases,ppm1000_reset)
+
+test-ppm1000_reset_long:
+	$(call run_cases,ppm1000_reset_long)
+
+case-ppm1000_reset case-ppm1000_reset_long: FLOAT_MODE :=
+case-ppm1000_reset:
+	$(call case_test,ppm1000_reset,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL),--lock-optional,\
+	  $(call lock_check,ppm1000_reset,--lock-by $(call lock_before,12)))
+
+case-ppm1000_reset_long:
+	$(call case_test,ppm1000_reset_long,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL),--lock-optional,\
+	  $(call lock_check,ppm1000_reset_long,--lock-by $(lock_budget)))
+
+SEED_SWEEP_SEEDS ?= 1,2,3,4,5,6
+SEED_SWEEP_RUN := $(BUILD)/sweep
+
+test-ppm1000_reset_seeds:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/top/seed_sweep.py --case $(CASES)/ppm1000_reset_long.chan --seeds $(SEED_SWEEP_SEEDS) --spc 8 --nfft 32 \
+	  --model $(MODEL_TOOL) --out $(SEED_SWEEP_RUN)/ppm1000_reset -- $(DWELL_MODEL)
+
+# P=4 and N=16 on the build without CDC, 64QAM and snapshot. The tests call
+# themselves again at that size, so that the build, vector and checks follow.
+# p4_clean is clean QPSK at 22 dB, blind, which must reach LOCKED within 12
+# of its 16 superframes and keep it to the end. p4_clean_seeds runs the case
+# on the model on more seeds over the 2^19-symbol budget.
+test-p4_clean:
+	@$(MAKE) -s SPC=4 NFFT=16 case-p4_clean
+
+case-p4_clean: FLOAT_MODE :=
+case-p4_clean:
+	$(call case_test,p4_clean,$(TOP_MIN),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL) --no-cdc,,\
+	  $(call lock_check,p4_clean,--lock-by $(call lock_before,12) --stay-locked),+cdc=0 +qam64=0 +snap=0)
+
+test-p4_clean_seeds:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/top/seed_sweep.py --case $(CASES)/p4_clean.chan --seeds $(SEED_SWEEP_SEEDS) --spc 4 --nfft 16 \
+	  --superframes 66 --stay-locked --model $(MODEL_TOOL) --out $(SEED_SWEEP_RUN)/p4_clean -- $(DWELL_MODEL) --no-cdc
+
+# 16QAM at 28 dB with the ADC 119 ppm fast, blind, at P=4 and N=16. Besides
+# the LLR rule, the step of the timing words in LOCKED must stay within 10 %
+# of ppm·2^21·10^-6 in every mean of 600 words (step_check.py).
+test-p4_step:
+	@$(MAKE) -s SPC=4 NFFT=16 case-p4_step
+
+case-p4_step: FLOAT_MODE :=
+case-p4_step:
+	$(call case_test,p4_step,$(TOP_MIN),$(NFFT),+pilots=0 $(DWELL_ARGS) +tim_dump=$(call case_run,p4_step)/tim.txt,\
+	  $(DWELL_MODEL) --no-cdc,,\
+	  $(call lock_check,p4_step,--lock-by $(call lock_before,8)) || code=1; \
+	  python3 dv/top/step_check.py --tim $(call case_run,p4_step)/tim.txt --vec $(call case_vec,p4_step),\
+	  +cdc=0 +qam64=0 +snap=0)
 
 # The sequencer's decision-quality rules on 12 superframes of the chain
 # channel, one run per rule with the model alongside: DQ_ENTER at 0 from the
