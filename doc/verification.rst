@@ -616,6 +616,74 @@ written says so.
        DGD row on and no longer locks in the clock-offset row. The LLR signs
        met their rule in the AWGN rows once the DMP kept unerased LLRs off
        0, and the other rows have not been run since
+   * - ``llr_clean_64qam``
+     - top
+     - 64QAM at 34 dB without dispersion, blind (MODE 2) and with
+       MODE.PILOTS (MODE 0x12), RDE_DWELL and DD_DWELL at 256. LOCKED by
+       superframe 5, then the LLR rule over the superframes that follow,
+       with the scoreboard alongside.
+     - written, not yet run on the design, whose build did not finish on the
+       shared machine. The bit-exact model gives no wrong LLR at
+       ±15 on either vector, so the case may not show the fault
+   * - ``llr_span_16qam``
+     - top
+     - Blind 16QAM at 28 dB with 8 symbols of dispersion, the span limit at
+       N = 32 (CD_SPAN 64), tributary delays removed by SKEW (+8, +8, +7,
+       -3 samples), tributary gains of +1.0 to +2.5 dB, DC of about 5 codes,
+       quadrature errors of 4.2 and -3.7 degrees and swapped polarizations.
+       LOCKED by superframe 5, the scoreboard and the LLR rule.
+     - written, not yet run on the design, whose build did not finish on the
+       shared machine. The bit-exact model gives no wrong LLR at
+       ±15 on its vector, so the case may not show the fault
+   * - ``llr_clip_burst``
+     - top
+     - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
+       superframes apart: a dropout of 56 symbols, then a 12 dB clipping
+       burst of 120 symbols that starts 20 symbols before a training word.
+       The scoreboard and the LLR rule over the stretches that the FRM
+       releases between the bursts.
+     - written, not yet run on the design, whose build did not finish on the
+       shared machine. The bit-exact model gives 3 wrong LLRs at
+       ±15 of 715,200, within the bound of 8
+   * - ``llr_first_scale``
+     - top
+     - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The
+       firmware writes ACQ_START again 2,048 clocks after each LOCKED, so
+       that every LLR checked comes from the first two superframes after a
+       LOCKED, when the DMP may still scale by its initial noise variance.
+       At least four acquisitions in 32 superframes, the scoreboard and the
+       LLR rule.
+     - written, not yet run on the design, whose build did not finish on the
+       shared machine
+   * - ``ppm1000_reset``, ``ppm1000_reset_long``, ``ppm1000_reset_seeds``
+     - top; top (long, by name); model (long, by name)
+     - Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its
+       reset value. The requirement is LOCKED within 2^19 symbols, which
+       ``ppm1000_reset_long`` checks on the design over 66 superframes and
+       ``ppm1000_reset_seeds`` on the bit-exact model on seeds 1 to 6. The
+       CI run has 16 superframes and must reach LOCKED by superframe 12,
+       over twice the time the same channel takes from 0 to +500 ppm. The
+       scoreboard, and the LLR rule once it locks.
+     - written, not yet run on the design, whose build did not finish on the
+       shared machine. The long runs have not been run
+   * - ``p4_clean``, ``p4_clean_seeds``
+     - top; model (long, by name)
+     - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
+       blind QPSK at 22 dB: LOCKED within 12 of 16 superframes and kept to
+       the end, with the scoreboard and the LLR rule, and on the bit-exact
+       model on seeds 1 to 6 LOCKED within 2^19 symbols and kept.
+     - written, not yet run on the design, whose build did not finish on the
+       shared machine. ``seed_sweep.py`` as ``p4_clean_seeds``
+       runs it, on seed 1 only, fails: the model locks 10,370 clocks after
+       LOS clears, leaves LOCKED four times and ends in FRAME
+   * - ``p4_step``
+     - top
+     - The same build at P = 4 and N = 16, blind 16QAM at 28 dB with the ADC
+       119 ppm fast. Every mean of 600 timing words in LOCKED must lie
+       within 10 % of the right step, ppm·2^21·10^-6, which is what the
+       ``ted`` test asks of the pull-in. The scoreboard and the LLR rule.
+     - written, not yet run on the design, whose build did not finish on the
+       shared machine
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example

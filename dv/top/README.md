@@ -147,7 +147,9 @@ each polarization on its own.
 
 Tests run at SPC=8 and NFFT=32, except `acq`, `los_relock` and
 `offset_edge_n128`, which carry the example channel's dispersion and run at
-NFFT=128.
+NFFT=128, and `p4_clean` and `p4_step`, which call `make` again with SPC=4
+and NFFT=16 and run on the build without CDC, 64QAM and snapshot at that
+size.
 
 | Test | What it checks |
 |---|---|
@@ -169,6 +171,13 @@ NFFT=128.
 | `pilot_aided` | Pilot-aided phase recovery in QPSK, with MODE.PILOTS on (`+pilots=1`) and PA_LEN at its reset value. `pa_shift_qpsk` (12 superframes) gains a symbol at 4,000 of superframe 7 in LOCKED (required by ADC beat 7,168), so that payload symbols move onto pilot positions. `pa_swap_conj` (10 superframes) sets the polarization state at 90 degrees, which the equalizer's identity start leaves on swapped outputs, and inverts Y's Q in the receiver (`--iq-phase 0 180`), which conjugates it. That channel has no frequency offset, because the conjugated polarization would carry it with the opposite sign. `cpr_pols.py` then requires the floating-point model's CPR output 0 to carry Y and output 1 to carry X conjugated, found by correlating the last 2,048 symbols of each output with the transmitted ones, so that the case cannot quietly lose its point. The scoreboard, then the LLR check on each polarization, with the floating-point model run with `--pilots`. The tests cannot yet see whether a beat was pilot-aided, because the CPR's mode tag reaches neither a port nor a register. |
 | `robust` | The robustness target on 16QAM at the SNR of the BER target (no margin), 2 GHz offset, 200 kHz linewidth, 500 ppm, polarization rotating at 1e-5 rad per symbol and 1% clipping, 528 superframes, so at least 2^22 symbols follow a lock within the first 16 superframes (required by ADC beat 16,384). The scoreboard is left out, because the model alongside takes 2.6 times the CPU time of the design alone (measured on 16 superframes), and `ROBUST_SB_ARGS=+sb_all` puts it back. The LLR check must find no unerased slipped or misaligned symbol with a wrong-sign LLR, no unerased symbol outside a known frame alignment and the LLR rule met, and it prints the BER without a limit. `ROBUST_SUPERFRAMES=<n>` runs the first n superframes of the same channel in its own directory. A long test. |
 | `quality` | The sequencer's decision-quality rules on 12 superframes of the `top_chain` channel (16QAM, 98,304 symbols), four runs of `dv/fw/quality.c` with the scoreboard, one per rule (`+case=0` to 3). Case 0 writes DQ_ENTER 0 and TIMEOUT_FRAME 3,000 before ACQ_START: FRAME, polled without a gap so that no state of five clocks is missed, must show FRM_SYNC and then time out to SIGNAL with cause TIMEOUT, RETRY_CNT 1 and no EQ_DD. Case 1 sets TIMEOUT_EQ_DD 3,000 and lowers DQ_ENTER to 0 with COMMIT once EQ_DD is seen: EQ_DD must time out to SIGNAL and LOCKED must never show. Cases 2 and 3 set DQ_WIN 64 and lower DQ_COLLAPSE to 0 with COMMIT once EQ_DD or LOCKED is seen: the state must fall back to EQ_RDE with cause QUALITY, `irq` high, INT_STATUS.QUALITY (with LOCK_LOST from LOCKED, never TIMEOUT), DQ_CNT 1 and then 0, and after DQ_THR is restored EQ_RDE must hand on to FRAME with the cause kept. The thresholds sit at 0 because no real measure reaches 0, so the test needs no figure from the MUP. |
+| `llr_clean_64qam` | 64QAM at 34 dB, 1.098 GHz below the carrier, no dispersion, ADC at 32 codes RMS, 8 superframes, once blind (`+pilots=0`) and once with MODE.PILOTS, RDE_DWELL and DD_DWELL at 256 (`+rde_dwell`, `+dd_dwell`). LOCKED by ADC beat 5,120 (`lock_check.py`), then the scoreboard and the LLR check. |
+| `llr_span_16qam` | Blind 16QAM at 28 dB with 8 symbols of dispersion (CD_SPAN 64), tributaries delayed by 8, 8, 7 and -3 samples and SKEW set to remove them (`+skew=0x1D070808`), tributary gains of +0.99 to +2.45 dB (`chan.py --trib-gain`), DC, quadrature errors and the polarizations swapped, 8 superframes. LOCKED by ADC beat 5,120, the scoreboard and the LLR check. |
+| `llr_clip_burst` | Blind 16QAM at 28 dB with five dropouts of 56 symbols, each followed 10,488 symbols later by a 12 dB clipping burst of 120 symbols starting 20 symbols before the training word of superframes 9, 11, 13, 15 and 17. LOCKED by ADC beat 7,168, before the first dropout, the scoreboard and the LLR check. |
+| `llr_first_scale` | Blind QPSK at 9.25 dB over 32 superframes, with ACQ_START written again 2,048 clocks after every LOCKED that the firmware sees (`+restart_after=2048`), so that the LLRs checked all come from the first two superframes after a LOCKED. At least four entries to LOCKED, the scoreboard and the LLR check. The floating-point model runs without the restarts. |
+| `ppm1000_reset` | Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its reset value, 16 superframes, LOCKED by ADC beat 12,288 (superframe 12), the scoreboard, and the LLR check if it locks (`--lock-optional`). `ppm1000_reset_long` runs the same channel over 66 superframes with LOCKED by ADC beat 65,536 (2^19 symbols), and `ppm1000_reset_seeds` runs that vector's case on the bit-exact model on seeds 1 to 6 (`seed_sweep.py`, `SEED_SWEEP_SEEDS`). Both are long tests. |
+| `p4_clean` | The build without CDC, 64QAM and snapshot at P=4 and N=16: blind QPSK at 22 dB without clock offset, 16 superframes, LOCKED by ADC beat 24,576 and kept to the end of the vector, the scoreboard and the LLR check. `p4_clean_seeds` runs the case on the bit-exact model on seeds 1 to 6 over 66 superframes, LOCKED within 2^19 symbols of LOS clearing and kept, and is a long test. |
+| `p4_step` | The same build at P=4 and N=16: blind 16QAM at 28 dB with the ADC 119 ppm fast, 12 superframes, LOCKED by ADC beat 16,384. The scoreboard dumps the TED's timing words (`+tim_dump`), and `step_check.py` requires every mean of 600 words in LOCKED within 10 % of ppm·2^21·10^-6, besides the LLR check. |
 | `scan_noise` | The blind scan (CD_CTRL = CD_SCAN) on ADC noise, which has no clock tone, with the scoreboard: CD_SCAN must end in SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and start again, with every LLR erased. |
 
 ## Channel cases
