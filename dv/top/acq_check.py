@@ -336,7 +336,7 @@ def main():
     if rtl["slip_wrong"]:
         failures.append(("llr_slip", f"{rtl['slip_wrong']} unerased LLRs with the wrong sign on slipped or "
                          "misaligned symbols"))
-    if args.both_pols:
+    if args.both_pols and (rtl["payload_bits"] or not args.lock_optional):
         for pol, name in enumerate("XY"):
             if rtl["pol_bits"][pol] == 0:
                 failures.append((f"llr_payload_{name.lower()}", f"no unerased payload LLRs on polarization {name}"))
