@@ -622,9 +622,11 @@ written says so.
        MODE.PILOTS (MODE 0x12), RDE_DWELL and DD_DWELL at 256. LOCKED by
        superframe 5, then the LLR rule over the superframes that follow,
        with the scoreboard alongside.
-     - written, not yet run on the design, whose build did not finish on the
-       shared machine. The bit-exact model gives no wrong LLR at
-       ±15 on either vector, so the case may not show the fault
+     - written, fails, listed as a known issue: blind, the design equals
+       the model and LOCKED comes at ADC beat 4,632, but 8 of 39,643
+       unerased LLRs at ±15 are wrong, all on X, against a bound of 3
+       (floating-point model 0). The pilot-aided case passes, with none of
+       84,745 wrong
    * - ``llr_span_16qam``
      - top
      - Blind 16QAM at 28 dB with 8 symbols of dispersion, the span limit at
@@ -632,9 +634,9 @@ written says so.
        -3 samples), tributary gains of +1.0 to +2.5 dB, DC of about 5 codes,
        quadrature errors of 4.2 and -3.7 degrees and swapped polarizations.
        LOCKED by superframe 5, the scoreboard and the LLR rule.
-     - written, not yet run on the design, whose build did not finish on the
-       shared machine. The bit-exact model gives no wrong LLR at
-       ±15 on its vector, so the case may not show the fault
+     - passes today (none of 185,561 unerased LLRs at ±15 wrong, the
+       design equal to the model), so it does not yet show the fault it
+       was written for
    * - ``llr_clip_burst``
      - top
      - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
@@ -642,9 +644,10 @@ written says so.
        burst of 120 symbols that starts 20 symbols before a training word.
        The scoreboard and the LLR rule over the stretches that the FRM
        releases between the bursts.
-     - written, not yet run on the design, whose build did not finish on the
-       shared machine. The bit-exact model gives 3 wrong LLRs at
-       ±15 of 715,200, within the bound of 8
+     - written, fails, listed as a known issue: the scoreboard stops at
+       clock 9,393, after the first burst, where the design's FE output is
+       suspect and the model's is not. Up to there no unerased LLR at ±15
+       is wrong
    * - ``llr_first_scale``
      - top
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The
@@ -664,15 +667,17 @@ written says so.
        CI run has 16 superframes and must reach LOCKED by superframe 12,
        over twice the time the same channel takes from 0 to +500 ppm. The
        scoreboard, and the LLR rule once it locks.
-     - written, not yet run on the design, whose build did not finish on the
-       shared machine. The long runs have not been run
+     - ``ppm1000_reset`` written, fails, listed as a known issue: FRAME
+       times out at clocks 8,475 and 16,119 and the vector ends without
+       LOCKED, with the design equal to the model. The long runs have not
+       been run
    * - ``p4_clean``, ``p4_clean_seeds``
      - top; model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
        blind QPSK at 22 dB: LOCKED within 12 of 16 superframes and kept to
        the end, with the scoreboard and the LLR rule, and on the bit-exact
        model on seeds 1 to 6 LOCKED within 2^19 symbols and kept.
-     - written, not yet run on the design, whose build did not finish on the
+     - written, not yet run on the design, whose P = 4 build did not finish on the
        shared machine. ``seed_sweep.py`` as ``p4_clean_seeds``
        runs it, on seed 1 only, fails: the model locks 10,370 clocks after
        LOS clears, leaves LOCKED four times and ends in FRAME
@@ -682,7 +687,7 @@ written says so.
        119 ppm fast. Every mean of 600 timing words in LOCKED must lie
        within 10 % of the right step, ppm·2^21·10^-6, which is what the
        ``ted`` test asks of the pull-in. The scoreboard and the LLR rule.
-     - written, not yet run on the design, whose build did not finish on the
+     - written, not yet run on the design, whose P = 4 build did not finish on the
        shared machine
    * - ``top_p64``
      - top (long, by name)
