@@ -656,8 +656,10 @@ written says so.
        LOCKED, when the DMP may still scale by its initial noise variance.
        At least four acquisitions in 32 superframes, the scoreboard and the
        LLR rule.
-     - written, not yet run on the design, whose build did not finish on the
-       shared machine
+     - written, fails, listed as a known issue: the scoreboard stops five
+       clocks after the first restart (clock 6,868), where the design
+       sends an LLR beat and the model does not. Up to there none of 55,646
+       unerased LLRs at ±15 is wrong
    * - ``ppm1000_reset``, ``ppm1000_reset_long``, ``ppm1000_reset_seeds``
      - top; top (long, by name); model (long, by name)
      - Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its
