@@ -42,11 +42,51 @@ reason.
 The channel vectors that the top-level tests make are written down as
 ``chan.py`` arguments, one case per file in ``dv/tests/cases``. After every
 top-level run with a vector, the LLRs are compared with the transmitted
-bits. Besides the floating-point model's bound on wrong LLRs at full
-magnitude, the comparison looks for unerased symbols that fit the
-transmitted ones turned by a quarter turn or one symbol early or late, which
-are slipped or misaligned. No LLR of such a symbol may have the wrong sign.
-The rule is given with the top-level testbench.
+bits. The FEC must never be handed confident LLRs that are wrong, and an
+unerased LLR of ±15 on a calibrated scale stands for an error probability of
+at most 1/(1 + e^15), about 3.1e-7. The top-level LLR rule therefore counts
+the unerased LLRs at ±15 (n) and those of them whose sign disagrees with the
+transmitted bit (w), and allows w up to the 1e-6 upper tail of a Poisson
+count with mean 4·n/(1 + e^15). The factor of 4 leaves room for a noise
+variance measured about 10 % low on one superframe of known symbols. The
+bound depends on neither model. For example, 30,000 saturated LLRs allow 3
+wrong ones, and a million allow 9. A single wrong LLR never exceeds the
+bound, so a test aimed at a rare event repeats it over several seeds or
+bursts. The count of the floating-point model on the same vector with the
+same settings is reported beside it, and more wrong LLRs at ±15 than that
+model gives fails as a separate check. The comparison also looks for
+unerased symbols that fit the transmitted ones turned by a quarter turn or
+one symbol early or late, which are slipped or misaligned. No LLR of such a
+symbol may have the wrong sign. How the LLR output is aligned with the
+transmitted superframes is described with the top-level testbench.
+
+Every check of an LLR comparison that fails prints one line of the form
+``FAIL <check>: <details>``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Fails when
+   * - ``llr_confident``
+     - w exceeds the bound of the LLR rule
+   * - ``llr_float``
+     - w exceeds the floating-point model's count on the same vector
+   * - ``llr_slip``
+     - an unerased LLR of a slipped or misaligned symbol has the wrong sign
+   * - ``llr_unaligned``
+     - an unerased symbol lies outside a known frame alignment
+   * - ``llr_payload``, ``llr_payload_x``, ``llr_payload_y``
+     - no unerased payload LLR came out, in all or on one polarization
+   * - ``llr_ber``, ``llr_ber_x``, ``llr_ber_y``
+     - the payload bit error rate of the unerased LLRs is above 2e-2, in all
+       or on one polarization
+   * - ``llr_input``
+     - a dump or vector cannot be read, or was made for another P
+
+The model checks of ``model_lock_long_pilots`` use the same names with the
+modulation appended, for example ``llr_confident_64qam``.
 
 Known issues
 ------------
@@ -494,10 +534,9 @@ written says so.
      - top
      - Quarter-turn carrier jumps one symbol after a pilot and at symbol 8170
        of a superframe, in LOCKED (DR-5), blind, with the winner-jump flag
-       on at 6 test phases. SLIP_CNT must count both, no unerased LLR of a
-       slipped symbol may have the wrong sign, and there may be no more
-       wrong LLRs at full magnitude than the floating-point model gives with
-       the flag on.
+       on at 6 test phases. SLIP_CNT must count both, and the LLRs must
+       meet the LLR rule, with the floating-point model run with the flag
+       on.
      - written, fails, listed as a known issue
    * - ``shift``
      - top
@@ -528,9 +567,8 @@ written says so.
      - Pilot-aided phase recovery in QPSK (MODE.PILOTS on): a symbol gained
        in LOCKED, so that payload symbols move onto pilot positions (R-3),
        and a channel that leaves the CPR outputs swapped with one of them
-       conjugated (DR-3). No unerased LLR of a slipped or misaligned symbol
-       may have the wrong sign, and there may be no more wrong LLRs at full
-       magnitude than the floating-point model gives with the mode on.
+       conjugated (DR-3). The LLRs must meet the LLR rule, with the
+       floating-point model run with the mode on.
        STATUS.PA_X and PA_Y, compared with the model at every read, must be
        0 before FRAME, set in LOCKED and equal to each other.
      - see README. The CPR's own part (swap, conjugation, offsets and sync
@@ -563,11 +601,9 @@ written says so.
        QPSK, 16QAM and 64QAM. Each must reach LOCKED within the 2^19-symbol
        budget and give a payload BER of at most 2e-2 on the unerased
        symbols, with no unerased symbol outside a known frame alignment.
-       The LLRs then follow the top-level rule: no more wrong LLRs at full
-       magnitude than the floating-point model gives on the same vector with
-       the same settings, and no wrong sign on an unerased slipped or
-       misaligned symbol. The share of symbols released from LOCKED on is
-       printed.
+       The LLRs must then meet the LLR rule, with the floating-point model
+       run on the same vector with the same settings. The share of symbols
+       released from LOCKED on is printed.
      - written, fails for 64QAM, listed as a known issue
    * - ``model_robust``
      - model (long, by name)
@@ -640,6 +676,81 @@ written says so.
        DGD row on and no longer locks in the clock-offset row. The LLR signs
        met their rule in the AWGN rows once the DMP kept unerased LLRs off
        0, and the other rows have not been run since
+   * - ``llr_clean_64qam``
+     - top
+     - 64QAM at 34 dB without dispersion, blind (MODE 2) and with
+       MODE.PILOTS (MODE 0x12), RDE_DWELL and DD_DWELL at 256. LOCKED by
+       superframe 5, then the LLR rule over the superframes that follow,
+       with the scoreboard alongside.
+     - written, fails, listed as a known issue: blind, the design equals
+       the model and LOCKED comes at ADC beat 4,632, but 8 of 39,643
+       unerased LLRs at ±15 are wrong, all on X, against a bound of 3
+       (floating-point model 0). The pilot-aided case passes, with none of
+       84,745 wrong
+   * - ``llr_span_16qam``
+     - top
+     - Blind 16QAM at 28 dB with 8 symbols of dispersion, the span limit at
+       N = 32 (CD_SPAN 64), tributary delays removed by SKEW (+8, +8, +7,
+       -3 samples), tributary gains of +1.0 to +2.5 dB, DC of about 5 codes,
+       quadrature errors of 4.2 and -3.7 degrees and swapped polarizations.
+       LOCKED by superframe 5, the scoreboard and the LLR rule.
+     - passes today (none of 185,561 unerased LLRs at ±15 wrong, the
+       design equal to the model), so it does not yet show the fault it
+       was written for
+   * - ``llr_clip_burst``
+     - top
+     - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
+       superframes apart: a dropout of 56 symbols, then a 12 dB clipping
+       burst of 120 symbols that starts 20 symbols before a training word.
+       The scoreboard and the LLR rule over the stretches that the FRM
+       releases between the bursts.
+     - written, fails, listed as a known issue: the scoreboard stops at
+       clock 9,393, after the first burst, where the design's FE output is
+       suspect and the model's is not. Up to there no unerased LLR at ±15
+       is wrong
+   * - ``llr_first_scale``
+     - top
+     - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The
+       firmware writes ACQ_START again 2,048 clocks after each LOCKED, so
+       that every LLR checked comes from the first two superframes after a
+       LOCKED, when the DMP may still scale by its initial noise variance.
+       At least four acquisitions in 32 superframes, the scoreboard and the
+       LLR rule.
+     - written, fails, listed as a known issue: the scoreboard stops five
+       clocks after the first restart (clock 6,868), where the design
+       sends an LLR beat and the model does not. Up to there none of 55,646
+       unerased LLRs at ±15 is wrong
+   * - ``ppm1000_reset``, ``ppm1000_reset_long``, ``ppm1000_reset_seeds``
+     - top; top (long, by name); model (long, by name)
+     - Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its
+       reset value. The requirement is LOCKED within 2^19 symbols, which
+       ``ppm1000_reset_long`` checks on the design over 66 superframes and
+       ``ppm1000_reset_seeds`` on the bit-exact model on seeds 1 to 6. The
+       CI run has 16 superframes and must reach LOCKED by superframe 12,
+       over twice the time the same channel takes from 0 to +500 ppm. The
+       scoreboard, and the LLR rule once it locks.
+     - ``ppm1000_reset`` written, fails, listed as a known issue: FRAME
+       times out at clocks 8,475 and 16,119 and the vector ends without
+       LOCKED, with the design equal to the model. The long runs have not
+       been run
+   * - ``p4_clean``, ``p4_clean_seeds``
+     - top; model (long, by name)
+     - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
+       blind QPSK at 22 dB: LOCKED within 12 of 16 superframes and kept to
+       the end, with the scoreboard and the LLR rule, and on the bit-exact
+       model on seeds 1 to 6 LOCKED within 2^19 symbols and kept.
+     - written, not yet run on the design, whose P = 4 build did not finish on the
+       shared machine. ``seed_sweep.py`` as ``p4_clean_seeds``
+       runs it, on seed 1 only, fails: the model locks 10,370 clocks after
+       LOS clears, leaves LOCKED four times and ends in FRAME
+   * - ``p4_step``
+     - top
+     - The same build at P = 4 and N = 16, blind 16QAM at 28 dB with the ADC
+       119 ppm fast. Every mean of 600 timing words in LOCKED must lie
+       within 10 % of the right step, ppm·2^21·10^-6, which is what the
+       ``ted`` test asks of the pull-in. The scoreboard and the LLR rule.
+     - written, not yet run on the design, whose P = 4 build did not finish on the
+       shared machine
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
