@@ -370,8 +370,9 @@ output bit for bit against a clock-stepped model written from this chapter
 and checks that the loop locks on a timing offset
 with the ADC +500 ppm fast, and with a DGD of T/2 at a 45-degree
 polarization state, where the plain X+Y sum vanishes. At N=32 a third run
-has the ADC +1,000 ppm fast, where the mean step of the last 600 words must
-come within 10 % of 2,097 although the restart halfway clears the loop.
+of 16,000 beats has the ADC +1,000 ppm fast, where the mean step of the last
+600 words must come within 10 % of 2,097 after the restart halfway has
+cleared the loop.
 
 From TIMING on, the test's state follows ``tim_lock`` two clocks late, as
 the sequencer would. The first lock leads to 200 clocks of EQ_CMA and a
