@@ -26,6 +26,12 @@ def coverage_file(name):
     if not os.environ.get("COV_VFLAGS"):
         return []
     return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
+
+
+# random initial state, drawn from SEED
+X_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
+RAND_ARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+
 # phase-search widths built and run; the mutant runner takes 32 only
 PHASES = [int(v) for v in os.environ.get("CPR_PHASES", "32 16").split()]
 TESTS = 32
@@ -64,7 +70,7 @@ def build_command(tests):
             "rtl/dvk_ram_1r1w.v", "rtl/dvk_ted_cordic.v", "rtl/dvk_ted_atan.v", "rtl/dvk_frm_seq.v",
             "rtl/dvk_dmp_tree.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(),
+           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(), *X_FLAGS,
            f"+define+TB_QAM64={int(tests == 32)}", "--top-module", "tb_cpr",
            "-Mdir", obj, "-o", "tb_cpr", "-j", os.environ.get("CPR_BUILD_JOBS", "0"), "--output-split", "3000",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
@@ -307,7 +313,7 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
     if binary is None:
         print(f"{name}: model only, no testbench binary")
     else:
-        run = subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000",
+        run = subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000", *RAND_ARGS,
                               *coverage_file(f"cpr_b{tests}_{name}")],
                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         # an assertion or the watchdog stops the testbench
