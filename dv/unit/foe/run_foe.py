@@ -30,9 +30,11 @@ def coverage_file(name):
     return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
 
 
-# random initial state, drawn from SEED
+# random initial state, drawn from SEED, which the outputs still show in the
+# first two clocks of the power-up reset
 X_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
 RAND_ARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+POWER_UP = 2
 
 
 def build():
@@ -201,6 +203,8 @@ def main():
         g = got[c]
         g_est = signed(int(g[6], 16), 20)
         est[c] = (g_est, fo_est, int(g[7]))
+        if c < POWER_UP:
+            continue
         ok = int(g[1]) == (out is not None) and g_est == fo_est and int(g[7]) == fo_done
         if ok and out is not None:
             word = int(g[4], 16)
