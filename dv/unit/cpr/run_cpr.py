@@ -28,9 +28,11 @@ def coverage_file(name):
     return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
 
 
-# random initial state, drawn from SEED
+# random initial state, drawn from SEED, which the outputs still show in the
+# first two clocks of the power-up reset
 X_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
 RAND_ARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+POWER_UP = 2
 
 # phase-search widths built and run; the mutant runner takes 32 only
 PHASES = [int(v) for v in os.environ.get("CPR_PHASES", "32 16").split()]
@@ -290,6 +292,8 @@ def rtl_outputs(resp):
             f = line.split()
             cycle = int(f[0])
             scale[cycle] = int(f[14], 16) if all(c in "0123456789abcdef" for c in f[14]) else -1
+            if cycle < POWER_UP:
+                continue
             if f[1] == "1":
                 jump = int(f[13], 16)
                 main[cycle] = (int(f[2], 16), int(f[3]), int(f[4]), int(f[12], 16),
