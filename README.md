@@ -200,18 +200,33 @@ layout at the slow (WC) and fast (BC) corners. The control unit ran at SPC=4,
 NFFT=16, and the DMP at SPC=1 without 64QAM
 (`make pnr SYN_UNIT=dvk_dmp SYN_SPC=1 SYN_SIZES='SPC 1 NFFT 16 QAM64_EN 0'`),
 because at SPC=1 with 64QAM its synthesis already held 60,400 cells.
+The FOE ran at SPC=1 (`make pnr BUILD=build_pnr SYN_UNIT=dvk_foe SYN_SPC=1`).
 `make pnr-report BUILD=build_pnr PNR_UNITS=<units>` prints the results table of
 finished runs (cells, area, worst setup and hold slack per corner, router
-violations, routed and unrouted nets). No run has finished, so the table has
-no row. The units, their sizes and the gate-level runs are described in
-`syn/README.rst`.
+violations, routed and unrouted nets) and fails when a run misses. The FOE's
+is the one finished run:
+
+| Run | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router DRC | Routed nets | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `dvk_foe_p1_n16` | 14,702 | 1,779.2 | -112.9 | +64.4 | +344.9 | +30.5 | 0 | 14,748 | 0 | fails |
+
+Every net is routed with no router violation and hold is met at both corners,
+but setup misses by 112.9 ps at the slow corner on the path from the symbol
+input `s_sym_data` through a derotation lane's multiplier to its product
+register (22 cells). The FOE multiplies its input in the clock it arrives,
+so with the SDC's input delay of 30 % of the period the multiply has 70 %
+of it. The first run was killed by the out-of-memory killer at 30 % of
+detailed routing while other jobs shared the machine, and the second resumed
+from global routing and finished. The units, their sizes and the gate-level
+runs are described in `syn/README.rst`.
 
 | Unit | Cells after synthesis | How far `make pnr` got |
 |---|---|---|
 | Control unit | 42,317 (20 RAM macros) | Third run: clock-tree synthesis repaired hold with 584 buffers to +0.04 ps, but the repair after global routing stopped at -75.4 ps hold on the write data of the snapshot RAM macros after 121 more buffers and 44 minutes, and detailed placement then failed on two of those buffers beside the macros (DPL-0036), 1 hour 16 minutes into global routing. The first run (41,073 cells) was killed by the out-of-memory killer in detailed routing, with -64.9 ps hold left at the same pins, and the second (HOLD_SLACK_MARGIN = 80 ps) was stopped in the same repair at -121 ps against its margin |
 | Control unit without the snapshot (`make pnr SYN_UNIT=dvk_ctl SYN_SIZES='SPC 4 NFFT 16 SNAP_EN 0'`) | 36,967 (no RAM macro) | No hold violation after clock-tree synthesis or after global routing, and the repair after global routing left one setup path at -0.5 ps (in the DGD estimate as it was before its last change). Detailed routing reached 80 % of its first iteration with 4,760 violations after 20 minutes at 9.4 GB, and was stopped by us to leave the machine's memory to a CI run. A second run of the same command on today's control unit (48,923 cells after synthesis, with the DGD estimate's latest change, `NUM_CORES=4`) met setup after global routing (worst slack +52.96 ps at WC, no hold violation) and was killed by the out-of-memory killer at 30 % of the first detailed-routing iteration with 1,830 violations and 10.2 GB, while other builds ran on the machine. The control unit has now failed in detailed routing in four runs, and is listed |
-| DMP at SPC=1 without 64QAM | 57,737 (49,166 after placement and repair, no RAM macro) | Placement, clock-tree synthesis and global routing finished, with no setup or hold violation after the repair at global routing (1.4 GB, 49 minutes). Detailed routing was killed by the out-of-memory killer twice while other jobs ran on the machine: at 10 % of its first iteration with 0 violations and 5.1 GB, and, resumed from global routing, at 20 % with 0 violations and 9.6 GB, its memory growing about 4 GB per 10 %. The DMP is listed; the FOE, next in order, was not started |
+| DMP at SPC=1 without 64QAM | 57,737 (49,166 after placement and repair, no RAM macro) | Placement, clock-tree synthesis and global routing finished, with no setup or hold violation after the repair at global routing (1.4 GB, 49 minutes). Detailed routing was killed by the out-of-memory killer twice while other jobs ran on the machine: at 10 % of its first iteration with 0 violations and 5.1 GB, and, resumed from global routing, at 20 % with 0 violations and 9.6 GB, its memory growing about 4 GB per 10 %. The DMP is listed |
 | FE | 155,011 | Synthesis, then stopped in the floorplan |
+| FOE at SPC=1 | 12,877 | Finished (table above): routed, setup -112.9 ps at WC |
 | DMP, TED, FOE, FRM at SPC=4 | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
 | CPR, MEQ, MUP | not known | Not run |
@@ -255,7 +270,7 @@ a time-out always fails.
 | Suspect stretch with a rotating state | The MUP makes no update on a suspect beat, and its taps hold rather than move on with their velocity. By the design review's estimate (U-3) a 45-beat dropout just under the LOS debounce at P=64, with the state rotating at 1e-5 rad per symbol, leaves the taps 0.092 rad behind and the 64QAM SINR at 16.4 dB instead of 18.4 dB for about a superframe. No test runs a dropout with a rotating state. |
 | LLRs of ±1 | Where an unerased LLR would round to 0, the DMP gives ±1 by its sign, so the LLR signs lose nothing against hard decisions. By the design review's estimate (U-4) only 54 to 58 % of those bits have the right sign at the SNR of the BER target, while an LLR of 1 stands for 73 %, and the bitwise mutual information falls slightly. No test checks the LLRs' calibration. |
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
-| Layout, gate level and CI on two cores | No unit has a finished layout. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two (see Place and route), each time killed for memory or stopped while other jobs shared the machine, so both are listed, and the FOE, FRM, TED, FE, RSM, CDC, CPR, MEQ and MUP were not started. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run takes about 26 minutes, up to about 210 core-minutes, so 100 minutes on 2 cores may need smaller CI sizes, which has not been measured. |
+| Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed, and the FRM, TED, FE, RSM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run takes about 26 minutes, up to about 210 core-minutes, so 100 minutes on 2 cores may need smaller CI sizes, which has not been measured. |
 | Restarts in the unit tests | Two differences between model and chapter were found by reading and are not fixed. The DMP's model drops the beats in flight at a restart, while the DMP chapter defines them, so no model-based case reaches an apply beat in flight at a restart (mutant M54 is waived for this reason). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
 | Wrong LLRs at full magnitude in `los_relock` | On the merged tree `make test TEST=los_relock SEED=4` equals the model in every clock and relocks 302,368 symbols after LOS clears, but 998 of its unerased LLRs are wrong at full magnitude, against 157 in the floating-point model, which releases only 32,352 symbols there. The block must never hand the FEC such LLRs, and the cause has not been traced. The test is run by name, outside CI. |
 | Coverage (`make coverage`) | The 39 line points still unhit in the clean-clone run of the merged tree have no test or exclusion of their own yet. By file in that run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
