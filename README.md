@@ -28,8 +28,8 @@ specification is in `doc/`.
 | `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, a decision-aided gain term in the RDE and DD errors, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, decision-quality level at the slicer's scale for the sequencer, second-order tap tracking with a velocity per tap part in RDE and DD (EQ_CTRL.TRACK_EN, on after reset), beat store and output store behind one-read one-write RAM wrappers, tap-centroid recentering and the singular-row re-seed (both on after reset, EQ_CTRL) |
 | `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop with a trend term, parallel derotation, ±Rs/4 correction |
 | `dvk_cpr` | Input scale per polarization from a decision-free power measure over 2^14 symbols, with a target from the modulation and the DMP's noise variance; blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM, winner-jump flag per symbol (CPR_CTRL); pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
-| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction kept per CPR output, turn requests only from a trusted polarization, release rule, erasure of the two slots at a CPR winner jump and hold delay line (parameter `CHECKS`, 1 by default) |
-| `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots (one estimate module for the LLR scale and the SNR monitor), reciprocal by table, AXI4-Stream output |
+| `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction kept per CPR output, turn requests only from a trusted polarization, release rule, scale check of the known symbols for 16QAM and 64QAM, erasure of the two slots at a CPR winner jump and hold delay line (parameter `CHECKS`, 1 by default) |
+| `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots (one estimate module for the LLR scale and the SNR monitor), reciprocal by table, erasure of a polarization until its noise variance has been measured since frame sync, AXI4-Stream output |
 | `dvk_ctl` | APB3 with shadowed registers (FOE_LEN resets to 13 - log2 P), sequencer with timeouts and fall-backs, decision-quality entry and collapse rules, interrupts, SNR, offset, dispersion, DGD, slip, retry, re-seed and clip monitors, 4,096-symbol snapshot buffer from the FE, MEQ or CPR tap |
 
 Recentering, the re-seed and the second-order tracking are on after reset.
