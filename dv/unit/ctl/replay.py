@@ -86,12 +86,25 @@ def compare(rows, model):
     settled = next(c for c, row in enumerate(rows) if not row[0]["rst_n"]) + 2
     differ = {}
     first = []
-    for clock, ((_, rtl, _, _), exp) in enumerate(zip(rows, model)):
+    # The snapshot buffer is not reset and its entries have no meaning until
+    # DONE is set, so SNAP_DATA reads are compared only after firmware has
+    # seen DONE in a SNAP_CTRL read since the last reset or capture start.
+    done_seen = False
+    for clock, ((ins, rtl, _, _), exp) in enumerate(zip(rows, model)):
+        if not ins["rst_n"]:
+            done_seen = False
+        if exp["pready"] and ins["paddr"] == A_SNAP_CTRL:
+            if ins["pwrite"] and ins["pwdata"] & 0x130:
+                done_seen = False
+            elif not ins["pwrite"] and not exp["pslverr"]:
+                done_seen = bool(exp["prdata"] >> 18 & 1)
         if clock < settled:
             continue
         names = [name for name in OUTPUTS if name not in ("prdata", "pslverr")]
         if rtl["pready"] or exp["pready"]:
-            names += ["pslverr", "prdata"]
+            names += ["pslverr"]
+            if done_seen or ins["paddr"] != A_SNAP_DATA or ins["pwrite"] or exp["pslverr"]:
+                names += ["prdata"]
         for name in names:
             if rtl[name] != exp[name]:
                 differ[name] = differ.get(name, 0) + 1
