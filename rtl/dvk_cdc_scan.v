@@ -502,7 +502,9 @@ module dvk_cdc_scan #(
       end
     end
     fine_raw_reg <= best_coarse_span_reg + fine_offset;
-    if (retry) begin
+    if (!rst_n) begin
+      req_reg <= {WIDE_W{1'b0}};
+    end else if (retry) begin
       req_reg <= retry_span_reg;
     end else if (scan_entry) begin
       req_reg <= {cfg_cd_span[DVK_CD_W-1], cfg_cd_span};
