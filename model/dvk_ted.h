@@ -90,10 +90,6 @@ inline TedDetect ted_detect(const BinBeat& beat, int n) {
 
 constexpr int TED_FREQ_SHIFT = 16;
 
-// From P=8 on the ramp of +1,000 ppm outruns the proportional path, and the integral shift is the one
-// of P=64, so the frequency term outweighs the integral path while the phase slips.
-inline int ted_int_shift(int spc) { return spc >= 8 ? 20 : floor_log2(uint64_t(2 * spc)) + 13; }
-
 class Ted {
  public:
   struct Out {
@@ -111,7 +107,6 @@ class Ted {
     l_ = floor_log2(uint64_t(lanes_));
     int w = std::max(2, n_ / 32);
     levels_ = floor_log2(uint64_t(2 * w)) + 1;
-    int_shift_ = ted_int_shift(config.spc);
     step_max_ = std::min<int64_t>(32767, (int64_t(1) << 21) / (lanes_ + 2));
     reset();
   }
@@ -241,13 +236,13 @@ class Ted {
     int64_t source;
   };
 
-  // from EQ_DD on every gain is a quarter of the TIMING gear's
+  // from EQ_DD on every gain is a quarter of the TIMING gear's; the frequency gain does not fall with P
   void filter(int64_t e, bool slow) {
     const int gear = slow ? 2 : 0;
     int64_t d = (e - last_error_) & 0xFFFF;
     if (d >= 32768) d -= 65536;
     last_error_ = e;
-    integ_ = clamp(integ_ + floor_shift(e * 8192, int_shift_ + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
+    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
                    -step_max_ * 256, step_max_ * 256);
     step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5 + gear), -step_max_, step_max_);
   }
@@ -283,7 +278,7 @@ class Ted {
   }
 
   Config config_;
-  int n_, lanes_, l_, levels_, int_shift_;
+  int n_, lanes_, l_, levels_;
   int64_t step_max_;
   int64_t clock_ = 0;
   int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;

@@ -80,7 +80,7 @@ module dvk_ted #(
   localparam integer LOCK_LAST_INT = LOCK_COUNT - 1;
   localparam [COUNT_W-1:0] LOCK_LAST = LOCK_LAST_INT[COUNT_W-1:0];
   localparam integer MU_FRAC = 15;
-  localparam integer KI_SHIFT = (SPC >= 8) ? 20 : LOG2_LANES + 13;
+  localparam integer KI_SHIFT = 13;
   localparam integer KF_SHIFT = 16;
   localparam integer KP_SHIFT = 5;
   localparam integer GEAR_SHIFT = 2;
@@ -462,10 +462,8 @@ module dvk_ted #(
   wire signed [15:0] err_diff = err_reg - err_last_reg;
   wire signed [INT_W-1:0] err_wide = {{(INT_W - 16) {err_reg[15]}}, err_reg};
   wire signed [INT_W-1:0] diff_wide = {{(INT_W - 16) {err_diff[15]}}, err_diff};
-  // From P=8 on the integral shift is the one of P=64, so the frequency term
-  // outweighs the integral path while the phase slips on a ramp of +1,000 ppm.
-  wire signed [INT_W-1:0] int_fast = (err_wide <<< 13) >>> KI_SHIFT;
-  wire signed [INT_W-1:0] int_slow = (err_wide <<< 13) >>> (KI_SHIFT + GEAR_SHIFT);
+  wire signed [INT_W-1:0] int_fast = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT);
+  wire signed [INT_W-1:0] int_slow = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT + GEAR_SHIFT);
   wire signed [INT_W-1:0] prop_fast = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT);
   wire signed [INT_W-1:0] prop_slow = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT + GEAR_SHIFT);
   // The frequency gain does not fall with P, so a step error decays over the

@@ -139,13 +139,12 @@ later state, with L = log2(2P). Besides the phase error e it uses the wrapped
 difference d = (e - e') mod 2^16, read as a signed 16-bit number, where e' is
 the previous valid error that the loop filter took (0 for the first error
 after the loop starts), and the gear shift g of the error, which is 0 in
-TIMING and 2 from EQ_DD on (see Gear shift below). The integral shift k_i is
-L+13 at P=4 and 20 from P=8 on (see Pull-in at +1,000 ppm below):
+TIMING and 2 from EQ_DD on (see Gear shift below):
 
 =========  ================================================================  ======
 Register   Update                                                            Width
 =========  ================================================================  ======
-i          clamp(i + ((e·2^13) >>> (k_i+g)) + ((d·2^13) >>> (16+g)),        32
+i          clamp(i + ((e·2^13) >>> (L+13+g)) + ((d·2^13) >>> (16+g)),        32
            ±STEP_MAX·2^8)
 s          clamp((i >>> 8) + ((e·2^5) >>> (L+5+g)), ±STEP_MAX)               16
 =========  ================================================================  ======
@@ -154,8 +153,7 @@ The three error terms (integral, difference and proportional) are formed
 and registered one clock after e, i updates in the next clock, and s one
 clock after i, from the new i and the proportional term of the same beat.
 In TIMING (g = 0), per beat, the proportional path corrects 1/32 of the phase
-error and the integral path adds 2P/2^(k_i+7) of it to the phase advance
-(1/8,192 at P=4 and at P=64, 1/65,536 at P=8). The
+error and the integral path adds 1/8,192 of it to the phase advance. The
 difference term adds P/32,768 of the beat-to-beat change of the error to the
 phase advance (1/4,096 at P=8 and 1/512 at P=64), so it works as a frequency
 detector. A step error therefore decays with a time constant of 2^15 symbols
@@ -172,8 +170,7 @@ that way at N=32 with the DGD of T/2, where the beat noise is highest, on
 three of the five seeds of the ``ted`` test. The wrapped difference d does not
 see such slips, so the integrator keeps moving towards the true frequency,
 and the lower integral gain gives the delayed loop back its margin. The
-damping of the phase loop alone is about 1.4 at P=4 and P=64, and higher in
-between (about 4 at P=8).
+damping of the phase loop alone is about 1.4.
 
 STEP_MAX is defined in the resampler chapter. Outside TIMING and later
 states, and in the clock of ``acq_restart``, i, s and e' are cleared and the
@@ -202,9 +199,10 @@ times the right step at +500 ppm, so the resampler delivers far too many
 symbols. With 1/4,096 the loop holds the right step there and also pulls in
 at +1,000 ppm.
 
-The proportional gain per beat is fixed by the delay of V+26 beats, but the
-ramp of an ADC clock offset grows as 2P·ppm samples per beat, while the
-timeouts of the control unit chapter shrink as 64/P clocks. At P=64 the ramp of +500 ppm is
+Only the difference gain grows with P. The proportional and integral gains
+per beat are fixed by the delay of V+26 beats, but the ramp of an ADC
+clock offset grows as 2P·ppm samples per beat, while the timeouts of the
+control unit chapter shrink as 64/P clocks. At P=64 the ramp of +500 ppm is
 0.064 sample per beat, four times the 0.5/32 sample that the proportional
 path can correct per beat at most, so the phase path slips all the time and
 only the difference term can pull the step in. When its gain was 1/4,096 at
@@ -217,26 +215,6 @@ after TIMING begins at +500 ppm, and from 1,728 to 1,899 words at +1,000 ppm
 symbols.
 The noise that the difference term passes to the step is larger at P=64 by
 the same factor, and its effect in LOCKED is given under Gear shift.
-
-Pull-in at +1,000 ppm
-~~~~~~~~~~~~~~~~~~~~~
-
-The ramp of an ADC +1,000 ppm fast is 2P·10^-3 sample per beat. At P=4 it is
-0.008 sample, which the proportional path follows with a static error of
-about a quarter sample, and the integral path then takes the ramp over
-without a slip. From P=8 on the ramp (0.016 sample per beat at P=8) is more
-than the 0.5/32 sample the proportional path can correct, so the phase slips
-until the difference term has pulled the step in. While it slips, the
-delayed and wrapped error does not average to zero but to a small value of
-the opposite sign, and the integral path pushes against the difference term.
-With an integral gain of 1/8,192 per beat at P=8 the two terms can cancel
-with the step far from its value, and each timeout back to SIGNAL then
-clears the loop before it has pulled in.
-
-We therefore keep k_i at 20, its value at P=64, from P=8 on. The integral
-term per unit of error is then 1/16 of the difference term's at every P
-from 8 to 64, as at P=64. At P=4 k_i stays L+13, because
-there the integral path carries the ramp.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three
@@ -253,11 +231,11 @@ The loop filter has two gears, and the state decides which one an error
 goes through. An error e of a clock in which ``seq_state`` is TIMING to FRAME
 is filtered in the fast gear (g = 0) with the gains given above. An error of a
 clock in EQ_DD or LOCKED is filtered in the slow gear (g = 2), in which the
-three shifts k_i, 16 and L+5 of the table grow by 2 to k_i+2, 18 and L+7.
+three shifts L+13, 16 and L+5 of the table grow by 2 to L+15, 18 and L+7.
 Every gain is then a quarter of the fast one, so the proportional path
 corrects 1/128 of the phase error per beat and the integral and difference
-paths add a quarter of the fast gear's share of the error (1/262,144 at P=8)
-and P/131,072 of its change to the phase advance (1/16,384 at P=8). The gear is read in the clock of e (the clock of e in the latency
+paths add 1/32,768 of the error and P/131,072 of its change to the phase
+advance (1/16,384 at P=8). The gear is read in the clock of e (the clock of e in the latency
 table), the same clock that decides whether the filter takes e.
 
 Only the shifts change at a switch. i, s, e' and mu carry on in both
@@ -369,10 +347,7 @@ output bit for bit against a clock-stepped model written from this chapter
 (with spectral offsets up to ±12,000, past the clamp, before the loop starts),
 and checks that the loop locks on a timing offset
 with the ADC +500 ppm fast, and with a DGD of T/2 at a 45-degree
-polarization state, where the plain X+Y sum vanishes. At N=32 a third run
-of 16,000 beats has the ADC +1,000 ppm fast, where the mean step of the last
-600 words must come within 10 % of 2,097 after the restart halfway has
-cleared the loop.
+polarization state, where the plain X+Y sum vanishes.
 
 From TIMING on, the test's state follows ``tim_lock`` two clocks late, as
 the sequencer would. The first lock leads to 200 clocks of EQ_CMA and a
