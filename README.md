@@ -123,7 +123,7 @@ figures of the earlier design.
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
-| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9 before the integral shift became 20 from P=8 on, and for seed 1 since: mean step 1,058.1 and 1,079.8 (DGD 0 and T/2) at N=32 and 1,058.1 and 1,058.5 at N=128 for 1,048.6, and at N=32 with the ADC +1,000 ppm fast over 16,000 beats 2,107.5 for 2,097.2. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand, whose loop the change leaves bit-identical) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
+| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. A second restart from 3 clocks before to 8 clocks after an entry to SIGNAL in mid-CMA (case `restart`) strobes the start taps in the clock after each restart and nothing else up to 9 clocks after the last, every output equal to the model; with the MUP checker's earlier rule every case with two restarts stopped on it. The 64QAM convergence case at SPC=8 ends at 23.11 and 23.13 dB against its allowance of 22.22 dB, with the MUP's gain term at half its former strength (21.53 and 21.45 dB at full strength, where the gain estimate rang). Case `scale` (64QAM at 34 dB, no DGD) keeps the output gain of every 64-beat window in the second half of DD between 0.9963 and 1.0019. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34. RECENTRE_EN cleared while `tap_limit` is high, by COMMIT and by ACQ_START (case `limit_clear`), and RESEED_EN cleared as a re-seed starts (case `reseed_stop`), every output equal to the model and the MUP checker's rules met |
 | `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
@@ -260,7 +260,7 @@ a time-out always fails.
 | Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed, no test). Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
 | Equalizer sag at the span limit | On a vector built to approach the 16QAM case at the span limit of N=32 (28 dB, 8 symbols of dispersion, skew, a Q/I gain per polarization and 0.9 dB of PDL standing in for the gain per tributary), the reference model's MEQ output power sags in LOCKED to 20,000 to 25,000 against 33,499 and the decision SNR to 10 to 15 dB, while the MUP's gain term, the tap velocity and a smaller DD step change nothing. With the TED's gear shift turned off in a copy of the model the output recovers to about 33,500 and 20 dB, so the sampling phase that keeps turning in the slow gear is the likely cause. Not fixed. `llr_span_16qam`, on its own vector of the case, passes. |
-| Timing loop at P=4, N=16 (`p4_clean`, `p4_step`) | The integral shift of the TED's loop filter is 20 from P=8 on (TED chapter, Pull-in at +1,000 ppm), so that at P=8, N=32 the loop pulls in at +1,000 ppm with TONE_THR at its reset value. On the reference model on the case of QPSK at 22 dB it locks at clock 8,327 on four seeds (before, after 32,928 and 38,053 clocks on two seeds), 16QAM at 28 dB at 8,326 to 9,352 (before, not within 65,536), and `ppm1000_reset_seeds` locks six seeds within 5,252 to 6,277 clocks of LOS clearing. P=4 keeps its earlier shift, and there the detector at N=16 carries almost no tone on some channels (a circular mean resultant of 0.03 on clean QPSK at -812 MHz, against 0.61 at P=8, N=32), so the loop drifts to a false step in FRAME or LOCKED, and at +119 ppm the step swings 458 peak to peak in LOCKED against its right value of 250. An average of the detector over 4 beats at N=16 was tried on the model: it helped some of the cases but no setting helped all, and it is not built. |
+| Timing loop at +1,000 ppm and at P=4, N=16 (`ppm1000_reset`, `p4_clean`, `p4_step`) | At P=8, N=32 with TONE_THR at its reset value the loop does not pull in at +1,000 ppm: the ramp of 0.016 sample per beat is more than the proportional path corrects (0.5/32), the integral term held against the frequency term while the phase slipped (reference model trace: integrator between -460 and +560 for 28,000 clocks against 2,097), and every FRAME timeout clears the loop, so `ppm1000_reset` does not lock. An integral shift of 20 from P=8 on (the P=64 value) was tried in the model and the design, bit-exact: the model then locked that case at clock 8,327 on four seeds and six seeds of `ppm1000_reset_seeds` within 5,252 to 6,277 clocks of LOS clearing, but 16QAM on the example channel at P=8, N=128 (`model_lock`, `model_slots`) no longer reached LOCKED, so it was not adopted. At P=4, N=16 the detector carries almost no tone on some channels (a circular mean resultant of 0.03 on clean QPSK at -812 MHz, against 0.61 at P=8, N=32), so the loop drifts to a false step in FRAME or LOCKED, and at +119 ppm the step swings 458 peak to peak in LOCKED against its right value of 250. An average of the detector over 4 beats at N=16 helped some of these cases on the model but no setting helped all, and it is not built. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | 64QAM in the penalty budget (`accuracy_budget`) | 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). The LLRs at 0 that cost the bit-exact model 4 to 8 % of bit error rate against hard decisions are gone: the DMP gives them ±1 by their sign, and the AWGN rows now lose nothing against hard decisions. The other rows have not been run since that change. |
