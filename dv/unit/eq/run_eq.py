@@ -927,7 +927,8 @@ def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0)), stop=False):
         before = polarization_fit(y, sym, first_event - 200, 200, spc) if first_event and first_event >= 200 else None
         after = polarization_fit(y, sym, len(data) - 300, 300, spc)
         rules = [check_reseed_rule(trace, e) for e in events]
-        this_ok = (same and len(events) >= 1 and before is not None and before[0][1] == before[1][1]
+        this_ok = (same and len(events) >= 1 and before is not None and None not in before
+                   and None not in after and before[0][1] == before[1][1]
                    and after[0][1] != after[1][1] and after[0][2] == after[1][2] and all(r[0] for r in rules))
         if stop:
             # the event of a re-seed that started in V is in V + 6
@@ -938,7 +939,7 @@ def check_pdl(args, cases=((3.0, 0.0), (6.0, 0.0)), stop=False):
                 tag, enable[::-1], "ok" if this_ok else "FAIL"))
         for _, text in rules:
             print("%s re-seed against the chapter: %s" % (tag, text))
-        show = lambda fit: "X on %d, Y on %d, delays %d and %d symbols (%.1f / %.1f dB)" % (
+        show = lambda fit: "no fit" if None in fit else "X on %d, Y on %d, delays %d and %d symbols (%.1f / %.1f dB)" % (
             fit[0][1], fit[1][1], fit[0][2], fit[1][2], fit[0][0], fit[1][0])
         print("%s: %.0f dB, delay %.1f symbols, re-seeds at clocks %s; 200 beats before the first: %s; last 300 "
               "beats: %s: %s" % (tag, pdl, delay, events, show(before) if before else "-", show(after),
