@@ -63,7 +63,7 @@ be on `PATH`.
 | `make test [TEST=name] [SEED=n] [VEC=dir] [SPC=p] [NFFT=n]` | Unit and top-level tests, listed in `doc/verification.rst` |
 | `make formal` | SymbiYosys proofs of the gearbox, the bank swap, the sequencer and saturation |
 | `make coverage` | Over every CI test of both builds on a clean clone of the merged tree: 98.6 % of the lines of `rtl/` (2,682 of 2,721), 98.2 % of the branches (1,065 of 1,084), and 112 of 112 cover points hit. Left out with their reasons in `dv/cov/exclusions.txt`: the line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and the entries of the CPR scale's two root tables, of which CI runs read only those near the nominal power |
-| `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass |
+| `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass, after one run of every kill test on the unmutated tree, which must fail on nothing but its listed checks |
 | `make synth SYN_UNIT=module` or `SYN_SLICE=name` | OpenROAD flow synthesis of one module or slice on ASAP7 (outside CI, see `syn/README.rst`) |
 | `make pnr SYN_UNIT=module` | The whole OpenROAD flow on one unit at SPC=4, NFFT=16, then its size, slack at both corners and routing (outside CI) |
 | `make pnr-report [PNR_UNITS=...]` | The layout results table of those runs, failing on a missing or unreadable report |
@@ -260,6 +260,7 @@ a time-out always fails.
 | Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed, no test). Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
 | Equalizer sag at the span limit | On a vector built to approach the 16QAM case at the span limit of N=32 (28 dB, 8 symbols of dispersion, skew, a Q/I gain per polarization and 0.9 dB of PDL standing in for the gain per tributary), the reference model's MEQ output power sags in LOCKED to 20,000 to 25,000 against 33,499 and the decision SNR to 10 to 15 dB, while the MUP's gain term, the tap velocity and a smaller DD step change nothing. With the TED's gear shift turned off in a copy of the model the output recovers to about 33,500 and 20 dB, so the sampling phase that keeps turning in the slow gear is the likely cause. Not fixed. `llr_span_16qam`, on its own vector of the case, passes. |
+| Random initial state | Only `reset` runs from random initial state. A trial gave every RTL simulation of `make test` `+verilator+rand+reset+2 +verilator+seed+$(SEED)` (unit builds with `--x-assign unique --x-initial unique` too), and the whole suite at seed 1 then failed in 28 tests, so it was not adopted. Traced: the `dmp`, `frm`, `foe` and `cpr` testbenches compared outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary; the CDC's scan showed its unreset span request until the first scan entry (now reset); `ctl_unit` compared SNAP_DATA reads before DONE, whose buffer content has no meaning (now compared only after DONE). Not traced: every top-level test stopped at its first framer output beat (clock 332 to 412), whose symbols are 0 in the model and arbitrary in the design, so some history of the framer's output path relies on its initial value; `eq` and `eq_loop` gave two output beats more than the model and `eq_latency` two clocks more in every loop; `cdc_os` at N=32 gave one bins beat more than sample beats. |
 | Timing loop at +1,000 ppm and at P=4, N=16 (`ppm1000_reset`, `p4_clean`, `p4_step`) | At P=8, N=32 with TONE_THR at its reset value the loop does not pull in at +1,000 ppm: the ramp of 0.016 sample per beat is more than the proportional path corrects (0.5/32), the integral term held against the frequency term while the phase slipped (reference model trace: integrator between -460 and +560 for 28,000 clocks against 2,097), and every FRAME timeout clears the loop, so `ppm1000_reset` does not lock. An integral shift of 20 from P=8 on (the P=64 value) was tried in the model and the design, bit-exact: the model then locked that case at clock 8,327 on four seeds and six seeds of `ppm1000_reset_seeds` within 5,252 to 6,277 clocks of LOS clearing, but 16QAM on the example channel at P=8, N=128 (`model_lock`, `model_slots`) no longer reached LOCKED, so it was not adopted. At P=4, N=16 the detector carries almost no tone on some channels (a circular mean resultant of 0.03 on clean QPSK at -812 MHz, against 0.61 at P=8, N=32), so the loop drifts to a false step in FRAME or LOCKED, and at +119 ppm the step swings 458 peak to peak in LOCKED against its right value of 250. An average of the detector over 4 beats at N=16 helped some of these cases on the model but no setting helped all, and it is not built. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
