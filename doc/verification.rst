@@ -698,7 +698,7 @@ written says so.
        design equal to the model), so it does not yet show the fault it
        was written for
    * - ``llr_clip_burst``
-     - top
+     - top (long, by name)
      - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
        superframes apart: a dropout of 56 symbols, then a 12 dB clipping
        burst of 120 symbols that starts 20 symbols before a training word.
@@ -709,7 +709,7 @@ written says so.
        suspect and the model's is not. Up to there no unerased LLR at ±15
        is wrong
    * - ``llr_first_scale``
-     - top
+     - top (long, by name)
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The
        firmware writes ACQ_START again 2,048 clocks after each LOCKED, so
        that every LLR checked comes from the first two superframes after a
@@ -734,7 +734,7 @@ written says so.
        LOCKED, with the design equal to the model. The long runs have not
        been run
    * - ``p4_clean``, ``p4_clean_seeds``
-     - top; model (long, by name)
+     - top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
        blind QPSK at 22 dB: LOCKED within 12 of 16 superframes and kept to
        the end, with the scoreboard and the LLR rule, and on the bit-exact
@@ -744,7 +744,7 @@ written says so.
        runs it, on seed 1 only, fails: the model locks 10,370 clocks after
        LOS clears, leaves LOCKED four times and ends in FRAME
    * - ``p4_step``
-     - top
+     - top (long, by name)
      - The same build at P = 4 and N = 16, blind 16QAM at 28 dB with the ADC
        119 ppm fast. Every mean of 600 timing words in LOCKED must lie
        within 10 % of the right step, ppm·2^21·10^-6, which is what the
