@@ -166,6 +166,19 @@ test-model_scale_dropout:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_scale.py --mods "" --dropout-mods 16qam,64qam --name model_scale_dropout $(SCALE_ARGS)
 
+# LLR release and the full-magnitude bound of 64QAM at 34 dB, where the framer's scale check is
+# tightest: from the first LOCKED on the example channel, and after ADC gain steps of 0.5 and 1.5 dB
+# in LOCKED on AWGN with 1 % clipping (P=8)
+UNIT_TESTS += model_scale_first_sync model_scale_step
+
+test-model_scale_first_sync:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_scale_release.py --cases first_sync --name model_scale_first_sync
+
+test-model_scale_step:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_scale_release.py --cases step_6pct,step_19pct --name model_scale_step
+
 # Accuracy target at P=64 and N=256 on the reference model. ACC_SPC and
 # ACC_NFFT run another size, and ACC_ARGS and BUDGET_ARGS pass options to the
 # scripts (for example --without ppm, or --rows awgn,clip for the budget).
