@@ -36,12 +36,14 @@ EXAMPLE = [item for pair in zip(CHANNEL[0::2], CHANNEL[1::2]) if pair[0] not in 
 
 # A gain step at the ADC in LOCKED, held to the end of the vector. The FE's AGC follows it within
 # about 2,048 symbols and the DD loop sooner, while the CPR's gain moves only once per 16,384-symbol
-# block. The larger step also raises the clipping from 1 % to about 6 %, where the training words
-# trip the FE's burst rule.
+# block. The larger step is meant to hold the slicer off scale until the CPR's next block. With 1 %
+# clipping it also raises the clipping to about 6 %, where the training words trip the FE's burst
+# rule, and with the ADC at 32 codes RMS it changes the gain alone.
 CASES = {
     "first_sync": {"channel": EXAMPLE, "nfft": 128, "span": 8 * 48, "superframes": 80, "step": None},
     "step_6pct": {"channel": ["--clip", "0.01"], "nfft": 32, "span": 0, "step": 0.5},
     "step_19pct": {"channel": ["--clip", "0.01"], "nfft": 32, "span": 0, "step": 1.5},
+    "step_19pct_unclipped": {"channel": ["--adc-rms", "32"], "nfft": 32, "span": 0, "step": 1.5},
 }
 
 
@@ -93,7 +95,8 @@ def measure(job):
 
 
 def release(vec, run, spc, locked, stepped):
-    """First unerased symbol per polarization after the reference beat, and the LLRs at full magnitude from LOCKED on.
+    """Longest fully erased stretch per polarization after the reference beat, and the LLRs at full magnitude from
+    LOCKED on. A stretch that lasts to the end of the run counts with the length it has there.
 
     The reference is the first LLR beat from LOCKED on, or with a step the first aligned beat that carries a symbol
     transmitted at or after the step.
@@ -118,10 +121,12 @@ def release(vec, run, spc, locked, stepped):
     else:
         first = 0
     result["room"] = (len(start) - first) * spc
-    result["wait"] = []
+    result["gap"] = []
     for pol in (0, 1):
-        opened = np.flatnonzero(~erased[first:, pol, :].all(axis=1))
-        result["wait"].append(int(opened[0]) * spc if len(opened) else None)
+        shut = np.concatenate([[0], erased[first:, pol, :].all(axis=1).astype(np.int8), [0]])
+        edges = np.flatnonzero(np.diff(shut))
+        runs = edges[1::2] - edges[0::2]
+        result["gap"].append(int(runs.max()) * spc if len(runs) else 0)
     tail = erased[-(1 << 17) // spc:]
     result["tail_open"] = float((~tail).mean())
     return result
@@ -165,12 +170,10 @@ def main():
             if result["room"] < BUDGET:
                 checker.check(f"{name} release", False, f"only {result['room']} symbols after {event}")
             else:
-                for pol, wait in zip("XY", result["wait"]):
-                    checker.check(f"{name} release {pol}", wait is not None and wait <= BUDGET,
-                                  f"first unerased {pol} symbol " +
-                                  (f"{wait} symbols after {event}" if wait is not None else
-                                   f"never in the {result['room']} symbols after {event}") +
-                                  f" (limit {BUDGET})")
+                for pol, gap in zip("XY", result["gap"]):
+                    checker.check(f"{name} release {pol}", gap <= BUDGET,
+                                  f"longest stretch of {pol} erased in full {gap} symbols of the {result['room']} "
+                                  f"after {event} (limit {BUDGET})")
             mean, limit = confident_limit(result["saturated"])
             checker.check(f"{name} confident", result["wrong_full"] <= limit,
                           f"{result['wrong_full']} unerased LLRs wrong at full magnitude of {result['saturated']}, "

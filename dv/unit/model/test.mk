@@ -168,7 +168,7 @@ test-model_scale_dropout:
 
 # LLR release and the full-magnitude bound of 64QAM at 34 dB, where the framer's scale check is
 # tightest: from the first LOCKED on the example channel, and after ADC gain steps of 0.5 and 1.5 dB
-# in LOCKED on AWGN with 1 % clipping (P=8)
+# in LOCKED on AWGN with 1 % clipping, and of 1.5 dB with the ADC at 32 codes RMS (P=8)
 UNIT_TESTS += model_scale_first_sync model_scale_step
 
 test-model_scale_first_sync:
@@ -177,7 +177,7 @@ test-model_scale_first_sync:
 
 test-model_scale_step:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
-	python3 dv/unit/model/check_scale_release.py --cases step_6pct,step_19pct --name model_scale_step
+	python3 dv/unit/model/check_scale_release.py --cases step_6pct,step_19pct,step_19pct_unclipped --name model_scale_step
 
 # Accuracy target at P=64 and N=256 on the reference model. ACC_SPC and
 # ACC_NFFT run another size, and ACC_ARGS and BUDGET_ARGS pass options to the
