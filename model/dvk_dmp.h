@@ -1,5 +1,6 @@
 // Demapper: max-log LLRs, pilot noise variance and scale
 #pragma once
+#include <algorithm>
 #include <array>
 #include <cstdlib>
 #include <deque>
@@ -72,6 +73,12 @@ class Dmp {
 
   void reset() {
     pipe_.clear();
+    clear_state();
+    last_ = FrameBeat<V>();
+    last_sync_ = true;
+  }
+
+  void clear_state() {
     for (int p = 0; p < 2; ++p) {
       llr_est_[p] = Estimate{initial_scale()};
       mon_est_[p] = Estimate{initial_scale()};
@@ -82,12 +89,30 @@ class Dmp {
     since_start_ = -1;
   }
 
-  void restart() { reset(); }
+  // A restart erases every beat in flight and drops the measurement, but the
+  // beat presented in the restart clock already counts towards the new sums.
+  void restart() {
+    for (Stage& stage : pipe_) {
+      std::fill(stage.beat.llr.begin(), stage.beat.llr.end(), V(0));
+      std::fill(stage.beat.erase.begin(), stage.beat.erase.end(), 1);
+      for (int p = 0; p < 2; ++p) {
+        stage.sig[p] = stage.mon_sig[p] = 0;
+        stage.var[p] = stage.mon_var[p] = 1024;
+      }
+    }
+    // the beat of the restart clock is no apply beat
+    if (!pipe_.empty()) pipe_.back().mon = false;
+    clear_state();
+    if (last_.valid) count(last_);
+    if (!last_sync_) lose_sync();
+  }
 
   // One clock; returns the output of the beat presented DMP_LATENCY clocks ago.
   Out step(const FrameBeat<V>& in, bool force_erase, bool frm_sync) {
     Stage stage;
     stage.valid = in.valid;
+    last_ = in;
+    last_sync_ = frm_sync;
     if (in.valid) {
       stage = process(in, force_erase, frm_sync);
     } else if (!frm_sync) {
@@ -223,12 +248,33 @@ class Dmp {
     }
   }
 
+  // known symbols into the sums
+  void count(const FrameBeat<V>& in) {
+    const int spc = config_.spc;
+    const int amp = corner(modulation());
+    for (int p = 0; p < 2; ++p) {
+      for (int lane = 0; lane < spc; ++lane) {
+        int idx = p * spc + lane;
+        if (!in.known[idx]) continue;
+        V ci = (in.ref[idx] & 1) ? V(-amp) : V(amp);
+        V cq = (in.ref[idx] & 2) ? V(-amp) : V(amp);
+        V ei = in.sym[idx].re - ci, eq = in.sym[idx].im - cq;
+        const V error = ei * ei + eq * eq;
+        const V power = in.sym[idx].re * in.sym[idx].re + in.sym[idx].im * in.sym[idx].im;
+        add(mon_est_[p], error, power);
+        if (!in.erase[idx]) {
+          add(llr_est_[p], error, power);
+          has_[p] = true;
+        }
+      }
+    }
+  }
+
   Stage process(const FrameBeat<V>& in, bool force_erase, bool frm_sync) {
     const int spc = config_.spc;
     const int mod = modulation();
     const int bits = dim_bits(mod);
     const int d = grid_step(mod);
-    const int amp = corner(mod);
     Stage stage;
     stage.valid = true;
 
@@ -260,23 +306,7 @@ class Dmp {
       since_start_ = -1;
     }
 
-    // accumulate known symbols
-    for (int p = 0; p < 2; ++p) {
-      for (int lane = 0; lane < spc; ++lane) {
-        int idx = p * spc + lane;
-        if (!in.known[idx]) continue;
-        V ci = (in.ref[idx] & 1) ? V(-amp) : V(amp);
-        V cq = (in.ref[idx] & 2) ? V(-amp) : V(amp);
-        V ei = in.sym[idx].re - ci, eq = in.sym[idx].im - cq;
-        const V error = ei * ei + eq * eq;
-        const V power = in.sym[idx].re * in.sym[idx].re + in.sym[idx].im * in.sym[idx].im;
-        add(mon_est_[p], error, power);
-        if (!in.erase[idx]) {
-          add(llr_est_[p], error, power);
-          has_[p] = true;
-        }
-      }
-    }
+    count(in);
     if (!frm_sync) lose_sync();
 
     // LLRs
@@ -315,6 +345,8 @@ class Dmp {
   // before a clock out of sync, a clean result waiting for its apply beat, and
   // a scale in use that was measured since the last clock out of sync
   bool has_[2], mixed_[2], fresh_[2], measured_[2];
+  FrameBeat<V> last_;
+  bool last_sync_ = true;
 };
 
 }  // namespace dvk
