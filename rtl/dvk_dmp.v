@@ -200,12 +200,13 @@ module dvk_dmp #(
       end
     end
     start_pipe_reg <= {start_pipe_reg[CTL_STAGES-2:1], in_start_reg};
-    erase_pipe_reg[1] <= in_erase_reg;
+    erase_pipe_reg[1] <= in_erase_reg | {NSYM{acq_restart}};
     for (s = 2; s < CTL_STAGES; s = s + 1) begin
       if (s == APPLY_STAGE + 2) begin
-        erase_pipe_reg[s] <= erase_pipe_reg[s-1] | {{SPC{~measured_reg[1]}}, {SPC{~measured_reg[0]}}};
+        erase_pipe_reg[s] <= erase_pipe_reg[s-1] | {{SPC{~measured_reg[1]}}, {SPC{~measured_reg[0]}}} |
+            {NSYM{acq_restart}};
       end else begin
-        erase_pipe_reg[s] <= erase_pipe_reg[s-1];
+        erase_pipe_reg[s] <= erase_pipe_reg[s-1] | {NSYM{acq_restart}};
       end
     end
   end
@@ -368,6 +369,9 @@ module dvk_dmp #(
   endgenerate
 
   // slots, erasure and packing
+  // A restart erases every beat in flight, also those past the flag stage,
+  // because the acquisition they belong to has ended.
+  wire [NSYM-1:0] pack_erase = erase_pipe_reg[CTL_STAGES-1] | {NSYM{acq_restart}};
   reg out_valid_reg;
   reg out_start_reg;
   reg out_mon_reg;
@@ -385,13 +389,13 @@ module dvk_dmp #(
       end else begin
         slots = {20'd0, llr_q[n][DVK_LLR_W-1:0], llr_i[n][DVK_LLR_W-1:0]};
       end
-      if (erase_pipe_reg[CTL_STAGES-1][n]) begin
+      if (pack_erase[n]) begin
         slots = {SYM_LLR_W{1'b0}};
       end
       out_data_reg[n*SYM_LLR_W+:SYM_LLR_W] <= slots;
     end
     out_start_reg <= start_pipe_reg[CTL_STAGES-1];
-    out_erase_reg <= erase_pipe_reg[CTL_STAGES-1];
+    out_erase_reg <= pack_erase;
   end
 
   always @(posedge clk) begin
