@@ -13,6 +13,8 @@ GRID = {0: 128, 1: 57, 2: 28}
 CORNER = {0: 128, 1: 171, 2: 196}
 BITS = {0: 1, 1: 2, 2: 3}
 MIN_COUNT = 64
+# index of the apply beat after a frame start
+CLOSE = 32
 # the pipeline empties within this many idle clocks
 DRAIN = 16
 
@@ -79,12 +81,12 @@ def main():
             stim.append(f"0 {acq} 0 0 {sync} 0 {mod} 0 0 0 0")
             lines.append(f"{acq} {mod} 0 0 0 {sync} " + " ".join(["0 0 0 0 0"] * (2 * spc)))
 
-    def emit_beat(mod, force, start, data, erase, known, ref, sync=1):
-        stim.append("0 0 1 %d %d %d %d %x %x %x %x" % (
-            force, sync, start, mod, pack_data(data), bits(erase), bits(known), bits(ref)))
+    def emit_beat(mod, force, start, data, erase, known, ref, sync=1, acq=0):
+        stim.append("0 %d 1 %d %d %d %d %x %x %x %x" % (
+            acq, force, sync, start, mod, pack_data(data), bits(erase), bits(known), bits(ref)))
         lanes = [f"{i} {q} {int(e)} {int(k)} {ref[2 * idx] | (ref[2 * idx + 1] << 1)}"
                  for idx, ((i, q), e, k) in enumerate(zip(data, erase, known))]
-        lines.append(f"0 {mod} 1 {start} {force} {sync} " + " ".join(lanes))
+        lines.append(f"{acq} {mod} 1 {start} {force} {sync} " + " ".join(lanes))
         beats[0] += 1
         if start:
             counted[0] = [0, 0]
@@ -94,10 +96,11 @@ def main():
 
     def frame(mod, beats, noise, erase_rate=0.1, known_lanes=(0, 3), force_rate=0.05,
               known_erase=None, idle_rate=0.2, dropout=None, wild=False, extra_known=0.02,
-              unsynced=(), quiet=()):
+              unsynced=(), quiet=(), restart_at=None, restart_idle=False):
         """One short frame: start beat, then beats with known symbols in fixed lanes. frm_sync is low
         in the clocks of the beats numbered in unsynced, known_erase may give a rate per
-        polarization, and the beats numbered in quiet have every symbol erased."""
+        polarization, and the beats numbered in quiet have every symbol erased. acq_restart pulses
+        with beat restart_at, or in an idle clock right after it with restart_idle."""
         shape = 1 if (mod == 2 and not args.qam64) else mod
         A = CORNER[shape]
         d = GRID[shape]
@@ -136,12 +139,15 @@ def main():
                 erase.append(er)
                 known.append(is_known or (rng.random() < extra_known))
             force = int(rng.random() < force_rate)
-            emit_beat(mod, force, int(b == 0), data, erase, known, ref, sync)
+            acq = int(b == restart_at and not restart_idle)
+            emit_beat(mod, force, int(b == 0), data, erase, known, ref, sync, acq)
+            if b == restart_at and restart_idle:
+                emit_idle(1, mod, restart_first=True, sync=sync)
 
     sparse_checks = []
     mods = [0, 1, 2]
     for mod in mods:
-        # beats in flight would see the restart, so drain first
+        # the modulation changes with the pipeline empty
         emit_idle(12, mods[mod - 1] if mod else 0)
         emit_idle(4, mod, restart_first=True)
         emit_idle(40, mod)
@@ -201,6 +207,40 @@ def main():
     # sync lost before the new sums have counted a symbol, so they stay clean
     checked_frame((80, 80), (80, 80), unsynced=(1,), quiet=(0, 1, 2))
     checked_frame((32, 80), (32, 80))
+
+    # Restarts with unerased beats in flight: at every position of the pipeline after an apply beat
+    # and after a frame start, on a beat or in an idle clock. Beats presented in the restart clock
+    # and the seven clocks before it leave erased, and the monitors of an apply beat that leaves
+    # after the restart carry the restart values. A beat presented in the restart clock is no apply
+    # beat. The frame after each restart closes clean sums of its own beats and releases from its
+    # apply beat.
+    in_flight = 7
+    flight_mons = []
+    steady = dict(**clean, idle_rate=0.0)
+
+    def restart_frame(x_span, restart_at, idle=False):
+        rule.append((beats[0], 80) + x_span + x_span)
+        frame(2, 80, 15.0, **steady, restart_at=restart_at, restart_idle=idle)
+
+    def released_frame(until=80, since=CLOSE):
+        rule.append((beats[0], 80, since, until, since, until))
+        frame(2, 80, 15.0, **steady)
+
+    for k in range(in_flight + 3):
+        released_frame(since=0 if k == 0 else CLOSE)
+        first = beats[0]
+        restart_frame((0, CLOSE + k - in_flight), CLOSE + k)
+        if k <= in_flight:
+            flight_mons.append((first + CLOSE, int(k > 0)))
+    for k in (1, 2, 3):
+        released_frame()
+        first = beats[0]
+        restart_frame((0, CLOSE + k + 1 - in_flight), CLOSE + k, idle=True)
+        flight_mons.append((first + CLOSE, 1))
+    for k in range(in_flight + 3):
+        released_frame(80 - max(0, in_flight - k))
+        restart_frame((0, max(0, k - in_flight)), k)
+    released_frame()
     emit_idle(20, 2)
 
     os.makedirs(args.out, exist_ok=True)
@@ -219,6 +259,13 @@ def main():
                     raise SystemExit(f"FAIL dmp: the model erases {erased:x} in beat {n} of polarization "
                                      f"{'XY'[pol]} of the frame at beat {first}, the scale rule gives {want:x}")
     print(f"scale erasure of {len(rule)} frames after a restart and losses of sync as the rule gives")
+
+    # an apply beat in flight at a restart takes nothing
+    for beat, mon in flight_mons:
+        if expect[beat][2] != mon or (mon and expect[beat][3:] != (1024 | (1024 << 16), 0)):
+            raise SystemExit(f"FAIL dmp: apply beat {beat} in flight at a restart leaves with "
+                             f"{expect[beat][2:]} in the model, not the restart values")
+    print(f"{len(flight_mons)} apply beats in flight at a restart leave with the restart values")
 
     # every sparse frame keeps the monitors of the frame before
     for end in sparse_checks:
