@@ -81,8 +81,9 @@ On a Gaussian channel an unerased bit with LLR L is wrong with probability
 about 1/(1 + e^|L|), and at ±15 never more often than that.
 
 A symbol is erased when its ``s_frm_erase`` bit is set, when ``force_erase``
-is high in the clock its beat is sampled, or when its polarization has no
-measured scale (see Noise variance and scale). An erased symbol has all six
+is high in the clock its beat is sampled, when its polarization has no
+measured scale (see Noise variance and scale), or when its beat is in flight
+at a restart (see Timing). An erased symbol has all six
 slots 0 and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In
 the build with ``QAM64_EN`` = 0 the 64QAM tables are left out and a
 ``cfg_mod`` of 2 is demapped as 16QAM.
@@ -171,8 +172,8 @@ and then ``frm_sync`` of the same clock is applied:
 * The update on the beat with index 32 sets M_p when its result is clean
   and ``frm_sync`` was high in every clock from that of the frame-start beat
   to that of the index-32 beat. Otherwise M_p keeps its value.
-* M_p is cleared in every clock in which ``frm_sync`` is low and by reset.
-  ``acq_restart`` clears it for the beats in flight as well (see Timing).
+* M_p is cleared in every clock in which ``frm_sync`` is low, by reset and
+  by ``acq_restart``.
 * A symbol of p is erased when M_p is 0 after the clock in which its beat
   was presented. So the beat that takes a clean update already leaves with
   the new scale unerased, and a beat presented in a clock with ``frm_sync``
@@ -245,13 +246,26 @@ accumulators and ten stages of reciprocal arithmetic.
 Reset clears the valid bits, the accumulators, the monitors, the variance
 and the flags of the measured scale. Pipeline data is not reset.
 
-A pulse on ``acq_restart`` at clock c returns the variance, signal power and
-scale to their reset values and drops any unfinished measurement, but it
-does not drop beats: every beat in flight still leaves the unit. Beats
-presented at clock c-4 or later are scaled by the initial scale 16·D and
-leave erased because M_p is 0. The new sums contain exactly the counted
-symbols of beats presented at clock c or later. A frame start presented at
-clock c itself does not start the beat index, so no update follows it.
+A pulse on ``acq_restart`` at clock c ends the acquisition, but it does not
+drop beats, so the stream still carries one output beat for every input
+beat. Every beat presented from clock c-7 to clock c, which is every beat
+that leaves after clock c, leaves with all its symbols erased, because its
+scale and flags belong to the acquisition that has ended. Its frame-start
+bit and its ``mon_valid`` pulse are kept. The restart returns the variance,
+signal power and scale to their reset values and drops any unfinished
+measurement, so an apply beat among these beats takes nothing, and
+``noise_var`` and ``sig_pow`` read the reset values from clock c+1 on, also
+at that beat's ``mon_valid``. The new sums contain exactly the counted
+symbols of beats presented at clock c or later. A beat presented at clock c
+does not start the beat index even when it is a frame start, and it is no
+apply beat even with index 32.
+
+For example, with a beat in every clock and a restart in the clock in which
+the beat with index 40 is presented, beats 0 to 32 leave as they would
+without the restart, and beat 32 takes its update and leaves with it in
+clock c. Beats 33 to 40 leave erased. With the restart in the clock of beat
+34, beat 32 leaves erased in clock c+6 with ``mon_valid`` and the reset
+values of ``noise_var`` and ``sig_pow``.
 
 The flags are applied alongside the scale. The sums' mixed state is kept at
 the input register, and ``frm_sync`` is registered with the beat and carried
