@@ -440,10 +440,11 @@ case-llr_clip_burst:
 
 # QPSK at 9.25 dB, blind. The firmware starts the acquisition again 2,048
 # clocks after each LOCKED, so that every LLR checked comes from the first two
-# superframes after a LOCKED, where the DMP still scales by its initial noise
-# variance. Four or five acquisitions fit in the vector and at least four are
-# wanted. The floating-point model runs without the restarts, so its count
-# covers one acquisition.
+# superframes after a LOCKED, where the DMP erases a polarization until its
+# noise variance has been measured on the new sync, and the restarts meet
+# LLR beats in flight. Four or five acquisitions fit in the vector and at
+# least four are wanted. The floating-point model runs without the restarts,
+# so its count covers one acquisition.
 test-llr_first_scale:
 	$(call run_cases,llr_first_scale)
 
