@@ -506,17 +506,20 @@ module dvk_fe #(
   // events, meter and suspect flag
   reg [DVK_POW_W-1:0] meter_reg;
   reg [DVK_POW_W-1:0] pw_reg;
-  reg event_reg;
+  reg burst_reg;
   reg [HOLD_W-1:0] hold_reg;
   reg sus_reg;
   wire [PSUM_W-L2:0] pw_full = power_sum[PSUM_W:L2];
   wire [DVK_POW_W-1:0] pw_now = (|pw_full[PSUM_W-L2:DVK_POW_W]) ? {DVK_POW_W{1'b1}} : pw_full[DVK_POW_W-1:0];
 
+  // The events are evaluated combinationally in stage L2+5, because a
+  // registered event would compare the drop with a meter one beat older.
+  wire event_now = ({pw_reg, 2'b00} < {2'b00, meter_reg}) || (pw_reg < cfg_los_level) || burst_reg;
+
   always @(posedge clk) begin
     pw_reg <= pw_now;
-    event_reg <= ({pw_now, 2'b00} < {2'b00, meter_reg}) || (pw_now < cfg_los_level) ||
-        (clip_total_reg > BURST[CSUM_W-1:0]);
-    sus_reg <= event_reg || (hold_reg != {HOLD_W{1'b0}});
+    burst_reg <= clip_total_reg > BURST[CSUM_W-1:0];
+    sus_reg <= event_now || (hold_reg != {HOLD_W{1'b0}});
     if (!rst_reg) begin
       meter_reg <= {DVK_POW_W{1'b0}};
       hold_reg  <= HOLD[HOLD_W-1:0];
@@ -527,7 +530,7 @@ module dvk_fe #(
       if (acq_restart) begin
         hold_reg <= HOLD[HOLD_W-1:0];
       end else if (raw_valid_reg[AT_EVENT]) begin
-        if (event_reg) begin
+        if (event_now) begin
           hold_reg <= HOLD[HOLD_W-1:0];
         end else if (hold_reg != {HOLD_W{1'b0}}) begin
           hold_reg <= hold_reg - 1'b1;

@@ -175,6 +175,16 @@ count from before the beat, so a beat is suspect while power is low and for
 96 beats after the last event. Reset and ``acq_restart`` load the hold
 counter with 96, because the loops start again from their initial values.
 
+Because m is updated in the clock after each beat, beat b is compared with a
+meter that already holds beat b-1, also when the two beats are in
+consecutive clocks. This decides where the hold ends after a clipping burst.
+The burst raises m, and the beats after it are drops until m has decayed to
+four times their power. On the ``llr_clip_burst`` channel the first burst
+clips more than 2P codes in beats 9,214 to 9,227, beats 9,229 to 9,234 are
+drops, and the last suspect output beat is 9,331 (``make test TEST=fe``). A
+meter one beat older would take beat 9,235 as a drop as well and hold the
+flag one beat longer.
+
 ``los`` is debounced from m < ``cfg_los_level`` per valid beat, one stage
 after the meter: it changes after 16 consecutive beats disagreeing with it.
 Reset sets ``los``. ``fe_settled`` is set after 96·2^E consecutive valid
@@ -210,7 +220,9 @@ The ``fe`` test runs at P=8 against the reference model and compares every outpu
 tributary, DC and AGC convergence, I/Q correlation, clip counts with a clear
 colliding with an increment, LOS debounce, ``fe_settled`` rising 768 beats
 after ``acq_restart`` and a power drop at every position in a beat (every one
-of the 16 lanes at P=8).
+of the 16 lanes at P=8). A last case replays beats 9,000 to 9,399 of the
+``llr_clip_burst`` channel, made by ``chan.py`` with that test's arguments,
+over the first clipping burst, the drops after it and the end of the hold.
 
 ``model_slots`` and ``model_slots_64qam`` run the whole reference model on
 the example channel and hold the radial error of the payload in slots 2 to 7
