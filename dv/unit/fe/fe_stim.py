@@ -95,28 +95,37 @@ def build_stimulus(spc, rng, drop_lane, drop_beats):
     return clocks, skews
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--spc", type=int, default=8)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--drop-lane", type=int, default=0)
-    parser.add_argument("--out", required=True)
-    args = parser.parse_args()
-    rng = np.random.default_rng(args.seed)
-    drop_beats = 60
-    clocks, skews = build_stimulus(args.spc, rng, args.drop_lane, drop_beats)
-    clocks += [dict(clocks[-1], valid=0, codes=None, restart=0, clear=[0] * 4)] * TAIL
-    os.makedirs(args.out, exist_ok=True)
-    out = simulate(args.spc, clocks, args.out)
-    lanes = 2 * args.spc
-    # Every beat after the restart leaves the unit except the last, which the join holds until a
-    # next beat, so the beat indices are counted back from the one before the last.
-    inputs = [index for index, item in enumerate(clocks) if item["valid"]]
-    valid = [o for o in out if o["valid"]]
-    for number, o in enumerate(valid):
-        o["index"] = len(inputs) - 1 - len(valid) + number
+def vector_stimulus(spc, path, first, count):
+    """The ADC clocks of a chan.py vector that carry beats first to first + count - 1, skew 0 and LOS_LEVEL at reset."""
+    lanes = 2 * spc
+    clocks = []
+    beat = 0
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            valid = int(fields[0])
+            if beat >= first + count:
+                break
+            if beat >= first:
+                codes = None
+                if valid:
+                    codes = []
+                    for text in fields[1:5]:
+                        raw = bytes.fromhex(text)[::-1]
+                        codes.append([v - 256 if v > 127 else v for v in raw])
+                        if len(raw) != lanes:
+                            raise SystemExit(f"FAIL fe: {path} has beats of {len(raw)} samples, not {lanes}")
+                clocks.append(dict(valid=valid, codes=codes, skew=[0] * 4, level=64, clear=[0] * 4, restart=0))
+            beat += valid
+    if beat < first + count:
+        raise SystemExit(f"FAIL fe: {path} ends at beat {beat}")
+    return clocks
+
+
+def write_files(spc, clocks, out, directory):
+    lanes = 2 * spc
     adc_w = 4 * lanes * 8
-    with open(os.path.join(args.out, "stim.hex"), "w") as handle:
+    with open(os.path.join(directory, "stim.hex"), "w") as handle:
         for index in range(len(out)):
             item = clocks[index]
             word = 0
@@ -131,15 +140,91 @@ def main():
             ctl = skew | (item["level"] << 20) | (clear << 36) | (item["valid"] << 40) | (item["restart"] << 41)
             handle.write(f"{word | (ctl << adc_w):x}\n")
     data_w = 2 * lanes * 20
-    with open(os.path.join(args.out, "exp.hex"), "w") as handle:
+    with open(os.path.join(directory, "exp.hex"), "w") as handle:
         for o in out:
-            word = pack(args.spc, o["data"]) if o["valid"] else 0
+            word = pack(spc, o["data"]) if o["valid"] else 0
             ctl = o["valid"] | (o["suspect"] << 1) | (o["los"] << 2) | (o["settled"] << 3)
             for i in range(4):
                 word |= o["clip"][i] << (data_w + 4 + 32 * i)
             handle.write(f"{word | (ctl << data_w):x}\n")
-    with open(os.path.join(args.out, "stim.cfg"), "w") as handle:
+    with open(os.path.join(directory, "stim.cfg"), "w") as handle:
         handle.write(f"{len(out)}\n")
+
+
+def run_model(spc, clocks, directory):
+    clocks = clocks + [dict(clocks[-1], valid=0, codes=None, restart=0, clear=[0] * 4)] * TAIL
+    os.makedirs(directory, exist_ok=True)
+    out = simulate(spc, clocks, directory)
+    # Every beat after the restart leaves the unit except the last, which the join holds until a
+    # next beat, so the beat indices are counted back from the one before the last.
+    inputs = [index for index, item in enumerate(clocks) if item["valid"]]
+    valid = [o for o in out if o["valid"]]
+    for number, o in enumerate(valid):
+        o["index"] = len(inputs) - 1 - len(valid) + number
+    write_files(spc, clocks, out, directory)
+    return clocks, out, valid
+
+
+def meter_events(spc, beats, level):
+    """The FE chapter's events per beat, from a meter that holds every earlier beat."""
+    lanes = 2 * spc
+    shift = int(math.log2(lanes))
+    meter = 0
+    events = []
+    for item in beats:
+        codes = [v for trib in item["codes"] for v in trib]
+        power = min(65535, sum(v * v for v in codes) >> shift)
+        clips = sum(1 for v in codes if v in (-128, 127))
+        events.append(dict(drop=4 * power < meter, low=power < level, burst=clips > lanes))
+        meter = meter - (meter >> 3) + (power >> 3)
+    return events
+
+
+def vector_case(args):
+    """A window of a channel vector, with the end of the hold checked against the chapter's events."""
+    clocks = vector_stimulus(args.spc, os.path.join(args.vec, "adc.txt"), args.first_beat, args.beats)
+    clocks, out, valid = run_model(args.spc, clocks, args.out)
+    beats = [item for item in clocks if item["valid"]]
+    events = meter_events(args.spc, beats, beats[0]["level"])
+    first = args.first_beat
+    bursts = [first + number for number, event in enumerate(events) if event["burst"]]
+    drops = [first + number for number, event in enumerate(events) if event["drop"]]
+    last_event = max(first + number for number, event in enumerate(events) if any(event.values()))
+    # a beat's flag holds for 96 beats after its event, and an output beat ORs the flags of H beats back to one ahead
+    reach = (16 + 2 * args.spc - 1) // (2 * args.spc)
+    expected_last = last_event + 96 + reach
+    flags = {first + o["index"]: o["suspect"] for o in valid}
+    model_last = max((number for number, flag in flags.items() if flag), default=-1)
+    print(f"model SPC={args.spc} {args.vec} beats {first} to {first + args.beats - 1}: {len(valid)} output beats, "
+          f"{sum(flags.values())} suspect, bursts at beats {bursts[:1] + bursts[-1:]}, drops {drops}, "
+          f"last suspect output beat {model_last} (events give {expected_last})")
+    with open(os.path.join(args.out, "model.txt"), "w") as handle:
+        if not bursts or not drops:
+            handle.write(f"MODEL_BAD the window holds bursts {bursts} and drops {drops}\n")
+        elif expected_last >= max(flags) or model_last != expected_last:
+            handle.write(f"MODEL_BAD last suspect output beat {model_last}, the events give {expected_last}\n")
+        else:
+            handle.write("MODEL_OK\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--spc", type=int, default=8)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--drop-lane", type=int, default=0)
+    parser.add_argument("--vec", help="chan.py vector directory, replayed instead of the drop stimulus")
+    parser.add_argument("--first-beat", type=int, default=0)
+    parser.add_argument("--beats", type=int, default=400)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    if args.vec:
+        vector_case(args)
+        return
+    rng = np.random.default_rng(args.seed)
+    drop_beats = 60
+    clocks, skews = build_stimulus(args.spc, rng, args.drop_lane, drop_beats)
+    clocks, out, valid = run_model(args.spc, clocks, args.out)
+    lanes = 2 * args.spc
 
     # what the run shows, from the model
     powers = []
