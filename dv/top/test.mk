@@ -13,10 +13,10 @@ LONG_TESTS += acq los_relock offset_edge_n128
 LONG_TESTS += robust
 # the 2^19-symbol budget at +1,000 ppm, and model runs on six seeds over it
 LONG_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds
-# Their runs stop on a mismatch between design and model (llr_clip_burst,
-# llr_first_scale), which the runner never waives, or have not yet run on the
-# design (p4_clean, p4_step, which need the P=4 build), so they run by name.
-LONG_TESTS += llr_clip_burst llr_first_scale p4_clean p4_step
+# Their runs stop on a mismatch between design and model (llr_first_scale),
+# which the runner never waives, or have not yet run on the design (p4_clean,
+# p4_step, which need the P=4 build), so they run by name.
+LONG_TESTS += llr_first_scale p4_clean p4_step
 
 # every unit's checker runs in every top-level test
 TOP_SVA := $(sort $(wildcard dv/sva/dvk_*_sva.sv)) dv/unit/gearbox/dvk_rsm_gearbox_sva.sv dv/top/tb_bind.sv
@@ -428,8 +428,8 @@ case-llr_span_16qam:
 	  $(call lock_check,llr_span_16qam,--lock-by $(call lock_before,5)))
 
 # 16QAM at 28 dB, blind, with five pairs of a dropout and a 12 dB clipping
-# burst over a training word, all in LOCKED. One burst leaves at most a few
-# wrong LLRs, so the five together are needed to exceed the LLR rule.
+# burst over a training word, all in LOCKED by superframe 7, under the
+# scoreboard and the LLR rule.
 test-llr_clip_burst:
 	$(call run_cases,llr_clip_burst)
 
