@@ -120,7 +120,7 @@ class Mup {
   void clear_quality() {
     gains_.clear();
     levels_.clear();
-    gain_ = gain_sum_ = gain_total_ = level_ = 0;
+    gain_ = level_ = 0;
     level_count_ = 0;
   }
 
@@ -314,10 +314,7 @@ class Mup {
     // gain estimate and quality average; hold and a change of algorithm restart them
     while (!gains_.empty() && gains_.front().clock <= c) {
       const int weight = gains_.front().mod == MOD_64QAM ? 2 : 3;
-      const int64_t value = gains_.front().value;
-      gain_ = sat_signed(gain_ + floor_shift(value, lg_ + 1 + weight) - floor_shift(gain_, 4), 22);
-      gain_sum_ = sat_signed(gain_sum_ + floor_shift(value, lg_ + 9 + weight), 22);
-      gain_total_ = sat_signed(gain_ + gain_sum_, 22);
+      gain_ = sat_signed(gain_ + floor_shift(gains_.front().value, lg_ + 1 + weight) - floor_shift(gain_, 4), 22);
       gains_.pop_front();
     }
     while (!levels_.empty() && levels_.front().clock <= c) {
@@ -422,7 +419,7 @@ class Mup {
         // and the gain term from the decisions takes the rest of the way to the constellation scale
         if (algorithm == EQ_RDE && !ring.empty()) {
           const int64_t cma = radius(mod == 3 ? MOD_QPSK : mod);
-          r = sat_signed(floor_shift(target + floor_shift(cma, 2) + sat_signed(floor_shift(gain_total_, 1), 18) - s -
+          r = sat_signed(floor_shift(target + floor_shift(cma, 2) + sat_signed(floor_shift(gain_, 1), 18) - s -
                                    floor_shift(s, 2) + 32, 6), 14);
         }
         error[p * grad_ + n] = {Fixed::rnd_sat(yi * r, 8, 12), Fixed::rnd_sat(yq * r, 8, 12)};
@@ -447,7 +444,7 @@ class Mup {
         const int64_t ui = u.re, uq = u.im;
         const auto& y = entry.sym[p * config_.spc + n];
         const int64_t yi = std::llround(A::real(y.re)), yq = std::llround(A::real(y.im));
-        const int64_t g = sat_signed(floor_shift(gain_total_, 5), 12);
+        const int64_t g = sat_signed(floor_shift(gain_, 5), 12);
         error[i] = {sat_signed(ui - yi + floor_shift(yi * g + 2048, 12), 12),
                     sat_signed(uq - yq + floor_shift(yq * g + 2048, 12), 12)};
         plain[i] = {sat_signed(ui - yi, 12), sat_signed(uq - yq, 12)};
@@ -684,7 +681,7 @@ class Mup {
   int64_t last_event_ = INT64_MIN / 2;
 
   std::deque<Sample> gains_, levels_;
-  int64_t gain_ = 0, gain_sum_ = 0, gain_total_ = 0, level_ = 0;
+  int64_t gain_ = 0, level_ = 0;
   int level_count_ = 0;
 };
 

@@ -1,7 +1,7 @@
 // Gain estimate and decision-quality level from the decision beats. Per beat
 // we sum Re(u conj(e0)) and |e_s|^2 over the gradient lanes in carry-save
-// trees. The first sum drives the smoothed gain estimate A and its running
-// sum B, and scaled copies of A + B are the RDE and DD gain terms. The second is taken at the slicer's
+// trees. The first sum drives the smoothed gain estimate A, whose scaled
+// copies are the RDE and DD gain terms. The second is taken at the slicer's
 // scale (y times the CPR's gain a_p) and gives the mean error power in units
 // of D^2/4096, which a 64-beat average turns into dq_level.
 module dvk_mup_quality #(
@@ -150,20 +150,14 @@ module dvk_mup_quality #(
       .dout(power_sum_tree)
   );
 
-  // gain estimate A, 4 (64QAM) or 2 (16QAM) times the smoothed mean of Re(u conj(u - y)),
-  // and its running sum B, which takes out what A leaves of the bias
+  // gain estimate A, 4 (64QAM) or 2 (16QAM) times the smoothed mean of Re(u conj(u - y))
   reg signed [GAIN_W-1:0] gain_reg;
-  reg signed [GAIN_W-1:0] gain_sum_reg;
-  // the RDE term drops bit 0
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [GAIN_W-1:0] gain_total_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire quality_qam = (quality_mod_reg[6] == DVK_MOD_16QAM) || (quality_mod_reg[6] == DVK_MOD_64QAM);
   // the low bits fall off the mean
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [QG_W-1:0] gain_sum = gain_sum_tree;
   /* verilator lint_on UNUSEDSIGNAL */
-  // 64QAM adds a quarter and 16QAM an eighth of the mean to A. Twice that rings at P=8 with a
+  // 64QAM adds a quarter and 16QAM an eighth of the mean. Twice that rings at P=8 with a
   // period of about 170 beats and swings the output scale by 10 to 20 %.
   wire quality_64qam = (quality_mod_reg[6] == DVK_MOD_64QAM);
   wire signed [GNEXT_W-1:0] gain_mean = $signed(
@@ -184,57 +178,20 @@ module dvk_mup_quality #(
       .dout(gain_sat)
   );
 
-  // B adds 1/256 of A's step and never leaks
-  wire signed [GNEXT_W-1:0] gain_step = $signed(
-      quality_64qam ? {{(GNEXT_W - QG_W + LOG_S + 11) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+11]}
-                    : {{(GNEXT_W - QG_W + LOG_S + 12) {gain_sum[QG_W-1]}}, gain_sum[QG_W-1:LOG_S+12]}
-  );
-  wire signed [GNEXT_W-1:0] gain_sum_next = $signed(
-      {{(GNEXT_W - GAIN_W) {gain_sum_reg[GAIN_W-1]}}, gain_sum_reg}
-  ) + gain_step;
-  wire [GAIN_W-1:0] gain_sum_sat;
-
-  dvk_sat #(
-      .IN_W (GNEXT_W),
-      .OUT_W(GAIN_W)
-  ) u_gain_sum_sat (
-      .din (gain_sum_next),
-      .dout(gain_sum_sat)
-  );
-
-  wire signed [GAIN_W:0] gain_total_next = $signed(
-      {gain_sat[GAIN_W-1], gain_sat}
-  ) + $signed(
-      {gain_sum_sat[GAIN_W-1], gain_sum_sat}
-  );
-  wire [GAIN_W-1:0] gain_total_sat;
-
-  dvk_sat #(
-      .IN_W (GAIN_W + 1),
-      .OUT_W(GAIN_W)
-  ) u_gain_total_sat (
-      .din (gain_total_next),
-      .dout(gain_total_sat)
-  );
-
   always @(posedge clk) begin
     if (clear) begin
       gain_reg <= {GAIN_W{1'b0}};
-      gain_sum_reg <= {GAIN_W{1'b0}};
-      gain_total_reg <= {GAIN_W{1'b0}};
     end else if (quality_valid_reg[6] && quality_qam) begin
       gain_reg <= gain_sat;
-      gain_sum_reg <= gain_sum_sat;
-      gain_total_reg <= gain_total_sat;
     end
   end
 
-  // gain terms, (A + B)/2 for RDE and (A + B)/32 for DD, saturated
+  // gain terms, A/2 for RDE and A/32 for DD, saturated
   dvk_sat #(
       .IN_W (GAIN_W - 1),
       .OUT_W(GTERM_W)
   ) u_gain_rde (
-      .din (gain_total_reg[GAIN_W-1:1]),
+      .din (gain_reg[GAIN_W-1:1]),
       .dout(gain_rde)
   );
 
@@ -242,7 +199,7 @@ module dvk_mup_quality #(
       .IN_W (GAIN_W - 5),
       .OUT_W(GDD_W)
   ) u_gain_dd (
-      .din (gain_total_reg[GAIN_W-1:5]),
+      .din (gain_reg[GAIN_W-1:5]),
       .dout(gain_dd)
   );
 

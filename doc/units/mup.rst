@@ -517,66 +517,51 @@ y = g·a + noise, its mean per lane is (1 - g)·Es, positive while the output
 is too small, zero at the constellation scale and negative above it
 (Es = 32490 for 16QAM and 32928 for 64QAM in the units of s).
 
-Two 22-bit registers keep G. A smooths it and B sums it. Every beat of
-16QAM or 64QAM sets
+A 22-bit register A keeps a smoothed G. Every beat of 16QAM or 64QAM sets
 
 .. math::
 
     A \leftarrow \mathrm{sat}_{22}\left(A + (G \gg (\log_2 S + 1 + w))
-    - (A \gg 4)\right), \qquad
-    B \leftarrow \mathrm{sat}_{22}\left(B + (G \gg (\log_2 S + 9 + w))\right)
+    - (A \gg 4)\right)
 
 with w = 2 for 64QAM and w = 3 for 16QAM, so A settles at 4 times the mean
-of G per lane (2 times for 16QAM) with a time constant of 16 beats, and B
-gains 1/256 of A's input per beat without a leak. The sum T =
-sat22(A + B) is registered with them. For QPSK A and B stay zero. The two
-gain terms are
+of G per lane (2 times for 16QAM) with a time constant of 16 beats. For QPSK
+A stays zero. The two gain terms are
 
 .. math::
 
-    W_R = \mathrm{sat}_{18}(T \gg 1), \qquad W_D = \mathrm{sat}_{12}(T \gg 5)
+    W_R = \mathrm{sat}_{18}(A \gg 1), \qquad W_D = \mathrm{sat}_{12}(A \gg 5)
 
 W_R is added to the RDE radius error, in units of s, and W_D scales the
-output in the DD error, so y·W_D/4096 is y·T/2^17. A beat on ``s_sym`` in
-clock c uses T as it is in clock c, and a decision in clock q uses T as it is
-in clock q. Referred to the normalized error, A adds k·(G/Es)·y with k = 2
-for RDE and 1 for DD for 64QAM, and 1 and 0.5 for 16QAM.
+output in the DD error, so y·W_D/4096 is y·A/2^17. A beat on ``s_sym`` in
+clock c uses A as it is in clock c, and a decision in clock q uses A as it is
+in clock q. Referred to the normalized error, both terms add k·(G/Es)·y with
+k = 2 for RDE and 1 for DD for 64QAM, and 1 and 0.5 for 16QAM.
 
-The strength of A is set by the loop through the decisions, which closes
-about 36 clocks after a beat. At twice the strength above the loop rings at
-P = 8 with a period of about 170 beats, and on a clean 64QAM channel the
-output scale then swings by 10 to 20 % in FRAME and in LOCKED. A low swing
-puts outer points on inner decisions, the DD error pulls the output towards
-them, and the CPR's gain, which follows only once per block, overshoots when
-the output comes back. So the output can fall far below the scale with
-nothing changing outside. A alone leaves part of the bias in place, because
-its pull falls with the error it corrects. With A alone 64QAM at P = 64 came
-back from a dropout 0.58 % high (``make test TEST=model_scale_dropout``).
-B takes that remainder. It needs some thousands of beats to match A, far
-slower than the ringing, so on the cases measured it adds none. With B at
-1/64 of A's input, the reference model on the vector of case ``offset_neg``
-(``make test TEST=offset_edge``) left LOCKED twice and its output power
-swung between 10,700 and 55,200. B alone, without A, rang on the clean 64QAM
-channel at the two largest steps tried, and at the next it pulled 64QAM at
-P = 64 down to a gain of 0.61.
-
-In the equalizer test (``make test TEST=eq``) the 64QAM convergence case
-(DGD and a rotating state at 26 dB) ends at 23.11 and 23.12 dB against its
-least-squares bound of 24.22 dB, and the scale case (64QAM at 34 dB) holds
-the output gain between 0.9922 and 0.9993 over the second half of DD. At
-P = 64, 64QAM at the SNR of the BER target holds a gain of 0.9991
-(``make test TEST=model_scale``), and a copy of the model without the term
-left LOCKED once at a gain of 1.0127.
+The strength is set by the loop through the decisions, which closes about
+36 clocks after a beat. At twice the strength above the loop rings at P = 8
+with a period of about 170 beats, and on a clean 64QAM channel the output
+scale then swings by 10 to 20 % in FRAME and in LOCKED. A low swing puts
+outer points on inner decisions, the DD error pulls the output towards them,
+and the CPR's gain, which follows only once per block, overshoots when the
+output comes back. So the output can fall far below the scale with nothing
+changing outside. At the strength above A stays within a tenth of its
+former swing on that channel. In the equalizer test (``make test
+TEST=eq``) the 64QAM convergence case (DGD and a rotating state at 26 dB)
+ends at 23.11 and 23.13 dB against its least-squares bound of 24.22 dB, and
+the scale case (64QAM at 34 dB) holds the output gain between 0.9963 and
+1.0019 over the second half of DD. The term is still needed at P = 64, where
+64QAM at the SNR of the BER target holds a gain of 0.9999 with it
+(``make test TEST=model_scale``), and a copy of the model without it left
+LOCKED once at a gain of 1.0127.
 
 For example, a 64QAM output 5 % low with correct decisions gives G = 1646
-per lane, A = 6584 with B still near zero, W_R = 3292 and W_D = 205. A lane
-at y = 196 + 196j then has r' raised by about 51 and its DD error raised by
-10 per part. B grows by about 1.6 per beat, so if the error stayed it would
-match A after about 4,100 beats.
+per lane, A = 6584, W_R = 3292 and W_D = 205. A lane at y = 196 + 196j then
+has r' raised by about 51 and its DD error raised by 10 per part.
 
 The other figures of this chapter that depend on the term (sections
-Second-order tracking, Decision quality and Suspect beats) were measured with
-A at twice the present strength and without B, and have not been repeated.
+Second-order tracking, Decision quality and Suspect beats) were measured at
+twice the present strength and have not been repeated.
 
 The term cannot reach g = 1 exactly. In RDE it balances the ring term, in DD
 the MMSE bias, and where decisions are wrong G itself is biased low: its zero
@@ -585,9 +570,9 @@ lies near g = 0.985 for 64QAM 6 dB below the target SNR, and near 0.97 for
 
 The estimate and ``dq_level`` restart at reset, at ``acq_restart``, at the
 entry to SIGNAL, in every clock in which the decoded algorithm is hold, and
-in every clock in which it differs from the clock before. A restart clears
-A, B, T, the average and its count at the end of that clock and drops every
-beat in their pipelines, including the beat of that clock. So RDE starts with
+in every clock in which it differs from the clock before. A restart clears A,
+the average and its count at the end of that clock and drops every beat in
+their pipelines, including the beat of that clock. So RDE starts with
 W_R = 0, and a change from RDE to DD starts the DD term from zero.
 
 Decision quality
@@ -720,17 +705,15 @@ to 1.7 times its power for about 30 beats. The DD updates of those beats took
 the gain of the XX taps to 0.73, and V took it to 1.07 about 300 beats
 later. The CPR's input gain, which leaves suspect beats out, followed the
 output one 256-beat block late. On the same channel with the rule the taps
-do not move over the stretch (``make test TEST=model_scale_dropout``). The
-first column was measured with the gain term A at twice its present strength
-and without B:
+do not move over the stretch (``make test TEST=model_scale_dropout``):
 
 ===============================  ===============  ================
 64QAM, P = 64, after a dropout   Updates on all   Suspect beats
                                  beats            left out
 ===============================  ===============  ================
-CPR output gain, fixed (float)   1.0174 (1.0158)  1.0027 (1.0032)
-Hard decisions after (before)    8.65e-2          2.68e-2
-                                 (2.66e-2)        (2.62e-2)
+CPR output gain, fixed (float)   1.0174 (1.0158)  1.0002 (0.9975)
+Hard decisions after (before)    8.65e-2          2.73e-2
+                                 (2.66e-2)        (2.66e-2)
 LOCKED left                      once             never
 ===============================  ===============  ================
 
