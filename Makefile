@@ -35,6 +35,10 @@ COV_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 cov_file = $(if $(COV_VFLAGS),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
 export COVERAGE COV_DIR COV_VFLAGS
 
+# every simulation starts from random state drawn from SEED
+VL_XFLAGS := --x-assign unique --x-initial unique
+VL_RAND = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 UNIT_TESTS :=
 TOP_TESTS :=
 # long tests run only by name, outside CI

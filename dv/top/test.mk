@@ -28,7 +28,7 @@ TOP_CFG_min := -GCDC_EN=0 -GQAM64_EN=0 -GSNAP_EN=0
 # (dv/top/README.md, Build and run time), so the evaluation code stays at -O1.
 TOP_OPT_FAST ?= -O1
 TOP_VERILATOR_FLAGS = --binary --timing --assert $(COV_VFLAGS) -j 0 -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=$(TOP_OPT_FAST) -MAKEFLAGS OPT_SLOW=-O0 \
+  $(VL_XFLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT_FAST) -MAKEFLAGS OPT_SLOW=-O0 \
   -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT_FAST) \
   -CFLAGS -I$(CURDIR)/dv/top -LDFLAGS -rdynamic -LDFLAGS -ldl
 FW_CC ?= gcc
@@ -134,18 +134,18 @@ $(CHAIN_VEC)/header.json: $(CASES)/chain.chan model/chan.py
 
 test-regs:
 	$(call top_make,$(BUILD)/fw/regs.so $(TOP_MIN) $(TOP_FULL))
-	$(TOP_FULL) +fw=$(BUILD)/fw/regs.so $(TOP_ARGS_full) +max_clocks=200000 $(call cov_file,top_regs_full)
-	$(TOP_MIN) +fw=$(BUILD)/fw/regs.so $(TOP_ARGS_min) +max_clocks=200000 $(call cov_file,top_regs_min)
+	$(TOP_FULL) +fw=$(BUILD)/fw/regs.so $(VL_RAND) $(TOP_ARGS_full) +max_clocks=200000 $(call cov_file,top_regs_full)
+	$(TOP_MIN) +fw=$(BUILD)/fw/regs.so $(VL_RAND) $(TOP_ARGS_min) +max_clocks=200000 $(call cov_file,top_regs_min)
 	@echo "PASS regs on the default build and the build without CDC, 64QAM and snapshot"
 
 test-reset:
 	$(call top_make,$(TOP_FULL) $(BUILD)/fw/reset.so)
-	$(TOP_FULL) +fw=$(BUILD)/fw/reset.so $(TOP_ARGS_full) +seed=$(SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +max_clocks=100000 $(call cov_file,top_reset)
+	$(TOP_FULL) +fw=$(BUILD)/fw/reset.so $(VL_RAND) $(TOP_ARGS_full) +seed=$(SEED) \
+	  +max_clocks=100000 $(call cov_file,top_reset)
 
 test-seq:
 	$(call top_make,$(TOP_FULL) $(BUILD)/fw/seq.so)
-	$(TOP_FULL) +fw=$(BUILD)/fw/seq.so $(TOP_ARGS_full) +max_clocks=100000 $(call cov_file,top_seq)
+	$(TOP_FULL) +fw=$(BUILD)/fw/seq.so $(VL_RAND) $(TOP_ARGS_full) +max_clocks=100000 $(call cov_file,top_seq)
 
 # The floating-point model runs on the same vector with the same settings, and
 # its count of wrong LLRs at full magnitude is a check beside the LLR rule.
@@ -165,7 +165,7 @@ CUSTOMER_RUN := $(BUILD)/run_customer
 test-fw_customer:
 	$(call top_make,$(CUSTOMER_VEC)/header.json $(MODEL_TOOL) $(BUILD)/fw/customer.so $(TOP_FULL))
 	@mkdir -p $(CUSTOMER_RUN)
-	$(TOP_FULL) +fw=$(BUILD)/fw/customer.so $(TOP_ARGS_full) +vec=$(CUSTOMER_VEC)/adc.txt $(call cov_file,top_fw_customer) \
+	$(TOP_FULL) +fw=$(BUILD)/fw/customer.so $(VL_RAND) $(TOP_ARGS_full) +vec=$(CUSTOMER_VEC)/adc.txt $(call cov_file,top_fw_customer) \
 	  +llr_dump=$(CUSTOMER_RUN)/llr.txt +fo_khz=$(call vec_fo_khz,$(CUSTOMER_VEC)) \
 	  +cd_eighths=$(call vec_cd_eighths,$(CUSTOMER_VEC)) \
 	  +max_clocks=$$(( $(call vec_clocks,$(CUSTOMER_VEC)) + 1000 ))
@@ -181,7 +181,7 @@ ACQ_FLOAT_ARGS := --cd-mode 2
 test-acq:
 	$(call top_make,$(TOP_ACQ) $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/acq.so $(if $(VEC),,$(ACQ_VEC_DEFAULT)/header.json))
 	@mkdir -p $(ACQ_RUN)
-	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so +spc=$(SPC) +vec=$(ACQ_VEC)/adc.txt $(call cov_file,top_acq) +mod=$(call vec_mod,$(ACQ_VEC)) \
+	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so $(VL_RAND) +spc=$(SPC) +vec=$(ACQ_VEC)/adc.txt $(call cov_file,top_acq) +mod=$(call vec_mod,$(ACQ_VEC)) \
 	  +model=$(MODEL_SO) $(LONG_SB_ARGS) +adc_late=1 \
 	  +llr_dump=$(ACQ_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(ACQ_VEC)) + 2000 ))
 	$(call float_check,$(ACQ_VEC),$(ACQ_RUN),$(ACQ_NFFT),$(ACQ_FLOAT_ARGS),)
@@ -191,7 +191,7 @@ RELOCK_RUN := $(BUILD)/run_relock
 test-los_relock:
 	$(call top_make,$(TOP_ACQ) $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/acq.so $(RELOCK_VEC)/header.json)
 	@mkdir -p $(RELOCK_RUN)
-	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so +spc=$(SPC) +relock=1 $(call cov_file,top_los_relock) +vec=$(RELOCK_VEC)/adc.txt \
+	$(TOP_ACQ) +fw=$(BUILD)/fw/acq.so $(VL_RAND) +spc=$(SPC) +relock=1 $(call cov_file,top_los_relock) +vec=$(RELOCK_VEC)/adc.txt \
 	  +model=$(MODEL_SO) $(LONG_SB_ARGS) +adc_late=1 \
 	  +mod=$(call vec_mod,$(RELOCK_VEC)) +llr_dump=$(RELOCK_RUN)/llr.txt \
 	  +max_clocks=$$(( $(call vec_clocks,$(RELOCK_VEC)) + 2000 ))
@@ -205,7 +205,7 @@ SB_ARGS ?=
 test-top_chain:
 	$(call top_make,$(CHAIN_VEC)/header.json $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/chain.so $(TOP_FULL))
 	@mkdir -p $(CHAIN_RUN)
-	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(TOP_ARGS_full) +model=$(MODEL_SO) +vec=$(CHAIN_VEC)/adc.txt $(call cov_file,top_chain) \
+	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(VL_RAND) $(TOP_ARGS_full) +model=$(MODEL_SO) +vec=$(CHAIN_VEC)/adc.txt $(call cov_file,top_chain) \
 	  +mod=$(call vec_mod,$(CHAIN_VEC)) +tone_thr=$(CHAIN_TONE_THR) +llr_dump=$(CHAIN_RUN)/llr.txt $(SB_ARGS) \
 	  +snap_src=$(CHAIN_SNAP_SRC) +max_clocks=$$(( $(call vec_clocks,$(CHAIN_VEC)) + $(CHAIN_SNAP_CLOCKS) ))
 	$(call float_check,$(CHAIN_VEC),$(CHAIN_RUN),$(NFFT),--tone-thr $(CHAIN_TONE_THR),--lock-optional)
@@ -226,7 +226,7 @@ $(DR4_VEC)/header.json: $(CASES)/customer.chan model/chan.py
 test-dr4:
 	$(call top_make,$(DR4_VEC)/header.json $(MODEL_TOOL) $(BUILD)/fw/acq.so $(TOP_FULL))
 	@mkdir -p $(DR4_RUN)
-	$(TOP_FULL) +fw=$(BUILD)/fw/acq.so $(TOP_ARGS_full) +vec=$(DR4_VEC)/adc.txt $(call cov_file,top_dr4) +mod=$(call vec_mod,$(DR4_VEC)) \
+	$(TOP_FULL) +fw=$(BUILD)/fw/acq.so $(VL_RAND) $(TOP_ARGS_full) +vec=$(DR4_VEC)/adc.txt $(call cov_file,top_dr4) +mod=$(call vec_mod,$(DR4_VEC)) \
 	  +cd_mode=0 +llr_dump=$(DR4_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(DR4_VEC)) + 2000 ))
 	$(call float_check,$(DR4_VEC),$(DR4_RUN),$(NFFT),,)
 
@@ -250,7 +250,7 @@ $(BUILD)/vec_case_%_p$(SPC)/header.json: $(CASES)/%.chan model/chan.py
 define case_test
 $(call top_make,$(call case_vec,$(1))/header.json $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/chain.so $(2))
 	@mkdir -p $(call case_run,$(1))
-	$(2) +fw=$(BUILD)/fw/chain.so +spc=$(SPC) +nfft=$(3) $(call cov_file,top_case_$(1)) $(or $(8),+cdc=1 +qam64=1 +snap=1) +model=$(MODEL_SO) \
+	$(2) +fw=$(BUILD)/fw/chain.so $(VL_RAND) +spc=$(SPC) +nfft=$(3) $(call cov_file,top_case_$(1)) $(or $(8),+cdc=1 +qam64=1 +snap=1) +model=$(MODEL_SO) \
 	  +vec=$(call case_vec,$(1))/adc.txt +mod=$(call vec_mod,$(call case_vec,$(1))) \
 	  +llr_dump=$(call case_run,$(1))/llr.txt $(4) $(SB_ARGS) \
 	  +max_clocks=$$(( $(call vec_clocks,$(call case_vec,$(1))) + 2000 )) > $(call case_run,$(1))/sim.log 2>&1; \
@@ -343,7 +343,7 @@ case-pdl45_3db case-pdl45_6db: case-%:
 case-pdl45_3db_off case-pdl45_6db_off: case-%_off:
 	$(call top_make,$(call case_vec,$*)/header.json $(MODEL_SO) $(BUILD)/fw/chain.so $(TOP_FULL))
 	@mkdir -p $(call case_run,$*_off)
-	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(TOP_ARGS_full) $(call cov_file,top_case_$*_off) +model=$(MODEL_SO) \
+	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(VL_RAND) $(TOP_ARGS_full) $(call cov_file,top_case_$*_off) +model=$(MODEL_SO) \
 	  +vec=$(call case_vec,$*)/adc.txt +mod=$(call vec_mod,$(call case_vec,$*)) $(CASE_16QAM_ARGS) \
 	  +eq_ctrl=0 +reseeds_max=0 +cpr_dump=$(call case_run,$*_off)/cpr_design.txt $(SB_ARGS) \
 	  +max_clocks=$$(( $(call vec_clocks,$(call case_vec,$*)) + 2000 ))
@@ -365,7 +365,7 @@ case-min_16qam case-min_qpsk: case-%:
 
 test-scan_noise:
 	$(call top_make,$(MODEL_SO) $(BUILD)/fw/scan_noise.so $(TOP_FULL))
-	$(TOP_FULL) +fw=$(BUILD)/fw/scan_noise.so $(TOP_ARGS_full) $(call cov_file,top_scan_noise) +model=$(MODEL_SO) $(SB_ARGS) +max_clocks=100000
+	$(TOP_FULL) +fw=$(BUILD)/fw/scan_noise.so $(VL_RAND) $(TOP_ARGS_full) $(call cov_file,top_scan_noise) +model=$(MODEL_SO) $(SB_ARGS) +max_clocks=100000
 
 # Pilot-aided phase recovery in QPSK (MODE.PILOTS on, PA_LEN at reset): a
 # symbol gained in LOCKED, and the CPR outputs swapped with one conjugated.
@@ -529,7 +529,7 @@ $(QUALITY_VEC)/header.json: $(CASES)/chain.chan model/chan.py
 test-quality:
 	$(call top_make,$(QUALITY_VEC)/header.json $(MODEL_SO) $(BUILD)/fw/quality.so $(TOP_FULL))
 	@fail=0; for c in $(QUALITY_CASES); do \
-	  $(TOP_FULL) +fw=$(BUILD)/fw/quality.so $(TOP_ARGS_full) +model=$(MODEL_SO) +vec=$(QUALITY_VEC)/adc.txt \
+	  $(TOP_FULL) +fw=$(BUILD)/fw/quality.so $(VL_RAND) $(TOP_ARGS_full) +model=$(MODEL_SO) +vec=$(QUALITY_VEC)/adc.txt \
 	    +mod=$(call vec_mod,$(QUALITY_VEC)) +tone_thr=$(CHAIN_TONE_THR) +case=$$c $(SB_ARGS) \
 	    +max_clocks=$$(( $(call vec_clocks,$(QUALITY_VEC)) + 2000 )) || fail=1; \
 	done; [ $$fail = 0 ] && echo "PASS quality (cases $(QUALITY_CASES))" || { echo "FAIL quality"; exit 1; }
@@ -557,7 +557,7 @@ test-robust:
 	$(call top_make,$(ROBUST_VEC)/header.json $(if $(ROBUST_SB_ARGS),$(MODEL_SO)) $(MODEL_TOOL) $(BUILD)/fw/chain.so \
 	  $(TOP_FULL))
 	@mkdir -p $(ROBUST_RUN)
-	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(TOP_ARGS_full) +vec=$(ROBUST_VEC)/adc.txt $(call cov_file,top_robust) +mod=$(call vec_mod,$(ROBUST_VEC)) \
+	$(TOP_FULL) +fw=$(BUILD)/fw/chain.so $(VL_RAND) $(TOP_ARGS_full) +vec=$(ROBUST_VEC)/adc.txt $(call cov_file,top_robust) +mod=$(call vec_mod,$(ROBUST_VEC)) \
 	  $(if $(ROBUST_SB_ARGS),+model=$(MODEL_SO) $(ROBUST_SB_ARGS)) $(CASE_16QAM_ARGS) +lock_by=$(call lock_before,16) \
 	  +llr_dump=$(ROBUST_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(ROBUST_VEC)) + 2000 )) \
 	  > $(ROBUST_RUN)/sim.log 2>&1; code=$$?; cat $(ROBUST_RUN)/sim.log; \
@@ -601,8 +601,7 @@ TOP_TESTS += top_p64
 LONG_TESTS += top_p64
 .PHONY: test-top_p64
 
-TOP_P64_FLAGS := --main --exe --timing --assert -j $(TOP_P64_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique \
+TOP_P64_FLAGS := --main --exe --timing --assert -j $(TOP_P64_JOBS) -Wno-fatal -Wno-lint -Wno-style $(VL_XFLAGS) \
   --output-split $(TOP_P64_SPLIT) --output-split-cfuncs $(TOP_P64_SPLIT_CFUNCS) --output-groups $(TOP_P64_GROUPS) \
   -CFLAGS -I$(CURDIR)/dv/top -LDFLAGS -rdynamic -LDFLAGS -ldl
 
@@ -625,7 +624,7 @@ test-top_p64:
 	@mkdir -p $(TOP_P64_RUN)
 	$(CHAN) $(call case_args,example) --seed 11 --superframes $(TOP_P64_SUPERFRAMES) --spc $(TOP_P64_SPC) \
 	  $(TOP_P64_CHAN) --out $(TOP_P64_VEC)
-	$(TOP_P64_BIN) +fw=$(BUILD)/fw/chain.so +spc=$(TOP_P64_SPC) +nfft=$(TOP_P64_NFFT) +cdc=1 +qam64=1 +snap=1 \
+	$(TOP_P64_BIN) +fw=$(BUILD)/fw/chain.so $(VL_RAND) +spc=$(TOP_P64_SPC) +nfft=$(TOP_P64_NFFT) +cdc=1 +qam64=1 +snap=1 \
 	  +model=$(MODEL_SO) +vec=$(TOP_P64_VEC)/adc.txt +mod=$(call vec_mod,$(TOP_P64_VEC)) +cd_span=384 \
 	  +lock_by=$$(( 524288 / $(TOP_P64_SPC) )) +llr_dump=$(TOP_P64_RUN)/llr.txt $(LONG_SB_ARGS) \
 	  +max_clocks=$$(( $(call vec_clocks,$(TOP_P64_VEC)) + 2000 ))

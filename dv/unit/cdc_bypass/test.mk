@@ -16,12 +16,12 @@ test-cdc_bypass: $(CDC_BYPASS_MODEL)
 	@set -e; fail=0; for c in $(CDC_BYPASS_CASES); do \
 	  dir=$(CDC_BYPASS_DIR)/$$c; mkdir -p $$dir; \
 	  set -- $$(python3 dv/unit/cdc_bypass/run_bypass.py size --case $$c); \
-	  $(VERILATOR) --binary --assert $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -CFLAGS -O0 -Irtl \
+	  $(VERILATOR) --binary --assert $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 -CFLAGS -O0 -Irtl \
 	    --top-module tb_cdc_bypass -GSPC=$$1 -GNFFT=$$2 --Mdir $$dir/obj -o tb $(CDC_BYPASS_RTL) \
 	    >$$dir/build.log 2>&1 || { tail -20 $$dir/build.log; exit 1; }; \
 	  clocks=$$(python3 dv/unit/cdc_bypass/run_bypass.py gen --case $$c --dir $$dir --seed $(SEED)); \
 	  $(CDC_BYPASS_MODEL) $$1 $$2 $$dir/stim.txt $$dir/model.txt; \
-	  $$dir/obj/tb +dir=$$dir +nclk=$$clocks $(call cov_file,cdc_bypass_$$c) >$$dir/sim.log 2>&1 || { tail -20 $$dir/sim.log; fail=1; continue; }; \
+	  $$dir/obj/tb +dir=$$dir +nclk=$$clocks $(VL_RAND) $(call cov_file,cdc_bypass_$$c) >$$dir/sim.log 2>&1 || { tail -20 $$dir/sim.log; fail=1; continue; }; \
 	  ! grep -q "Assertion failed\|%Error" $$dir/sim.log || { echo "FAIL cdc_bypass $$c: assertion"; fail=1; }; \
 	  python3 dv/unit/cdc_bypass/run_bypass.py check --case $$c --dir $$dir | tee $$dir/check.log; \
 	  grep -q '^PASS' $$dir/check.log || fail=1; \

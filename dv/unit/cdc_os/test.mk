@@ -16,7 +16,7 @@ test-cdc_os:
 	@set -e; for n in $(CDC_OS_SIZES); do \
 	  dir=$(CDC_OS_DIR)/n$$n; mkdir -p $$dir; rm -f $$dir/build.rc $$dir/sim_*.rc $$dir/out_*.txt; \
 	  python3 dv/unit/cdc_os/run_os.py gen --nfft $$n --spc $(CDC_OS_SPC) --clocks $(CDC_OS_CLOCKS) --seed $(SEED) --dir $$dir; \
-	  ( $(VERILATOR) --binary --assert $(COV_VFLAGS) -Wno-fatal --build-jobs 8 -CFLAGS -O0 -Irtl \
+	  ( $(VERILATOR) --binary --assert $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal --build-jobs 8 -CFLAGS -O0 -Irtl \
 	      --top-module tb_cdc_os -GSPC=$(CDC_OS_SPC) -GNFFT=$$n -GCLOCKS=$(CDC_OS_CLOCKS) --Mdir $$dir/obj -o tb \
 	      $(CDC_OS_RTL) dv/sva/dvk_cdc_sva.sv dv/unit/cdc_os/tb_cdc_os.sv >$$dir/build.log 2>&1; \
 	    echo $$? >$$dir/build.rc ) & \
@@ -26,7 +26,7 @@ test-cdc_os:
 	  [ "$$(cat $$dir/build.rc 2>/dev/null)" = 0 ] || { tail -20 $$dir/build.log; exit 1; }; \
 	  for c in $$(python3 dv/unit/cdc_os/run_os.py cases --nfft $$n --spc $(CDC_OS_SPC)); do \
 	    name=$${c%%:*}; span=$${c##*:}; \
-	    ( cd $$dir && ./obj/tb +in=in_$$name.hex +out=out_$$name.txt +span=$$span $(call cov_file,cdc_os_n$${n}_$$name) \
+	    ( cd $$dir && ./obj/tb +in=in_$$name.hex +out=out_$$name.txt +span=$$span $(VL_RAND) $(call cov_file,cdc_os_n$${n}_$$name) \
 	        >sim_$$name.log 2>&1; echo $$? >sim_$$name.rc ) & \
 	  done; wait; \
 	  for c in $$(python3 dv/unit/cdc_os/run_os.py cases --nfft $$n --spc $(CDC_OS_SPC)); do \

@@ -21,14 +21,14 @@ define cdc_scan_run
 	flock $(BUILD)/.lock_model $(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_model; \
 	flock $(CDC_SCAN_DIR)/.lock_model $(MAKE) -s $(CDC_SCAN_MODEL); \
 	obj=$(CDC_SCAN_DIR)/n$(1)/obj; mkdir -p $$obj; \
-	flock $(CDC_SCAN_DIR)/.lock_n$(1) $(VERILATOR) --binary --assert --timing $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 -CFLAGS -O0 -Irtl \
+	flock $(CDC_SCAN_DIR)/.lock_n$(1) $(VERILATOR) --binary --assert --timing $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style --build-jobs 4 -CFLAGS -O0 -Irtl \
 	  --top-module tb_cdc_scan -GSPC=8 -GNFFT=$(1) --Mdir $$obj -o tb $(CDC_SCAN_RTL) \
 	  >$(CDC_SCAN_DIR)/n$(1)/build.log 2>&1 || { tail -20 $(CDC_SCAN_DIR)/n$(1)/build.log; exit 1; }; \
 	fail=0; for c in $(2); do \
 	  dir=$(CDC_SCAN_DIR)/n$(1)/$$c; \
 	  clocks=$$(python3 dv/unit/cdc_scan/run_scan.py gen --case $$c --dir $$dir --seed $(SEED)); \
 	  $(CDC_SCAN_MODEL) 8 $(1) $$dir/stim.txt $$dir/model.txt >$$dir/model.log; \
-	  $$obj/tb +dir=$$dir +nclk=$$clocks $(call cov_file,cdc_scan_n$(1)_$$c) >$$dir/sim.log 2>&1 || { tail -20 $$dir/sim.log; fail=1; continue; }; \
+	  $$obj/tb +dir=$$dir +nclk=$$clocks $(VL_RAND) $(call cov_file,cdc_scan_n$(1)_$$c) >$$dir/sim.log 2>&1 || { tail -20 $$dir/sim.log; fail=1; continue; }; \
 	  ! grep -q "Assertion failed\|%Error" $$dir/sim.log || { echo "FAIL cdc_scan.n$(1).$$c.assertion: see $$dir/sim.log"; fail=1; }; \
 	  python3 dv/unit/cdc_scan/run_scan.py check --case $$c --dir $$dir | tee $$dir/check.log; \
 	  grep -q '^PASS' $$dir/check.log || fail=1; \

@@ -26,6 +26,14 @@ def coverage_file(name):
     if not os.environ.get("COV_VFLAGS"):
         return []
     return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
+
+
+# random initial state, drawn from SEED, which the outputs still show in the
+# first two clocks of the power-up reset
+X_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
+RAND_ARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+POWER_UP = 2
+
 # phase-search widths built and run; the mutant runner takes 32 only
 PHASES = [int(v) for v in os.environ.get("CPR_PHASES", "32 16").split()]
 TESTS = 32
@@ -64,7 +72,7 @@ def build_command(tests):
             "rtl/dvk_ram_1r1w.v", "rtl/dvk_ted_cordic.v", "rtl/dvk_ted_atan.v", "rtl/dvk_frm_seq.v",
             "rtl/dvk_dmp_tree.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(),
+           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(), *X_FLAGS,
            f"+define+TB_QAM64={int(tests == 32)}", "--top-module", "tb_cpr",
            "-Mdir", obj, "-o", "tb_cpr", "-j", os.environ.get("CPR_BUILD_JOBS", "0"), "--output-split", "3000",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
@@ -284,6 +292,8 @@ def rtl_outputs(resp):
             f = line.split()
             cycle = int(f[0])
             scale[cycle] = int(f[14], 16) if all(c in "0123456789abcdef" for c in f[14]) else -1
+            if cycle < POWER_UP:
+                continue
             if f[1] == "1":
                 jump = int(f[13], 16)
                 main[cycle] = (int(f[2], 16), int(f[3]), int(f[4]), int(f[12], 16),
@@ -307,7 +317,7 @@ def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side
     if binary is None:
         print(f"{name}: model only, no testbench binary")
     else:
-        run = subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000",
+        run = subprocess.run([binary, f"+in={stim}", f"+out={resp}", "+max_cycles=200000", *RAND_ARGS,
                               *coverage_file(f"cpr_b{tests}_{name}")],
                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         # an assertion or the watchdog stops the testbench

@@ -6,7 +6,7 @@ CTL_UNIT_DIR := $(BUILD)/ctl_unit
 CTL_UNIT_RTL := rtl/dvk_sat.v rtl/dvk_rnd_sat.v rtl/dvk_ctl_log2.v rtl/dvk_ctl_snr.v \
   rtl/dvk_ctl_seq.v rtl/dvk_ctl_cfg.v rtl/dvk_ctl_regs.v rtl/dvk_ram_1r1w.v rtl/dvk_ctl_dgd.v rtl/dvk_ctl_snap.v rtl/dvk_ctl.v
 CTL_UNIT_SRC := $(CTL_UNIT_RTL) dv/sva/dvk_ctl_sva.sv dv/unit/ctl/ctl_unit_tb.sv
-CTL_UNIT_VL := verilator --binary --assert --timing $(COV_VFLAGS) -j 0 -CFLAGS -O0 -Wno-fatal -Wno-lint \
+CTL_UNIT_VL := verilator --binary --assert --timing $(COV_VFLAGS) $(VL_XFLAGS) -j 0 -CFLAGS -O0 -Wno-fatal -Wno-lint \
   -Wno-style -Irtl --top-module ctl_unit_tb
 CTL_UNIT_FULL := -GSPC=8 -GNFFT=32 -GCDC_EN=1 -GQAM64_EN=1 -GSNAP_EN=1
 CTL_UNIT_MIN := -GSPC=4 -GNFFT=16 -GCDC_EN=0 -GQAM64_EN=0 -GSNAP_EN=0
@@ -26,7 +26,7 @@ test-ctl_unit:
 	done; wait
 	@fail=0; for b in $(CTL_UNIT_BUILDS); do \
 	  case $$b in full) p=8; n=32; o="";; min) p=4; n=16; o="nocdc noqam64 nosnap";; *) p=64; n=256; o="";; esac; \
-	  $(CTL_UNIT_DIR)/$$b/tb +trace=$(CTL_UNIT_DIR)/$$b/trace.txt $(call cov_file,ctl_unit_$$b) > $(CTL_UNIT_DIR)/$$b.log 2>&1; \
+	  $(CTL_UNIT_DIR)/$$b/tb +trace=$(CTL_UNIT_DIR)/$$b/trace.txt $(VL_RAND) $(call cov_file,ctl_unit_$$b) > $(CTL_UNIT_DIR)/$$b.log 2>&1; \
 	  tail -3 $(CTL_UNIT_DIR)/$$b.log; \
 	  grep -q "^DONE ctl_unit SPC=$$p" $(CTL_UNIT_DIR)/$$b.log || { echo "FAIL ctl_unit $$b: no end of stimulus"; fail=1; }; \
 	  ! grep -q 'Assertion failed\|%Error\|FAIL' $(CTL_UNIT_DIR)/$$b.log || { echo "FAIL ctl_unit $$b: simulation error"; fail=1; }; \

@@ -71,6 +71,10 @@ module tb_dmp;
   reg [31:0] exp_pow;
   reg done = 1'b0;
 
+  // In the first two clocks of the power-up reset the outputs still carry the
+  // random initial state, so the checks begin after them.
+  wire settled = (cycle >= 2);
+
   // output checker
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -78,11 +82,11 @@ module tb_dmp;
       $display("FAIL dmp: watchdog at cycle %0d", cycle);
       $finish;
     end
-    if (mon_valid && !m_axis_tvalid) begin
+    if (settled && mon_valid && !m_axis_tvalid) begin
       errors <= errors + 1;
       $display("ERROR cycle %0d: mon_valid without TVALID", cycle);
     end
-    if (m_axis_tvalid) begin
+    if (settled && m_axis_tvalid) begin
       integer code;
       integer first;
       code =
@@ -134,7 +138,7 @@ module tb_dmp;
     restart_q <= acq_restart;
     rst_n_q1  <= rst_n;
     rst_n_q2  <= rst_n_q1;
-    if (restart_q || !rst_n_q2) begin
+    if (settled && (restart_q || !rst_n_q2)) begin
       clear_checks <= clear_checks + 1;
       if (dut.g_pol[0].u_llr.u_meas.m_valid !== 1'b0 || dut.g_pol[1].u_llr.u_meas.m_valid !== 1'b0) begin
         errors <= errors + 1;

@@ -5,7 +5,7 @@ DMP_SRC := rtl/dvk_dmp.v rtl/dvk_dmp_estimate.v rtl/dvk_dmp_dim.v rtl/dvk_dmp_me
   rtl/dvk_dmp_tree.v rtl/dvk_dmp_recip_rom.v rtl/dvk_rnd_sat.v rtl/dvk_sat.v
 DMP_TB := dv/unit/dmp/tb_dmp.sv dv/sva/dvk_dmp_sva.sv
 # the builds run side by side and without C++ optimization, the simulations are short
-DMP_VFLAGS := --binary --assert --timing $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -j 4 -Irtl --top-module tb_dmp \
+DMP_VFLAGS := --binary --assert --timing $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style -j 4 -Irtl --top-module tb_dmp \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # QAM64_EN values; the mutant runner takes 1 only
 DMP_QAM64 ?= 1 0
@@ -25,7 +25,7 @@ test-dmp:
 	fail=0; for q in $(DMP_QAM64); do \
 	  dir=$(BUILD)/dmp/qam64_$$q; \
 	  [ "$$(cat $$dir/build.rc)" = 0 ] || { tail -20 $$dir/build.log; exit 1; }; \
-	  (cd $$dir && ./obj/tb $(call cov_file,dmp_qam64_$$q)) | tee $$dir/run.log; \
+	  (cd $$dir && ./obj/tb $(VL_RAND) $(call cov_file,dmp_qam64_$$q)) | tee $$dir/run.log; \
 	  grep -q '^PASS' $$dir/run.log || fail=1; \
 	  ! grep -q 'Assertion failed\|%Error' $$dir/run.log || fail=1; \
 	done; [ $$fail = 0 ]; echo "PASS dmp (QAM64_EN=$(DMP_QAM64))"

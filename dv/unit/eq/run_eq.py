@@ -377,9 +377,13 @@ def coverage_file(name):
     return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
 
 
+# random initial state, drawn from the seed that main sets
+RAND_ARGS = []
+
+
 def run_tb(binary, work, tag, plus):
     out = os.path.join(work, tag + ".out")
-    cmd = [binary, "+out=" + out] + plus
+    cmd = [binary, "+out=" + out] + plus + RAND_ARGS
     cmd += coverage_file(os.path.relpath(work).replace(os.sep, "_") + "_" + tag)
     res = subprocess.run(cmd, capture_output=True, text=True, timeout=1800)
     log = os.path.join(work, tag + ".log")
@@ -1117,7 +1121,7 @@ def check_hysteresis(args):
     with open(inp, "w") as handle:
         handle.write("\n".join(rtl_lines) + "\n")
     out = os.path.join(args.work, "hysteresis.out")
-    res = subprocess.run([args.bin, "+in=" + inp, "+out=" + out] + coverage_file("eq_hysteresis"),
+    res = subprocess.run([args.bin, "+in=" + inp, "+out=" + out] + RAND_ARGS + coverage_file("eq_hysteresis"),
                          capture_output=True, text=True, timeout=600)
     if res.returncode != 0:
         print("hysteresis: testbench stopped: %s" % res.stderr.strip()[-400:])
@@ -1167,13 +1171,14 @@ def main():
     parser.add_argument("--bin", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--spc", type=int, default=8)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("SEED", "1")))
     parser.add_argument("--conv-mods", default="", help="conv for these modulations only, all by default")
     parser.add_argument("checks", nargs="+",
                         choices=["exact", "conv", "snr", "latency", "pairing", "fallback", "restart", "pdl",
                                  "pdl_late", "reseed_stop", "drift", "limit_clear", "hysteresis", "suspect",
                                  "scale"])
     args = parser.parse_args()
+    RAND_ARGS.extend(["+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed])
     os.makedirs(args.work, exist_ok=True)
     global SPC_TAG
     SPC_TAG = "p%d" % args.spc

@@ -9,7 +9,7 @@ EQ_SVA := dv/sva/dvk_meq_sva.sv dv/sva/dvk_mup_sva.sv dv/sva/dvk_mup_tap_sva.sv
 # Flat build: hierarchical blocks were verilated but the top still carried
 # the full lane code, so they only added time.
 EQ_JOBS ?= 8
-EQ_VFLAGS := --binary --assert --timing $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j $(EQ_JOBS)
+EQ_VFLAGS := --binary --assert --timing $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style -Irtl -CFLAGS -O0 -j $(EQ_JOBS)
 
 $(BUILD)/eq/Vtb_eq $(BUILD)/eq_spc4/Vtb_eq $(BUILD)/eq_latency/spc64/Vtb_eq: $(EQ_RTL) $(EQ_SVA) dv/unit/eq/tb_eq.sv
 	mkdir -p $(@D)
@@ -48,9 +48,9 @@ test-eq_latency:
 	mkdir -p $(BUILD)/eq && flock $(BUILD)/eq/.lock $(MAKE) -s EQ_SPC=8 $(BUILD)/eq/Vtb_eq
 	$(MAKE) -s EQ_SPC=64 $(BUILD)/eq_latency/spc64/Vtb_eq
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq/Vtb_eq --work $(BUILD)/eq_latency/spc8 \
-	  --spc 8 latency
+	  --spc 8 --seed $(SEED) latency
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_latency/spc64/Vtb_eq --work $(BUILD)/eq_latency/spc64 \
-	  --spc 64 latency
+	  --spc 64 --seed $(SEED) latency
 	@echo "PASS eq_latency SPC=8 and SPC=64"
 
 # re-seed with the X row's centroid off the centre tap: both outputs must keep one delay
@@ -71,4 +71,4 @@ test-eq_hysteresis:
 	$(unit_model)
 	$(MAKE) -s $(BUILD)/eq_hysteresis/Vtb_centre
 	python3 dv/unit/eq/run_eq.py --bin $(BUILD)/eq_hysteresis/Vtb_centre --work $(BUILD)/eq_hysteresis/run \
-	  --spc 8 hysteresis
+	  --spc 8 --seed $(SEED) hysteresis

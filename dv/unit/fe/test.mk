@@ -11,13 +11,13 @@ unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $
 .PHONY: test-fe
 test-fe:
 	@set -e; $(unit_model); obj=$(BUILD)/fe/obj; mkdir -p $$obj; \
-	verilator --binary --build-jobs 4 --assert $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --timing -Irtl --top-module tb_fe \
+	verilator --binary --build-jobs 4 --assert $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style --timing -Irtl --top-module tb_fe \
 	  -GSPC=8 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $$obj $(FE_SRC) >$(BUILD)/fe/build.log 2>&1 || { tail -20 $(BUILD)/fe/build.log; exit 1; }; \
 	for lane in $(FE_LANES); do \
 	  out=$(BUILD)/fe/lane$$lane; mkdir -p $$out; \
 	  python3 $(FE_DIR)/fe_stim.py --spc 8 --seed $(SEED) --drop-lane $$lane --out $$out; \
 	  grep -q MODEL_OK $$out/model.txt || { echo "FAIL fe: lane $$lane: $$(cat $$out/model.txt)"; exit 1; }; \
-	  $$obj/Vtb_fe +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(call cov_file,fe_lane$$lane) > $$out/sim.log; \
+	  $$obj/Vtb_fe +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(VL_RAND) $(call cov_file,fe_lane$$lane) > $$out/sim.log; \
 	  grep "^fe \|^ERROR" $$out/sim.log | head -5; \
 	  grep -q "^PASS fe" $$out/sim.log || { echo "FAIL fe drop lane $$lane"; exit 1; }; \
 	  ! grep -q "Assertion failed\|%Error" $$out/sim.log || { echo "FAIL fe: assertion"; exit 1; }; \

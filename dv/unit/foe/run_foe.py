@@ -30,13 +30,20 @@ def coverage_file(name):
     return [f"+verilator+coverage+file+{os.environ['COV_DIR']}/{name}.dat"]
 
 
+# random initial state, drawn from SEED, which the outputs still show in the
+# first two clocks of the power-up reset
+X_FLAGS = ["--x-assign", "unique", "--x-initial", "unique"]
+RAND_ARGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+POWER_UP = 2
+
+
 def build():
     obj = os.path.join(BUILD, "obj")
     rtl = ["rtl/dvk_foe.v"] + sorted(
         os.path.join("rtl", f) for f in os.listdir("rtl") if f.startswith("dvk_foe_"))
     rtl += ["rtl/dvk_rnd_sat.v", "rtl/dvk_sat.v"]
     cmd = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(),
+           "-Wno-style", "-Irtl", f"+define+TB_SPC={SPC}", *os.environ.get("COV_VFLAGS", "").split(), *X_FLAGS,
            "--top-module", "tb_foe",
            "-Mdir", obj, "-o", "tb_foe", "-j", "0",
            "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
@@ -183,7 +190,8 @@ def main():
     stim = os.path.join(BUILD, "stim.txt")
     resp = os.path.join(BUILD, "resp.txt")
     st.write(stim)
-    subprocess.run([binary, f"+in={stim}", f"+out={resp}", f"+max_cycles={len(st.rows) + 10}", *coverage_file("foe")],
+    subprocess.run([binary, f"+in={stim}", f"+out={resp}", f"+max_cycles={len(st.rows) + 10}", *RAND_ARGS,
+                    *coverage_file("foe")],
                    check=True, stdout=subprocess.DEVNULL)
     expected = model_rows(st.rows)
     with open(resp) as handle:
@@ -195,6 +203,8 @@ def main():
         g = got[c]
         g_est = signed(int(g[6], 16), 20)
         est[c] = (g_est, fo_est, int(g[7]))
+        if c < POWER_UP:
+            continue
         ok = int(g[1]) == (out is not None) and g_est == fo_est and int(g[7]) == fo_done
         if ok and out is not None:
             word = int(g[4], 16)

@@ -89,6 +89,10 @@ module tb_frm;
   integer status_fd;
   integer stim_fd;
 
+  // In the first two clocks of the power-up reset the outputs still carry the
+  // random initial state, so the checks begin after them.
+  wire settled = (cycle >= 2);
+
   // output beats
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -100,7 +104,7 @@ module tb_frm;
       errors <= errors + 1;
       $display("ERROR cycle %0d: frm_slip or m_slip_valid set", cycle);
     end
-    if (m_frm_valid) begin
+    if (settled && m_frm_valid) begin
       integer code;
       integer first;
       reg [DATA_W-1:0] exp_data;
@@ -200,7 +204,7 @@ module tb_frm;
         end
       end
       status_checked <= status_checked + 1;
-    end else if (m_fcorr_valid || frm_loss) begin
+    end else if (settled && (m_fcorr_valid || frm_loss)) begin
       errors <= errors + 1;
       $display("ERROR cycle %0d: pulse outside a status check", cycle);
     end

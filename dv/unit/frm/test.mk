@@ -4,7 +4,7 @@ UNIT_TESTS += frm
 FRM_SRC := rtl/dvk_frm.v rtl/dvk_frm_corr.v rtl/dvk_frm_align.v rtl/dvk_frm_popcount.v rtl/dvk_frm_seq.v
 FRM_TB := dv/unit/frm/tb_frm.sv dv/sva/dvk_frm_sva.sv
 # the correlator unrolls into large C++, so we compile it without optimization to keep the build short
-FRM_VFLAGS := --binary --assert --timing $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -j 8 -Irtl --top-module tb_frm \
+FRM_VFLAGS := --binary --assert --timing $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style -j 8 -Irtl --top-module tb_frm \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit)
@@ -19,7 +19,7 @@ test-frm:
 	  built=$$?; wait $$model; modelled=$$?; cat $(BUILD)/frm/model.log; \
 	  test $$built -eq 0 || { tail -20 $(BUILD)/frm/build.log; exit 1; }; \
 	  test $$modelled -eq 0
-	cd $(BUILD)/frm && ./obj/tb $(call cov_file,frm) | tee run.log
+	cd $(BUILD)/frm && ./obj/tb $(VL_RAND) $(call cov_file,frm) | tee run.log
 	grep -q '^PASS' $(BUILD)/frm/run.log && ! grep -q 'Assertion failed\|%Error' $(BUILD)/frm/run.log
 
 # the build with the checks: slips, turn requests, misalignment and release against the model clock by clock
@@ -40,5 +40,5 @@ test-frm_checks:
 	  built=$$?; wait $$model; modelled=$$?; cat $(BUILD)/frm_checks/model.log; \
 	  test $$built -eq 0 || { tail -20 $(BUILD)/frm_checks/build.log; exit 1; }; \
 	  test $$modelled -eq 0
-	cd $(BUILD)/frm_checks && ./obj/tb $(call cov_file,frm_checks) | tee run.log
+	cd $(BUILD)/frm_checks && ./obj/tb $(VL_RAND) $(call cov_file,frm_checks) | tee run.log
 	grep -q '^PASS' $(BUILD)/frm_checks/run.log && ! grep -q 'Assertion failed\|%Error' $(BUILD)/frm_checks/run.log

@@ -17,14 +17,14 @@ unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $
 test-ted:
 	@set -e; $(unit_model); for nfft in $(TED_SIZES); do \
 	  obj=$(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/obj; mkdir -p $$obj; \
-	  verilator --binary --build-jobs 4 --assert $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --timing -Irtl --top-module tb_ted \
+	  verilator --binary --build-jobs 4 --assert $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style --timing -Irtl --top-module tb_ted \
 	    -GSPC=$(TED_SPC) -GNFFT=$$nfft -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $$obj $(TED_SRC) >$(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/build.log 2>&1 \
 	    || { tail -20 $(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/build.log; exit 1; }; \
 	  for dgd in 0 0.5; do \
 	    out=$(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/dgd$$dgd; mkdir -p $$out; \
 	    python3 $(TED_DIR)/ted_stim.py --spc $(TED_SPC) --nfft $$nfft --dgd $$dgd --angle 0.785398 --seed $(SEED) --out $$out; \
 	    grep -q MODEL_OK $$out/model.txt || { echo "FAIL ted: reference model does not lock at N=$$nfft DGD=$$dgd"; exit 1; }; \
-	    $$obj/Vtb_ted +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(call cov_file,ted_n$${nfft}_dgd$$dgd) | tee $$out/sim.log; \
+	    $$obj/Vtb_ted +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(VL_RAND) $(call cov_file,ted_n$${nfft}_dgd$$dgd) | tee $$out/sim.log; \
 	    grep -q "^PASS ted" $$out/sim.log || { echo "FAIL ted N=$$nfft DGD=$$dgd"; exit 1; }; \
 	    ! grep -q "Assertion failed\|%Error" $$out/sim.log || { echo "FAIL ted: assertion"; exit 1; }; \
 	  done; \

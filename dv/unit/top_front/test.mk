@@ -23,12 +23,12 @@ FRONT_SB := +sb_front +sb_all +sb_follow
 
 test-top_front:
 	$(call top_make,$(FRONT_VEC)/header.json $(MODEL_SO) $(BUILD)/fw/front.so $(TOP_FULL))
-	$(TOP_FULL) +fw=$(BUILD)/fw/front.so $(TOP_ARGS_full) $(call cov_file,top_front) +model=$(MODEL_SO) $(FRONT_SB) \
+	$(TOP_FULL) +fw=$(BUILD)/fw/front.so $(TOP_ARGS_full) $(VL_RAND) $(call cov_file,top_front) +model=$(MODEL_SO) $(FRONT_SB) \
 	  +vec=$(FRONT_VEC)/adc.txt +tone_thr=64 +skew=512 +adc_delay=16 +restart_at=3000 \
 	  +max_clocks=$$(( $(call vec_clocks,$(FRONT_VEC)) + 4000 ))
 
 test-top_front_n128:
 	$(call top_make,$(FRONT_VEC_CD)/header.json $(MODEL_SO) $(BUILD)/fw/front.so $(TOP_ACQ))
-	$(TOP_ACQ) +fw=$(BUILD)/fw/front.so $(call cov_file,top_front_n128) +spc=$(SPC) +nfft=$(ACQ_NFFT) +cdc=1 +qam64=1 +model=$(MODEL_SO) \
+	$(TOP_ACQ) +fw=$(BUILD)/fw/front.so $(VL_RAND) $(call cov_file,top_front_n128) +spc=$(SPC) +nfft=$(ACQ_NFFT) +cdc=1 +qam64=1 +model=$(MODEL_SO) \
 	  $(FRONT_SB) +vec=$(FRONT_VEC_CD)/adc.txt +tone_thr=96 +cd_span=384 +adc_delay=16 \
 	  +max_clocks=$$(( $(call vec_clocks,$(FRONT_VEC_CD)) + 4000 ))
