@@ -360,6 +360,10 @@ module tb_eq #(
     end
   end
 
+  // In the first two clocks of the power-up reset the outputs still carry the
+  // random initial state, so beats are taken from the third clock on.
+  wire settled = (cycles >= 2);
+
   // outputs, decisions
   always @(posedge clk) begin
     integer j;
@@ -367,7 +371,7 @@ module tb_eq #(
     integer n;
     reg [DEC_W-1:0] d;
     dec_valid <= 1'b0;
-    if (sym_valid) begin
+    if (settled && sym_valid) begin
       out_beats <= out_beats + 1;
       if (eq_conv && conv_first < 0) conv_first <= out_beats;
       $fwrite(fout, "%0d %0d %0d", cycles - 11, sym_beat, sym_suspect);
