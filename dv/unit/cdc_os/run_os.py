@@ -20,6 +20,9 @@ IDLE_EVERY = 5
 ERROR_LIMIT_DB = -20.0
 OFFSET_TOL = 64
 LOSS_LIMIT_DB = 1.0
+# The first two logged clocks of the power-up reset still show the random
+# initial state, so the checks skip them.
+POWER_UP = 2
 SPAN_LIMIT = 1023
 
 
@@ -156,8 +159,10 @@ def check(args, name, cfg_span, offset, ideal, streams):
     with open(os.path.join(args.dir, f"out_{name}.txt")) as handle:
         for line in handle:
             fields = line.split()
-            clock = int(fields[0]) - 1
             last = fields
+            if int(fields[0]) < POWER_UP:
+                continue
+            clock = int(fields[0]) - 1
             if fields[1] == "1":
                 source = clock - smp_lat
                 if source not in beat_of_clock:
@@ -181,7 +186,7 @@ def check(args, name, cfg_span, offset, ideal, streams):
         for line in handle:
             fields = line.split()
             estimates.append(signed(int(fields[6], 16), 16))
-            if abs(estimates[-1] - offset) > args.offset_tol:
+            if int(fields[0]) >= POWER_UP and abs(estimates[-1] - offset) > args.offset_tol:
                 settle = int(fields[0])
     # bins contract: one bins beat per sample beat, exactly 4L+1 clocks earlier
     sample_sources = sorted(valid_clocks[b] for b in outputs)
