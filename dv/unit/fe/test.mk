@@ -22,7 +22,7 @@ unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $
 fe_run = out=$(BUILD)/fe/$(1); mkdir -p $$out; \
   python3 $(FE_DIR)/fe_stim.py --spc 8 --seed $(SEED) $(2) --out $$out; \
   grep -q MODEL_OK $$out/model.txt || { echo "FAIL fe: $(1): $$(cat $$out/model.txt)"; exit 1; }; \
-  $$obj/Vtb_fe +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(call cov_file,fe_$(1)) > $$out/sim.log; \
+  $$obj/Vtb_fe +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(VL_RAND) $(call cov_file,fe_$(1)) > $$out/sim.log; \
   grep "^fe \|^ERROR" $$out/sim.log | head -5; \
   grep -q "^PASS fe" $$out/sim.log || { echo "FAIL fe $(1)"; exit 1; }; \
   ! grep -q "Assertion failed\|%Error" $$out/sim.log || { echo "FAIL fe: assertion"; exit 1; }
@@ -30,7 +30,7 @@ fe_run = out=$(BUILD)/fe/$(1); mkdir -p $$out; \
 .PHONY: test-fe
 test-fe:
 	@set -e; $(unit_model); $(MAKE) -s $(FE_VEC)/header.json; obj=$(BUILD)/fe/obj; mkdir -p $$obj; \
-	verilator --binary --build-jobs 4 --assert $(COV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --timing -Irtl --top-module tb_fe \
+	verilator --binary --build-jobs 4 --assert $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style --timing -Irtl --top-module tb_fe \
 	  -GSPC=8 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $$obj $(FE_SRC) >$(BUILD)/fe/build.log 2>&1 || { tail -20 $(BUILD)/fe/build.log; exit 1; }; \
 	for lane in $(FE_LANES); do \
 	  $(call fe_run,lane$$lane,--drop-lane $$lane); \
