@@ -60,6 +60,7 @@ module dvk_frm_align #(
   reg [3:0] line_turn_reg[0:DEPTH-1];
   reg [2*SPC-1:0] line_jump_reg[0:DEPTH-1];
   reg [BEAT_W-1:0] line_beat_reg;
+  reg [DEPTH-1:0] line_held_reg;
   reg push_reg;
 
   always @(posedge clk) begin : delay_line
@@ -104,7 +105,10 @@ module dvk_frm_align #(
       src   = cfg_swap ^ o[0];
       newer = cfg_newer[src*DLY_W+:DLY_W];
       newer1_reg[o] <= line_data_reg[newer][src*POL_W+:POL_W];
-      older1_reg[o] <= line_data_reg[newer+1'b1][src*POL_W+:POL_W];
+      // The first beat after reset has no older beat in the line, so that
+      // half reads as 0 rather than as the unwritten stage.
+      older1_reg[o] <= line_held_reg[newer+1'b1] ?
+          line_data_reg[newer+1'b1][src*POL_W+:POL_W] : {POL_W{1'b0}};
       newer_flags1_reg[o] <= {line_mode_reg[newer], line_suspect_reg[newer]};
       older_flags1_reg[o] <= {line_mode_reg[newer+1'b1], line_suspect_reg[newer+1'b1]};
       turns1_reg[o] <= {line_turn_reg[newer][src*2+:2], line_turn_reg[newer+1'b1][src*2+:2]};
@@ -203,11 +207,15 @@ module dvk_frm_align #(
   // valid
   always @(posedge clk) begin
     if (clear) begin
+      line_held_reg <= {DEPTH{1'b0}};
       push_reg <= 1'b0;
       valid1_reg <= 1'b0;
       valid2_reg <= 1'b0;
       m_valid <= 1'b0;
     end else begin
+      if (s_valid) begin
+        line_held_reg <= {line_held_reg[DEPTH-2:0], 1'b1};
+      end
       push_reg <= s_valid;
       valid1_reg <= push_reg;
       valid2_reg <= valid1_reg;
