@@ -252,9 +252,11 @@ by the beat before still leaves in clock c+1. The sequencer raises
 ``acq_restart`` in the clock that first shows SIGNAL, so after ACQ_START the
 restart rule decides.
 
-The delay line and the correlator windows are not reset. Before sync the
-output data may be undefined, but it is erased, and sync needs two training
-words, so the delay line has filled long before.
+The data of the delay line and the correlator windows are not reset, but
+each stage of the delay line has a valid bit that reset clears. The first
+beat after reset has no previous beat, so it leaves as 0 (erased, like every
+beat out of sync). Sync needs two training words, so the delay line has
+filled long before the output stage reads a deeper stage.
 
 Known-symbol checks
 -------------------
