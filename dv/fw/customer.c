@@ -33,7 +33,8 @@ void fw_main(void) {
   TB_EXPECT(DVK_SNR_X(snr) >= -3001 && DVK_SNR_X(snr) <= 25145 && DVK_SNR_Y(snr) >= -3001 &&
                 DVK_SNR_Y(snr) <= 25145,
             "SNR_EST %08x, expected both halves within -3,001 to 25,145 and not -32,768", snr);
-  TB_EXPECT(slips == 0, "SLIP_CNT %u, the channel has no phase jump", slips);
+  // counted apart from the firmware errors, so that the LLR check still runs
+  if (slips != 0) tb_check_failed("fw_customer.no_slip", "SLIP_CNT %u at LOCKED, the channel has no phase jump", slips);
   {
     // a scan win lies within 2 symbols (16 LSB) of the channel's span
     int32_t expect = (int32_t)tb_plusarg("cd_eighths", 0);

@@ -162,4 +162,14 @@ extern "C" void tb_error(const char *format, ...) {
   fw_error_count++;
 }
 
+// a failed check of the sequence's own, by name, which the recipe fails on
+extern "C" void tb_check_failed(const char *check, const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  printf("FAIL %s: ", check);
+  vprintf(format, args);
+  printf("\n");
+  va_end(args);
+}
+
 extern "C" int tb_errors(void) { return fw_error_count; }

@@ -64,6 +64,7 @@ int tb_tap_word(uint32_t pol, uint32_t entry, uint32_t *word);
 
 void tb_note(const char *format, ...);
 void tb_error(const char *format, ...);
+void tb_check_failed(const char *check, const char *format, ...);
 int tb_errors(void);
 
 #define TB_EXPECT(cond, ...) \

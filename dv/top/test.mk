@@ -168,8 +168,10 @@ test-fw_customer:
 	$(TOP_FULL) +fw=$(BUILD)/fw/customer.so $(VL_RAND) $(TOP_ARGS_full) +vec=$(CUSTOMER_VEC)/adc.txt $(call cov_file,top_fw_customer) \
 	  +llr_dump=$(CUSTOMER_RUN)/llr.txt +fo_khz=$(call vec_fo_khz,$(CUSTOMER_VEC)) \
 	  +cd_eighths=$(call vec_cd_eighths,$(CUSTOMER_VEC)) \
-	  +max_clocks=$$(( $(call vec_clocks,$(CUSTOMER_VEC)) + 1000 ))
+	  +max_clocks=$$(( $(call vec_clocks,$(CUSTOMER_VEC)) + 1000 )) > $(CUSTOMER_RUN)/sim.log 2>&1; \
+	  code=$$?; cat $(CUSTOMER_RUN)/sim.log; exit $$code
 	$(call float_check,$(CUSTOMER_VEC),$(CUSTOMER_RUN),$(NFFT),,--case fw_customer)
+	@! grep '^FAIL fw_customer\.' $(CUSTOMER_RUN)/sim.log > /dev/null
 
 # The long acquisition runs compare with the model as well, with the
 # scoreboard reporting the first mismatch of every stream and letting the run
