@@ -682,11 +682,9 @@ written says so.
        MODE.PILOTS (MODE 0x12), RDE_DWELL and DD_DWELL at 256. LOCKED by
        superframe 5, then the LLR rule over the superframes that follow,
        with the scoreboard alongside.
-     - written, fails, listed as a known issue: blind, the design equals
-       the model and LOCKED comes at ADC beat 4,632, but 8 of 39,643
-       unerased LLRs at ±15 are wrong, all on X, against a bound of 3
-       (floating-point model 0). The pilot-aided case passes, with none of
-       84,745 wrong
+     - passes since the MUP's gain term has half its former strength
+       (before, blind, 8 of 39,643 unerased LLRs at ±15 were wrong against
+       a bound of 3)
    * - ``llr_span_16qam``
      - top
      - Blind 16QAM at 28 dB with 8 symbols of dispersion, the span limit at
@@ -698,16 +696,17 @@ written says so.
        design equal to the model), so it does not yet show the fault it
        was written for
    * - ``llr_clip_burst``
-     - top (long, by name)
+     - top
      - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
        superframes apart: a dropout of 56 symbols, then a 12 dB clipping
        burst of 120 symbols that starts 20 symbols before a training word.
        The scoreboard and the LLR rule over the stretches that the FRM
        releases between the bursts.
-     - written, fails, listed as a known issue: the scoreboard stops at
-       clock 9,393, after the first burst, where the design's FE output is
-       suspect and the model's is not. Up to there no unerased LLR at ±15
-       is wrong
+     - passes: the design equals the model over 19,173 clocks, LOCKED is
+       kept, and none of 658,240 unerased LLRs at ±15 is wrong (the
+       floating-point model none of 633,216), so it does not yet show the
+       fault it was written for. It stopped at clock 9,393 before the FE
+       compared a beat's power drop with the meter after the previous beat
    * - ``llr_first_scale``
      - top (long, by name)
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The
@@ -716,10 +715,31 @@ written says so.
        LOCKED, when the DMP may still scale by its initial noise variance.
        At least four acquisitions in 32 superframes, the scoreboard and the
        LLR rule.
-     - written, fails, listed as a known issue: the scoreboard stops five
-       clocks after the first restart (clock 6,868), where the design
-       sends an LLR beat and the model does not. Up to there none of 55,646
-       unerased LLRs at ±15 is wrong
+     - fails, listed as a known issue: the LLR stream equals the model
+       through all five restarts, but the framer's erasure stream differs
+       at clock 31,439, 16 clocks after the fifth ACQ_START. With the
+       scoreboard going on that is the only mismatch, none of 52,969
+       unerased LLRs at ±15 is wrong and no unerased symbol lies outside a
+       known frame alignment
+   * - ``model_scale_first_sync``
+     - model
+     - 64QAM at 34 dB on the example channel (P = 8, N = 128, 80
+       superframes): the framer's scale check must erase at least 256 slots
+       by itself (design review V-1's case), neither polarization may stay
+       fully erased for more than 2^19 symbols from LOCKED, and the LLR rule
+       on the unerased LLRs from LOCKED on.
+     - fails, listed as a known issue: the scale check erases 11 slots, so
+       the case is not reached, and 91 of 3,588,175 unerased LLRs at ±15 are
+       wrong against a bound of 17
+   * - ``model_scale_step``
+     - model
+     - 64QAM at 34 dB (P = 8, N = 32, 91 superframes) with an ADC gain step
+       at symbol 200,000 to the end: +0.5 dB and +1.5 dB with 1 % clipping,
+       and +1.5 dB with the ADC at 32 codes RMS. The same three checks, the
+       release measured from the first aligned beat after the step.
+     - fails, listed as a known issue: the 0.5 dB step is absorbed before
+       the scale check sees it, and after the 1.5 dB steps one or both
+       polarizations stay erased for over 529,000 symbols while LOCKED holds
    * - ``ppm1000_reset``, ``ppm1000_reset_long``, ``ppm1000_reset_seeds``
      - top; top (long, by name); model (long, by name)
      - Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its
@@ -729,10 +749,11 @@ written says so.
        CI run has 16 superframes and must reach LOCKED by superframe 12,
        over twice the time the same channel takes from 0 to +500 ppm. The
        scoreboard, and the LLR rule once it locks.
-     - ``ppm1000_reset`` written, fails, listed as a known issue: FRAME
-       times out at clocks 8,475 and 16,119 and the vector ends without
-       LOCKED, with the design equal to the model. The long runs have not
-       been run
+     - ``ppm1000_reset`` passes since the TED's pull-in gear: LOCKED at ADC
+       beat 4,632, the design equal to the model over 17,249 clocks.
+       ``ppm1000_reset_seeds`` passes on the model (LOCKED 3,202 to 4,227
+       clocks after LOS clears). ``ppm1000_reset_long`` has not been run on
+       the design
    * - ``p4_clean``, ``p4_clean_seeds``
      - top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean

@@ -123,7 +123,7 @@ figures of the earlier design.
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
-| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
+| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 At N=32 a +1,000 ppm run through the pull-in gear: mean step 2,058.4 for 2,097.2, jitter 0.098 sample. |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. A second restart from 3 clocks before to 8 clocks after an entry to SIGNAL in mid-CMA (case `restart`) strobes the start taps in the clock after each restart and nothing else up to 9 clocks after the last, every output equal to the model; with the MUP checker's earlier rule every case with two restarts stopped on it. The 64QAM convergence case at SPC=8 ends at 23.11 and 23.13 dB against its allowance of 22.22 dB, with the MUP's gain term at half its former strength (21.53 and 21.45 dB at full strength, where the gain estimate rang). Case `scale` (64QAM at 34 dB, no DGD) keeps the output gain of every 64-beat window in the second half of DD between 0.9963 and 1.0019. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34. RECENTRE_EN cleared while `tap_limit` is high, by COMMIT and by ACQ_START (case `limit_clear`), and RESEED_EN cleared as a re-seed starts (case `reseed_stop`), every output equal to the model and the MUP checker's rules met |
 | `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
@@ -135,7 +135,7 @@ figures of the earlier design.
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
 | `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
 | `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 68,790 over 15 scenarios (scale steps of 15 % down and back and 15 % up on the other output with 16QAM, a 15 % sag and a 30 % burst over three pilots with 64QAM, with no symbol 10 % or more off the scale left unerased, slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them, pilots with I exactly 0 under a waiting slip correction and a symbol at -512 under a rotation of 3, and a resync with both offsets below P); none of 383,482 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. The last two scenarios fail on the design before the hold kept its sync bit and the checks sorted each correction on its own, and the -512 symbol on the model before its turns were made in one step. P=4 passed by hand with every scenario (119,474 clocks); P=64 passed by hand with every scenario (`make test TEST=frm_checks SPC=64`, 9,082 clocks); P=4 has not been rerun since the scale check |
-| `make test TEST=dmp` | 380,160 LLR fields per build equal to the reference model (303,360 before the erasure for an unmeasured scale), with a restart while a scale is measured, `frm_sync` low mid-superframe and between a frame start and its update, Y measured a superframe after X, and sync lost before the new sums counted a symbol; `model_dmp` checks the model's LLRs against brute-force max-log and its scale erasures against the DMP chapter's rule |
+| `make test TEST=dmp` | 380,160 LLR fields per build equal to the reference model (303,360 before the erasure for an unmeasured scale), with a restart while a scale is measured, `frm_sync` low mid-superframe and between a frame start and its update, Y measured a superframe after X, and sync lost before the new sums counted a symbol; `model_dmp` checks the model's LLRs against brute-force max-log and its scale erasures against the DMP chapter's rule Restarts with unerased beats in flight at every pipeline position after an apply beat and after a frame start, whose beats all leave erased (7,720 beats, 741,120 fields). |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB; -2.37 and -1.72 dB when the test's rules ran those two cases again alone on the current design); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
@@ -145,6 +145,9 @@ figures of the earlier design.
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: CD_SCAN from clock 835 to 7,403, then SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and CD_SCAN again at clock 7,411, with every stream equal to the model over 7,405 clocks. Before `fe_settled` counted 96·2^E beats (FE chapter, Power meter, LOS and suspect bit) the scan began at clock 163, while the FE's slower loops were still settling, and left CD_SCAN to TIMING |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 0.77 per thousand beats; LOCKED at ADC beat 11,704 of 14,336, LLR bit error rate 4.74e-3 on the 21 % of symbols left unerased, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude, measured after `fe_settled` waited 768 beats (9.97e-3 and 1.05 per thousand before the FE's loops kept their P=64 time constant). The floating-point model times out of FRAME at clock 11,487 on this vector and releases nothing, so its bound on wrong LLRs at full magnitude is 0 |
+| `make test TEST=ppm1000_reset` | ADC at +1,000 ppm, QPSK at 22 dB, TONE_THR at its reset value (P=8, N=32): LOCKED at ADC beat 4,632 through the pull-in gear, every stream equal to the model over 17,249 clocks |
+| `make test TEST=llr_clip_burst` | Five dropouts and 12 dB clipping bursts over training words in LOCKED (16QAM, P=8, N=32): every stream equal to the model over 19,173 clocks, LOCKED kept, bit error rate 0 on 634,200 unerased payload bits and none of 658,240 unerased LLRs at full magnitude wrong, so it does not show the fault it was written for |
+| `make test TEST=model_scale_first_sync`, `model_scale_step` | 64QAM at 34 dB on the reference model, P=8: release of LLRs within 2^19 symbols and the bound on wrong LLRs at full magnitude, from the first sync on the example channel and after ADC gain steps of 0.5 and 1.5 dB in LOCKED (both fail, see known issues) |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.21e-2 on 638,612 unerased symbols (floating-point model 1.10e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the MUP's rule for suspect beats (MUP chapter, Suspect beats). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
@@ -250,18 +253,19 @@ a time-out always fails.
 
 | Issue | Reason |
 |---|---|
-| Accuracy target not met (`fw_customer`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate), now at half its former strength because at full strength it rang in FRAME and LOCKED at P=8, keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but in the runs before that change its equalizer output stayed about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols. After `fe_settled` waited 768 beats `fw_customer` gives 2.60e-2 on 224 symbols and `offset_edge` 2.70e-2 and 3.77e-2; the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_lock_long`) turned stretches leave unerased, as before; `model_llr` now passes. |
+| Accuracy target not met (`fw_customer`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate), now at half its former strength because at full strength it rang in FRAME and LOCKED at P=8, keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but in the runs before that change its equalizer output stayed about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols. `fw_customer` now gives 2.22e-2 on 224 symbols and `offset_edge` 2.59e-2 and 2.81e-2 (its -4.8 GHz vector now runs 72 superframes, the acquisition budget and eight after it); the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_lock_long`) turned stretches leave unerased, as before; `model_llr` now passes. |
 | Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM now meets the target, 0.67 dB above theory and 0.01 dB from its floating-point model (`accuracy`; it was 1.71 dB and 0.46 dB before the CPR's input scale and the MUP's second-order tracking). 64QAM collapsed as soon as the polarization state rotated, because the first-order tap loop does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols). With the MUP's second-order tracking the budget's rotating row keeps 18.42 dB against 18.53 dB with a fixed state (`model_track_sweep`, `accuracy_budget` rows `fixed,dgd`), and with it `accuracy` finds pilot-aided 64QAM at 2e-2 2.46 dB above theory, 0.04 dB below the floating-point model (+2.50 dB), so the remaining loss is common to both models. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). Since `fe_settled` waits 768 beats the scan on the customer's vector finds the span itself, and `acq` locks after 181,984 symbols and passes at 1.64e-2. At the product's N=256 the range holds no alias. |
 | QPSK acquisition at the SNR of the BER target (`model_robust`, `model_conv_qpsk`) | The MUP's CMA threshold for `eq_conv` is still 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). A converged QPSK output has a mean F of 3562 at P=8 and 3593 at P=64 at 6.25 dB, against the threshold 3580, and 3800 and 3864 at 5.25 dB, so the flag rises only on a lucky stretch at the target's SNR and never 1 dB below it (`model_conv_qpsk` fails at 5.25 dB at P=8 and at both SNRs at P=64). At P=64 and N=256 pilot-aided QPSK left EQ_CMA for LOCKED only 3.66 million symbols after LOS cleared (`model_robust`), and at P=8 it got through after nine timeouts. The threshold cannot simply be raised. The CMA loop sets the gain of whatever it sees, and at that gain an output that mixes two QPSK streams at equal power is far from Gaussian: with two streams on each input polarization its F at 16.25 dB is 4129 (P=8) and 4004 (P=64), within about two standard deviations of a converged output at 5.25 dB (`model_conv`). A second measure that sees the mixing itself is needed, for example how the powers of the two outputs move against each other, and it is not built. In model runs outside the suite, the ratio of the summed |rX - rY| to the summed |rX + rY - m| (r the signed radius error of each output's lane, m its running mean) stayed at 0.98 to 1.02 for converged QPSK at 5.25 to 16 dB, and rose to 1.3 to 11 for outputs held at a 45-degree mix from 6.25 to 25 dB, so a rule that this ratio stay below 1.5, beside a QPSK threshold near 4200, would separate the two; mixing with rows that are not orthogonal was not measured. The 16QAM and 64QAM thresholds were raised to 5350 and 5750, and both converge at the target's SNR and 1 dB below in `model_conv`. |
-| Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed, no test). Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
+| Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed). The channel could not provoke that case on the reference model (`model_scale_first_sync`, `model_scale_step`, both listed): at 34 dB the check erased only 11 slots by itself, because the CPR's input gain follows the power, and the channel model has no SNR step. `model_scale_first_sync` also finds 91 unerased 64QAM LLRs wrong at full magnitude against a bound of 17 on the example channel at 34 dB, mostly the last bit of each dimension on the training word's corners, which the ADC clipping compresses (floating-point model alike, not traced). In `model_scale_step` a 1.5 dB ADC gain step in LOCKED with 1 % clipping raises the clipping to 6 %, every training word then trips the FE's burst rule and the framer's misaligned flag never clears, so nothing is released for 543,056 symbols while LOCKED holds; without clipping the same step lost the carrier in that run. A 0.5 dB step is absorbed. Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
+| Slip counted on the customer's channel (`fw_customer`) | The design counts one slip before LOCKED on the customer vector (SLIP_CNT 1 at clock 14,560), from zero and from random initial state alike, and the firmware's check, which wants none on a channel without a phase jump, fails (the requirement asks for no uncorrected slip). Every data stream equals the model up to LOCKED, so the model confirms the slip too; on the standalone model with its own register timing the count is 0. Not traced. |
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
 | Equalizer sag at the span limit | On a vector built to approach the 16QAM case at the span limit of N=32 (28 dB, 8 symbols of dispersion, skew, a Q/I gain per polarization and 0.9 dB of PDL standing in for the gain per tributary), the reference model's MEQ output power sags in LOCKED to 20,000 to 25,000 against 33,499 and the decision SNR to 10 to 15 dB, while the MUP's gain term, the tap velocity and a smaller DD step change nothing. With the TED's gear shift turned off in a copy of the model the output recovers to about 33,500 and 20 dB, so the sampling phase that keeps turning in the slow gear is the likely cause. Not fixed. `llr_span_16qam`, on its own vector of the case, passes. |
-| Random initial state | Only `reset` runs from random initial state. A trial gave every RTL simulation of `make test` `+verilator+rand+reset+2 +verilator+seed+$(SEED)` (unit builds with `--x-assign unique --x-initial unique` too), and the whole suite at seed 1 then failed in 28 tests, so it was not adopted. Traced: the `dmp`, `frm`, `foe` and `cpr` testbenches compared outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary; the CDC's scan showed its unreset span request until the first scan entry (now reset); `ctl_unit` compared SNAP_DATA reads before DONE, whose buffer content has no meaning (now compared only after DONE). Not traced: every top-level test stopped at its first framer output beat (clock 332 to 412), whose symbols are 0 in the model and arbitrary in the design, so some history of the framer's output path relies on its initial value; `eq` and `eq_loop` gave two output beats more than the model and `eq_latency` two clocks more in every loop; `cdc_os` at N=32 gave one bins beat more than sample beats. |
-| Timing loop at +1,000 ppm and at P=4, N=16 (`ppm1000_reset`, `p4_clean`, `p4_step`) | At P=8, N=32 with TONE_THR at its reset value the loop does not pull in at +1,000 ppm: the ramp of 0.016 sample per beat is more than the proportional path corrects (0.5/32), the integral term held against the frequency term while the phase slipped (reference model trace: integrator between -460 and +560 for 28,000 clocks against 2,097), and every FRAME timeout clears the loop, so `ppm1000_reset` does not lock. An integral shift of 20 from P=8 on (the P=64 value) was tried in the model and the design, bit-exact: the model then locked that case at clock 8,327 on four seeds and six seeds of `ppm1000_reset_seeds` within 5,252 to 6,277 clocks of LOS clearing, but 16QAM on the example channel at P=8, N=128 (`model_lock`, `model_slots`) no longer reached LOCKED, so it was not adopted. At P=4, N=16 the detector carries almost no tone on some channels (a circular mean resultant of 0.03 on clean QPSK at -812 MHz, against 0.61 at P=8, N=32), so the loop drifts to a false step in FRAME or LOCKED, and at +119 ppm the step swings 458 peak to peak in LOCKED against its right value of 250. An average of the detector over 4 beats at N=16 helped some of these cases on the model but no setting helped all, and it is not built. |
+| Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
+| Timing loop at P=4, N=16 (`p4_clean`, `p4_step`) | At P=8, N=32 the loop now pulls in at +1,000 ppm with TONE_THR at its reset value through the pull-in gear (TED chapter), which makes the frequency term four times stronger for the first 4,096 errors after a clear at P of 8 or more and N of 64 or less (`ppm1000_reset` on the design, `ppm1000_reset_seeds` on the model on six seeds). The gear is left out from N=128 on, where it broke 16QAM acquisition on the example channel (`model_lock`, `model_slots`); why was not traced, and P=16, N=64, which the rule covers, was never run. At P=4, N=16 the detector carries almost no tone on some channels (a circular mean resultant of 0.03 on clean QPSK at -812 MHz, against 0.61 at P=8, N=32), so the loop drifts to a false step in FRAME or LOCKED, and at +119 ppm the step swings 458 peak to peak in LOCKED against its right value of 250. No gain setting tried on the model mended both, and the gear does not help there. A moving sum of the detector's matrix over 16 beats at N=16 locked clean QPSK on four seeds and held the mean step at +119 ppm on a copy of the model, but it changes the tone metric and was not built. `p4_clean` and `p4_step` have not run on the design. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | 64QAM in the penalty budget (`accuracy_budget`) | 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). The LLRs at 0 that cost the bit-exact model 4 to 8 % of bit error rate against hard decisions are gone: the DMP gives them ±1 by their sign, and the AWGN rows now lose nothing against hard decisions. The other rows have not been run since that change. |
@@ -276,6 +280,6 @@ a time-out always fails.
 | LLRs of ±1 | Where an unerased LLR would round to 0, the DMP gives ±1 by its sign, so the LLR signs lose nothing against hard decisions. By the design review's estimate (U-4) only 54 to 58 % of those bits have the right sign at the SNR of the BER target, while an LLR of 1 stands for 73 %, and the bitwise mutual information falls slightly. No test checks the LLRs' calibration. |
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
 | Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed, and the FRM, TED, FE, RSM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run takes about 26 minutes, up to about 210 core-minutes, so 100 minutes on 2 cores may need smaller CI sizes, which has not been measured. |
-| Restarts in the unit tests | Two differences between model and chapter were found by reading and are not fixed, and `llr_first_scale` meets the first at the top level. The DMP's model drops the beats in flight at a restart, while the DMP chapter defines them, so no model-based case reaches an apply beat in flight at a restart (mutant M54 is waived for this reason). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
+| Restarts | The DMP erases every beat in flight at a restart (DMP chapter, Timing), and the `dmp` test restarts at every pipeline position after an apply beat and a frame start. Mutant M54 stays waived: it changes the apply beat's clear of the held-result flag, which by reading cannot change any output (no proof was run). `llr_first_scale` now equals the model on the LLR stream through five restarts, but the framer's erasure stream differs 16 clocks after the fifth ACQ_START (not traced). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
 | Wrong LLRs at full magnitude in `los_relock` | On the merged tree `make test TEST=los_relock SEED=4` equals the model in every clock and relocks 302,368 symbols after LOS clears, but 998 of its unerased LLRs are wrong at full magnitude, against 157 in the floating-point model, which releases only 32,352 symbols there. The block must never hand the FEC such LLRs, and the cause has not been traced. The run was made before the DMP erased a polarization until its noise variance is measured, the framer's scale check and the MUP's halved gain term, and has not been repeated since. The test is run by name, outside CI. |
 | Coverage (`make coverage`) | The 39 line points still unhit in the clean-clone run of the merged tree have no test or exclusion of their own yet. By file in that run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
