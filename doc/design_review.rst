@@ -640,9 +640,10 @@ noise alone at the SNRs of the table.
      - Not fixed. The proposed fix marks the symbols erased by the scale
        check alone and lets the DMP count them, so the variance takes the
        error in and the LLRs shrink. Known issue.
-     - None yet (64QAM at 34 dB with a 5 % scale error from the first sync,
-       and a 6 % gain step in LOCKED, each to check that LLRs are released
-       again within 2^19 symbols).
+     - ``model_scale_first_sync`` and ``model_scale_step`` (64QAM at 34 dB
+       from the first sync and after ADC gain steps of 0.5 and 1.5 dB in
+       LOCKED). Both fail their check that the case was reached: the channel
+       did not make the check erase a superframe of slots by itself.
    * - V-2
      - A step in the scale also adds one large step to V, which raises the
        bound. The chapter gave 1.36 and 1.07 times the bound as the steps
@@ -677,3 +678,62 @@ noise alone at the SNRs of the table.
      - Minor
      - The DMP and FRM chapters are corrected.
      - Reading only.
+
+A leak-free gain sum in the MUP (not adopted)
+---------------------------------------------
+
+With the MUP's gain term at half its former strength, 64QAM at P = 64 came
+back from the dropout of ``model_scale_dropout`` 0.58 % high against 0.5 %.
+A second register B, a sum without a leak of 1/256 of A's input, was tried
+beside A, with T = sat22(A + B) in both gain terms, and it passed that test
+and ``eq`` on the model and the RTL. A reviewer who had only the requirements
+and the changed MUP chapter worked cases through it with a linearized loop and
+a small quantized simulation of the chapter's rules, not with the project's
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G-1
+     - B's shift rounds down, and a sum without a leak settles where the
+       mean of its shifted input is zero, half a step of 1,024 (64QAM) or
+       2,048 (16QAM) of G per lane away from the right gain. The quantized
+       loop settled 1.55 % low for 64QAM and 3.15 % low for 16QAM at the SNR
+       of the BER target, after some 8,000 beats, which the dropout test is
+       too short to see.
+     - Serious
+     - Not adopted. The halved term stays and ``model_scale_dropout`` is
+       listed. A rounded sum with 8 more fraction bits removed the bias in
+       the reviewer's simulation but leaves a dead zone where noise does not
+       dither it, and was not built.
+     - ``model_scale_dropout`` (listed)
+   * - G-2
+     - B's slow mode takes about 8,200 beats for 64QAM in DD, 2^19 symbols
+       at P = 64, so its benefit at the dropout depends on how long DD ran
+       before it.
+     - Minor
+     - Not adopted (see G-1).
+     - None
+   * - G-3
+     - Stability with the extra integrator: phase margins of 95 and 158
+       degrees in DD at P = 64 and P = 8 against 97 and 167 without it. The
+       same linear model gives 41 to 52 degrees at twice A's strength, where
+       the chapter reports ringing, so it lacks some coupling of the real
+       loop.
+     - None from B
+     - None
+     - None
+   * - G-4
+     - A change of the modulation between 16QAM and 64QAM without
+       ACQ_START restarts neither register, so A carries over while its
+       shift changes.
+     - Minor
+     - Applies to A alone as well. Listed, not fixed.
+     - None
+
