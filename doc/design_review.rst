@@ -733,7 +733,9 @@ model.
      - A change of the modulation between 16QAM and 64QAM without
        ACQ_START restarts neither register, so A carries over while its
        shift changes.
-     - Minor
-     - Applies to A alone as well. Listed, not fixed.
+     - None
+     - None needed. MODE takes effect only through ACQ_START (interface
+       chapter, Registers), which restarts both registers, so the case cannot
+       arise.
      - None
 
