@@ -89,7 +89,6 @@ inline TedDetect ted_detect(const BinBeat& beat, int n) {
 }
 
 constexpr int TED_FREQ_SHIFT = 16;
-constexpr int TED_PULL_ERRORS = 4096;
 
 class Ted {
  public:
@@ -109,7 +108,6 @@ class Ted {
     int w = std::max(2, n_ / 32);
     levels_ = floor_log2(uint64_t(2 * w)) + 1;
     step_max_ = std::min<int64_t>(32767, (int64_t(1) << 21) / (lanes_ + 2));
-    pull_gear_ = config.spc >= 8 && n_ <= 64;
     reset();
   }
 
@@ -131,7 +129,6 @@ class Ted {
   void restart() {
     const int64_t now = clock_ - 1;
     integ_ = step_ = 0;
-    pull_count_ = 0;
     mu_ = 0;
     last_error_ = 0;
 
@@ -168,7 +165,6 @@ class Ted {
         if (update.clock <= c + 2) update.taken = false;
       integ_ = step_ = 0;
       last_error_ = 0;
-      pull_count_ = 0;
       overflow_ = false;
     }
 
@@ -180,7 +176,6 @@ class Ted {
     if (!running) {
       integ_ = step_ = 0;
       last_error_ = 0;
-      pull_count_ = 0;
       mu_ = 0;
       lock_ = false;
       lock_count_ = 0;
@@ -244,15 +239,10 @@ class Ted {
   // from EQ_DD on every gain is a quarter of the TIMING gear's; the frequency gain does not fall with P
   void filter(int64_t e, bool slow) {
     const int gear = slow ? 2 : 0;
-
-    // pull-in: four times the frequency gain for the first errors after a clear
-    const int pull = pull_gear_ && pull_count_ < TED_PULL_ERRORS ? 2 : 0;
-    if (pull_count_ < TED_PULL_ERRORS) ++pull_count_;
-
     int64_t d = (e - last_error_) & 0xFFFF;
     if (d >= 32768) d -= 65536;
     last_error_ = e;
-    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear - pull),
+    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
                    -step_max_ * 256, step_max_ * 256);
     step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5 + gear), -step_max_, step_max_);
   }
@@ -290,8 +280,6 @@ class Ted {
   Config config_;
   int n_, lanes_, l_, levels_;
   int64_t step_max_;
-  bool pull_gear_ = false;
-  int pull_count_ = 0;
   int64_t clock_ = 0;
   int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;
   std::deque<std::pair<int64_t, TimingWord>> words_;

@@ -84,9 +84,6 @@ module dvk_ted #(
   localparam integer KF_SHIFT = 16;
   localparam integer KP_SHIFT = 5;
   localparam integer GEAR_SHIFT = 2;
-  localparam integer PULL_SHIFT = 2;
-  localparam integer PULL_W = 13;
-  localparam integer PULL_GEAR = (SPC >= 8 && NFFT <= 64) ? 1 : 0;
   localparam integer TONE_SHIFT = 8;
   localparam integer NCO_W = DVK_MU_W + 9;
   localparam [INT_W-1:0] INTEG_LIMIT = STEP_LIMIT * 256;
@@ -459,7 +456,6 @@ module dvk_ted #(
   reg signed [DVK_MU_W+1:0] adv_short_reg;
   reg signed [DVK_MU_W+1:0] adv_full_reg;
   reg signed [DVK_MU_W+1:0] adv_long_reg;
-  reg [PULL_W-1:0] pull_count_reg;
 
   // gains by the state of the error's own clock, a quarter from EQ_DD on
   wire slow_gear = seq_state >= DVK_ST_EQ_DD;
@@ -474,15 +470,6 @@ module dvk_ted #(
   // same number of symbols at every P.
   wire signed [INT_W-1:0] freq_fast = (diff_wide <<< 13) >>> KF_SHIFT;
   wire signed [INT_W-1:0] freq_slow = (diff_wide <<< 13) >>> (KF_SHIFT + GEAR_SHIFT);
-
-  // From P=8 on with the five-pair bin set, the first 4,096 errors after a
-  // clear take four times the frequency gain. There the phase path alone
-  // cannot follow the ramp of an ADC +1,000 ppm fast, and the loop would not pull in.
-  wire pull_gear = (PULL_GEAR != 0) && !pull_count_reg[PULL_W-1];
-  wire signed [INT_W-1:0] freq_pull_fast = (diff_wide <<< 13) >>> (KF_SHIFT - PULL_SHIFT);
-  wire signed [INT_W-1:0] freq_pull_slow = (diff_wide <<< 13) >>> (KF_SHIFT + GEAR_SHIFT - PULL_SHIFT);
-  wire signed [INT_W-1:0] freq_term = pull_gear ? (slow_gear ? freq_pull_slow : freq_pull_fast) :
-      (slow_gear ? freq_slow : freq_fast);
   wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
       {lf_freq_reg[INT_W-1], lf_freq_reg};
   wire signed [INT_W:0] integ_limit = {1'b0, INTEG_LIMIT};
@@ -506,7 +493,6 @@ module dvk_ted #(
       err_last_reg <= 16'sd0;
       integ_reg <= {INT_W{1'b0}};
       step_reg <= {DVK_STEP_W{1'b0}};
-      pull_count_reg <= {PULL_W{1'b0}};
       step_use_reg <= {DVK_STEP_W{1'b0}};
       adv_short_reg <= {(DVK_MU_W + 2) {1'b0}};
       adv_full_reg <= {(DVK_MU_W + 2) {1'b0}};
@@ -518,15 +504,11 @@ module dvk_ted #(
         err_last_reg <= 16'sd0;
         integ_reg <= {INT_W{1'b0}};
         step_reg <= {DVK_STEP_W{1'b0}};
-        pull_count_reg <= {PULL_W{1'b0}};
       end else begin
         lf_valid_reg <= err_valid_reg;
         lf_int_valid_reg <= lf_valid_reg;
         if (err_valid_reg) begin
           err_last_reg <= err_reg;
-          if (!pull_count_reg[PULL_W-1]) begin
-            pull_count_reg <= pull_count_reg + 1'b1;
-          end
         end
         if (lf_valid_reg) begin
           if (integ_sum > integ_limit) begin
@@ -553,7 +535,7 @@ module dvk_ted #(
       adv_long_reg  <= move_long[DVK_MU_W+1:0];
     end
     lf_sum_reg <= slow_gear ? int_slow : int_fast;
-    lf_freq_reg <= freq_term;
+    lf_freq_reg <= slow_gear ? freq_slow : freq_fast;
     lf_prop_reg <= slow_gear ? prop_slow : prop_fast;
     lf_prop_d_reg <= lf_prop_reg;
   end

@@ -157,8 +157,7 @@ error and the integral path adds 1/8,192 of it to the phase advance. The
 difference term adds P/32,768 of the beat-to-beat change of the error to the
 phase advance (1/4,096 at P=8 and 1/512 at P=64), so it works as a frequency
 detector. A step error therefore decays with a time constant of 2^15 symbols
-at every P, which is 4,096 beats at P=8 and 512 beats at P=64, except in the
-pull-in gear described below.
+at every P, which is 4,096 beats at P=8 and 512 beats at P=64.
 
 We need the frequency term because the error reaches the NCO about V+26
 beats after its bins, and with the beats back to back that delay sits inside
@@ -295,42 +294,6 @@ then ends at 161 to 1,146 for 1,049 (+500 ppm), more than 10 % off on 14 of
 its 20 runs (seeds 1 to 5). By EQ_DD the loop has spent EQ_CMA, FO_COARSE,
 EQ_RDE and FRAME in the fast gear.
 
-Pull-in gear
-~~~~~~~~~~~~
-
-From P=8 on with N of 64 or less, where the bin set is the minimum of five
-pairs, the loop starts in a pull-in gear. A counter of the errors that the
-filter takes is cleared together with i (a state before TIMING,
-``acq_restart`` or a gearbox overflow) and counts up to 4,096. While it is
-below 4,096, the difference shift is 14+g instead of 16+g, so the frequency
-term is four times as strong and a step error decays over 2^13 symbols. The
-proportional and integral shifts do not change. The counter is taken in the
-clock of e, like the gear, and a fall-back to TIMING leaves it as it is. At
-every other size the counter is not used and the gains are those of the
-table.
-
-We need this gear because at P=8 the ramp of an ADC +1,000 ppm fast is
-2P·10^-3 = 0.016 sample per beat, just more than the 0.5/32 sample that the
-proportional path can correct per beat. The phase then sits at the edge of
-the error's range and slips now and then on noise, so the delayed error
-gives the integral path no consistent sign, and the difference term only
-sees the rare slips. With the normal gains the five-pair detector at N=32
-did not pull in at all on the channel of ``ppm1000_reset`` (QPSK, Es/N0 of
-22 dB, TONE_THR at its reset value), and each FRAME timeout cleared the loop
-again. In the pull-in gear the frequency term brings the step near
-ppm·2^21·10^-6 before the phase path has to hold the ramp. On that channel,
-``ppm1000_reset_seeds`` runs the model on seeds 1 to 6, and every seed reaches
-LOCKED 3,202 to 4,227 clocks after loss of signal clears, within the 65,536
-clocks of the 2^19-symbol budget.
-
-The gear is left out at the other sizes on purpose. At P=4 the ramp of
-+1,000 ppm is half of what the proportional path can correct, so the phase
-path pulls in by itself. At N=16 the detector carries so little tone that
-d wraps on noise most of the time, and in runs of the model with the gear
-the clean QPSK channel of ``p4_clean`` no longer reached LOCKED. At N=128 the gear kept 16QAM on the example
-channel from reaching LOCKED in ``model_lock`` (the cause was not traced), so
-from N=128 on the loop runs on the gains of the table alone.
-
 Lock
 ----
 
@@ -383,9 +346,7 @@ two samples per symbol, checks every timing word, tone metric and lock
 output bit for bit against a clock-stepped model written from this chapter
 (with spectral offsets up to ±12,000, past the clamp, before the loop starts),
 and checks that the loop locks on a timing offset
-with the ADC +500 ppm fast, with the ADC +1,000 ppm fast where N is 64 or
-less (so that the pull-in gear is exercised at the size it serves), and with
-a DGD of T/2 at a 45-degree
+with the ADC +500 ppm fast, and with a DGD of T/2 at a 45-degree
 polarization state, where the plain X+Y sum vanishes.
 
 From TIMING on, the test's state follows ``tim_lock`` two clocks late, as

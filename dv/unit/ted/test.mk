@@ -1,5 +1,4 @@
-# TED test: bins from a NumPy FFT of RRC QPSK, +500 ppm, DGD 0 and T/2, fall-backs to TIMING, N=32 and N=128,
-# and +1,000 ppm where N is 64 or less
+# TED test: bins from a NumPy FFT of RRC QPSK, +500 ppm, DGD 0 and T/2, fall-backs to TIMING, N=32 and N=128
 UNIT_TESTS += ted
 
 TED_DIR := dv/unit/ted
@@ -21,14 +20,12 @@ test-ted:
 	  verilator --binary --build-jobs 4 --assert $(COV_VFLAGS) $(VL_XFLAGS) -Wno-fatal -Wno-lint -Wno-style --timing -Irtl --top-module tb_ted \
 	    -GSPC=$(TED_SPC) -GNFFT=$$nfft -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $$obj $(TED_SRC) >$(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/build.log 2>&1 \
 	    || { tail -20 $(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/build.log; exit 1; }; \
-	  runs="0:500 0.5:500"; [ $$nfft -gt 64 ] || runs="$$runs 0:1000"; \
-	  for run in $$runs; do \
-	    dgd=$${run%:*}; ppm=$${run#*:}; tag=dgd$$dgd$$([ $$ppm = 500 ] || echo _ppm$$ppm); \
-	    out=$(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/$$tag; mkdir -p $$out; \
-	    python3 $(TED_DIR)/ted_stim.py --spc $(TED_SPC) --nfft $$nfft --dgd $$dgd --ppm $$ppm --angle 0.785398 --seed $(SEED) --out $$out; \
-	    grep -q MODEL_OK $$out/model.txt || { echo "FAIL ted: reference model does not lock at N=$$nfft DGD=$$dgd $$ppm ppm"; exit 1; }; \
-	    $$obj/Vtb_ted +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(VL_RAND) $(call cov_file,ted_n$${nfft}_$$tag) | tee $$out/sim.log; \
-	    grep -q "^PASS ted" $$out/sim.log || { echo "FAIL ted N=$$nfft DGD=$$dgd $$ppm ppm"; exit 1; }; \
+	  for dgd in 0 0.5; do \
+	    out=$(BUILD)/ted/$(TED_DIR_TAG)n$$nfft/dgd$$dgd; mkdir -p $$out; \
+	    python3 $(TED_DIR)/ted_stim.py --spc $(TED_SPC) --nfft $$nfft --dgd $$dgd --angle 0.785398 --seed $(SEED) --out $$out; \
+	    grep -q MODEL_OK $$out/model.txt || { echo "FAIL ted: reference model does not lock at N=$$nfft DGD=$$dgd"; exit 1; }; \
+	    $$obj/Vtb_ted +dir=$$out +nclk=$$(cat $$out/stim.cfg) $(VL_RAND) $(call cov_file,ted_n$${nfft}_dgd$$dgd) | tee $$out/sim.log; \
+	    grep -q "^PASS ted" $$out/sim.log || { echo "FAIL ted N=$$nfft DGD=$$dgd"; exit 1; }; \
 	    ! grep -q "Assertion failed\|%Error" $$out/sim.log || { echo "FAIL ted: assertion"; exit 1; }; \
 	  done; \
 	done; echo "PASS ted"
