@@ -749,11 +749,10 @@ written says so.
        CI run has 16 superframes and must reach LOCKED by superframe 12,
        over twice the time the same channel takes from 0 to +500 ppm. The
        scoreboard, and the LLR rule once it locks.
-     - ``ppm1000_reset`` passes since the TED's pull-in gear: LOCKED at ADC
-       beat 4,632, the design equal to the model over 17,249 clocks.
-       ``ppm1000_reset_seeds`` passes on the model (LOCKED 3,202 to 4,227
-       clocks after LOS clears). ``ppm1000_reset_long`` has not been run on
-       the design
+     - ``ppm1000_reset`` fails, listed as a known issue: FRAME times out at
+       clocks 8,475 and 16,119 and the vector ends without LOCKED, with the
+       design equal to the model. The long runs have not been run on the
+       design
    * - ``p4_clean``, ``p4_clean_seeds``
      - top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean

@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
 """Sequencer states of a top-level run, from the chain firmware's notes in its log."""
 import argparse
+import os
 import re
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit", "model"))
+from common import Checker  # noqa: E402
 
 LOCKED = "LOCKED"
 STATE = re.compile(r"^fw: clock (\d+), ADC beat (\d+): (\w+)$")
@@ -50,20 +54,15 @@ def main():
     print(f"lock_check: {locks} entries to LOCKED, first at ADC beat {first_beat}, "
           f"{len(exits)} exits other than restarts, {final} at the end")
 
-    failures = []
-    if args.lock_by is not None and (first_beat is None or first_beat > args.lock_by):
-        failures.append(("lock_budget", f"LOCKED first at ADC beat {first_beat}, required by beat {args.lock_by}"))
-    if locks < args.locks_min:
-        failures.append(("lock_count", f"LOCKED reached {locks} times, at least {args.locks_min} wanted"))
-    if args.stay_locked and exits:
-        failures.append(("lock_kept", f"LOCKED left for {', '.join(exits[:4])}{' ...' if len(exits) > 4 else ''}"))
-    for check, detail in failures:
-        print(f"FAIL {check}: {detail}")
-    if failures:
-        return 1
-    print("PASS lock_check")
-    return 0
-
+    checker = Checker("lock_check")
+    if args.lock_by is not None:
+        checker.check("lock_budget", first_beat is not None and first_beat <= args.lock_by,
+                      f"LOCKED first at ADC beat {first_beat}, required by beat {args.lock_by}")
+    checker.check("lock_count", locks >= args.locks_min, f"LOCKED reached {locks} times, at least {args.locks_min} wanted")
+    if args.stay_locked:
+        exits_text = ", ".join(exits[:4]) + (" ..." if len(exits) > 4 else "")
+        checker.check("lock_kept", not exits, f"LOCKED left for {exits_text or 'nothing'}")
+    return checker.finish()
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -8,6 +8,8 @@ import sys
 BUDGET = 1 << 19
 LOCKED = 9
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "model"))
+from common import Checker, read_status  # noqa: E402
 
 
 def read_case(path):
@@ -17,22 +19,6 @@ def read_case(path):
             if not line.lstrip().startswith("#"):
                 words += line.split()
     return words
-
-
-def read_status(path):
-    """LOS clear clock, first LOCKED clock and the states in order of visit, from the model's status dump."""
-    rows = []
-    with open(path) as handle:
-        for line in handle:
-            if not line.startswith("#") and line.strip():
-                rows.append([int(v) for v in line.split()[:3]])
-    clear = next((r[0] for r in rows if r[2] == 0), None)
-    locked = next((r[0] for r in rows if r[1] == LOCKED), None)
-    states = []
-    for _, state, _ in rows:
-        if not states or states[-1] != state:
-            states.append(state)
-    return clear, locked, states
 
 
 def main():
@@ -63,7 +49,7 @@ def main():
                        ["--seed", seed, "--spc", str(args.spc), "--out", vec], check=True, stdout=subprocess.DEVNULL)
         summary = subprocess.run([args.model, "--vec", vec, "--out", run, "--nfft", str(args.nfft), "--mod", str(mod)] +
                                  model_args, check=True, stdout=subprocess.PIPE, text=True).stdout.strip()
-        clear, locked, states = read_status(os.path.join(run, "status.txt"))
+        clear, locked, states = read_status(run)
         exits = sum(1 for a, b in zip(states, states[1:]) if a == LOCKED and b != LOCKED)
         after = None if locked is None or clear is None else locked - clear
         print(f"seed {seed}: LOS clear at clock {clear}, LOCKED at {locked} ({after} clocks after, budget {budget}), "
@@ -79,19 +65,12 @@ def main():
                 if name != "status.txt":
                     os.remove(os.path.join(run, name))
 
-    failures = []
-    if late:
-        failures.append(("lock_budget", f"no LOCKED within {budget} clocks (2^19 symbols) of LOS clearing on seeds "
-                         f"{', '.join(late)}"))
-    if left:
-        failures.append(("lock_kept", f"LOCKED not kept on seeds {', '.join(left)}"))
-    for check, detail in failures:
-        print(f"FAIL {check}: {detail}")
-    if failures:
-        return 1
-    print("PASS seed_sweep")
-    return 0
-
+    checker = Checker("seed_sweep")
+    checker.check("lock_budget", not late, f"LOCKED within {budget} clocks (2^19 symbols) of LOS clearing, late on seeds "
+                  f"{', '.join(late) or 'none'}")
+    if args.stay_locked:
+        checker.check("lock_kept", not left, f"LOCKED kept to the end, not on seeds {', '.join(left) or 'none'}")
+    return checker.finish()
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -123,7 +123,7 @@ figures of the earlier design.
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
-| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 At N=32 a +1,000 ppm run through the pull-in gear: mean step 2,058.4 for 2,097.2, jitter 0.098 sample. |
+| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. A second restart from 3 clocks before to 8 clocks after an entry to SIGNAL in mid-CMA (case `restart`) strobes the start taps in the clock after each restart and nothing else up to 9 clocks after the last, every output equal to the model; with the MUP checker's earlier rule every case with two restarts stopped on it. The 64QAM convergence case at SPC=8 ends at 23.11 and 23.13 dB against its allowance of 22.22 dB, with the MUP's gain term at half its former strength (21.53 and 21.45 dB at full strength, where the gain estimate rang). Case `scale` (64QAM at 34 dB, no DGD) keeps the output gain of every 64-beat window in the second half of DD between 0.9963 and 1.0019. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34. RECENTRE_EN cleared while `tap_limit` is high, by COMMIT and by ACQ_START (case `limit_clear`), and RESEED_EN cleared as a re-seed starts (case `reseed_stop`), every output equal to the model and the MUP checker's rules met |
 | `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
@@ -145,7 +145,6 @@ figures of the earlier design.
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: CD_SCAN from clock 835 to 7,403, then SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and CD_SCAN again at clock 7,411, with every stream equal to the model over 7,405 clocks. Before `fe_settled` counted 96·2^E beats (FE chapter, Power meter, LOS and suspect bit) the scan began at clock 163, while the FE's slower loops were still settling, and left CD_SCAN to TIMING |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 0.77 per thousand beats; LOCKED at ADC beat 11,704 of 14,336, LLR bit error rate 4.74e-3 on the 21 % of symbols left unerased, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude, measured after `fe_settled` waited 768 beats (9.97e-3 and 1.05 per thousand before the FE's loops kept their P=64 time constant). The floating-point model times out of FRAME at clock 11,487 on this vector and releases nothing, so its bound on wrong LLRs at full magnitude is 0 |
-| `make test TEST=ppm1000_reset` | ADC at +1,000 ppm, QPSK at 22 dB, TONE_THR at its reset value (P=8, N=32): LOCKED at ADC beat 4,632 through the pull-in gear, every stream equal to the model over 17,249 clocks |
 | `make test TEST=llr_clip_burst` | Five dropouts and 12 dB clipping bursts over training words in LOCKED (16QAM, P=8, N=32): every stream equal to the model over 19,173 clocks, LOCKED kept, bit error rate 0 on 634,200 unerased payload bits and none of 658,240 unerased LLRs at full magnitude wrong, so it does not show the fault it was written for |
 | `make test TEST=model_scale_first_sync`, `model_scale_step` | 64QAM at 34 dB on the reference model, P=8: release of LLRs within 2^19 symbols and the bound on wrong LLRs at full magnitude, from the first sync on the example channel and after ADC gain steps of 0.5 and 1.5 dB in LOCKED (both fail, see known issues) |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
@@ -265,7 +264,7 @@ a time-out always fails.
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
 | Equalizer sag at the span limit | On a vector built to approach the 16QAM case at the span limit of N=32 (28 dB, 8 symbols of dispersion, skew, a Q/I gain per polarization and 0.9 dB of PDL standing in for the gain per tributary), the reference model's MEQ output power sags in LOCKED to 20,000 to 25,000 against 33,499 and the decision SNR to 10 to 15 dB, while the MUP's gain term, the tap velocity and a smaller DD step change nothing. With the TED's gear shift turned off in a copy of the model the output recovers to about 33,500 and 20 dB, so the sampling phase that keeps turning in the slow gear is the likely cause. Not fixed. `llr_span_16qam`, on its own vector of the case, passes. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
-| Timing loop at P=4, N=16 (`p4_clean`, `p4_step`) | At P=8, N=32 the loop now pulls in at +1,000 ppm with TONE_THR at its reset value through the pull-in gear (TED chapter), which makes the frequency term four times stronger for the first 4,096 errors after a clear at P of 8 or more and N of 64 or less (`ppm1000_reset` on the design, `ppm1000_reset_seeds` on the model on six seeds). The gear is left out from N=128 on, where it broke 16QAM acquisition on the example channel (`model_lock`, `model_slots`); why was not traced, and P=16, N=64, which the rule covers, was never run. At P=4, N=16 the detector carries almost no tone on some channels (a circular mean resultant of 0.03 on clean QPSK at -812 MHz, against 0.61 at P=8, N=32), so the loop drifts to a false step in FRAME or LOCKED, and at +119 ppm the step swings 458 peak to peak in LOCKED against its right value of 250. No gain setting tried on the model mended both, and the gear does not help there. A moving sum of the detector's matrix over 16 beats at N=16 locked clean QPSK on four seeds and held the mean step at +119 ppm on a copy of the model, but it changes the tone metric and was not built. `p4_clean` and `p4_step` have not run on the design. |
+| Timing loop at +1,000 ppm and at P=4, N=16 (`ppm1000_reset`, `p4_clean`, `p4_step`) | At P=8, N=32 with TONE_THR at its reset value the loop does not pull in at +1,000 ppm: the ramp of 0.016 sample per beat is more than the proportional path corrects (0.5/32), the integral term held against the frequency term while the phase slipped, and every FRAME timeout clears the loop, so `ppm1000_reset` does not lock. Two mends were tried on the model and the design, bit-exact, and not adopted. An integral shift of 20 from P=8 on locked that case on six seeds but stopped 16QAM locking on the example channel at P=8, N=128 (`model_lock`, `model_slots`). A pull-in gear, the frequency term four times stronger for the first 4,096 errors after a clear at N of 64 or less, locked `ppm1000_reset` at ADC beat 4,632, but at 9.25 dB and 0 ppm QPSK then took 11,391 to 29,823 clocks to lock on five seeds and missed on the sixth (4,222 clocks on every seed without it), and six top-level tests missed LOCKED, because it multiplies the wraps of the difference term on noise by four (design review, Pull-in gear). At P=4, N=16 the detector carries almost no tone on some channels (a circular mean resultant of 0.03 on clean QPSK at -812 MHz, against 0.61 at P=8, N=32), so the loop drifts to a false step in FRAME or LOCKED, and at +119 ppm the step swings 458 peak to peak in LOCKED against its right value of 250. A moving sum of the detector's matrix over 16 beats at N=16 locked clean QPSK on four seeds and held the mean step at +119 ppm on a copy of the model, but it changes the tone metric and was not built. `p4_clean` and `p4_step` have not run on the design. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | 64QAM in the penalty budget (`accuracy_budget`) | 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). The LLRs at 0 that cost the bit-exact model 4 to 8 % of bit error rate against hard decisions are gone: the DMP gives them ±1 by their sign, and the AWGN rows now lose nothing against hard decisions. The other rows have not been run since that change. |
