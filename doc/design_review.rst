@@ -739,3 +739,59 @@ model.
        arise.
      - None
 
+
+Pull-in gear of the timing loop (not adopted)
+---------------------------------------------
+
+At P = 8, N = 32 the loop does not pull in at +1,000 ppm with TONE_THR at its
+reset value. A pull-in gear was tried: at P of 8 or more and N of 64 or less
+the frequency term was four times stronger (a shift of 14 + g) for the first
+4,096 errors after the loop is cleared, counted by a 13-bit counter cleared
+with the integrator and kept on a fall-back to TIMING. A reviewer who had only
+the requirements and the TED chapter (the version before the gear's own
+subsection was added, so the rule came from a summary) worked cases through
+it with a floating-point detector on AWGN and an integer loop of the chapter's
+table, not with the project's model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-2
+     - At P = 8, N = 32 and 0 ppm the difference term wraps on noise on 12 %
+       of the beats at 9.25 dB, and the gear makes each wrap kick the
+       integrator four times harder, so the loop settles on a false step of
+       about ±1,450 ppm in 6 of 8 runs. The project's model confirmed it:
+       QPSK at 9.25 dB locked on 6 of 6 seeds within 4,222 clocks without
+       the gear and on 5 of 6 within 11,391 to 29,823 clocks with it, and
+       six top-level tests missed LOCKED.
+     - Serious
+     - Not adopted. A clamp of the integrator to the legal step range, or
+       of the difference term in the gear, was proposed and not tried.
+     - ``shift``, ``min_chain``, ``pilot_aided``, ``quality``,
+       ``llr_clean_64qam``, ``llr_span_16qam`` (they failed with the gear)
+   * - T-3
+     - At the acquisition SNR the gear did not fix +1,000 ppm either: 3 of 8
+       runs pulled in at 9.25 dB with it against 4 of 8 without, in the
+       reviewer's loop.
+     - Serious
+     - Not adopted (see T-2).
+     - ``ppm1000_reset`` (listed)
+   * - T-4, T-5
+     - The gear can end with the step far from the right one (417 to 528
+       against 2,097), and a fall-back keeps a used-up counter, so a loop
+       stuck at a step too high, which never overflows the gearbox, is not
+       cleared.
+     - Serious with T-2
+     - A clear when the step leaves the legal range, proposed, not tried.
+     - None
+   * - T-7
+     - The limit of N of 64 or less rested on one 16QAM run at N = 128.
+     - Undecided
+     - Not adopted.
+     - None
