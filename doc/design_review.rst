@@ -766,7 +766,7 @@ table, not with the project's model.
      - At P = 8, N = 32 and 0 ppm the difference term wraps on noise on 12 %
        of the beats at 9.25 dB, and the gear makes each wrap kick the
        integrator four times harder, so the loop settles on a false step of
-       about ±1,450 ppm in 6 of 8 runs. The project's model confirmed it:
+       about ±1,450 ppm in 6 of 8 runs of that loop. On the project's model
        QPSK at 9.25 dB locked on 6 of 6 seeds within 4,222 clocks without
        the gear and on 5 of 6 within 11,391 to 29,823 clocks with it, and
        six top-level tests missed LOCKED.
