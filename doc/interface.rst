@@ -63,7 +63,8 @@ are zero.
 Bit of ``m_axis_tuser``           Meaning
 ================================  ===================================================
 ``[0]``                           Frame start: lane 0 of both polarizations holds
-                                  superframe symbol 0
+                                  superframe symbol 0. Set while the framer is in
+                                  sync, erased beats included
 ``[1+k]``, k = 0 to P-1           Lane ``k`` of polarization X is erased
 ``[1+P+k]``, k = 0 to P-1         Lane ``k`` of polarization Y is erased
 ================================  ===================================================
@@ -255,6 +256,9 @@ Bits     Field           Reset  Meaning
                                 pilot-aided
 [25]     PA_Y            0      The same for CPR output Y
 =======  ==============  =====  ===============================================
+
+LOCKED alone does not mean that symbols are released. The framer's release
+rule decides each slot (framer chapter).
 
 Bits [6:1], [24] and [25] show the unit status inputs one clock late. The sticky errors are
 set by the same conditions as the interrupt events of the same name and are

@@ -74,6 +74,9 @@ sign that a hard decision on the symbol would give, right more often than
 not. A t_b of exactly 0 (y on a region boundary) gives +1. The I bits go to
 slots 0 to m-1 and the Q bits to slots m to 2m-1, and the other slots are 0.
 
+On a Gaussian channel an unerased bit with LLR L is wrong with probability
+about 1/(1 + e^|L|), and at ±15 never more often than that.
+
 A symbol is erased when its ``s_frm_erase`` bit is set or ``force_erase`` is
 high in the clock its beat is sampled. An erased symbol has all six slots 0
 and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In

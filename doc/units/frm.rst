@@ -419,6 +419,9 @@ QPSK        40   8    4.5e-13                   2.1e-5 per slot
 64QAM       10   0    16^-10 = 9.1e-13          4.7e-7 per slot
 ==========  ===  ===  ========================  ==========================
 
+On an aligned stream in LOCKED a slot is erased only by this rule, a
+suspect beat or a winner-jump flag.
+
 The third column is the chance that a slot of a misaligned stream is
 released, with payload symbols passing one check in 4, 4 and 16. The fourth
 is the chance that a slot of an aligned stream is erased at the SNR of the

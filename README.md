@@ -80,7 +80,11 @@ The customer's runs are `python3 model/chan.py ... --out build/vec`,
 ## Measured results
 
 All figures are at SPC=8 on seed 1 unless the row says otherwise, and come
-from the make target named in the row. The accuracy and robustness targets
+from the make target named in the row.
+The monitor limits of the control chapter and the 2^19-symbol acquisition
+budget apply at every P and N that the overview allows, but each figure below
+holds only for the sizes its row names, mostly P=8 and P=64, and no other
+size has been measured. The accuracy and robustness targets
 of the requirements have not been met (see known issues). Three changes alter
 every P=8 run: the FE's loops now keep their P=64 time constant in symbols
 (FE chapter, Loops), `fe_settled` waits for them with a count of 96·2^E beats
