@@ -227,7 +227,7 @@ runs are described in `syn/README.rst`.
 | Control unit | 42,317 (20 RAM macros) | Third run: clock-tree synthesis repaired hold with 584 buffers to +0.04 ps, but the repair after global routing stopped at -75.4 ps hold on the write data of the snapshot RAM macros after 121 more buffers and 44 minutes, and detailed placement then failed on two of those buffers beside the macros (DPL-0036), 1 hour 16 minutes into global routing. The first run (41,073 cells) was killed by the out-of-memory killer in detailed routing, with -64.9 ps hold left at the same pins, and the second (HOLD_SLACK_MARGIN = 80 ps) was stopped in the same repair at -121 ps against its margin |
 | Control unit without the snapshot (`make pnr SYN_UNIT=dvk_ctl SYN_SIZES='SPC 4 NFFT 16 SNAP_EN 0'`) | 36,967 (no RAM macro) | No hold violation after clock-tree synthesis or after global routing, and the repair after global routing left one setup path at -0.5 ps (in the DGD estimate as it was before its last change). Detailed routing reached 80 % of its first iteration with 4,760 violations after 20 minutes at 9.4 GB, and was stopped by us to leave the machine's memory to a CI run. A second run of the same command on today's control unit (48,923 cells after synthesis, with the DGD estimate's latest change, `NUM_CORES=4`) met setup after global routing (worst slack +52.96 ps at WC, no hold violation) and was killed by the out-of-memory killer at 30 % of the first detailed-routing iteration with 1,830 violations and 10.2 GB, while other builds ran on the machine. The control unit has now failed in detailed routing in four runs, and is listed |
 | DMP at SPC=1 without 64QAM | 57,737 (49,166 after placement and repair, no RAM macro) | Placement, clock-tree synthesis and global routing finished, with no setup or hold violation after the repair at global routing (1.4 GB, 49 minutes). Detailed routing was killed by the out-of-memory killer twice while other jobs ran on the machine: at 10 % of its first iteration with 0 violations and 5.1 GB, and, resumed from global routing, at 20 % with 0 violations and 9.6 GB, its memory growing about 4 GB per 10 %. The DMP is listed |
-| FE | 155,011 | Synthesis, then stopped in the floorplan |
+| FE (`make pnr SYN_UNIT=dvk_fe SYN_SPC=4 SYN_NFFT=16`) | 143,064 | Placement and clock-tree synthesis finished (worst setup slack -7.17 ps after clock-tree synthesis); stopped by us 1 hour 12 minutes into global routing, when the machine ran short of memory beside a CI run. An earlier run (155,011 cells) stopped in the floorplan |
 | FOE at SPC=1 | 12,877 | Finished (table above): routed, setup -112.9 ps at WC |
 | DMP, TED, FOE, FRM at SPC=4 | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM, CDC | not known | Stopped after 25 and 21 minutes in synthesis |
