@@ -151,10 +151,10 @@ figures of the earlier design.
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.21e-2 on 638,612 unerased symbols (floating-point model 1.10e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the MUP's rule for suspect beats (MUP chapter, Suspect beats). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
-| `make test` | On a clean clone of the merged tree with `.ci/run`: 52 passed, and 9 listed known issues failed (`cdc_os`, `cdc_os_p64`, `eq`, `cdc_scan_span6`, `model_conv_qpsk`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`). `shift`, `dr4`, `seq`, `scan_noise` and `model_acq` pass and left the known issues |
+| `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1: 56 passed, and 12 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_scale_first_sync`, `model_scale_step`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`, `ppm1000_reset`). `eq`, `llr_clean_64qam` and `llr_clip_burst` pass |
 | `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums give equal gains through the same five-clock stages. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
 | `make coverage` | See the build and test table above: 98.6 % of lines, 98.2 % of branches and 112 of 112 cover points on the merged tree |
-| `.ci/run` | 23 minutes 34 seconds on a clean clone of the merged tree on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests. The mutant jobs follow the core count (three on 8 cores, one on 2). A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
+| `.ci/run` | 42 minutes 3 seconds on a clean clone of the merged tree on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests (57 mutants killed, proved equivalent or waived). A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -252,7 +252,7 @@ a time-out always fails.
 
 | Issue | Reason |
 |---|---|
-| Accuracy target not met (`fw_customer`, `model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate), now at half its former strength because at full strength it rang in FRAME and LOCKED at P=8, keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but in the runs before that change its equalizer output stayed about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols. `fw_customer` now gives 2.22e-2 on 224 symbols and `offset_edge` 2.59e-2 and 2.81e-2 (its -4.8 GHz vector now runs 72 superframes, the acquisition budget and eight after it); the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_lock_long`) turned stretches leave unerased, as before; `model_llr` now passes. |
+| Accuracy target not met (`model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate), now at half its former strength because at full strength it rang in FRAME and LOCKED at P=8, keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but in the runs before that change its equalizer output stayed about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols. `fw_customer` now passes its LLR check at 1.45e-2 on 224 symbols and `offset_edge` gives 2.59e-2 and 2.81e-2 (its -4.8 GHz vector now runs 72 superframes, the acquisition budget and eight after it); the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.094 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_lock_long`) turned stretches leave unerased, as before; `model_llr` now passes. |
 | Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM now meets the target, 0.67 dB above theory and 0.01 dB from its floating-point model (`accuracy`; it was 1.71 dB and 0.46 dB before the CPR's input scale and the MUP's second-order tracking). 64QAM collapsed as soon as the polarization state rotated, because the first-order tap loop does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols). With the MUP's second-order tracking the budget's rotating row keeps 18.42 dB against 18.53 dB with a fixed state (`model_track_sweep`, `accuracy_budget` rows `fixed,dgd`), and with it `accuracy` finds pilot-aided 64QAM at 2e-2 2.46 dB above theory, 0.04 dB below the floating-point model (+2.50 dB), so the remaining loss is common to both models. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
@@ -278,7 +278,7 @@ a time-out always fails.
 | Suspect stretch with a rotating state | The MUP makes no update on a suspect beat, and its taps hold rather than move on with their velocity. By the design review's estimate (U-3) a 45-beat dropout just under the LOS debounce at P=64, with the state rotating at 1e-5 rad per symbol, leaves the taps 0.092 rad behind and the 64QAM SINR at 16.4 dB instead of 18.4 dB for about a superframe. No test runs a dropout with a rotating state. |
 | LLRs of ±1 | Where an unerased LLR would round to 0, the DMP gives ±1 by its sign, so the LLR signs lose nothing against hard decisions. By the design review's estimate (U-4) only 54 to 58 % of those bits have the right sign at the SNR of the BER target, while an LLR of 1 stands for 73 %, and the bitwise mutual information falls slightly. No test checks the LLRs' calibration. |
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
-| Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, and the FRM, TED, RSM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run takes about 26 minutes, up to about 210 core-minutes, so 100 minutes on 2 cores may need smaller CI sizes, which has not been measured. |
+| Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, and the FRM, TED, RSM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run now takes about 42 minutes, about 300 core-minutes, against the half hour aimed at, so 2 cores would need smaller CI sizes, which has not been measured. |
 | Restarts | The DMP erases every beat in flight at a restart (DMP chapter, Timing), and the `dmp` test restarts at every pipeline position after an apply beat and a frame start. Mutant M54 stays waived: it changes the apply beat's clear of the held-result flag, which by reading cannot change any output (no proof was run). `llr_first_scale` now equals the model on the LLR stream through five restarts, but the framer's erasure stream differs 16 clocks after the fifth ACQ_START (not traced). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
 | Wrong LLRs at full magnitude in `los_relock` | On the merged tree `make test TEST=los_relock SEED=4` equals the model in every clock and relocks 302,368 symbols after LOS clears, but 998 of its unerased LLRs are wrong at full magnitude, against 157 in the floating-point model, which releases only 32,352 symbols there. The block must never hand the FEC such LLRs, and the cause has not been traced. The run was made before the DMP erased a polarization until its noise variance is measured, the framer's scale check and the MUP's halved gain term, and has not been repeated since. The test is run by name, outside CI. |
 | Coverage (`make coverage`) | The 39 line points still unhit in the clean-clone run of the merged tree have no test or exclusion of their own yet. By file in that run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
