@@ -14,6 +14,8 @@ constexpr int DMP_LATENCY = 8;
 constexpr int DMP_UPDATE_BEAT = 32;
 constexpr int DMP_SCALE_READ = 5;  // clocks from a beat's input to its scale read
 constexpr int DMP_MIN_COUNT = 64;
+// noise_var after reset and after a restart
+constexpr int DMP_RESET_VAR = 1024;
 
 inline int dmp_recip(int index) { return int(std::lround(1048576.0 / (257 + 2 * index))); }
 
@@ -83,7 +85,7 @@ class Dmp {
       llr_est_[p] = Estimate{initial_scale()};
       mon_est_[p] = Estimate{initial_scale()};
       out_sig_[p] = out_mon_sig_[p] = 0;
-      out_var_[p] = out_mon_var_[p] = 1024;
+      out_var_[p] = out_mon_var_[p] = DMP_RESET_VAR;
       has_[p] = mixed_[p] = fresh_[p] = measured_[p] = false;
     }
     since_start_ = -1;
@@ -97,7 +99,7 @@ class Dmp {
       std::fill(stage.beat.erase.begin(), stage.beat.erase.end(), 1);
       for (int p = 0; p < 2; ++p) {
         stage.sig[p] = stage.mon_sig[p] = 0;
-        stage.var[p] = stage.mon_var[p] = 1024;
+        stage.var[p] = stage.mon_var[p] = DMP_RESET_VAR;
       }
     }
     // the beat of the restart clock is no apply beat
@@ -196,8 +198,8 @@ class Dmp {
   struct Estimate {
     V err = 0, pow = 0;
     int count = 0;
-    V var = 1024, sig = 0, scale = 0;
-    V pending_var = 1024, pending_sig = 0, pending_scale = 0;
+    V var = DMP_RESET_VAR, sig = 0, scale = 0;
+    V pending_var = DMP_RESET_VAR, pending_sig = 0, pending_scale = 0;
 
     explicit Estimate(V initial = 0) : scale(initial), pending_scale(initial) {}
   };
