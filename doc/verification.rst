@@ -751,26 +751,43 @@ written says so.
        scoreboard, and the LLR rule once it locks.
      - ``ppm1000_reset`` fails, listed as a known issue: FRAME times out at
        clocks 8,475 and 16,119 and the vector ends without LOCKED, with the
-       design equal to the model. The long runs have not been run on the
-       design
+       design equal to the model. ``ppm1000_reset_seeds`` fails, listed as a
+       known issue: only seed 3 reaches LOCKED within the budget, 40,102
+       clocks after LOS clears, and the other five never do.
+       ``ppm1000_reset_long`` has not been run on the design
+   * - ``p4_ppm1000_reset``
+     - top (long, by name)
+     - The channel of ``ppm1000_reset`` at P = 4 and N = 16 on the build
+       without CDC, 64QAM and snapshot, with the same lock requirement
+       (LOCKED by superframe 12 of 16), the scoreboard, and the LLR rule
+       once it locks.
+     - fails on the design, listed as a known issue: equal to the model
+       over 33,497 clocks, but FRAME is left for TIMING at clock 15,275 and
+       for EQ_CMA at clock 29,111, and the vector ends in FRAME without
+       LOCKED
    * - ``p4_clean``, ``p4_clean_seeds``
      - top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
        blind QPSK at 22 dB: LOCKED within 12 of 16 superframes and kept to
        the end, with the scoreboard and the LLR rule, and on the bit-exact
        model on seeds 1 to 6 LOCKED within 2^19 symbols and kept.
-     - written, not yet run on the design, whose P = 4 build did not finish on the
-       shared machine. ``seed_sweep.py`` as ``p4_clean_seeds``
-       runs it, on seed 1 only, fails: the model locks 10,370 clocks after
-       LOS clears, leaves LOCKED four times and ends in FRAME
+     - ``p4_clean`` passes on the design: equal to the model over 33,497
+       clocks, LOCKED at ADC beat 6,792 and kept to the end, none of
+       387,312 unerased LLRs at ±15 wrong. ``p4_clean_seeds`` fails, listed
+       as a known issue: every seed reaches LOCKED within the budget, 6,274
+       to 20,610 clocks after LOS clears, but leaves it 2 to 5 times, and
+       seeds 1, 5 and 6 end in FRAME
    * - ``p4_step``
      - top (long, by name)
      - The same build at P = 4 and N = 16, blind 16QAM at 28 dB with the ADC
        119 ppm fast. Every mean of 600 timing words in LOCKED must lie
        within 10 % of the right step, ppm·2^21·10^-6, which is what the
        ``ted`` test asks of the pull-in. The scoreboard and the LLR rule.
-     - written, not yet run on the design, whose P = 4 build did not finish on the
-       shared machine
+     - fails on the design, listed as a known issue: equal to the model
+       over 25,313 clocks and LOCKED at ADC beat 6,792, but the means of
+       600 words in LOCKED run from -58.5 to 316.5 against 249.6, LOCKED is
+       left for FRAME at clock 20,715, and 9 of 165,420 unerased LLRs at
+       ±15 are wrong against a bound of 5 (floating-point model 5)
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example

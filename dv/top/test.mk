@@ -4,7 +4,7 @@ TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
 TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain pilot_aided robust
 TOP_TESTS += quality
 TOP_TESTS += llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step
-TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds
+TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
@@ -14,9 +14,9 @@ LONG_TESTS += robust
 # the 2^19-symbol budget at +1,000 ppm, and model runs on six seeds over it
 LONG_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds
 # Their runs stop on a mismatch between design and model (llr_first_scale),
-# which the runner never waives, or have not yet run on the design (p4_clean,
-# p4_step, which need the P=4 build), so they run by name.
-LONG_TESTS += llr_first_scale p4_clean p4_step
+# which the runner never waives, or need a Verilator build of their own at
+# P=4 and N=16 (p4_clean, p4_step, p4_ppm1000_reset), so they run by name.
+LONG_TESTS += llr_first_scale p4_clean p4_step p4_ppm1000_reset
 
 # every unit's checker runs in every top-level test
 TOP_SVA := $(sort $(wildcard dv/sva/dvk_*_sva.sv)) dv/unit/gearbox/dvk_rsm_gearbox_sva.sv dv/top/tb_bind.sv
@@ -399,9 +399,9 @@ DWELL_MODEL := --rde-dwell 256 --dd-dwell 256
 lock_check = python3 dv/top/lock_check.py --log $(call case_run,$(1))/sim.log $(2)
 
 .PHONY: $(addprefix test-,llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step)
-.PHONY: $(addprefix test-,ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds)
+.PHONY: $(addprefix test-,ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset)
 .PHONY: $(addprefix case-,llr_clean_64qam llr_clean_64qam_pilots llr_span_16qam llr_clip_burst llr_first_scale)
-.PHONY: $(addprefix case-,ppm1000_reset ppm1000_reset_long p4_clean p4_step)
+.PHONY: $(addprefix case-,ppm1000_reset ppm1000_reset_long p4_clean p4_step p4_ppm1000_reset)
 
 # 64QAM at 34 dB without dispersion, blind (MODE 2) and pilot-aided (MODE
 # 0x12), LOCKED by superframe 5 so that three superframes of LLRs follow.
@@ -501,6 +501,16 @@ test-p4_clean_seeds:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/top/seed_sweep.py --case $(CASES)/p4_clean.chan --seeds $(SEED_SWEEP_SEEDS) --spc 4 --nfft 16 \
 	  --superframes 66 --stay-locked --model $(MODEL_TOOL) --out $(SEED_SWEEP_RUN)/p4_clean -- $(DWELL_MODEL) --no-cdc
+
+# The channel of ppm1000_reset at P=4 and N=16 on the same build, with the
+# same lock requirement and the LLRs checked only if it locks.
+test-p4_ppm1000_reset:
+	@$(MAKE) -s SPC=4 NFFT=16 case-p4_ppm1000_reset
+
+case-p4_ppm1000_reset: FLOAT_MODE :=
+case-p4_ppm1000_reset:
+	$(call case_test,p4_ppm1000_reset,$(TOP_MIN),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL) --no-cdc,--lock-optional,\
+	  $(call lock_check,p4_ppm1000_reset,--lock-by $(call lock_before,12)),+cdc=0 +qam64=0 +snap=0)
 
 # 16QAM at 28 dB with the ADC 119 ppm fast, blind, at P=4 and N=16. Besides
 # the LLR rule, the step of the timing words in LOCKED must stay within 10 %
