@@ -765,15 +765,19 @@ written says so.
        over 33,497 clocks, but FRAME is left for TIMING at clock 15,275 and
        for EQ_CMA at clock 29,111, and the vector ends in FRAME without
        LOCKED
-   * - ``p4_clean``, ``p4_clean_seeds``
-     - top (long, by name); model (long, by name)
+   * - ``p4_clean``, ``p4_clean_long``, ``p4_clean_seeds``
+     - top (long, by name); top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
        blind QPSK at 22 dB: LOCKED within 12 of 16 superframes and kept to
-       the end, with the scoreboard and the LLR rule, and on the bit-exact
-       model on seeds 1 to 6 LOCKED within 2^19 symbols and kept.
+       the end, with the scoreboard and the LLR rule. ``p4_clean_long`` asks
+       the same of the design over 66 superframes, and ``p4_clean_seeds``
+       asks the bit-exact model on seeds 1 to 6 for LOCKED within 2^19
+       symbols and kept.
      - ``p4_clean`` passes on the design: equal to the model over 33,497
        clocks, LOCKED at ADC beat 6,792 and kept to the end, none of
-       387,312 unerased LLRs at ±15 wrong. ``p4_clean_seeds`` fails, listed
+       387,312 unerased LLRs at ±15 wrong. ``p4_clean_long`` fails, listed
+       as a known issue: LOCKED at ADC beat 6,532 is left three times, from
+       clock 65,843 on, and SLIP_CNT sums to 34. ``p4_clean_seeds`` fails, listed
        as a known issue: every seed reaches LOCKED within the budget, 6,274
        to 20,610 clocks after LOS clears, but leaves it 2 to 5 times, and
        seeds 1, 5 and 6 end in FRAME

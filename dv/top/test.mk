@@ -4,15 +4,15 @@ TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
 TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain pilot_aided robust
 TOP_TESTS += quality
 TOP_TESTS += llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step
-TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset
+TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset p4_clean_long
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
 LONG_TESTS += acq los_relock offset_edge_n128
 # 2^22 symbols after the lock, about 540,000 clocks
 LONG_TESTS += robust
-# the 2^19-symbol budget at +1,000 ppm, and model runs on six seeds over it
-LONG_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds
+# the 2^19-symbol budget at +1,000 ppm and at P=4, and model runs on six seeds over it
+LONG_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_clean_long
 # Their runs stop on a mismatch between design and model (llr_first_scale),
 # which the runner never waives, or need a Verilator build of their own at
 # P=4 and N=16 (p4_clean, p4_step, p4_ppm1000_reset), so they run by name.
@@ -399,9 +399,9 @@ DWELL_MODEL := --rde-dwell 256 --dd-dwell 256
 lock_check = python3 dv/top/lock_check.py --log $(call case_run,$(1))/sim.log $(2)
 
 .PHONY: $(addprefix test-,llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step)
-.PHONY: $(addprefix test-,ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset)
+.PHONY: $(addprefix test-,ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset p4_clean_long)
 .PHONY: $(addprefix case-,llr_clean_64qam llr_clean_64qam_pilots llr_span_16qam llr_clip_burst llr_first_scale)
-.PHONY: $(addprefix case-,ppm1000_reset ppm1000_reset_long p4_clean p4_step p4_ppm1000_reset)
+.PHONY: $(addprefix case-,ppm1000_reset ppm1000_reset_long p4_clean p4_step p4_ppm1000_reset p4_clean_long)
 
 # 64QAM at 34 dB without dispersion, blind (MODE 2) and pilot-aided (MODE
 # 0x12), LOCKED by superframe 5 so that three superframes of LLRs follow.
@@ -496,6 +496,16 @@ case-p4_clean: FLOAT_MODE :=
 case-p4_clean:
 	$(call case_test,p4_clean,$(TOP_MIN),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL) --no-cdc,,\
 	  $(call lock_check,p4_clean,--lock-by $(call lock_before,12) --stay-locked),+cdc=0 +qam64=0 +snap=0)
+
+# p4_clean_long runs the same channel on the design over 66 superframes,
+# LOCKED by superframe 12 and kept to the end.
+test-p4_clean_long:
+	@$(MAKE) -s SPC=4 NFFT=16 case-p4_clean_long
+
+case-p4_clean_long: FLOAT_MODE :=
+case-p4_clean_long:
+	$(call case_test,p4_clean_long,$(TOP_MIN),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL) --no-cdc,,\
+	  $(call lock_check,p4_clean_long,--lock-by $(call lock_before,12) --stay-locked),+cdc=0 +qam64=0 +snap=0)
 
 test-p4_clean_seeds:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
