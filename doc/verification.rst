@@ -791,7 +791,12 @@ written says so.
        over 25,313 clocks and LOCKED at ADC beat 6,792, but the means of
        600 words in LOCKED run from -58.5 to 316.5 against 249.6, LOCKED is
        left for FRAME at clock 20,715, and 9 of 165,420 unerased LLRs at
-       ±15 are wrong against a bound of 5 (floating-point model 5)
+       ±15 are wrong against a bound of 5 (floating-point model 5). Note
+       that the LLR rule lets up to 5 wrong LLRs at ±15 pass on this vector
+       and the floating-point model's loop swings as well, so a swing that
+       leaves fewer is caught by the step check alone. A swing faster than
+       600 words is not caught, because the timing detector chapter gives no limit for
+       shorter means
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
