@@ -73,6 +73,14 @@ Every check of an LLR comparison that fails prints one line of the form
      - w exceeds the bound of the LLR rule
    * - ``llr_float``
      - w exceeds the floating-point model's count on the same vector
+   * - ``llr_confident_payload``, ``llr_confident_training``, ``llr_confident_pilot``
+     - with ``--by-kind``, w exceeds the bound of the LLR rule among the
+       unerased LLRs at ±15 of payload symbols, training words or pilots
+       alone. The rule holds for every bit, so it holds for each kind of
+       symbol on its own. A fault confined to the few known symbols can
+       stay under the bound of the whole run, which a 10-superframe 16QAM
+       run sets by some 300,000 saturated bits, while only about 2,000 of
+       them belong to training words
    * - ``llr_slip``
      - an unerased LLR of a slipped or misaligned symbol has the wrong sign
    * - ``llr_unaligned``
@@ -707,6 +715,41 @@ written says so.
        floating-point model none of 633,216), so it does not yet show the
        fault it was written for. It stopped at clock 9,393 before the FE
        compared a beat's power drop with the meter after the previous beat
+   * - ``llr_clip_16qam``
+     - top
+     - Blind 16QAM at 28 dB with the ADC at 49 codes RMS, so that 0.6 % of
+       the samples clip, -2 GHz, 200 kHz linewidth, the polarization
+       state rotating at 1e-5 rad per symbol, 1.03 symbols of DGD, +500 ppm
+       and 3.27 symbols of dispersion (CD_SPAN 26), 10 superframes. LOCKED
+       by superframe 5, the scoreboard, and the LLR rule with ``--by-kind``.
+     - fails on the reference model, listed as a known issue: LOCKED at
+       clock 4,483, and 4 of the 2,014 unerased training-word LLRs at ±15
+       wrong (slot 3 of the corner 3-3j) against a bound of 2 for them,
+       while the whole run's 4 of 306,214 stay within its bound of 6. The
+       floating-point model gives 2. Not yet run on the design
+   * - ``llr_clip_64qam``
+     - top
+     - The same channel with blind 64QAM at 34 dB (0.8 % clipped), 0.63
+       symbols of DGD and -4.77 symbols of dispersion (CD_SPAN -38).
+     - fails on the reference model, listed as a known issue: LOCKED at
+       clock 4,483, and 16 of 209,395 unerased LLRs at ±15 wrong against a
+       bound of 5, 15 of them on training-word corners of superframe 6 (the
+       last bit of I or Q) and one on a payload corner. The floating-point
+       model gives 12. Not yet run on the design
+   * - ``llr_span_sag``
+     - top
+     - The channel of ``llr_span_16qam`` on a vector (seed 153) on which the
+       equalizer output power dips to about 60 % some 1,800 clocks after
+       LOCKED and recovers within about 1,000 clocks. LOCKED by superframe
+       5, the scoreboard, and the LLR rule with ``--by-kind``.
+     - fails on the reference model, listed as a known issue: LOCKED at
+       clock 4,480, and the mean MEQ output power per symbol over 128 beats
+       falls from about 33,000 to 20,712 at clock 6,246 and is back at
+       32,857 by clock 7,142. The only symbols released, 2,336 as the dip
+       sets in (LLR output clocks 5,455 to 5,662), carry 38 wrong LLRs at
+       ±15 of 7,018 (bound 2) at a payload bit error rate of 3.8e-2. The floating-point
+       model releases 43,792 symbols with none wrong. Not yet run on the
+       design
    * - ``llr_first_scale``
      - top (long, by name)
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The

@@ -34,6 +34,12 @@ CONFIDENT_ERROR = 1.0 / (1.0 + np.exp(LLR_MAX))
 CONFIDENT_MARGIN = 4.0
 CONFIDENT_TAIL = 1e-6
 
+# The bound holds for every unerased bit, so it holds as well for the bits of
+# each kind of symbol on its own. With --by-kind the bound is applied to the
+# payload, training words and pilots apart, because a fault on the few known
+# symbols (clipped training-word corners) hides under the bound of the whole.
+KIND_NAMES = ("payload", "training", "pilot")
+
 
 def confident_limit(saturated):
     """Mean and largest allowed count of wrong unerased LLRs at +-15 among saturated ones."""
@@ -180,6 +186,8 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
     bit_errors = 0.0
     wrong_full = 0
     saturated = 0
+    kind_wrong_full = np.zeros(len(KIND_NAMES), dtype=np.int64)
+    kind_saturated = np.zeros(len(KIND_NAMES), dtype=np.int64)
     pol_wrong_full = np.zeros(2, dtype=np.int64)
     checked = 0
     pol_bits = np.zeros(2, dtype=np.int64)
@@ -233,6 +241,11 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
         full = (np.abs(values) >= LLR_MAX) & use[..., None]
         wrong_full += int((wrong & full).sum())
         saturated += int(full.sum())
+        symbol_kind = kind[np.maximum(n, 0)][:, None, :, None]
+        for k in range(len(KIND_NAMES)):
+            of_kind = full & (symbol_kind == k)
+            kind_wrong_full[k] += int((wrong & of_kind).sum())
+            kind_saturated[k] += int(of_kind.sum())
         payload_bits += int(payload.sum()) * slot_bits
         for pol in (0, 1):
             pol_bits[pol] += int(payload[:, pol].sum()) * slot_bits
@@ -247,6 +260,7 @@ def score(start, erased, llr, spc, position, kind, labels, slot_bits, levels=Non
     pol_ber = [pol_errors[p] / pol_bits[p] if pol_bits[p] else float("nan") for p in (0, 1)]
     result = {"checked": checked, "payload_bits": payload_bits, "ber": ber, "wrong_full": wrong_full,
               "saturated": saturated, "pol_wrong_full": pol_wrong_full.tolist(),
+              "kind_wrong_full": kind_wrong_full.tolist(), "kind_saturated": kind_saturated.tolist(),
               "unaligned": unaligned, "pol_bits": pol_bits.tolist(), "pol_ber": pol_ber}
     if levels is not None:
         symbols = [(np.concatenate(i) if i else np.zeros(0, dtype=np.int64),
@@ -292,6 +306,8 @@ def main():
                         help="require unerased payload and the BER limit on each polarization")
     parser.add_argument("--no-ber-limit", action="store_true",
                         help="print the payload BER without a limit, for runs at the SNR of the BER target itself")
+    parser.add_argument("--by-kind", action="store_true",
+                        help="apply the bound on wrong LLRs at full magnitude to payload, training words and pilots apart")
     parser.add_argument("--case", default="acq_check", help="prefix of the check names in the FAIL lines")
     args = parser.parse_args()
     spc = args.spc
@@ -317,6 +333,10 @@ def main():
     print(f"acq_check: {rtl['saturated']} unerased LLRs at full magnitude, {rtl['wrong_full']} of them wrong "
           f"(X {rtl['pol_wrong_full'][0]}, Y {rtl['pol_wrong_full'][1]}), limit {limit} "
           f"(Poisson mean {mean:.3g})")
+    kind_limits = [confident_limit(n)[1] for n in rtl["kind_saturated"]]
+    print("acq_check: by kind, wrong of unerased LLRs at full magnitude (limit): " + ", ".join(
+        f"{name} {w} of {n} ({limit_k})" for name, w, n, limit_k in
+        zip(KIND_NAMES, rtl["kind_wrong_full"], rtl["kind_saturated"], kind_limits)))
     fits = ", ".join(f"{turns} quarter turns {shift:+d} symbol: {count} windows"
                      for (turns, shift), count in sorted(rtl["slip_fits"].items()))
     print(f"acq_check: {rtl['slip_symbols']} unerased symbols slipped or misaligned, "
@@ -331,6 +351,11 @@ def main():
     if rtl["wrong_full"] > limit:
         failures.append(("llr_confident", f"{rtl['wrong_full']} unerased LLRs wrong at full magnitude of "
                          f"{rtl['saturated']}, limit {limit}"))
+    if args.by_kind:
+        for name, wrong, total, limit_k in zip(KIND_NAMES, rtl["kind_wrong_full"], rtl["kind_saturated"], kind_limits):
+            if wrong > limit_k:
+                failures.append((f"llr_confident_{name}", f"{wrong} unerased LLRs of {name} symbols wrong at full "
+                                 f"magnitude of {total}, limit {limit_k}"))
     if rtl["wrong_full"] > reference["wrong_full"]:
         failures.append(("llr_float", f"{rtl['wrong_full']} unerased LLRs wrong at full magnitude, the "
                          f"floating-point model gives {reference['wrong_full']}"))

@@ -4,6 +4,7 @@ TOP_TESTS += regs reset fw_customer seq top_chain dr4 acq los_relock
 TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise min_chain pilot_aided robust
 TOP_TESTS += quality
 TOP_TESTS += llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step
+TOP_TESTS += llr_clip_16qam llr_clip_64qam llr_span_sag
 TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
@@ -439,6 +440,43 @@ case-llr_clip_burst: FLOAT_MODE :=
 case-llr_clip_burst:
 	$(call case_test,llr_clip_burst,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS),$(DWELL_MODEL),,\
 	  $(call lock_check,llr_clip_burst,--lock-by $(call lock_before,7)))
+
+# Blind 16QAM at 28 dB and 64QAM at 34 dB with just under 1 % of the ADC samples
+# clipped, a rotating polarization state, DGD, +500 ppm and a few symbols of
+# dispersion set by hand (CD_SPAN 26 and -38). LOCKED by superframe 5, then
+# the LLR rule, with its bound also applied to the payload, the training
+# words and the pilots each on their own (--by-kind), because the clipped
+# training-word corners are too few to move the bound of the whole run.
+.PHONY: $(addprefix test-,llr_clip_16qam llr_clip_64qam llr_span_sag)
+.PHONY: $(addprefix case-,llr_clip_16qam llr_clip_64qam llr_span_sag)
+
+test-llr_clip_16qam:
+	$(call run_cases,llr_clip_16qam)
+
+test-llr_clip_64qam:
+	$(call run_cases,llr_clip_64qam)
+
+case-llr_clip_16qam case-llr_clip_64qam: FLOAT_MODE :=
+case-llr_clip_16qam:
+	$(call case_test,llr_clip_16qam,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS) +cd_span=26,\
+	  $(DWELL_MODEL) --cd-span 26,--by-kind,\
+	  $(call lock_check,llr_clip_16qam,--lock-by $(call lock_before,5)))
+
+case-llr_clip_64qam:
+	$(call case_test,llr_clip_64qam,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS) +cd_span=-38,\
+	  $(DWELL_MODEL) --cd-span -38,--by-kind,\
+	  $(call lock_check,llr_clip_64qam,--lock-by $(call lock_before,5)))
+
+# The channel of llr_span_16qam on a vector whose equalizer output sags
+# about 2,000 clocks after LOCKED.
+test-llr_span_sag:
+	$(call run_cases,llr_span_sag)
+
+case-llr_span_sag: FLOAT_MODE :=
+case-llr_span_sag:
+	$(call case_test,llr_span_sag,$(TOP_FULL),$(NFFT),+pilots=0 $(DWELL_ARGS) +cd_span=64 +skew=0x1D070808,\
+	  $(DWELL_MODEL) --cd-span 64 --skew 8 8 7 -3,--by-kind,\
+	  $(call lock_check,llr_span_sag,--lock-by $(call lock_before,5)))
 
 # QPSK at 9.25 dB, blind. The firmware starts the acquisition again 2,048
 # clocks after each LOCKED, so that every LLR checked comes from the first two
