@@ -717,39 +717,44 @@ written says so.
        compared a beat's power drop with the meter after the previous beat
    * - ``llr_clip_16qam``
      - top
-     - Blind 16QAM at 28 dB with the ADC at 49 codes RMS, so that 0.6 % of
+     - Blind 16QAM at 28 dB with the ADC at 49 codes RMS, so that 0.65 % of
        the samples clip, -2 GHz, 200 kHz linewidth, the polarization
        state rotating at 1e-5 rad per symbol, 1.03 symbols of DGD, +500 ppm
        and 3.27 symbols of dispersion (CD_SPAN 26), 10 superframes. LOCKED
        by superframe 5, the scoreboard, and the LLR rule with ``--by-kind``.
-     - fails on the reference model, listed as a known issue: LOCKED at
-       clock 4,483, and 4 of the 2,014 unerased training-word LLRs at ±15
-       wrong (slot 3 of the corner 3-3j) against a bound of 2 for them,
-       while the whole run's 4 of 306,214 stay within its bound of 6. The
-       floating-point model gives 2. Not yet run on the design
+     - fails, listed as a known issue: the design equals the model over
+       10,957 clocks and LOCKED is seen at ADC beat 4,632, but 4 of the
+       2,008 unerased training-word LLRs at ±15 are wrong (corners of the
+       training words of superframes 6 and 8, the last bit of I or Q)
+       against a bound of 2 for them, while the whole run's 4 of 314,641
+       stay within its bound of 6. The floating-point model gives 3
    * - ``llr_clip_64qam``
      - top
      - The same channel with blind 64QAM at 34 dB (0.8 % clipped), 0.63
        symbols of DGD and -4.77 symbols of dispersion (CD_SPAN -38).
-     - fails on the reference model, listed as a known issue: LOCKED at
-       clock 4,483, and 16 of 209,395 unerased LLRs at ±15 wrong against a
-       bound of 5, 15 of them on training-word corners of superframe 6 (the
-       last bit of I or Q) and one on a payload corner. The floating-point
-       model gives 12. Not yet run on the design
+     - fails, listed as a known issue: the design equals the model over
+       10,957 clocks and LOCKED is seen at ADC beat 4,632, but 26 of
+       244,643 unerased LLRs at ±15 are wrong against a bound of 5, 20 of
+       them on training-word corners (superframes 6 and 9, the last bit of
+       I or Q), 3 on pilots (bound 2) and 3 on payload. The floating-point
+       model gives 18
    * - ``llr_span_sag``
      - top
      - The channel of ``llr_span_16qam`` on a vector (seed 153) on which the
-       equalizer output power dips to about 60 % some 1,800 clocks after
+       equalizer output power dips to about 60 % some 1,750 clocks after
        LOCKED and recovers within about 1,000 clocks. LOCKED by superframe
        5, the scoreboard, and the LLR rule with ``--by-kind``.
-     - fails on the reference model, listed as a known issue: LOCKED at
-       clock 4,480, and the mean MEQ output power per symbol over 128 beats
-       falls from about 33,000 to 20,712 at clock 6,246 and is back at
-       32,857 by clock 7,142. The only symbols released, 2,336 as the dip
-       sets in (LLR output clocks 5,455 to 5,662), carry 38 wrong LLRs at
-       ±15 of 7,018 (bound 2) at a payload bit error rate of 3.8e-2. The floating-point
-       model releases 43,792 symbols with none wrong. Not yet run on the
-       design
+     - fails, listed as a known issue: the design equals the model over
+       9,047 clocks and LOCKED is seen at ADC beat 4,632. The standalone
+       model, run by hand with the ADC started 47 clocks after reset as in
+       the testbench, gives the design's LLR stream, and its mean MEQ
+       output power per symbol over 128 beats is about 33,000 in LOCKED,
+       starts to fall at clock 5,385, reaches 20,015 at clock 6,281 and is
+       back at 33,556 by clock 6,921. The only
+       symbols released, 768 as the dip sets in (LLR output clocks 5,502 to
+       5,637), carry 12 wrong LLRs at ±15 of 2,105 (bound 2), all payload of
+       superframe 5, at a payload bit error rate of 6.1e-2. The
+       floating-point model releases 43,792 symbols with none wrong
    * - ``llr_first_scale``
      - top (long, by name)
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The

@@ -467,8 +467,8 @@ case-llr_clip_64qam:
 	  $(DWELL_MODEL) --cd-span -38,--by-kind,\
 	  $(call lock_check,llr_clip_64qam,--lock-by $(call lock_before,5)))
 
-# The channel of llr_span_16qam on a vector whose equalizer output sags
-# about 2,000 clocks after LOCKED.
+# The channel of llr_span_16qam on a vector whose equalizer output power
+# dips to about 60 % some 1,750 clocks after LOCKED, with the same checks.
 test-llr_span_sag:
 	$(call run_cases,llr_span_sag)
 
