@@ -735,8 +735,8 @@ written says so.
      - fails, listed as a known issue: the design equals the model over
        10,957 clocks and LOCKED is seen at ADC beat 4,632, but 26 of
        244,643 unerased LLRs at ±15 are wrong against a bound of 5, 20 of
-       them on training-word corners (superframes 6 and 9, the last bit of
-       I or Q), 3 on pilots (bound 2) and 3 on payload. The floating-point
+       them on training-word corners (superframes 6 and 9, mostly the last
+       bit of I or Q), 3 on pilots (bound 2) and 3 on payload. The floating-point
        model gives 18
    * - ``llr_span_sag``
      - top
