@@ -16,6 +16,9 @@ constexpr int DMP_SCALE_READ = 5;  // clocks from a beat's input to its scale re
 constexpr int DMP_MIN_COUNT = 64;
 // noise_var after reset and after a restart
 constexpr int DMP_RESET_VAR = 1024;
+// largest compression kept by the measure, and the LLR magnitude of a bit in reach of it
+constexpr int DMP_COMP_MAX = 255;
+constexpr int DMP_LLR_CAP = 7;
 
 inline int dmp_recip(int index) { return int(std::lround(1048576.0 / (257 + 2 * index))); }
 
@@ -55,6 +58,19 @@ typename A::V dmp_metric(typename A::V y, int bits, int bit, int d) {
   }
   if (bit == 0 && y < 0) t = -t;
   return t;
+}
+
+// True when a level beyond one of the boundaries of label bit b > 0 lies above a
+// and within reach of it, so that a point of that level compressed by at most
+// reach could have landed on a. Boundaries: 16QAM bit 1 at 2D, 64QAM bit 1 at 4D,
+// bit 2 at 2D and 6D.
+template <class V>
+bool dmp_in_reach(V a, V reach, int bits, int bit, int d) {
+  auto near = [&](int edge) { return a < V(edge * d) && V((edge + 1) * d) - a <= reach; };
+  if (bits == 2) return bit == 1 && near(2);
+  if (bits == 3 && bit == 1) return near(4);
+  if (bits == 3 && bit == 2) return near(2) || near(6);
+  return false;
 }
 
 template <class A>
@@ -196,10 +212,10 @@ class Dmp {
   // closed at frame start and the values taken at the update beat. The LLR
   // scale counts only released symbols, the monitor every known one.
   struct Estimate {
-    V err = 0, pow = 0;
+    V err = 0, pow = 0, comp = 0;
     int count = 0;
-    V var = DMP_RESET_VAR, sig = 0, scale = 0;
-    V pending_var = DMP_RESET_VAR, pending_sig = 0, pending_scale = 0;
+    V var = DMP_RESET_VAR, sig = 0, scale = 0, reach = 0;
+    V pending_var = DMP_RESET_VAR, pending_sig = 0, pending_scale = 0, pending_reach = 0;
 
     explicit Estimate(V initial = 0) : scale(initial), pending_scale(initial) {}
   };
@@ -210,12 +226,14 @@ class Dmp {
       if (e.pending_var == 0) e.pending_var = 1;
       e.pending_sig = mean_of(e.pow, e.count);
       e.pending_scale = scale_from(e.pending_var);
+      e.pending_reach = 2 * e.comp;
     } else {
       e.pending_var = e.var;
       e.pending_sig = e.sig;
       e.pending_scale = e.scale;
+      e.pending_reach = e.reach;
     }
-    e.err = e.pow = 0;
+    e.err = e.pow = e.comp = 0;
     e.count = 0;
   }
 
@@ -223,11 +241,13 @@ class Dmp {
     e.var = e.pending_var;
     e.sig = e.pending_sig;
     e.scale = e.pending_scale;
+    e.reach = e.pending_reach;
   }
 
-  static void add(Estimate& e, V error, V power) {
+  static void add(Estimate& e, V error, V power, V compression) {
     e.err += error;
     e.pow += power;
+    e.comp = std::max(e.comp, compression);
     ++e.count;
   }
 
@@ -263,9 +283,12 @@ class Dmp {
         V ei = in.sym[idx].re - ci, eq = in.sym[idx].im - cq;
         const V error = ei * ei + eq * eq;
         const V power = in.sym[idx].re * in.sym[idx].re + in.sym[idx].im * in.sym[idx].im;
-        add(mon_est_[p], error, power);
+        // how far the point fell short of its corner, towards the centre
+        V ci_short = (ci < 0 ? ei : -ei), cq_short = (cq < 0 ? eq : -eq);
+        const V compression = std::min(V(DMP_COMP_MAX), std::max({V(0), ci_short, cq_short}));
+        add(mon_est_[p], error, power, compression);
         if (!in.erase[idx]) {
-          add(llr_est_[p], error, power);
+          add(llr_est_[p], error, power, compression);
           has_[p] = true;
         }
       }
@@ -322,9 +345,17 @@ class Dmp {
           stage.beat.erase[idx] = 1;
           continue;
         }
-        for (int b = 0; b < bits; ++b) {
-          stage.beat.llr[idx * LLR_SLOTS + b] = llr(dmp_metric<A>(in.sym[idx].re, bits, b, d), llr_est_[p].scale);
-          stage.beat.llr[idx * LLR_SLOTS + bits + b] = llr(dmp_metric<A>(in.sym[idx].im, bits, b, d), llr_est_[p].scale);
+        // A known symbol is a corner, so any lower point is its own compression
+        // and every boundary above it is in reach.
+        const V reach = in.known[idx] ? V(2 * DMP_COMP_MAX) : llr_est_[p].reach;
+        for (int dim = 0; dim < 2; ++dim) {
+          const V y = dim ? in.sym[idx].im : in.sym[idx].re;
+          const V a = y < 0 ? -y : y;
+          for (int b = 0; b < bits; ++b) {
+            V value = llr(dmp_metric<A>(y, bits, b, d), llr_est_[p].scale);
+            if (dmp_in_reach(a, reach, bits, b, d)) value = A::lim(value, V(-DMP_LLR_CAP), V(DMP_LLR_CAP));
+            stage.beat.llr[idx * LLR_SLOTS + dim * bits + b] = value;
+          }
         }
       }
     }

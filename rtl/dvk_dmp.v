@@ -55,6 +55,9 @@ module dvk_dmp #(
   localparam integer GRID_W = 8;
   localparam integer ACC_W = 32;
   localparam integer CNT_W = 16;
+  localparam integer COMP_W = 8;
+  localparam integer REACH_W = COMP_W + 1;
+  localparam integer LLR_CAP = 7;
   localparam integer FIDX_W = 6;
   localparam [FIDX_W-1:0] FIDX_APPLY = 6'd32;
   localparam [FIDX_W-1:0] FIDX_MAX = 6'd63;
@@ -217,6 +220,9 @@ module dvk_dmp #(
   wire [SCALE_W-1:0] next_scale[0:1];
   wire [1:0] scale_init;
   reg [SCALE_W-1:0] scale_use_reg[0:1];
+  wire [REACH_W-1:0] reach[0:1];
+  wire [REACH_W-1:0] next_reach[0:1];
+  reg [REACH_W-1:0] reach_use_reg[0:1];
 
   // the apply beat sits in the stage ahead of the scale multiply
   wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
@@ -252,6 +258,7 @@ module dvk_dmp #(
           .CNT_W    (CNT_W),
           .POW_W    (DVK_POW_W),
           .SCALE_W  (SCALE_W),
+          .COMP_W   (COMP_W),
           .MIN_COUNT(64),
           .VAR_INIT (VAR_INIT)
       ) u_llr (
@@ -270,7 +277,9 @@ module dvk_dmp #(
           .sig_pow   (llr_sig_pow[p*DVK_POW_W+:DVK_POW_W]),
           .scale     (scale[p]),
           .next_scale(next_scale[p]),
-          .scale_init(scale_init[p])
+          .scale_init(scale_init[p]),
+          .reach     (reach[p]),
+          .next_reach(next_reach[p])
       );
 
       // The multipliers take the scale from a register of its own, loaded with
@@ -286,6 +295,17 @@ module dvk_dmp #(
         end
       end
 
+      // the reach is read with the scale
+      always @(posedge clk) begin
+        if (clear) begin
+          reach_use_reg[p] <= {REACH_W{1'b0}};
+        end else if (take[p]) begin
+          reach_use_reg[p] <= next_reach[p];
+        end else begin
+          reach_use_reg[p] <= reach[p];
+        end
+      end
+
       // The monitor measures every known symbol in sync, also those that the
       // framer has not released yet, so that SNR_EST has a measure by LOCKED.
       // Its scale and take go nowhere.
@@ -294,6 +314,8 @@ module dvk_dmp #(
       wire [SCALE_W-1:0] mon_scale;
       wire [SCALE_W-1:0] mon_next_scale;
       wire mon_scale_init;
+      wire [REACH_W-1:0] mon_reach;
+      wire [REACH_W-1:0] mon_next_reach;
       /* verilator lint_on UNUSEDSIGNAL */
 
       dvk_dmp_estimate #(
@@ -304,6 +326,7 @@ module dvk_dmp #(
           .CNT_W    (CNT_W),
           .POW_W    (DVK_POW_W),
           .SCALE_W  (SCALE_W),
+          .COMP_W   (COMP_W),
           .MIN_COUNT(64),
           .VAR_INIT (VAR_INIT)
       ) u_mon (
@@ -322,7 +345,9 @@ module dvk_dmp #(
           .sig_pow   (mon_sig_pow[p*DVK_POW_W+:DVK_POW_W]),
           .scale     (mon_scale),
           .next_scale(mon_next_scale),
-          .scale_init(mon_scale_init)
+          .scale_init(mon_scale_init),
+          .reach     (mon_reach),
+          .next_reach(mon_next_reach)
       );
     end
   endgenerate
@@ -338,7 +363,9 @@ module dvk_dmp #(
           .QAM64_EN(QAM64_EN),
           .SYM_W   (DVK_SYM_W),
           .SCALE_W (SCALE_W),
+          .REACH_W (REACH_W),
           .LLR_W   (DVK_LLR_W),
+          .LLR_CAP (LLR_CAP),
           .GRID_16 (DVK_GRID_16QAM),
           .GRID_64 (DVK_GRID_64QAM)
       ) u_dim_i (
@@ -346,7 +373,9 @@ module dvk_dmp #(
           .mod_16(mod_16_reg),
           .mod_64(mod_64_reg),
           .coord (in_data_reg[k*CPLX_W+:DVK_SYM_W]),
+          .known (in_known_reg[k]),
           .scale (scale_use_reg[k/SPC]),
+          .reach (reach_use_reg[k/SPC]),
           .llr   (llr_i[k])
       );
 
@@ -354,7 +383,9 @@ module dvk_dmp #(
           .QAM64_EN(QAM64_EN),
           .SYM_W   (DVK_SYM_W),
           .SCALE_W (SCALE_W),
+          .REACH_W (REACH_W),
           .LLR_W   (DVK_LLR_W),
+          .LLR_CAP (LLR_CAP),
           .GRID_16 (DVK_GRID_16QAM),
           .GRID_64 (DVK_GRID_64QAM)
       ) u_dim_q (
@@ -362,7 +393,9 @@ module dvk_dmp #(
           .mod_16(mod_16_reg),
           .mod_64(mod_64_reg),
           .coord (in_data_reg[k*CPLX_W+DVK_SYM_W+:DVK_SYM_W]),
+          .known (in_known_reg[k]),
           .scale (scale_use_reg[k/SPC]),
+          .reach (reach_use_reg[k/SPC]),
           .llr   (llr_q[k])
       );
     end

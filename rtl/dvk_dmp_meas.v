@@ -1,12 +1,14 @@
-// Error and power sums of the counted known symbols of one polarization.
-// Each beat's squares go through a lane tree into saturating accumulators,
-// and the frame-start beat hands the closed sums over and starts new ones.
+// Error and power sums of the counted known symbols of one polarization, and
+// the largest compression of a counted symbol towards the centre. Each beat's
+// squares go through a lane tree into saturating accumulators, and the
+// frame-start beat hands the closed sums over and starts new ones.
 module dvk_dmp_meas #(
-    parameter integer SPC   = 8,
+    parameter integer SPC = 8,
     parameter integer SYM_W = 10,
     parameter integer AMP_W = 8,
     parameter integer ACC_W = 32,
-    parameter integer CNT_W = 16
+    parameter integer CNT_W = 16,
+    parameter integer COMP_W = 8
 ) (
     input  wire                   clk,
     input  wire                   clear,
@@ -19,7 +21,8 @@ module dvk_dmp_meas #(
     output reg                    m_valid,
     output reg  [      ACC_W-1:0] m_err_sum,
     output reg  [      ACC_W-1:0] m_pow_sum,
-    output reg  [      CNT_W-1:0] m_count
+    output reg  [      CNT_W-1:0] m_count,
+    output reg  [     COMP_W-1:0] m_comp
 );
 
   localparam integer ERR_W = SYM_W + 1;
@@ -35,6 +38,7 @@ module dvk_dmp_meas #(
   reg signed [ERR_W-1:0] err_q_reg[0:SPC-1];
   reg signed [SYM_W-1:0] sym_i_reg[0:SPC-1];
   reg signed [SYM_W-1:0] sym_q_reg[0:SPC-1];
+  reg [2*SPC-1:0] ref1_reg;
   reg [SPC-1:0] count1_reg;
 
   wire signed [ERR_W-1:0] corner_pos = {3'b000, corner};
@@ -52,15 +56,18 @@ module dvk_dmp_meas #(
       sym_i_reg[k] <= s_data[k*2*SYM_W+:SYM_W];
       sym_q_reg[k] <= s_data[k*2*SYM_W+SYM_W+:SYM_W];
     end
+    ref1_reg   <= s_ref;
     count1_reg <= s_count;
   end
 
   // stage 2: squares
-  reg [SQ_W-1:0] err_i2_reg [0:SPC-1];
-  reg [SQ_W-1:0] err_q2_reg [0:SPC-1];
-  reg [SQ_W-1:0] sym_i2_reg [0:SPC-1];
-  reg [SQ_W-1:0] sym_q2_reg [0:SPC-1];
-  reg [ SPC-1:0] count2_reg;
+  reg [SQ_W-1:0] err_i2_reg[0:SPC-1];
+  reg [SQ_W-1:0] err_q2_reg[0:SPC-1];
+  reg [SQ_W-1:0] sym_i2_reg[0:SPC-1];
+  reg [SQ_W-1:0] sym_q2_reg[0:SPC-1];
+  reg [SPC-1:0] count2_reg;
+  reg signed [ERR_W-1:0] short_i2_reg[0:SPC-1];
+  reg signed [ERR_W-1:0] short_q2_reg[0:SPC-1];
 
   always @(posedge clk) begin : square
     integer k;
@@ -73,22 +80,44 @@ module dvk_dmp_meas #(
       wide_eq = {{(SQ_W - ERR_W) {err_q_reg[k][ERR_W-1]}}, err_q_reg[k]};
       wide_si = {{(SQ_W - SYM_W) {sym_i_reg[k][SYM_W-1]}}, sym_i_reg[k]};
       wide_sq = {{(SQ_W - SYM_W) {sym_q_reg[k][SYM_W-1]}}, sym_q_reg[k]};
-      err_i2_reg[k] <= wide_ei * wide_ei;
-      err_q2_reg[k] <= wide_eq * wide_eq;
-      sym_i2_reg[k] <= wide_si * wide_si;
-      sym_q2_reg[k] <= wide_sq * wide_sq;
+      err_i2_reg[k]   <= wide_ei * wide_ei;
+      err_q2_reg[k]   <= wide_eq * wide_eq;
+      sym_i2_reg[k]   <= wide_si * wide_si;
+      sym_q2_reg[k]   <= wide_sq * wide_sq;
+      short_i2_reg[k] <= ref1_reg[2*k] ? err_i_reg[k] : -err_i_reg[k];
+      short_q2_reg[k] <= ref1_reg[2*k+1] ? err_q_reg[k] : -err_q_reg[k];
     end
     count2_reg <= count1_reg;
   end
 
-  // stage 3: complex power, uncounted lanes zeroed
+  // negative compressions count as 0 and large ones saturate
+  function automatic [COMP_W-1:0] clamp_comp;
+    input signed [ERR_W-1:0] value;
+    begin
+      if (value[ERR_W-1]) begin
+        clamp_comp = {COMP_W{1'b0}};
+      end else if (|value[ERR_W-2:COMP_W]) begin
+        clamp_comp = {COMP_W{1'b1}};
+      end else begin
+        clamp_comp = value[COMP_W-1:0];
+      end
+    end
+  endfunction
+
+  // stage 3: complex power and compression, uncounted lanes zeroed
   reg [SPC*SUM2_W-1:0] err2_reg;
   reg [SPC*SUM2_W-1:0] pow2_reg;
   reg [SPC-1:0] count3_reg;
+  reg [SPC*COMP_W-1:0] comp3_reg;
 
   always @(posedge clk) begin : power
     integer k;
+    reg [COMP_W-1:0] comp_i;
+    reg [COMP_W-1:0] comp_q;
     for (k = 0; k < SPC; k = k + 1) begin
+      comp_i = clamp_comp(short_i2_reg[k]);
+      comp_q = clamp_comp(short_q2_reg[k]);
+      comp3_reg[k*COMP_W+:COMP_W] <= ~count2_reg[k] ? {COMP_W{1'b0}} : ((comp_i > comp_q) ? comp_i : comp_q);
       err2_reg[k*SUM2_W+:SUM2_W] <= count2_reg[k] ? ({1'b0, err_i2_reg[k]} + {1'b0, err_q2_reg[k]}) : {SUM2_W{1'b0}};
       pow2_reg[k*SUM2_W+:SUM2_W] <= count2_reg[k] ? ({1'b0, sym_i2_reg[k]} + {1'b0, sym_q2_reg[k]}) : {SUM2_W{1'b0}};
     end
@@ -130,6 +159,19 @@ module dvk_dmp_meas #(
       .sum(count_beat)
   );
 
+  wire [COMP_W-1:0] comp_beat;
+
+  dvk_dmp_tree #(
+      .N    (SPC),
+      .IN_W (COMP_W),
+      .OUT_W(COMP_W),
+      .MAX  (1)
+  ) u_comp_tree (
+      .clk(clk),
+      .din(comp3_reg),
+      .sum(comp_beat)
+  );
+
   // valid and start alongside the data
   reg [DELAY-1:0] valid_pipe_reg;
   reg [DELAY-1:0] start_pipe_reg;
@@ -150,6 +192,7 @@ module dvk_dmp_meas #(
   reg [ACC_W-1:0] err_acc_reg;
   reg [ACC_W-1:0] pow_acc_reg;
   reg [CNT_W-1:0] count_acc_reg;
+  reg [COMP_W-1:0] comp_acc_reg;
 
   wire [ACC_W:0] err_add = {1'b0, err_acc_reg} + {{(ACC_W + 1 - TREE_W) {1'b0}}, err_beat};
   wire [ACC_W:0] pow_add = {1'b0, pow_acc_reg} + {{(ACC_W + 1 - TREE_W) {1'b0}}, pow_beat};
@@ -164,6 +207,7 @@ module dvk_dmp_meas #(
       err_acc_reg <= {ACC_W{1'b0}};
       pow_acc_reg <= {ACC_W{1'b0}};
       count_acc_reg <= {CNT_W{1'b0}};
+      comp_acc_reg <= {COMP_W{1'b0}};
       m_valid <= 1'b0;
     end else begin
       m_valid <= beat_valid & beat_start;
@@ -172,10 +216,12 @@ module dvk_dmp_meas #(
           err_acc_reg   <= err_beat_ext;
           pow_acc_reg   <= pow_beat_ext;
           count_acc_reg <= count_beat_ext;
+          comp_acc_reg  <= comp_beat;
         end else begin
           err_acc_reg   <= err_add[ACC_W] ? {ACC_W{1'b1}} : err_add[ACC_W-1:0];
           pow_acc_reg   <= pow_add[ACC_W] ? {ACC_W{1'b1}} : pow_add[ACC_W-1:0];
           count_acc_reg <= count_add[CNT_W] ? {CNT_W{1'b1}} : count_add[CNT_W-1:0];
+          comp_acc_reg  <= (comp_beat > comp_acc_reg) ? comp_beat : comp_acc_reg;
         end
       end
     end
@@ -187,6 +233,7 @@ module dvk_dmp_meas #(
       m_err_sum <= err_acc_reg;
       m_pow_sum <= pow_acc_reg;
       m_count   <= count_acc_reg;
+      m_comp    <= comp_acc_reg;
     end
   end
 

@@ -1,11 +1,12 @@
-// Noise variance, signal power and LLR scale of one polarization from the
-// closed sums of a superframe. Means and the scale both use the normalized
-// reciprocal table instead of a divide. Ten register stages.
+// Noise variance, signal power, LLR scale and compression reach of one
+// polarization from the closed sums of a superframe. Means and the scale both
+// use the normalized reciprocal table instead of a divide. Ten register stages.
 module dvk_dmp_scale #(
     parameter integer ACC_W = 32,
     parameter integer CNT_W = 16,
     parameter integer POW_W = 16,
     parameter integer GRID_W = 8,
+    parameter integer COMP_W = 8,
     parameter integer MIN_COUNT = 64
 ) (
     input  wire              clk,
@@ -15,11 +16,13 @@ module dvk_dmp_scale #(
     input  wire [ ACC_W-1:0] s_pow_sum,
     input  wire [ CNT_W-1:0] s_count,
     input  wire [GRID_W-1:0] grid,
+    input  wire [COMP_W-1:0] s_comp,
     output wire              m_valid,
     output reg               m_update,
     output reg  [ POW_W-1:0] m_noise_var,
     output reg  [ POW_W-1:0] m_sig_pow,
-    output reg  [ POW_W-1:0] m_scale
+    output reg  [ POW_W-1:0] m_scale,
+    output reg  [  COMP_W:0] m_reach
 );
 
   localparam integer STAGES = 10;
@@ -61,6 +64,17 @@ module dvk_dmp_scale #(
   end
 
   assign m_valid = valid_pipe_reg[STAGES-1];
+
+  // compression alongside the arithmetic
+  reg [COMP_W-1:0] comp_pipe_reg[1:STAGES-1];
+
+  always @(posedge clk) begin : comp_pipe
+    integer s;
+    comp_pipe_reg[1] <= s_comp;
+    for (s = 2; s < STAGES; s = s + 1) begin
+      comp_pipe_reg[s] <= comp_pipe_reg[s-1];
+    end
+  end
 
   // 1: leading ones
   reg [ACC_W-1:0] err1_reg;
@@ -242,6 +256,7 @@ module dvk_dmp_scale #(
     m_sig_pow <= pow9_reg;
     m_scale <= (|scale_full[QUOT_W-1:POW_W]) ? {POW_W{1'b1}} : scale_full[POW_W-1:0];
     m_update <= update9_reg;
+    m_reach <= {comp_pipe_reg[STAGES-1], 1'b0};
   end
 
 endmodule

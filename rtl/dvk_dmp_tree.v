@@ -1,8 +1,9 @@
-// Pipelined sum of N unsigned words, one tree level per register stage
+// Pipelined sum (or maximum, with MAX = 1) of N unsigned words, one tree level per register stage
 module dvk_dmp_tree #(
     parameter integer N     = 8,
     parameter integer IN_W  = 20,
-    parameter integer OUT_W = 24
+    parameter integer OUT_W = 24,
+    parameter integer MAX   = 0
 ) (
     input  wire              clk,
     input  wire [N*IN_W-1:0] din,
@@ -22,7 +23,11 @@ module dvk_dmp_tree #(
       reg [OUT_W-1:0] sum_reg;
 
       always @(posedge clk) begin
-        sum_reg <= node[2*i] + node[2*i+1];
+        if (MAX != 0) begin
+          sum_reg <= (node[2*i] > node[2*i+1]) ? node[2*i] : node[2*i+1];
+        end else begin
+          sum_reg <= node[2*i] + node[2*i+1];
+        end
       end
 
       assign node[i] = sum_reg;

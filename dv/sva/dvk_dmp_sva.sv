@@ -10,6 +10,7 @@ module dvk_dmp_sva #(
     input wire              mod_64,
     input wire              s_frm_valid,
     input wire [ 2*SPC-1:0] s_frm_erase,
+    input wire [ 2*SPC-1:0] s_frm_known,
     input wire              m_axis_tvalid,
     input wire [SPC*60-1:0] m_axis_tdata,
     input wire [   2*SPC:0] m_axis_tuser,
@@ -31,6 +32,7 @@ module dvk_dmp_sva #(
   localparam integer LATENCY = 8;
   localparam integer SYM_LLR_W = 30;
   localparam integer LLR_W = 5;
+  localparam integer LLR_CAP = 7;
 
   // LLR slots in use, from the modulation the pack stage saw
   reg [2:0] used_slots = 3'd2;
@@ -43,6 +45,17 @@ module dvk_dmp_sva #(
     any_zero = 1'b0;
     for (int slot = 0; slot < 6; slot++) begin
       if (slot < slots && llrs[slot*LLR_W+:LLR_W] == '0) any_zero = 1'b1;
+    end
+  endfunction
+
+  // Every bit other than the sign is 0 on a corner, so a known symbol's LLR
+  // there is either positive or held by the cap.
+  function automatic bit corner_held(input logic [SYM_LLR_W-1:0] llrs, input logic [2:0] slots);
+    int bits = slots / 2;
+    corner_held = 1'b1;
+    for (int slot = 0; slot < 6; slot++) begin
+      if (slot < slots && slot % bits != 0 && $signed(llrs[slot*LLR_W+:LLR_W]) < -LLR_CAP)
+        corner_held = 1'b0;
     end
   endfunction
 
@@ -105,6 +118,13 @@ module dvk_dmp_sva #(
       assert property (@(posedge clk) disable iff (!reset_applied)
           m_axis_tvalid && !m_axis_tuser[1+k] |-> !llr_zero);
 
+      a_known_corner_held :
+      assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
+          s_frm_valid && s_frm_known[k] |-> ##LATENCY
+          (m_axis_tuser[1+k] || corner_held(
+          m_axis_tdata[k*SYM_LLR_W+:SYM_LLR_W], used_slots
+      )));
+
       a_erase_passes :
       assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
           s_frm_valid && s_frm_erase[k] |-> ##LATENCY m_axis_tuser[1+k]);
@@ -124,6 +144,7 @@ bind dvk_dmp dvk_dmp_sva #(
     .mod_64       (mod_64_reg),
     .s_frm_valid  (s_frm_valid),
     .s_frm_erase  (s_frm_erase),
+    .s_frm_known  (s_frm_known),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tuser (m_axis_tuser),

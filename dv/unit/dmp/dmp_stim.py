@@ -17,6 +17,8 @@ MIN_COUNT = 64
 CLOSE = 32
 # the pipeline empties within this many idle clocks
 DRAIN = 16
+# LLR magnitude of a bit that a compressed point could have flipped
+LLR_CAP = 7
 
 
 def model_beats(spc, lines, qam64, work):
@@ -96,11 +98,14 @@ def main():
 
     def frame(mod, beats, noise, erase_rate=0.1, known_lanes=(0, 3), force_rate=0.05,
               known_erase=None, idle_rate=0.2, dropout=None, wild=False, extra_known=0.02,
-              unsynced=(), quiet=(), restart_at=None, restart_idle=False):
+              unsynced=(), quiet=(), restart_at=None, restart_idle=False, squeeze=0.0):
         """One short frame: start beat, then beats with known symbols in fixed lanes. frm_sync is low
         in the clocks of the beats numbered in unsynced, known_erase may give a rate per
         polarization, and the beats numbered in quiet have every symbol erased. acq_restart pulses
-        with beat restart_at, or in an idle clock right after it with restart_idle."""
+        with beat restart_at, or in an idle clock right after it with restart_idle. With squeeze, a
+        third of the outermost levels are moved towards the centre, as the ADC clipping does, the
+        payload by up to squeeze grid steps and the known corners by up to one, which keeps the
+        variance low enough for LLRs at full magnitude."""
         shape = 1 if (mod == 2 and not args.qam64) else mod
         A = CORNER[shape]
         d = GRID[shape]
@@ -121,6 +126,11 @@ def main():
                     ci = (2 * int(rng.integers(0, 2 ** m)) - (2 ** m - 1)) * d
                     cq = (2 * int(rng.integers(0, 2 ** m)) - (2 ** m - 1)) * d
                     ref += [int(rng.integers(0, 2)), int(rng.integers(0, 2))]
+                if squeeze:
+                    top = (2 ** m - 1) * d
+                    pulls = rng.uniform(0, (1.0 if is_known else squeeze) * d, 2) * (rng.random(2) < 1 / 3)
+                    ci -= int(np.sign(ci) * pulls[0]) if abs(ci) == top else 0
+                    cq -= int(np.sign(cq) * pulls[1]) if abs(cq) == top else 0
                 if wild:
                     i, q = rng.integers(-512, 512, 2)
                 else:
@@ -145,6 +155,7 @@ def main():
                 emit_idle(1, mod, restart_first=True, sync=sync)
 
     sparse_checks = []
+    squeezed = []
     mods = [0, 1, 2]
     for mod in mods:
         # the modulation changes with the pipeline empty
@@ -156,6 +167,11 @@ def main():
         # settle on a realistic variance, then random scales
         for noise in [25.0, 40.0, 12.0, 70.0, 4.0, 0.3, 150.0]:
             frame(mod, 80, noise)
+        # compressed outer points at a low noise, the second frame with the reach of the first
+        frame(mod, 80, 4.0, squeeze=2.5, extra_known=0.0)
+        first = beats[0]
+        frame(mod, 80, 4.0, squeeze=2.5, extra_known=0.0)
+        squeezed.append((mod, first, beats[0]))
         # wild coordinates, full range
         frame(mod, 80, 30.0, wild=True)
         frame(mod, 80, 30.0)
@@ -272,6 +288,28 @@ def main():
         mons = [e for e in expect[:end] if e[2]]
         if mons[-1][3:] != mons[-2][3:]:
             raise SystemExit(f"FAIL dmp: sparse frame ending at beat {end} changed the monitors in the model")
+
+    # Compressed points must meet the cap: at this noise an LLR of a bit other than the sign is
+    # otherwise 15 away from a boundary, so LLR_CAP shows up only where the cap acts.
+    for mod, lo, hi in squeezed:
+        shape = 1 if (mod == 2 and not args.qam64) else mod
+        m = BITS[shape]
+        if m == 1:
+            continue
+        capped = full = 0
+        for tdata, tuser, _, _, _ in expect[lo + CLOSE:hi]:
+            for idx in range(2 * spc):
+                if (tuser >> (1 + idx)) & 1:
+                    continue
+                for slot in [s for s in range(2 * m) if s % m]:
+                    value = (tdata >> (idx * 30 + 5 * slot)) & 0x1F
+                    value -= 32 if value >= 16 else 0
+                    capped += abs(value) == LLR_CAP
+                    full += abs(value) == 15
+        print(f"compressed frame, modulation {mod}: {capped} LLRs at +-{LLR_CAP} and {full} at +-15 "
+              "on the bits other than the sign")
+        if capped == 0 or full == 0:
+            raise SystemExit(f"FAIL dmp: the compressed frame of modulation {mod} does not show the cap")
 
     # dropout, against the float definition of the variance
     before = expect[before_beat - 1][3] & 0xFFFF

@@ -15,6 +15,8 @@ FIRST_START = 100
 # frm_sync is low for a few clocks twice, from the beats given: in the middle of
 # a superframe, and between a frame start and its apply beat
 UNSYNCED = ((FIRST_START + (2 * 8192 + 2816) // SPC, 12), (FIRST_START + 5 * 8192 // SPC + 2, 3))
+COMP_MAX = 255
+LLR_CAP = 7
 
 
 def gray_labels(bits):
@@ -33,6 +35,23 @@ def brute_metric(y, bits, d):
         zero = min((y - x) ** 2 for x, lab in zip(points, labels) if lab[b] == "0")
         out.append((one - zero) / (2 * d))
     return out
+
+
+def in_reach(y, bits, d, bit, metric, reach):
+    """True when a level on the side of y, above |y| by at most reach, carries the other value of the bit
+    than the decision, so that a compressed point of that level could have given y."""
+    if bit == 0 or metric == 0:
+        return False
+    side = 2 ** bits
+    labels = gray_labels(bits)
+    decided = "0" if metric > 0 else "1"
+    for i in range(side):
+        x = (2 * i - (side - 1)) * d
+        if (x > 0) != (y >= 0) or not 0 < abs(x) - abs(y) <= reach:
+            continue
+        if labels[i][bit] != decided:
+            return True
+    return False
 
 
 def recip(index):
@@ -117,6 +136,7 @@ def expected(mod, beats_in, syncs):
     err = [0, 0]
     power = [0, 0]
     count = [0, 0]
+    comp, reach = [0, 0], [0, 0]
     pending = None
     since = -1
     # counted symbols in the open sums, some before a clock out of sync, clean result waiting, scale measured
@@ -137,18 +157,18 @@ def expected(mod, beats_in, syncs):
             for p in range(2):
                 if count[p] >= 64:
                     v = max(1, fixed_mean(err[p], count[p]))
-                    pending.append((fixed_scale(v, d), v, fixed_mean(power[p], count[p])))
+                    pending.append((fixed_scale(v, d), v, fixed_mean(power[p], count[p]), 2 * comp[p]))
                     exact = err[p] / (2 * count[p])
                     floats.append((v, exact, fixed_scale(v, d), d * 2 ** 14 / exact))
                 else:
-                    pending.append((scale[p], var[p], sig[p]))
-            err, power, count = [0, 0], [0, 0], [0, 0]
+                    pending.append((scale[p], var[p], sig[p], reach[p]))
+            err, power, count, comp = [0, 0], [0, 0], [0, 0], [0, 0]
             since = 0
         elif since >= 0:
             since += 1
         if since == CLOSE_BEAT:
             for p in range(2):
-                scale[p], var[p], sig[p] = pending[p]
+                scale[p], var[p], sig[p], reach[p] = pending[p]
                 measured[p] = measured[p] or fresh[p]
             mon = (sig[0], var[0], sig[1], var[1])
             since = -1
@@ -162,10 +182,12 @@ def expected(mod, beats_in, syncs):
                     power[p] += re * re + im * im
                     count[p] += 1
                     has[p] = True
+                    short = max(0, ci - re if ci > 0 else re - ci, cq - im if cq > 0 else im - cq)
+                    comp[p] = max(comp[p], min(COMP_MAX, short))
         if not sync:
             mixed = [m or h for m, h in zip(mixed, has)]
             fresh, measured = [False] * 2, [False] * 2
-        scales.append(tuple(scale))
+        scales.append((tuple(scale), tuple(reach)))
         monitors.append(mon)
         released.append(tuple(measured))
     return scales, monitors, floats, released
@@ -189,7 +211,7 @@ def check_mod(checker, mod):
     checker.check(f"{name} metric integer", from_table == 0, "max-log metric over 2D is an integer for every y")
 
     # latency and LLRs
-    mismatches = latency_errors = float_far = mon_errors = kept = 0
+    mismatches = latency_errors = float_far = mon_errors = kept = capped = 0
     checked = unmeasured = 0
     index = 0
     for clock, row in enumerate(out):
@@ -213,16 +235,19 @@ def check_mod(checker, mod):
         if (mon is not None) != (row[2] == "1") or (mon is not None and tuple(int(float(v)) for v in row[3:7]) != mon):
             mon_errors += 1
         for p in range(2):
-            scale = scales[index][p]
+            scale = scales[index][0][p]
             for lane in range(SPC):
                 idx = p * SPC + lane
-                re, im, er, _, _ = syms[idx]
+                re, im, er, known, _ = syms[idx]
+                # a known corner reaches every boundary above it
+                reach = 2 * COMP_MAX if known else scales[index][1][p]
                 gone = er or force or not released[index][p]
                 unmeasured += int(not er and not force and not released[index][p])
                 if erase[idx] != int(bool(gone)):
                     mismatches += 1
                 want = [0] * 6
                 if not gone:
+                    coords = [re] * bits + [im] * bits
                     metric = brute_metric(re, bits, d) + brute_metric(im, bits, d)
                     for s, t in enumerate(metric):
                         product = int(round(t)) * scale
@@ -231,6 +256,9 @@ def check_mod(checker, mod):
                         if want[s] == 0:
                             want[s] = -1 if product < 0 else 1
                             kept += 1
+                        if in_reach(coords[s], bits, d, s % bits, t, reach) and abs(want[s]) > LLR_CAP:
+                            want[s] = LLR_CAP if want[s] > 0 else -LLR_CAP
+                            capped += 1
                 got = llrs[idx * 6:idx * 6 + 6]
                 if [int(v) for v in got] != want:
                     mismatches += 1
@@ -242,6 +270,9 @@ def check_mod(checker, mod):
                   f"{latency_errors} beats off the {LATENCY}-clock latency, {index} of {len(scales)} beats out")
     checker.check(f"{name} llr", mismatches == 0, f"{mismatches} mismatches in {checked} symbols against brute force")
     checker.check(f"{name} llr sign kept", kept > 0, f"{kept} LLRs that round to 0 given +-1 by their sign")
+    if bits > 1:
+        checker.check(f"{name} llr cap", capped > 0, f"{capped} LLRs held at +-{LLR_CAP} because a compressed "
+                      "point of a level above could have given them")
     # both spans of symbols erased for their scale must show up, and LLRs both before and after them
     spans = sum(1 for a, b in zip(released, released[1:]) if a != b)
     checker.check(f"{name} scale erasure", unmeasured > 0 and spans >= 5,
