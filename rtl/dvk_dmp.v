@@ -308,7 +308,7 @@ module dvk_dmp #(
 
       // The monitor measures every known symbol in sync, also those that the
       // framer has not released yet, so that SNR_EST has a measure by LOCKED.
-      // Its scale and take go nowhere.
+      // Its scale, reach and take go nowhere.
       /* verilator lint_off UNUSEDSIGNAL */
       wire mon_take;
       wire [SCALE_W-1:0] mon_scale;
