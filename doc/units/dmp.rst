@@ -81,7 +81,16 @@ slots 0 to m-1 and the Q bits to slots m to 2m-1, and the other slots are 0.
 
 On a Gaussian channel an unerased bit with LLR L is wrong with probability
 about 1/(1 + e^|L|), and at ±15 never more often than that. Clipping is not
-Gaussian, and the cap described next keeps it from putting wrong bits at ±15.
+Gaussian, and the cap described below (Compressed points) keeps it from
+putting wrong bits at ±15.
+
+A symbol is erased when its ``s_frm_erase`` bit is set, when ``force_erase``
+is high in the clock its beat is sampled, when its polarization has no
+measured scale (see Noise variance and scale), or when its beat is in flight
+at a restart (see Timing). An erased symbol has all six
+slots 0 and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In
+the build with ``QAM64_EN`` = 0 the 64QAM tables are left out and a
+``cfg_mod`` of 2 is demapped as 16QAM.
 
 Compressed points
 ~~~~~~~~~~~~~~~~~
@@ -111,8 +120,9 @@ Modulation  Bit  Boundaries
 A capped bit whose LLR is above 7 or below -7 leaves as +7 or -7. The sign
 never changes, so hard decisions and the bit error rate are the same as
 without the cap. Bit 0 and QPSK are never capped, because a point would
-have to lose more than its whole amplitude to flip them. ``L_CAP`` = 7 stands for an error rate of about
-1e-3 (1/(1 + e^7)), which the FEC treats as a weak bit.
+have to lose more than its whole amplitude to flip them. ``L_CAP`` = 7
+stands for an error rate of about 1e-3 (1/(1 + e^7)), which the FEC treats
+as a weak bit.
 
 A known symbol is a corner, so its shortfall is its own compression and every
 boundary above a is in reach. Its R is the largest possible, 510, which caps
@@ -129,13 +139,10 @@ above it, so bit 2 is capped. At a = 60 the nearest level beyond a bit 2
 boundary is again level 7, 136 away, so bit 2 keeps its LLR, but bit 1 is
 capped because level 5 beyond its boundary at 4D is 80 away.
 
-A symbol is erased when its ``s_frm_erase`` bit is set, when ``force_erase``
-is high in the clock its beat is sampled, when its polarization has no
-measured scale (see Noise variance and scale), or when its beat is in flight
-at a restart (see Timing). An erased symbol has all six
-slots 0 and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In
-the build with ``QAM64_EN`` = 0 the 64QAM tables are left out and a
-``cfg_mod`` of 2 is demapped as 16QAM.
+The cap covers compression only. A payload point compressed by more than
+R_p, or a point pushed outwards past a boundary (the dispersion compensation
+spreads a clipped sample over its neighbours with either sign), can still
+leave at ±15 with the wrong sign.
 
 Noise variance and scale
 ------------------------

@@ -289,14 +289,14 @@ def main():
         if mons[-1][3:] != mons[-2][3:]:
             raise SystemExit(f"FAIL dmp: sparse frame ending at beat {end} changed the monitors in the model")
 
-    # Compressed points must meet the cap: at this noise an LLR of a bit other than the sign is
-    # otherwise 15 away from a boundary, so LLR_CAP shows up only where the cap acts.
+    # The compressed frames must show the cap. Without it the magnitudes of the bits other than
+    # the sign spread evenly below 15, so LLR_CAP must stand far above its neighbours.
     for mod, lo, hi in squeezed:
         shape = 1 if (mod == 2 and not args.qam64) else mod
         m = BITS[shape]
         if m == 1:
             continue
-        capped = full = 0
+        counts = [0] * 16
         for tdata, tuser, _, _, _ in expect[lo + CLOSE:hi]:
             for idx in range(2 * spc):
                 if (tuser >> (1 + idx)) & 1:
@@ -304,11 +304,11 @@ def main():
                 for slot in [s for s in range(2 * m) if s % m]:
                     value = (tdata >> (idx * 30 + 5 * slot)) & 0x1F
                     value -= 32 if value >= 16 else 0
-                    capped += abs(value) == LLR_CAP
-                    full += abs(value) == 15
-        print(f"compressed frame, modulation {mod}: {capped} LLRs at +-{LLR_CAP} and {full} at +-15 "
-              "on the bits other than the sign")
-        if capped == 0 or full == 0:
+                    counts[abs(value)] += 1
+        capped, near, full = counts[LLR_CAP], max(counts[LLR_CAP - 1], counts[LLR_CAP + 1]), counts[15]
+        print(f"compressed frame, modulation {mod}: {capped} LLRs at +-{LLR_CAP}, at most {near} at a "
+              f"neighbouring magnitude and {full} at +-15 on the bits other than the sign")
+        if capped <= 4 * near or full == 0:
             raise SystemExit(f"FAIL dmp: the compressed frame of modulation {mod} does not show the cap")
 
     # dropout, against the float definition of the variance
