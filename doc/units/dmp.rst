@@ -5,9 +5,11 @@ The DMP turns each aligned symbol from the FRM into six 5-bit max-log LLRs
 and sends them out on AXI4-Stream. Each dimension (I and Q) is demapped on
 its own. The LLRs are scaled by the reciprocal of a noise variance that the
 DMP measures on the known symbols of every superframe, so the FEC sees LLRs
-in natural units. A polarization's symbols leave erased until its variance
-has been measured since the frame was last found. The same measurement feeds
-the SNR monitor.
+in natural units. Bits that a clipped outer point could have flipped are held
+to a small magnitude, because clipping moves points much further than the
+noise. A polarization's symbols leave erased until its variance has been
+measured since the frame was last found. The same measurement feeds the SNR
+monitor.
 
 Ports
 -----
@@ -78,7 +80,9 @@ not. A t_b of exactly 0 (y on a region boundary) gives +1. The I bits go to
 slots 0 to m-1 and the Q bits to slots m to 2m-1, and the other slots are 0.
 
 On a Gaussian channel an unerased bit with LLR L is wrong with probability
-about 1/(1 + e^|L|), and at ±15 never more often than that.
+about 1/(1 + e^|L|), and at ±15 never more often than that. Clipping is not
+Gaussian, and the cap described below (Compressed points) keeps it from
+putting wrong bits at ±15.
 
 A symbol is erased when its ``s_frm_erase`` bit is set, when ``force_erase``
 is high in the clock its beat is sampled, when its polarization has no
@@ -87,6 +91,58 @@ at a restart (see Timing). An erased symbol has all six
 slots 0 and its TUSER erasure bit set. A ``cfg_mod`` of 3 is demapped as QPSK. In
 the build with ``QAM64_EN`` = 0 the 64QAM tables are left out and a
 ``cfg_mod`` of 2 is demapped as 16QAM.
+
+Compressed points
+~~~~~~~~~~~~~~~~~
+
+The ADC clips the signal peaks, and after dispersion compensation and the
+equalizer a clipped outer point arrives pulled towards the centre by many
+times the noise. The training word suffers most, because its 64 corners in a
+row raise the sample peaks. A 64QAM corner pulled in by more than D crosses
+the boundary at 6D, and with the noise variance of the superframe its last
+bit would leave at ±15 with the wrong sign. So we hold the LLR of a bit to
+at most ``L_CAP`` = 7 in magnitude whenever a point of a higher level,
+compressed by no more than a reach R, could have landed on y.
+
+With a = |y|, bit b (never bit 0) is capped when one of its boundaries e
+lies above a and the level just beyond it is within R::
+
+    a < e  and  e + D - a <= R
+
+==========  ===  ==========
+Modulation  Bit  Boundaries
+==========  ===  ==========
+16QAM       1    2D
+64QAM       1    4D
+64QAM       2    2D, 6D
+==========  ===  ==========
+
+A capped bit whose LLR is above 7 or below -7 leaves as +7 or -7. The sign
+never changes, so hard decisions and the bit error rate are the same as
+without the cap. Bit 0 and QPSK are never capped, because a point would
+have to lose more than its whole amplitude to flip them. ``L_CAP`` = 7
+stands for an error rate of about 1e-3 (1/(1 + e^7)), which the FEC treats
+as a weak bit.
+
+A known symbol is a corner, so its shortfall is its own compression and every
+boundary above a is in reach. Its R is the largest possible, 510, which caps
+every bit with a boundary between the point and its corner. This covers the
+training word and the pilots. Every other symbol uses R_p = 2·c_max of its
+polarization, where c_max is the largest compression of the counted known
+symbols of a superframe (see Noise variance and scale). The factor of two
+covers a superframe whose outer points are compressed more than the known
+symbols of the one before.
+
+For example, with 64QAM (D = 28, corner 196) and c_max = 60, R_p is 120. A
+payload coordinate at a = 150 is decided as level 5, and level 7 lies 46
+above it, so bit 2 is capped. At a = 60 the nearest level beyond a bit 2
+boundary is again level 7, 136 away, so bit 2 keeps its LLR, but bit 1 is
+capped because level 5 beyond its boundary at 4D is 80 away.
+
+The cap covers compression only. A payload point compressed by more than
+R_p, or a point pushed outwards past a boundary (the dispersion compensation
+spreads a clipped sample over its neighbours with either sign), can still
+leave at ±15 with the wrong sign.
 
 Noise variance and scale
 ------------------------
@@ -102,7 +158,9 @@ never enter the variance. For a counted symbol r with reference point
 c = (±A, ±A) from ``s_frm_ref``, the DMP sums |r - c|^2 and |r|^2 per
 polarization and counts the symbols. The sums are 32 bits and the count 16
 bits, all saturating, which a superframe (at most 318 known symbols) never
-reaches.
+reaches. Beside them it keeps the largest compression c_max of a counted
+symbol, the larger of A - r_I·sgn(c_I) and A - r_Q·sgn(c_Q), floored at 0
+and saturated to 255.
 
 The frame-start beat closes a measurement. Its own symbols belong to the
 next measurement. With the closed sums E (errors) and S (power) and count n,
@@ -119,12 +177,14 @@ when n is at least 64:
 * The scale is found from v the same way: e_v = floor(log2 v), the index is
   the 7 bits below the leading one of v, R_v is the table entry, and
   scale = min(65535, floor(4 · D · R_v / 2^e_v)).
+* The reach R_p is twice the closed c_max, 9 bits.
 
 The reciprocal table has 128 entries of 12 bits, entry
 i = round(2^20 / (257 + 2i)), the reciprocal of the centre of the index
 interval. It is generated by ``syn/tables/dvk_dmp_recip_rom.py``.
 
-When n is below 64 the previous variance, signal power and scale are kept.
+When n is below 64 the previous variance, signal power, scale and reach are
+kept.
 This keeps a dropout from spoiling the next superframe. The FRM erases every
 symbol of a suspect beat, so the pilots of a dropout are not counted, and
 without them a dropout of 10 beats at P=64 would add 20 pilots with an error
@@ -142,8 +202,8 @@ log2(P) clocks after the frame-start beat is presented, well before the
 index-32 beat reaches the scale multiplier.
 
 After reset, and until the first update, the variance reads 1024, the signal
-power 0 and the scale is 16·D (the value for σ² = 1024). The sums and count
-start from zero.
+power 0, the scale is 16·D (the value for σ² = 1024) and the reach is 0. The
+sums, count and compression start from zero.
 
 Measured scale
 ~~~~~~~~~~~~~~
@@ -215,8 +275,8 @@ after W good checks of the slots that follow it, so in the first superframes
 after sync most known symbols are still erased, and the counted measure keeps
 its reset values (signal power 0, no SNR) until after the sequencer has
 reached LOCKED. The monitor's measure of the first superframe after sync is
-ready long before. It has its own sums, count, means and 64-symbol minimum,
-and it takes effect on the same beat with index 32 and leaves with the same
+ready long before. It has its own sums, count, means and 64-symbol minimum
+but no reach, and it takes effect on the same beat with index 32 and leaves with the same
 ``mon_valid`` pulse. Its reset and ``acq_restart`` values are those of the
 counted measure (variance 1024, signal power 0).
 
@@ -238,13 +298,17 @@ Timing
 An input beat at clock t leaves on the AXI4-Stream at clock t+8. The
 stages are the input register, absolute value, region, slope product, line
 sum, scale multiply, round and saturate, and erase and pack. The scale
-multiply of a beat presented at clock t reads the scale at clock t+5. The
+multiply of a beat presented at clock t reads the scale at clock t+5, and
+the reach compare beside it reads the reach in the same clock, so a beat's
+scale and reach always come from the same update. The cap acts in the round
+and saturate stage. The
 measurement path goes from the input register through the error, the
 squares, their sum, a tree of log2(P) levels over the lanes, the
-accumulators and ten stages of reciprocal arithmetic.
+accumulators and ten stages of reciprocal arithmetic. The compression takes
+the same path with a maximum in place of the sums.
 
-Reset clears the valid bits, the accumulators, the monitors, the variance
-and the flags of the measured scale. Pipeline data is not reset.
+Reset clears the valid bits, the accumulators, the monitors, the variance,
+the reach and the flags of the measured scale. Pipeline data is not reset.
 
 A pulse on ``acq_restart`` at clock c ends the acquisition, but it does not
 drop beats, so the stream still carries one output beat for every input
@@ -252,7 +316,7 @@ beat. Every beat presented from clock c-7 to clock c, which is every beat
 that leaves after clock c, leaves with all its symbols erased, because its
 scale and flags belong to the acquisition that has ended. Its frame-start
 bit and its ``mon_valid`` pulse are kept. The restart returns the variance,
-signal power and scale to their reset values and drops any unfinished
+signal power, scale and reach to their reset values and drops any unfinished
 measurement, so an apply beat among these beats takes nothing, and
 ``noise_var`` and ``sig_pow`` read the reset values from clock c+1 on, also
 at that beat's ``mon_valid``. The new sums contain exactly the counted
