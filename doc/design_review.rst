@@ -683,7 +683,8 @@ A leak-free gain sum in the MUP (not adopted)
 ---------------------------------------------
 
 With the MUP's gain term at half its former strength, 64QAM at P = 64 came
-back from the dropout of ``model_scale_dropout`` 0.58 % high against 0.5 %.
+back from the dropout of ``model_scale_dropout`` 0.58 % high against 0.5 %,
+while the CPR's gain still took full steps (N-1).
 A second register B, a sum without a leak of 1/256 of A's input, was tried
 beside A, with T = sat22(A + B) in both gain terms, and it passed that test
 and ``eq`` on the model and the RTL. A reviewer who had only the requirements
@@ -708,11 +709,12 @@ model.
        of the BER target, after some 8,000 beats, which the dropout test is
        too short to see.
      - Serious
-     - Not adopted. The halved term stays and ``model_scale_dropout`` is
-       listed. A rounded sum with 8 more fraction bits removed the bias in
+     - Not adopted. The halved term stays, and ``model_scale_dropout``
+       passes since the CPR's gain moves halfway per block in LOCKED (N-1).
+       A rounded sum with 8 more fraction bits removed the bias in
        the reviewer's simulation but leaves a dead zone where noise does not
        dither it, and was not built.
-     - ``model_scale_dropout`` (listed)
+     - ``model_scale_dropout``
    * - G-2
      - B's slow mode takes about 8,200 beats for 64QAM in DD, 2^19 symbols
        at P = 64, so its benefit at the dropout depends on how long DD ran
@@ -739,6 +741,41 @@ model.
        arise.
      - None
 
+
+Block steps of the CPR's input gain
+-----------------------------------
+
+After the MUP's gain term was halved, ``model_scale_dropout`` failed at
+1.0058. This entry comes from gain traces of the model in 64-beat windows
+after the dropout and from copies of the model with the CPR's gain held or
+stepped differently, not from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N-1
+     - 64QAM in LOCKED at the SNR of the BER target, P = 64. The MUP's DD
+       decisions are taken at the slicer's scale, so the equalizer's gain
+       follows part of a CPR gain error within the block (a 2 % higher CPR
+       gain raised it by 1.6 %). With a full step per block, one block
+       late, the CPR's gains alternated between 4,066 and 4,204, and the
+       output gain over 32,768 symbols lay up to 1.1 % from 1.0 on seven
+       other seeds of the test's channel, before as well as after the
+       dropout. The dropout itself, the FE's AGC after its hold and the
+       DMP's noise word left no lasting error.
+     - Serious
+     - A block closed in LOCKED moves the gain halfway to its measure (CPR
+       chapter, Update in LOCKED). Model and RTL bit-exact.
+     - ``model_scale_dropout`` (64QAM 1.0019), ``model_scale``, ``cpr``
+       (blocks closed in FRAME and in LOCKED against the chapter's rule).
+       On seed 13 of the channel, outside the suite, the gain after the
+       dropout is 0.99496, just outside the 0.5 %. Known issue.
 
 Pull-in gear of the timing loop (not adopted)
 ---------------------------------------------

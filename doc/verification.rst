@@ -397,7 +397,8 @@ written says so.
        every P. The input scale with ``seq_state``, ``s_dmp_sig_pow`` and
        ``s_dmp_noise_var`` driven and ``m_scale`` compared in every clock:
        seven blocks at low, tiny (the gain limit) and overdriven (the
-       multiply saturates) power, 2 % suspect beats and a burst of 33,
+       multiply saturates) power, the first three closed in FRAME and the
+       rest in LOCKED, 2 % suspect beats and a burst of 33,
        targets that follow the DMP's words and ``s_tb_swap``, an entry to
        SIGNAL seven clocks after a block closes and an acq_restart. The
        model's gains are checked against the chapter's rule in every clock.
@@ -415,8 +416,8 @@ written says so.
        least-squares gain of the CPR output on the transmitted grid, per
        1,024 symbols from the first LOCKED on with the quadrant taken from
        its phase, must lie within 0.5 % of 1.0 in both models.
-     - passes: 1.0001 and 1.0007 (16QAM, 64QAM), floating-point model
-       1.0005 and 1.0003, 96 s on two processes
+     - passes: 1.0015 and 1.0000 (16QAM, 64QAM), floating-point model
+       1.0012 and 1.0008, 77 s on two processes
    * - ``model_scale_dropout``
      - model
      - The same measure after a 10-beat dropout in LOCKED at P = 64 (design
@@ -425,9 +426,10 @@ written says so.
        within 0.5 % of 1.0. The gain over as many symbols before the
        dropout and the hard-decision bit error rates before and after are
        reported.
-     - passes: 16QAM 1.0016, 64QAM 1.0002 with its hard decisions at
-       2.73e-2 after against 2.66e-2 before, floating-point model 1.0018
-       and 0.9975, since the MUP makes no update on suspect beats
+     - passes: 16QAM 1.0015, 64QAM 1.0019 with its hard decisions at
+       2.70e-2 after against 2.52e-2 before, floating-point model 1.0019
+       and 1.0007, since the MUP makes no update on suspect beats and the
+       CPR's gain moves only halfway per block in LOCKED
    * - ``foe``
      - unit
      - Coarse estimate across ±Rs/8, derotation, ±Rs/4 correction.

@@ -82,7 +82,7 @@ class CprScale {
     while (!pending_.empty() && pending_.front().clock <= clock) {
       const Update& u = pending_.front();
       if (u.ready)
-        for (int p = 0; p < 2; ++p) gain_[p] = u.gain[p];
+        for (int p = 0; p < 2; ++p) gain_[p] = u.halve ? halfway(gain_[p], u.gain[p]) : u.gain[p];
       pending_.pop_front();
     }
     used_[0] = gain_[0];
@@ -109,6 +109,7 @@ class CprScale {
         u.clock = clock + SCALE_DELAY;
         u.closed = clock;
         u.mod = mod;
+        u.halve = seq_state == ST_LOCKED;
         u.sum[0] = sum_[0];
         u.sum[1] = sum_[1];
         pending_.push_back(u);
@@ -147,10 +148,15 @@ class CprScale {
     int64_t clock = 0;   // first clock with the new gains
     int64_t closed = 0;  // clock of the closing beat
     int mod = 0;
+    bool halve = false;  // closed in LOCKED
     bool ready = false;
     V sum[2] = {0, 0};
     V gain[2] = {0, 0};
   };
+
+  // In LOCKED a block moves the gain only halfway to its measure. A full step, one block late, fed
+  // the equalizer's gain wander back and left the gains alternating by about 2 % from block to block.
+  static V halfway(V held, V measured) { return A::asr(held + measured + V(A::exact ? 1 : 0), 1); }
 
   int power(int mod) const {
     if (mod == 3) return scale_power(MOD_QPSK);

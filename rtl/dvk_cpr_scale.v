@@ -190,6 +190,7 @@ module dvk_cpr_scale #(
   // target inputs of the closing beat
   reg [MEAN_W-1:0] mean_reg;
   reg [2*NOISE_W-1:0] noise_reg;
+  reg halve_reg;
   reg [MEAN_W-1:0] mean_next;
 
   always @(*) begin
@@ -210,7 +211,8 @@ module dvk_cpr_scale #(
 
   always @(posedge clk) begin
     if (closing) begin
-      mean_reg <= mean_next;
+      mean_reg  <= mean_next;
+      halve_reg <= (seq_state == DVK_ST_LOCKED);
       if (s_tb_swap) begin
         noise_reg <= {noise_term(sig_pow_x, noise_var_x), noise_term(sig_pow_y, noise_var_y)};
       end else begin
@@ -365,9 +367,19 @@ module dvk_cpr_scale #(
       end
 
       // limit
-      assign gain_next[pol*DVK_SCALE_W+:DVK_SCALE_W] =
+      wire [DVK_SCALE_W-1:0] measure =
           (small5_reg || (|round5_reg[QUOT_W-1:DVK_SCALE_W])) ? SCALE_MAX :
           round5_reg[DVK_SCALE_W-1:0];
+
+      // A block closed in LOCKED moves the gain halfway, rounded up. A full step,
+      // one block late, feeds the equalizer's gain wander back into the slicer.
+      // The halving drops the low bit.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [DVK_SCALE_W:0] halfway = {1'b0, scale_reg[pol*DVK_SCALE_W+:DVK_SCALE_W]} +
+          {1'b0, measure} + 1'b1;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign gain_next[pol*DVK_SCALE_W+:DVK_SCALE_W] = halve_reg ? halfway[DVK_SCALE_W:1] : measure;
     end
   endgenerate
 

@@ -104,7 +104,8 @@ overflow. One count of beats serves both polarizations. The beat that brings
 the count to 2^14/P closes a block, which is 16,384 symbols per polarization
 (256 beats at P = 64, 4,096 at P = 4). If that beat is presented in
 clock c, the sums and the target inputs as they are in clock c give the new
-gains, and the registers hold them from clock c + 16 on. The sums and the
+gains, and the registers hold them from clock c + 16 on (in LOCKED they move
+only halfway, see Update in LOCKED below). The sums and the
 count start again from zero with the next counted beat. A beat that does not
 count neither adds nor counts, and the gains hold between updates, so a
 dropout or clipping burst shorter than the LOS debounce does not move the
@@ -169,6 +170,31 @@ gets a = 4550 (exactly 4096/0.9 = 4551.1). The floating-point model takes
 a = 4096·sqrt(T / (S / 2^14)) with no table or rounding, limited to 16383,
 and multiplies without rounding.
 
+Update in LOCKED
+~~~~~~~~~~~~~~~~
+
+A block whose closing beat is presented while ``seq_state`` shows LOCKED
+moves each gain only halfway to its new value. With a the gain from the
+formula above and a_old the register value in clock c + 15, the register
+holds (a_old + a + 1) >> 1 from clock c + 16 on, and the floating-point
+model takes (a_old + a)/2. A block closed in any other state loads a as it
+is, so the scale keeps up with the equalizer while it converges.
+
+We take half a step because in LOCKED a full step feeds the equalizer's gain
+back to it. The MUP's DD decisions are taken at the slicer's scale, so part
+of a gain error here moves into the taps within the block, and the next
+block's measure then sets a gain that is low by most of what the last one
+was high. In a copy of the model whose gains were held at 4,178 and 4,260
+instead of 4,096 (64QAM at the SNR of the BER target, P = 64), the MEQ
+output's gain rose by 1.6 % and 3.1 %. With full steps the gains on the
+vector of ``model_scale_dropout`` alternated from block to block (4,066 to
+4,204 in LOCKED), and the CPR output's gain over a stretch of 32,768
+symbols sat up to 1.1 % off on the seeds we ran (MUP chapter, Suspect
+beats). The half step leaves the loop nearly deadbeat, and the gains on that
+vector then stay between 4,112 and 4,149. These traces were taken outside
+the suite. ``make test TEST=model_scale_dropout`` checks the output gain
+over one such stretch.
+
 Implementation
 ~~~~~~~~~~~~~~
 
@@ -180,14 +206,17 @@ per clock sums the P powers of a beat. The 34-bit sum is kept as a 32-bit
 word whose carry reaches the top two bits one clock later. The gain stages
 (leading one, table indices, tables, product, shift with rounding) work on
 the held sums, and a strobe 15 clocks behind the closing beat loads the
-result, so the timing is the same at every P. A restart reaches the gain
+result, or half its sum with the held gain for a block closed in LOCKED,
+so the timing is the same at every P. A restart reaches the gain
 registers one clock late, and in that clock the multiply and ``m_scale`` take
 1.0 instead, because the restart comes from input ports in its own clock. RS
 and SQ are constant ROMs of 256 words of 16 bits, written by
 ``syn/tables/dvk_cpr_scale_rom.py``. At P = 64 the stage is about 415,000
 cells and passes before placement with +27.2 ps, on the gain multiply behind
 the symbol input port (``make synth`` with ``SYN_SLICE=cpr_scale``, see
-Synthesis on ASAP7, section Results at SPC=64, NFFT=256).
+Synthesis on ASAP7, section Results at SPC=64, NFFT=256). That run predates the
+half step, whose adder sits between the last gain stage and the gain copies
+and has not been timed.
 
 Test phases
 -----------

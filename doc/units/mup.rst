@@ -551,7 +551,7 @@ TEST=eq``) the 64QAM convergence case (DGD and a rotating state at 26 dB)
 ends at 23.11 and 23.13 dB against its least-squares bound of 24.22 dB, and
 the scale case (64QAM at 34 dB) holds the output gain between 0.9963 and
 1.0019 over the second half of DD. The term is still needed at P = 64, where
-64QAM at the SNR of the BER target holds a gain of 0.9999 with it
+64QAM at the SNR of the BER target holds a gain of 1.0000 with it
 (``make test TEST=model_scale``), and a copy of the model without it left
 LOCKED once at a gain of 1.0127.
 
@@ -560,8 +560,9 @@ per lane, A = 6584, W_R = 3292 and W_D = 205. A lane at y = 196 + 196j then
 has r' raised by about 51 and its DD error raised by 10 per part.
 
 The other figures of this chapter that depend on the term (sections
-Second-order tracking, Decision quality and Suspect beats) were measured at
-twice the present strength and have not been repeated.
+Second-order tracking and Decision quality, and the P = 8 figures and the
+left column of the table in Suspect beats) were measured at twice the
+present strength and have not been repeated.
 
 The term cannot reach g = 1 exactly. In RDE it balances the ring term, in DD
 the MMSE bias, and where decisions are wrong G itself is biased low: its zero
@@ -705,17 +706,38 @@ to 1.7 times its power for about 30 beats. The DD updates of those beats took
 the gain of the XX taps to 0.73, and V took it to 1.07 about 300 beats
 later. The CPR's input gain, which leaves suspect beats out, followed the
 output one 256-beat block late. On the same channel with the rule the taps
-do not move over the stretch (``make test TEST=model_scale_dropout``):
+do not move over the stretch (``make test TEST=model_scale_dropout``). The
+left column was measured with the gain term at twice its present strength
+and with full steps of the CPR's gain in LOCKED, the right one on the
+present design:
 
 ===============================  ===============  ================
 64QAM, P = 64, after a dropout   Updates on all   Suspect beats
                                  beats            left out
 ===============================  ===============  ================
-CPR output gain, fixed (float)   1.0174 (1.0158)  1.0002 (0.9975)
-Hard decisions after (before)    8.65e-2          2.73e-2
-                                 (2.66e-2)        (2.66e-2)
+CPR output gain, fixed (float)   1.0174 (1.0158)  1.0019 (1.0007)
+Hard decisions after (before)    8.65e-2          2.70e-2
+                                 (2.66e-2)        (2.52e-2)
 LOCKED left                      once             never
 ===============================  ===============  ================
+
+The gain over such a stretch also depends on how the CPR's gain moves in
+LOCKED (CPR chapter, Update in LOCKED). With full steps and the gain term at
+its present strength the same run gave 1.0058. We ran the test's channel on
+seven more seeds with a copy of the model outside the suite, and the output
+gain over the 32,768 symbols before the dropout and after the FE's hold lay
+in these ranges:
+
+==========================  ================  ================
+64QAM, seeds 11 to 18       Full steps        Half steps
+==========================  ================  ================
+Before the dropout          0.9947 to 1.0107  0.9962 to 1.0035
+After the hold              0.9960 to 1.0058  0.99496 to 1.0035
+==========================  ================  ================
+
+The lowest figure with half steps (seed 13) lies just outside the 0.5 % of
+the test. What is left is the equalizer's own gain wander: with the CPR's
+gain held at 4,140 the same seeds gave 0.9971 to 1.0046.
 
 At P = 8 the clipping burst of ``dr4`` (12 dB over 80 symbols) drove the
 MEQ input to the ADC's rails for 10 beats, and its DD updates took the XX

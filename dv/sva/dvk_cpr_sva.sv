@@ -209,19 +209,28 @@ module dvk_cpr_scale_sva #(
   integer count;
   wire closing = counted && (count == BLOCK - 1);
   reg [APPLY-1:0] pending;
+  reg [APPLY-1:0] halve;
 
   always @(posedge clk) begin
     if (restart) begin
       count   <= 0;
       pending <= '0;
+      halve   <= '0;
     end else begin
       if (counted) count <= (count == BLOCK - 1) ? 0 : count + 1;
       pending <= {pending[APPLY-2:0], closing};
+      halve   <= {halve[APPLY-2:0], closing && (seq_state == 4'd9)};
     end
   end
 
   function automatic [13:0] limited(input [19:0] value, input below);
     limited = (below || value > 20'd16383) ? 14'd16383 : value[13:0];
+  endfunction
+
+  function automatic [13:0] stepped(input [13:0] held, input [13:0] measure, input half);
+    logic [14:0] sum;
+    sum = {1'b0, held} + {1'b0, measure} + 15'd1;
+    stepped = half ? sum[14:1] : measure;
   endfunction
 
   // x * a_p + 2048, shifted by 12 and clamped to 10 bits, per part
@@ -260,14 +269,20 @@ module dvk_cpr_scale_sva #(
       pending[APPLY-1]
   )));
 
-  reg [27:0] limit_q;
-  always @(posedge clk) limit_q <= {limited(round_y, below_y), limited(round_x, below_x)};
+  reg [27:0] update_q;
+  always @(posedge clk) begin
+    update_q <= {
+      stepped(m_scale[27:14], limited(round_y, below_y), halve[APPLY-1]),
+      stepped(m_scale[13:0], limited(round_x, below_x), halve[APPLY-1])
+    };
+  end
 
   // The update lands exactly at the end of the 16th clock and is limited to
-  // 16383, never wrapped, and a sum below 2^18 gives the limit.
+  // 16383, never wrapped, and a sum below 2^18 gives the limit. A block
+  // closed in LOCKED moves the gain halfway from its held value.
   a_scale_limit :
   assert property (@(posedge clk) disable iff (!reset_applied)
-      (pending[APPLY-1] && !restart) |=> (m_scale == limit_q));
+      (pending[APPLY-1] && !restart) |=> (m_scale == update_q));
 
   // every part of the output is the rounded product clamped to 10 bits
   a_scale_saturates :

@@ -460,7 +460,8 @@ def scale_gains(stim, qam64=True):
     total, counted, pending, previous = [0, 0], 0, [], 0
     for clock, f in enumerate(lines):
         if pending and pending[0][0] == clock:
-            current = list(pending.pop(0)[1])
+            _, new, halve = pending.pop(0)
+            current = [(current[p] + new[p] + 1) >> 1 if halve else new[p] for p in range(2)]
         gains[clock] = list(current)
         if f[0] == "1":
             current, total, counted, pending, previous = [scale_rule.ONE, scale_rule.ONE], [0, 0], 0, [], 0
@@ -475,7 +476,7 @@ def scale_gains(stim, qam64=True):
             if counted == block:
                 new = [scale_rule.gain(total[p], scale_rule.target(mod, sig_pow, noise_var, swap, p, qam64))
                        for p in range(2)]
-                pending.append((clock + scale_rule.DELAY, new))
+                pending.append((clock + scale_rule.DELAY, new, state == 9))
                 total, counted = [0, 0], 0
         entry = state == 1 and previous != 1
         previous = state
@@ -499,8 +500,8 @@ def closing_clocks(stim):
 
 def check_scale(binary, rng):
     """The input gains through low, tiny and overdriven blocks (gain limit, saturation of the
-    multiply), suspect beats, targets that follow the DMP's words and s_tb_swap, an entry to
-    SIGNAL with a measure in flight, and acq_restart."""
+    multiply), blocks closed in FRAME and in LOCKED, suspect beats, targets that follow the DMP's
+    words and s_tb_swap, an entry to SIGNAL with a measure in flight, and acq_restart."""
     name = "scale"
     mod = 1
     block = scale_rule.BLOCK_SYMBOLS // SPC
@@ -527,9 +528,10 @@ def check_scale(binary, rng):
     timebase = np.zeros((beats, 5), dtype=np.int64)
     timebase[:, 2] = (np.arange(beats) // 300) % 2
 
-    def ports(entry):
+    def ports(entry, locked_from=0):
         def at(clock):
-            state = 1 if entry is not None and entry <= clock < entry + 20 else 9
+            state = 9 if clock >= locked_from else 7
+            state = 1 if entry is not None and entry <= clock < entry + 20 else state
             if clock < 3000:
                 return state, 0, (40 << 16) | 30
             return state, (900 << 16) | 1100, (20000 << 16) | (250 + clock // 1000)
@@ -539,10 +541,12 @@ def check_scale(binary, rng):
     saved = rng.bit_generator.state
     stim = os.path.join(BUILD, f"stim_{name}.txt")
     write_stimulus(stim, mod, rx, phasors, suspects, rng, restart, side)
-    # SIGNAL entered 7 clocks after the fourth block closes drops its measure
-    entry = closing_clocks(stim)[3] + 7
+    # SIGNAL entered 7 clocks after the fourth block closes drops its measure. The first three blocks
+    # close in FRAME and load their gains, the later ones close in LOCKED and move them halfway.
+    closings = closing_clocks(stim)
+    entry = closings[3] + 7
     rng.bit_generator.state = saved
-    side["scale"] = ports(entry)
+    side["scale"] = ports(entry, closings[2] + 1)
     fails, _, _, _, context = simulate(binary, name, mod, rx, phasors, suspects, rng, restart, TESTS, side)
 
     want = scale_gains(stim)
