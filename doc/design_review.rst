@@ -362,9 +362,10 @@ MUP, CPR, DMP, FOE, FRM and verification chapters. Its findings are below.
      - ``cpr``: single suspect beats and a burst of 33 against the model,
        whose gains follow the chapter's rule in every clock.
        ``model_scale_dropout``: a 10-beat dropout in LOCKED at P = 64. It
-       passes for 16QAM (gain 1.0016 after the dropout) and for 64QAM
-       (1.0002) since the MUP leaves suspect beats out of its updates
-       (T-7). ``dr4`` runs eight dropouts with 64QAM at the top level
+       passes for 16QAM (gain 1.0015 after the dropout) and for 64QAM
+       (1.0019) since the MUP leaves suspect beats out of its updates
+       (T-7) and the CPR's gain moves halfway per block in LOCKED (N-1).
+       ``dr4`` runs eight dropouts with 64QAM at the top level
        against the model, but the LLRs after its dropouts are not scored
        on their own.
    * - T-5
@@ -642,8 +643,11 @@ noise alone at the SNRs of the table.
        error in and the LLRs shrink. Known issue.
      - ``model_scale_first_sync`` and ``model_scale_step`` (64QAM at 34 dB
        from the first sync and after ADC gain steps of 0.5 and 1.5 dB in
-       LOCKED). Both fail their check that the case was reached: the channel
-       did not make the check erase a superframe of slots by itself.
+       LOCKED). Only the unclipped 1.5 dB step reaches the case (392 slots
+       erased by the check alone), and there both polarizations are
+       released again within 12,704 symbols. The other cases fail their
+       check that the case was reached: the channel did not make the check
+       erase a superframe of slots by itself.
    * - V-2
      - A step in the scale also adds one large step to V, which raises the
        bound. The chapter gave 1.36 and 1.07 times the bound as the steps

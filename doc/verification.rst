@@ -731,8 +731,8 @@ written says so.
        fully erased for more than 2^19 symbols from LOCKED, and the LLR rule
        on the unerased LLRs from LOCKED on.
      - fails, listed as a known issue: the scale check erases 11 slots, so
-       the case is not reached, and 91 of 3,588,175 unerased LLRs at ±15 are
-       wrong against a bound of 17
+       the case is not reached, and 87 of 3,612,740 unerased LLRs at ±15 are
+       wrong against a bound of 18
    * - ``model_scale_step``
      - model
      - 64QAM at 34 dB (P = 8, N = 32, 91 superframes) with an ADC gain step
@@ -740,8 +740,9 @@ written says so.
        and +1.5 dB with the ADC at 32 codes RMS. The same three checks, the
        release measured from the first aligned beat after the step.
      - fails, listed as a known issue: the 0.5 dB step is absorbed before
-       the scale check sees it, and after the 1.5 dB steps one or both
-       polarizations stay erased for over 529,000 symbols while LOCKED holds
+       the scale check sees it, and after the 1.5 dB step with clipping both
+       polarizations stay erased for 543,056 symbols while LOCKED holds.
+       The unclipped 1.5 dB step passes every check
    * - ``ppm1000_reset``, ``ppm1000_reset_long``, ``ppm1000_reset_seeds``
      - top; top (long, by name); model (long, by name)
      - Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its
