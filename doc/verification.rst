@@ -686,7 +686,9 @@ written says so.
        with the scoreboard alongside.
      - passes since the MUP's gain term has half its former strength
        (before, blind, 8 of 39,643 unerased LLRs at ±15 were wrong against
-       a bound of 3)
+       a bound of 3). With the CPR's half step in LOCKED none of 272,052
+       (blind) and 266,883 (pilot-aided) unerased LLRs at ±15 is wrong,
+       with the design equal to the model over 9,033 clocks in each
    * - ``llr_span_16qam``
      - top
      - Blind 16QAM at 28 dB with 8 symbols of dispersion, the span limit at

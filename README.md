@@ -95,7 +95,7 @@ figures of the earlier design.
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 34,734 clocks through LOCKED at clock 8,783 (16QAM with MODE.PILOTS, N=32, 81,920 symbols), the CPR's input gains and the DMP's noise words included, measured on the design with every change above and the MUP's tracking. LLR bit error rate 4.51e-3 on the 21 % of symbols left unerased (floating-point model 4.19e-3). Before `fe_settled` waited 768 beats the 65,536-symbol vector locked at clock 7,691 with 4.85e-3 on 14 % (floating-point model 4.87e-3), and 9.92e-3 on 26 % before the FE's loops and FOE_LEN changed. No slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 34,734 clocks through LOCKED at clock 8,783 (16QAM with MODE.PILOTS, N=32, 81,920 symbols), the CPR's input gains and the DMP's noise words included, measured on the design with every change above and the MUP's tracking. LLR bit error rate 4.36e-3 on the 21 % of symbols left unerased (floating-point model 4.23e-3), measured with the CPR's half step in LOCKED (an earlier run before it gave 4.51e-3, floating-point model 4.19e-3). Before `fe_settled` waited 768 beats the 65,536-symbol vector locked at clock 7,691 with 4.85e-3 on 14 % (floating-point model 4.87e-3), and 9.92e-3 on 26 % before the FE's loops and FOE_LEN changed. No slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): every modulation locks within the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.16 and 0.47 for 16QAM and 64QAM, whose turned stretches leave unerased without the checks (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
@@ -148,7 +148,7 @@ figures of the earlier design.
 | `make test TEST=llr_clip_burst` | Five dropouts and 12 dB clipping bursts over training words in LOCKED (16QAM, P=8, N=32): every stream equal to the model over 19,173 clocks, LOCKED kept, bit error rate 0 on 634,200 unerased payload bits and none of 658,240 unerased LLRs at full magnitude wrong, so it does not show the fault it was written for |
 | `make test TEST=model_scale_first_sync`, `model_scale_step` | 64QAM at 34 dB on the reference model, P=8: release of LLRs within 2^19 symbols and the bound on wrong LLRs at full magnitude, from the first sync on the example channel and after ADC gain steps of 0.5 and 1.5 dB in LOCKED (both fail, see known issues) |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
-| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.21e-2 on 638,612 unerased symbols (floating-point model 1.10e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the MUP's rule for suspect beats (MUP chapter, Suspect beats). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
+| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.070e-2 on 635,430 unerased symbols (floating-point model 1.048e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the CPR's half step in LOCKED (CPR chapter, Update in LOCKED). An earlier run with the MUP's rule for suspect beats, before the half step, gave 1.21e-2 on 638,612 (1.10e-2). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
 | `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1: 56 passed, and 12 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_scale_first_sync`, `model_scale_step`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`, `ppm1000_reset`). `eq`, `llr_clean_64qam` and `llr_clip_burst` pass |
