@@ -9,7 +9,9 @@
 # in M57_close.sv proves by induction that both copies hold the same closed
 # sums five clocks before every load, when apply_pipe_reg[9] is set, from a
 # restart in the first clock on. The gain stages are the same five-clock
-# pipeline without enables in both copies, and that step is not checked here.
+# pipeline without enables in both copies, and a block closed in LOCKED adds
+# the held gain, which is equal in both copies from the restart on by the same
+# argument. That step is not checked here.
 # The gain registers are the only signals left unproven by equiv_simple, and
 # the check takes every matched signal from the gold copy.
 # The root tables are mapped to logic, because the SAT passes cannot take a

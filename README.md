@@ -152,7 +152,7 @@ figures of the earlier design.
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
 | `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1: 56 passed, and 12 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_scale_first_sync`, `model_scale_step`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`, `ppm1000_reset`). `eq`, `llr_clean_64qam` and `llr_clip_burst` pass |
-| `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums give equal gains through the same five-clock stages. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
+| `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums and equal held gains give equal gains through the same five-clock stages and the half step in LOCKED. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
 | `make coverage` | See the build and test table above: 98.6 % of lines, 98.2 % of branches and 112 of 112 cover points on the merged tree |
 | `.ci/run` | 42 minutes 3 seconds on a clean clone of the merged tree on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests (57 mutants killed, proved equivalent or waived). A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
