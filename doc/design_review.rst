@@ -362,9 +362,10 @@ MUP, CPR, DMP, FOE, FRM and verification chapters. Its findings are below.
      - ``cpr``: single suspect beats and a burst of 33 against the model,
        whose gains follow the chapter's rule in every clock.
        ``model_scale_dropout``: a 10-beat dropout in LOCKED at P = 64. It
-       passes for 16QAM (gain 1.0016 after the dropout) and for 64QAM
-       (1.0002) since the MUP leaves suspect beats out of its updates
-       (T-7). ``dr4`` runs eight dropouts with 64QAM at the top level
+       passes for 16QAM (gain 1.0015 after the dropout) and for 64QAM
+       (1.0019) since the MUP leaves suspect beats out of its updates
+       (T-7) and the CPR's gain moves halfway per block in LOCKED (N-1).
+       ``dr4`` runs eight dropouts with 64QAM at the top level
        against the model, but the LLRs after its dropouts are not scored
        on their own.
    * - T-5
@@ -642,8 +643,11 @@ noise alone at the SNRs of the table.
        error in and the LLRs shrink. Known issue.
      - ``model_scale_first_sync`` and ``model_scale_step`` (64QAM at 34 dB
        from the first sync and after ADC gain steps of 0.5 and 1.5 dB in
-       LOCKED). Both fail their check that the case was reached: the channel
-       did not make the check erase a superframe of slots by itself.
+       LOCKED). Only the unclipped 1.5 dB step reaches the case (392 slots
+       erased by the check alone), and there both polarizations are
+       released again within 12,704 symbols. The other cases fail their
+       check that the case was reached: the channel did not make the check
+       erase a superframe of slots by itself.
    * - V-2
      - A step in the scale also adds one large step to V, which raises the
        bound. The chapter gave 1.36 and 1.07 times the bound as the steps
@@ -683,7 +687,8 @@ A leak-free gain sum in the MUP (not adopted)
 ---------------------------------------------
 
 With the MUP's gain term at half its former strength, 64QAM at P = 64 came
-back from the dropout of ``model_scale_dropout`` 0.58 % high against 0.5 %.
+back from the dropout of ``model_scale_dropout`` 0.58 % high against 0.5 %,
+while the CPR's gain still took full steps (N-1).
 A second register B, a sum without a leak of 1/256 of A's input, was tried
 beside A, with T = sat22(A + B) in both gain terms, and it passed that test
 and ``eq`` on the model and the RTL. A reviewer who had only the requirements
@@ -708,11 +713,12 @@ model.
        of the BER target, after some 8,000 beats, which the dropout test is
        too short to see.
      - Serious
-     - Not adopted. The halved term stays and ``model_scale_dropout`` is
-       listed. A rounded sum with 8 more fraction bits removed the bias in
+     - Not adopted. The halved term stays, and ``model_scale_dropout``
+       passes since the CPR's gain moves halfway per block in LOCKED (N-1).
+       A rounded sum with 8 more fraction bits removed the bias in
        the reviewer's simulation but leaves a dead zone where noise does not
        dither it, and was not built.
-     - ``model_scale_dropout`` (listed)
+     - ``model_scale_dropout``
    * - G-2
      - B's slow mode takes about 8,200 beats for 64QAM in DD, 2^19 symbols
        at P = 64, so its benefit at the dropout depends on how long DD ran
@@ -739,6 +745,41 @@ model.
        arise.
      - None
 
+
+Block steps of the CPR's input gain
+-----------------------------------
+
+After the MUP's gain term was halved, ``model_scale_dropout`` failed at
+1.0058. This entry comes from gain traces of the model in 64-beat windows
+after the dropout and from copies of the model with the CPR's gain held or
+stepped differently, not from a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N-1
+     - 64QAM in LOCKED at the SNR of the BER target, P = 64. The MUP's DD
+       decisions are taken at the slicer's scale, so the equalizer's gain
+       follows part of a CPR gain error within the block (a 2 % higher CPR
+       gain raised it by 1.6 %). With a full step per block, one block
+       late, the CPR's gains alternated between 4,066 and 4,204, and the
+       output gain over 32,768 symbols lay up to 1.1 % from 1.0 on seven
+       other seeds of the test's channel, before as well as after the
+       dropout. The dropout itself, the FE's AGC after its hold and the
+       DMP's noise word left no lasting error.
+     - Serious
+     - A block closed in LOCKED moves the gain halfway to its measure (CPR
+       chapter, Update in LOCKED). Model and RTL bit-exact.
+     - ``model_scale_dropout`` (64QAM 1.0019), ``model_scale``, ``cpr``
+       (blocks closed in FRAME and in LOCKED against the chapter's rule).
+       On seed 13 of the channel, outside the suite, the gain after the
+       dropout is 0.99496, just outside the 0.5 %. Known issue.
 
 Pull-in gear of the timing loop (not adopted)
 ---------------------------------------------

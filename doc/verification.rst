@@ -405,7 +405,8 @@ written says so.
        every P. The input scale with ``seq_state``, ``s_dmp_sig_pow`` and
        ``s_dmp_noise_var`` driven and ``m_scale`` compared in every clock:
        seven blocks at low, tiny (the gain limit) and overdriven (the
-       multiply saturates) power, 2 % suspect beats and a burst of 33,
+       multiply saturates) power, the first three closed in FRAME and the
+       rest in LOCKED, 2 % suspect beats and a burst of 33,
        targets that follow the DMP's words and ``s_tb_swap``, an entry to
        SIGNAL seven clocks after a block closes and an acq_restart. The
        model's gains are checked against the chapter's rule in every clock.
@@ -423,8 +424,8 @@ written says so.
        least-squares gain of the CPR output on the transmitted grid, per
        1,024 symbols from the first LOCKED on with the quadrant taken from
        its phase, must lie within 0.5 % of 1.0 in both models.
-     - passes: 1.0001 and 1.0007 (16QAM, 64QAM), floating-point model
-       1.0005 and 1.0003, 96 s on two processes
+     - passes: 1.0015 and 1.0000 (16QAM, 64QAM), floating-point model
+       1.0012 and 1.0008, 77 s on two processes
    * - ``model_scale_dropout``
      - model
      - The same measure after a 10-beat dropout in LOCKED at P = 64 (design
@@ -433,9 +434,10 @@ written says so.
        within 0.5 % of 1.0. The gain over as many symbols before the
        dropout and the hard-decision bit error rates before and after are
        reported.
-     - passes: 16QAM 1.0016, 64QAM 1.0002 with its hard decisions at
-       2.73e-2 after against 2.66e-2 before, floating-point model 1.0018
-       and 0.9975, since the MUP makes no update on suspect beats
+     - passes: 16QAM 1.0015, 64QAM 1.0019 with its hard decisions at
+       2.70e-2 after against 2.52e-2 before, floating-point model 1.0019
+       and 1.0007, since the MUP makes no update on suspect beats and the
+       CPR's gain moves only halfway per block in LOCKED
    * - ``foe``
      - unit
      - Coarse estimate across ±Rs/8, derotation, ±Rs/4 correction.
@@ -692,7 +694,9 @@ written says so.
        with the scoreboard alongside.
      - passes since the MUP's gain term has half its former strength
        (before, blind, 8 of 39,643 unerased LLRs at ±15 were wrong against
-       a bound of 3)
+       a bound of 3). With the CPR's half step in LOCKED none of 272,052
+       (blind) and 266,883 (pilot-aided) unerased LLRs at ±15 is wrong,
+       with the design equal to the model over 9,033 clocks in each
    * - ``llr_span_16qam``
      - top
      - Blind 16QAM at 28 dB with 8 symbols of dispersion, the span limit at
@@ -777,8 +781,8 @@ written says so.
        fully erased for more than 2^19 symbols from LOCKED, and the LLR rule
        on the unerased LLRs from LOCKED on.
      - fails, listed as a known issue: the scale check erases 11 slots, so
-       the case is not reached, and 91 of 3,588,175 unerased LLRs at ±15 are
-       wrong against a bound of 17
+       the case is not reached, and 87 of 3,612,740 unerased LLRs at ±15 are
+       wrong against a bound of 18
    * - ``model_scale_step``
      - model
      - 64QAM at 34 dB (P = 8, N = 32, 91 superframes) with an ADC gain step
@@ -786,8 +790,9 @@ written says so.
        and +1.5 dB with the ADC at 32 codes RMS. The same three checks, the
        release measured from the first aligned beat after the step.
      - fails, listed as a known issue: the 0.5 dB step is absorbed before
-       the scale check sees it, and after the 1.5 dB steps one or both
-       polarizations stay erased for over 529,000 symbols while LOCKED holds
+       the scale check sees it, and after the 1.5 dB step with clipping both
+       polarizations stay erased for 543,056 symbols while LOCKED holds.
+       The unclipped 1.5 dB step passes every check
    * - ``ppm1000_reset``, ``ppm1000_reset_long``, ``ppm1000_reset_seeds``
      - top; top (long, by name); model (long, by name)
      - Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its

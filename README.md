@@ -27,7 +27,7 @@ specification is in `doc/`.
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
 | `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, a decision-aided gain term in the RDE and DD errors, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, decision-quality level at the slicer's scale for the sequencer, second-order tap tracking with a velocity per tap part in RDE and DD (EQ_CTRL.TRACK_EN, on after reset), beat store and output store behind one-read one-write RAM wrappers, tap-centroid recentering and the singular-row re-seed (both on after reset, EQ_CTRL) |
 | `dvk_foe` | 4th-power coarse estimate with a serial CORDIC, second-order fine loop with a trend term, parallel derotation, ±Rs/4 correction |
-| `dvk_cpr` | Input scale per polarization from a decision-free power measure over 2^14 symbols, with a target from the modulation and the DMP's noise variance; blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM, winner-jump flag per symbol (CPR_CTRL); pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
+| `dvk_cpr` | Input scale per polarization from a decision-free power measure over 2^14 symbols, with a target from the modulation and the DMP's noise variance, moving halfway per block in LOCKED; blind phase search with 32 (or 16) test phases over 33 symbols, parallel unwrap, fast decision path, slip turns from the FRM, winner-jump flag per symbol (CPR_CTRL); pilot-aided mode (MODE.PILOTS) with slot phasors on the FRM's timebase, an estimate that leaves each slot's own known symbols out, CORDIC angle, interpolation between slots and a K_PA-beat delay in RAM |
 | `dvk_frm` | Correlation sync with swap, conjugation, quadrant and ±pi/2 ramp resolution, per-polarization offsets, output alignment and erasure; known-symbol checks, slip correction kept per CPR output, turn requests only from a trusted polarization, release rule, scale check of the known symbols for 16QAM and 64QAM, erasure of the two slots at a CPR winner jump and hold delay line (parameter `CHECKS`, 1 by default) |
 | `dvk_dmp` | Max-log LLRs for Gray QPSK, 16QAM and 64QAM, pilot noise variance per superframe without erased pilots (one estimate module for the LLR scale and the SNR monitor), reciprocal by table, erasure of a polarization until its noise variance has been measured since frame sync, AXI4-Stream output |
 | `dvk_ctl` | APB3 with shadowed registers (FOE_LEN resets to 13 - log2 P), sequencer with timeouts and fall-backs, decision-quality entry and collapse rules, interrupts, SNR, offset, dispersion, DGD, slip, retry, re-seed and clip monitors, 4,096-symbol snapshot buffer from the FE, MEQ or CPR tap |
@@ -95,7 +95,7 @@ figures of the earlier design.
 
 | Target | Figure |
 |---|---|
-| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 34,734 clocks through LOCKED at clock 8,783 (16QAM with MODE.PILOTS, N=32, 81,920 symbols), the CPR's input gains and the DMP's noise words included, measured on the design with every change above and the MUP's tracking. LLR bit error rate 4.51e-3 on the 21 % of symbols left unerased (floating-point model 4.19e-3). Before `fe_settled` waited 768 beats the 65,536-symbol vector locked at clock 7,691 with 4.85e-3 on 14 % (floating-point model 4.87e-3), and 9.92e-3 on 26 % before the FE's loops and FOE_LEN changed. No slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
+| `make test TEST=top_chain` | Every unit boundary stream, the taps, decisions, the CPR's jump flags, LLRs, erasures, sequencer state and every register read equal to the reference model over 34,734 clocks through LOCKED at clock 8,783 (16QAM with MODE.PILOTS, N=32, 81,920 symbols), the CPR's input gains and the DMP's noise words included, measured on the design with every change above and the MUP's tracking. LLR bit error rate 4.36e-3 on the 21 % of symbols left unerased (floating-point model 4.23e-3), measured with the CPR's half step in LOCKED (an earlier run before it gave 4.51e-3, floating-point model 4.19e-3). Before `fe_settled` waited 768 beats the 65,536-symbol vector locked at clock 7,691 with 4.85e-3 on 14 % (floating-point model 4.87e-3), and 9.92e-3 on 26 % before the FE's loops and FOE_LEN changed. No slipped or misaligned symbol unerased, no wrong LLR at full magnitude (floating-point model 0). A snapshot of the CPR tap taken at the first LOCKED is read back over APB, all 8,192 entries equal to the model and to the tap stream |
 | `make test TEST=model_lock_long` | Reference model on the example channel (72 superframes, N=128, manual span 48, FRM checks off): every modulation locks within the 2^19 budget; LLR bit error rate 3.7e-3 for QPSK, which never leaves LOCKED, but 0.16 and 0.47 for 16QAM and 64QAM, whose turned stretches leave unerased without the checks (fails) |
 | `make test TEST=model_lock_long_checks` | The same with the FRM checks on and the blind search, with the winner-jump flag at WJ_THR 6: LLR bit error rate 3.69e-3 for QPSK on 2.08 million and 1.02e-2 for 16QAM on 3.46 million unerased payload bits, no wrong LLR at full magnitude (floating-point model 0 and 0, `check_lock.py --float-bound`), 98.9 % and 84.5 % of the symbols from LOCKED on released, 1.1 % and 1.3 % of the slots erased by the flag alone. Without the flag 0 and 57 wrong LLRs at full magnitude (floating-point model 1 and 31) at 100 % and 85.7 %. The flag's figures come from `check_lock.py --mods 16qam,qpsk` with CPR_CTRL at WJ_EN 1, WJ_THR 6, held in a copy of the control model before the register existed, and before the MUP's gain term; with the gain term and without the flag 16QAM has 48 wrong LLRs at full magnitude. 64QAM releases 1.6 % of its symbols at 5.8e-2 (fails) |
 | `make test TEST=model_lock_long_pilots` | The same with MODE.PILOTS set and the FRM checks on: QPSK and 16QAM meet every check with no wrong LLR at full magnitude (floating-point model 0 and 0), no slipped or misaligned symbol unerased and every symbol from LOCKED on released. 64QAM no longer leaves LOCKED, but releases 72.1 % of its symbols at 4.70e-2 (floating-point model 4.22e-2), because its equalizer output is about 15.5 dB on the 21.4 dB channel (fails) |
@@ -104,8 +104,8 @@ figures of the earlier design.
 | `make test TEST=accuracy_budget` | The example's impairments added one at a time on both models, 1 dB above the target's SNR, 48 superframes (tables in the verification chapter), at P=64 with the MUP's low-pass start taps and the CPR's scale normalization. AWGN alone leaves the equalizer output 0.15 dB (16QAM) and 0.39 dB (64QAM) below the channel and costs 0.46 and 0.83 dB of required SNR (floating-point model 0.39 and 0.71 dB; before the normalization 0.49 and 0.84 dB). On the whole channel 16QAM costs 1.37 dB (1.26 dB; before 1.46 dB). The CPR output's gain on the transmitted grid is 0.9994 to 1.0036 in every row that does not collapse. In that run the bit-exact model's LLR signs lost 4 to 8 % of bit error rate against hard decisions on the CPR output, because 0.85 to 1.8 % of its unerased payload LLRs were 0. The DMP now gives those LLRs ±1 by their sign, and the AWGN rows run again before and after that change (`BUDGET_ARGS='--rows awgn'`, 17 minutes on two processes beside other jobs) went from 1.448e-2 to 1.393e-2 (16QAM) and from 1.913e-2 to 1.810e-2 (64QAM) against hard decisions of 1.393e-2 and 1.801e-2, with no unerased LLR at 0, and their penalties from 0.50 to 0.44 dB and from 0.99 to 0.88 dB (floating-point model 0.43 and 0.85 dB); the other rows have not been run since. 0.16 to 0.23 % of the payload bits are erased, all in aligned, unslipped symbols (64QAM with the dispersion 1.45 %). 64QAM collapses from the row with the DGD and the rotating state on (equalizer output 11.3 to 11.8 dB, 6.5 dB before) and no longer reaches LOCKED in the clock-offset row (fails). 17 minutes on two processes beside other jobs; P=8 not rerun |
 | `make test TEST=model_track_sweep` | The MUP's second-order tracking at P=64, N=256 on the budget's DGD row (example channel without phase noise, offset and clock offset, 1 dB above the target's SNR, 48 superframes), 64QAM: equalizer output 18.55 dB with a fixed state, 18.43 dB at 1e-5 rad per symbol and 18.18 dB at 2e-5, LOCKED never left (passes), measured with the MUP's rule for suspect beats (18.53, 18.42 and 18.19 dB before it). The window's signal-band eigenvalues measure 3.00 to 4.03, giving w_n 10.6 times the rotation per beat and a crossover times delay of 0.486 rad at 30 beats. Without V (`--eq-ctrl 3` in `accuracy_budget`) the rotating row collapses 64QAM (12.35 dB against 18.62 dB) |
 | `make test TEST=model_dq_figures` | The MUP's decision-quality measure at the slicer's scale on the whole example channel at P=64, N=256 (MUP chapter, Measured figures), and the DQ_THR reset values against it. Measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it, with 3072 and 3584 (10th to 90th percentile, every 64 clocks): 64QAM 6 dB below the target's SNR does not lock (FRAME 3294-4639), 64QAM at the target's SNR locks but leaves LOCKED twice (FRAME 2783-6669, LOCKED 2559-4859), and 16QAM 3 dB above it locks with FRAME figures of 3157-3474, above DQ_ENTER. These three DQ_ENTER checks fail; 16QAM at the target's SNR (FRAME 2508-2544, LOCKED 2104-2237) and 64QAM 3 dB above it (FRAME 2726-3034, LOCKED 1652-2310) pass. 8 minutes on one process (`DQ_ARGS='--jobs 1'`). The runs with 4096 and 4608 (`--dq-thr`), in which every run locked and only 64QAM 6 dB below the target fell back once, were made before those changes and have not been repeated |
-| `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set), with the MUP's gain term at half its former strength: 1.0009 (16QAM) and 0.9999 (64QAM), hard decisions 2.34e-2 and 2.68e-2, against 1.0 ± 0.5 % (passes); at full strength 1.0008 and 1.0008 with 2.34e-2 and 2.78e-2 |
-| `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold), with the MUP making no update on suspect beats (MUP chapter, Suspect beats): 16QAM 1.0016 (floating-point model 1.0018), 64QAM 1.0002 (0.9975) with its hard decisions at 2.73e-2 after the dropout against 2.66e-2 before, LOCKED never left (passes). With updates on every beat the same run gave 64QAM 1.0174 (1.0158), 8.65e-2 after the dropout and one exit from LOCKED. 49 s on two processes |
+| `make test TEST=model_scale` | The CPR output's least-squares gain on the transmitted grid in LOCKED at the SNR of the BER target (P=64, N=256, AWGN alone, 24 superframes, MODE.PILOTS set), with the MUP's gain term at half its former strength and the CPR's gain moving halfway per block in LOCKED: 1.0015 (16QAM) and 1.0000 (64QAM), floating-point model 1.0012 and 1.0008, hard decisions 2.33e-2 and 2.57e-2, against 1.0 ± 0.5 % (passes). With full steps of the CPR's gain 1.0009 and 0.9999 with 2.34e-2 and 2.68e-2, and with the gain term also at full strength 1.0008 and 1.0008 with 2.34e-2 and 2.78e-2 |
+| `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold), with the MUP making no update on suspect beats (MUP chapter, Suspect beats) and the CPR's gain moving halfway per block in LOCKED (CPR chapter, Update in LOCKED): 16QAM 1.0015 (floating-point model 1.0019), 64QAM 1.0019 (1.0007) with its hard decisions at 2.70e-2 after the dropout against 2.52e-2 before, LOCKED never left (passes). With full steps of the CPR's gain 64QAM gave 1.0058 (fails). Before the MUP's rule for suspect beats, with the gain term at full strength and full steps, it gave 1.0174 (1.0158), 8.65e-2 after the dropout and one exit from LOCKED. 74 s on two processes |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_slots` | Reference model on the example channel at P=8, N=128 (32 superframes, FRM checks on, blind search): RMS radial error of the 16QAM payload in slots 2 to 7 after the training word 0.199 of the point spacing against 0.195 in slots 8 to 255, at the MEQ output and at the framer output (ratio 1.02, limit 1.05). No payload of slots 2 to 7 erased, unerased bit error rate 5.7e-3 there and 5.2e-3 elsewhere. With the FE loops as they were before, the ratio was 1.28, 29 % of that payload was erased, and the rest of the superframe had 0.216 at 9.8e-3. `model_slots_64qam` gives 1.11 (was 1.96) and 12,071 of 13,732 slots released (was 268 of 13,220), most of the excess in slot 2 from the ADC clipping of the training word, 1.04 without clipping (fails, see known issues). At P=64, N=256 (`SPC=64 NFFT=256`, 64 superframes), where the FE is unchanged, 16QAM gives 0.202 against 0.202 (ratio 1.00) |
 | `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 7,318 (16QAM) and 5,269 (QPSK) |
@@ -148,11 +148,11 @@ figures of the earlier design.
 | `make test TEST=llr_clip_burst` | Five dropouts and 12 dB clipping bursts over training words in LOCKED (16QAM, P=8, N=32): every stream equal to the model over 19,173 clocks, LOCKED kept, bit error rate 0 on 634,200 unerased payload bits and none of 658,240 unerased LLRs at full magnitude wrong, so it does not show the fault it was written for |
 | `make test TEST=model_scale_first_sync`, `model_scale_step` | 64QAM at 34 dB on the reference model, P=8: release of LLRs within 2^19 symbols and the bound on wrong LLRs at full magnitude, from the first sync on the example channel and after ADC gain steps of 0.5 and 1.5 dB in LOCKED (both fail, see known issues) |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
-| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.21e-2 on 638,612 unerased symbols (floating-point model 1.10e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the MUP's rule for suspect beats (MUP chapter, Suspect beats). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
+| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.070e-2 on 635,430 unerased symbols (floating-point model 1.048e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the CPR's half step in LOCKED (CPR chapter, Update in LOCKED). An earlier run with the MUP's rule for suspect beats, before the half step, gave 1.21e-2 on 638,612 (1.10e-2). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
 | `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1: 56 passed, and 12 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_dropout`, `model_scale_first_sync`, `model_scale_step`, `model_slots_64qam`, `fw_customer`, `offset_edge`, `pdl45`, `ppm1000_reset`). `eq`, `llr_clean_64qam` and `llr_clip_burst` pass |
-| `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums give equal gains through the same five-clock stages. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
+| `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums and equal held gains give equal gains through the same five-clock stages and the half step in LOCKED. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
 | `make coverage` | See the build and test table above: 98.6 % of lines, 98.2 % of branches and 112 of 112 cover points on the merged tree |
 | `.ci/run` | 42 minutes 3 seconds on a clean clone of the merged tree on 8 cores, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests (57 mutants killed, proved equivalent or waived). A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
@@ -259,7 +259,7 @@ a time-out always fails.
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
 | Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). Since `fe_settled` waits 768 beats the scan on the customer's vector finds the span itself, and `acq` locks after 181,984 symbols and passes at 1.64e-2. At the product's N=256 the range holds no alias. |
 | QPSK acquisition at the SNR of the BER target (`model_robust`, `model_conv_qpsk`) | The MUP's CMA threshold for `eq_conv` is still 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). A converged QPSK output has a mean F of 3562 at P=8 and 3593 at P=64 at 6.25 dB, against the threshold 3580, and 3800 and 3864 at 5.25 dB, so the flag rises only on a lucky stretch at the target's SNR and never 1 dB below it (`model_conv_qpsk` fails at 5.25 dB at P=8 and at both SNRs at P=64). At P=64 and N=256 pilot-aided QPSK left EQ_CMA for LOCKED only 3.66 million symbols after LOS cleared (`model_robust`), and at P=8 it got through after nine timeouts. The threshold cannot simply be raised. The CMA loop sets the gain of whatever it sees, and at that gain an output that mixes two QPSK streams at equal power is far from Gaussian: with two streams on each input polarization its F at 16.25 dB is 4129 (P=8) and 4004 (P=64), within about two standard deviations of a converged output at 5.25 dB (`model_conv`). A second measure that sees the mixing itself is needed, for example how the powers of the two outputs move against each other, and it is not built. In model runs outside the suite, the ratio of the summed |rX - rY| to the summed |rX + rY - m| (r the signed radius error of each output's lane, m its running mean) stayed at 0.98 to 1.02 for converged QPSK at 5.25 to 16 dB, and rose to 1.3 to 11 for outputs held at a 45-degree mix from 6.25 to 25 dB, so a rule that this ratio stay below 1.5, beside a QPSK threshold near 4200, would separate the two; mixing with rows that are not orthogonal was not measured. The 16QAM and 64QAM thresholds were raised to 5350 and 5750, and both converge at the target's SNR and 1 dB below in `model_conv`. |
-| Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed). The channel could not provoke that case on the reference model (`model_scale_first_sync`, `model_scale_step`, both listed): at 34 dB the check erased only 11 slots by itself, because the CPR's input gain follows the power, and the channel model has no SNR step. `model_scale_first_sync` also finds 91 unerased 64QAM LLRs wrong at full magnitude against a bound of 17 on the example channel at 34 dB, mostly the last bit of each dimension on the training word's corners, which the ADC clipping compresses (floating-point model alike, not traced). In `model_scale_step` a 1.5 dB ADC gain step in LOCKED with 1 % clipping raises the clipping to 6 %, every training word then trips the FE's burst rule and the framer's misaligned flag never clears, so nothing is released for 543,056 symbols while LOCKED holds; without clipping the same step lost the carrier in that run. A 0.5 dB step is absorbed. Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
+| Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed). The channel could not provoke that case on the reference model (`model_scale_first_sync`, `model_scale_step`, both listed): at 34 dB the check erased only 11 slots by itself, because the CPR's input gain follows the power, and the channel model has no SNR step. `model_scale_first_sync` also finds 87 unerased 64QAM LLRs wrong at full magnitude against a bound of 18 on the example channel at 34 dB, mostly the last bit of each dimension on the training word's corners, which the ADC clipping compresses (floating-point model alike, not traced). In `model_scale_step` a 1.5 dB ADC gain step in LOCKED with 1 % clipping raises the clipping to 6 %, every training word then trips the FE's burst rule and the framer's misaligned flag never clears, so nothing is released for 543,056 symbols while LOCKED holds; without clipping the same step now passes every check (LOCKED kept, at most 12,704 symbols erased), where before the CPR's half step in LOCKED it lost the carrier. A 0.5 dB step is absorbed. Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
 | Slip counted on the customer's channel (`fw_customer`) | The design counts one slip before LOCKED on the customer vector (SLIP_CNT 1 at clock 14,560), from zero and from random initial state alike, and the firmware's check, which wants none on a channel without a phase jump, fails (the requirement asks for no uncorrected slip). Every data stream equals the model up to LOCKED, so the model confirms the slip too; on the standalone model with its own register timing the count is 0. Not traced. |
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
 | Equalizer sag at the span limit | On a vector built to approach the 16QAM case at the span limit of N=32 (28 dB, 8 symbols of dispersion, skew, a Q/I gain per polarization and 0.9 dB of PDL standing in for the gain per tributary), the reference model's MEQ output power sags in LOCKED to 20,000 to 25,000 against 33,499 and the decision SNR to 10 to 15 dB, while the MUP's gain term, the tap velocity and a smaller DD step change nothing. With the TED's gear shift turned off in a copy of the model the output recovers to about 33,500 and 20 dB, so the sampling phase that keeps turning in the slow gear is the likely cause. Not fixed. `llr_span_16qam`, on its own vector of the case, passes. |
@@ -275,6 +275,7 @@ a time-out always fails.
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
 | Synthesis | Every run passes register to register, and every run in its unit's context passes. The CPR metric's failure (-69.4 ps at the input budget) was fixed by pipelining: the CPR registers its symbol input while the FOE drops a clock, so the DD loop stays at 28 clocks. Both RAMs of the MUP's beat store (windows and outputs) now register their ports with one address and enable copy per six macros (`mup_store`, `mup_out_store`: +1,463.9 ps into the macros, was -231.8 ps on the 54-load nets). To keep the DD loop at 28 clocks the DD error is formed in the clock the output word arrives, as one 10x14-bit multiply-add and a saturation (bit-exact, `eq` and `eq_latency` pass), and no run times that path. The DMP's miss at SPC=4, NFFT=16 (-26.2 ps from the grid register through the scale select) was fixed with a scale register per polarization (+317.9 ps in `make synth SYN_UNIT=dvk_dmp`). The MEQ passes whole with its lanes as timing models (+300.0 ps), and the CDC bank (+822.1 ps) and the DMP's measure (+459.1 ps, area script) pass. Not timed at SPC=64, NFFT=256: the whole FFT and IFFT, the MUP and the CPR's pilot-aided path as wholes (the rotator is timed as one lane), the DMP, FE, FOE and RSM as whole units, the MUP's beat-number flops and DD multiply-add, and the top. The FE run ended in the Yosys check pass and the FOE run was killed in techmap while the machine was out of memory. The top has no netlist at any size: its reduced build at SPC=4, NFFT=16 was refused by the flow's memory check after 35 minutes (1,477 inferred memories, the largest a 10,240-bit CDC delay against the 4,096-bit limit) and was not repeated, so `make gate_x` and the top-level test on the netlist have not run. |
+| Output scale after a dropout, margin (`model_scale_dropout`) | The test passes on its seed (64QAM 1.0019 after the dropout) since the CPR's gain moves only halfway per block in LOCKED (CPR chapter, Update in LOCKED). On seven more seeds of its channel, run outside the suite with a copy of the model, the gain after the FE's hold lay between 0.99496 and 1.0035, so seed 13 misses the 0.5 % by 0.004 %. What remains is the equalizer's own gain wander over 512 beats: with the CPR's gain held at one value the same seeds gave 0.9971 to 1.0046. CI runs seed 11 only. |
 | Suspect stretch with a rotating state | The MUP makes no update on a suspect beat, and its taps hold rather than move on with their velocity. By the design review's estimate (U-3) a 45-beat dropout just under the LOS debounce at P=64, with the state rotating at 1e-5 rad per symbol, leaves the taps 0.092 rad behind and the 64QAM SINR at 16.4 dB instead of 18.4 dB for about a superframe. No test runs a dropout with a rotating state. |
 | LLRs of ±1 | Where an unerased LLR would round to 0, the DMP gives ±1 by its sign, so the LLR signs lose nothing against hard decisions. By the design review's estimate (U-4) only 54 to 58 % of those bits have the right sign at the SNR of the BER target, while an LLR of 1 stands for 73 %, and the bitwise mutual information falls slightly. No test checks the LLRs' calibration. |
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
