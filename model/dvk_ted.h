@@ -108,6 +108,7 @@ class Ted {
     int w = std::max(2, n_ / 32);
     levels_ = floor_log2(uint64_t(2 * w)) + 1;
     step_max_ = std::min<int64_t>(32767, (int64_t(1) << 21) / (lanes_ + 2));
+    mean_shift_ = 15 - l_;
     reset();
   }
 
@@ -129,6 +130,7 @@ class Ted {
   void restart() {
     const int64_t now = clock_ - 1;
     integ_ = step_ = 0;
+    clear_mean();
     mu_ = 0;
     last_error_ = 0;
 
@@ -164,6 +166,7 @@ class Ted {
       for (auto& update : loop_updates_)
         if (update.clock <= c + 2) update.taken = false;
       integ_ = step_ = 0;
+      clear_mean();
       last_error_ = 0;
       overflow_ = false;
     }
@@ -175,6 +178,7 @@ class Ted {
     }
     if (!running) {
       integ_ = step_ = 0;
+      clear_mean();
       last_error_ = 0;
       mu_ = 0;
       lock_ = false;
@@ -242,9 +246,21 @@ class Ted {
     int64_t d = (e - last_error_) & 0xFFFF;
     if (d >= 32768) d -= 65536;
     last_error_ = e;
-    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
-                   -step_max_ * 256, step_max_ * 256);
+
+    // the slow gear starts from the mean of i and drops the difference term
+    const int64_t base = slow && !last_slow_ ? floor_shift(mean_, mean_shift_) : integ_;
+    mean_ += floor_shift(integ_ * (int64_t(1) << mean_shift_) - mean_, floor_log2(uint64_t(mean_count_ + 1)));
+    mean_count_ = std::min<int64_t>(mean_count_ + 1, int64_t(1) << mean_shift_);
+    last_slow_ = slow;
+    const int64_t difference = slow ? 0 : floor_shift(d * 8192, TED_FREQ_SHIFT);
+    integ_ = clamp(base + floor_shift(e * 8192, l_ + 13 + gear) + difference, -step_max_ * 256, step_max_ * 256);
     step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5 + gear), -step_max_, step_max_);
+  }
+
+  void clear_mean() {
+    mean_ = 0;
+    mean_count_ = 0;
+    last_slow_ = false;
   }
 
   void advance_nco() {
@@ -282,6 +298,9 @@ class Ted {
   int64_t step_max_;
   int64_t clock_ = 0;
   int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;
+  int mean_shift_;
+  int64_t mean_ = 0, mean_count_ = 0;
+  bool last_slow_ = false;
   std::deque<std::pair<int64_t, TimingWord>> words_;
   std::deque<LoopUpdate> loop_updates_;
   std::deque<Metric> metrics_;

@@ -197,6 +197,13 @@ test-accuracy_budget:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_budget.py --spc $(ACC_SPC) --nfft $(ACC_NFFT) $(BUDGET_ARGS)
 
+# the channel of llr_span_16qam on 16-superframe vectors of three other seeds
+UNIT_TESTS += model_span
+
+test-model_span:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_span.py
+
 # radial error per slot of the superframe on the example channel, P from SPC;
 # P=64 locks later in superframes and takes twice the length
 MODEL_SLOTS_ARGS = --nfft $(MODEL_ROBUST_NFFT) --superframes $(if $(filter 64,$(SPC)),64,32)
