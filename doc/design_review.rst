@@ -795,3 +795,52 @@ table, not with the project's model.
      - Undecided
      - Not adopted.
      - None
+
+Slow gear of the timing loop
+----------------------------
+
+The equalizer output sagged in LOCKED on the channel of
+``llr_span_16qam`` (16QAM at the dispersion limit of N = 32), and the framer
+released wrong LLRs at full magnitude at the onset of the sag. The loop
+filter's slow gear was changed for it (TED chapter, Gear shift). This entry
+comes from measurements on the project's model, not from a review of the
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W-1
+     - On that channel the detector carries a weak tone, and the wraps of
+       the difference term on noise random-walk the step by a few hundred
+       LSB at 0 ppm. The slow gear kept the step it had at the entry to
+       EQ_DD and went on walking, but at a quarter of the gains its phase
+       path holds only about 60 LSB of step error. The NCO then slipped,
+       the resampled stream drifted by a symbol, the MEQ output power fell
+       from about 33,500 to 19,000, and seeds 18 and 21 of 16-superframe
+       vectors released 8 LLRs wrong at full magnitude each.
+     - Serious
+     - The slow gear leaves out the difference term and starts from the
+       mean of the integrator over the errors of the last 2^14 symbols instead
+       of its last value. Both are in the model, its floating-point build
+       and the RTL. The fast gear, the lock and the pull-in are unchanged.
+     - ``model_span`` (seeds 10, 18 and 21 of that channel, fails without
+       the fix). ``ted`` compares the RTL with the model through the gear
+       shift and back. ``llr_span_16qam`` runs the case's own vector on the
+       design.
+   * - W-2
+     - The fast gear walks the same way. On two of 24 seeds its step
+       stayed 170 to 680 LSB below the right one for the 2,000 clocks
+       before EQ_DD, longer than the mean covers, so the slow gear started
+       far off as well. The output still sags to 21,272 and 23,564 in
+       LOCKED, below 30,000 for about 2,700 and 900 clocks, without a wrong
+       LLR at full magnitude.
+     - Minor
+     - Not fixed. A detector with more tone at this size would cut the
+       walk in both gears. Known issue.
+     - ``check_span.py --seeds`` over 1 to 24 (run by hand)

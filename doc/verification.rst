@@ -636,6 +636,15 @@ written says so.
        unerased bit error rate of both groups of slots are printed.
      - ``model_slots`` passes, ``model_slots_64qam`` fails, listed
        as a known issue
+   * - ``model_span``
+     - model
+     - The reference model on the channel of ``llr_span_16qam`` (16QAM at
+       the dispersion limit of N = 32) at P = 8 with that case's registers,
+       on 16-superframe vectors of seeds 10, 18 and 21. Each must reach
+       LOCKED, and the LLRs must meet the LLR rule, with the floating-point
+       model run on the same vector. The lowest MEQ output power in LOCKED
+       (mean of |y|² over 128 beats) is printed.
+     - passes
    * - ``min_chain``
      - top
      - The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
