@@ -240,7 +240,7 @@ class Ted {
     int64_t source;
   };
 
-  // from EQ_DD on every gain is a quarter of the TIMING gear's; the frequency gain does not fall with P
+  // from EQ_DD on the phase gains are a quarter of the TIMING gear's; the frequency gain does not fall with P
   void filter(int64_t e, bool slow) {
     const int gear = slow ? 2 : 0;
     int64_t d = (e - last_error_) & 0xFFFF;
