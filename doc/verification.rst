@@ -701,9 +701,10 @@ written says so.
        -3 samples), tributary gains of +1.0 to +2.5 dB, DC of about 5 codes,
        quadrature errors of 4.2 and -3.7 degrees and swapped polarizations.
        LOCKED by superframe 5, the scoreboard and the LLR rule.
-     - passes today (none of 185,561 unerased LLRs at ±15 wrong, the
-       design equal to the model), so it does not yet show the fault it
-       was written for
+     - passes (none of 168,864 unerased LLRs at ±15 wrong, the design
+       equal to the model over 9,037 clocks). Its own vector does not show
+       the equalizer sag at this limit, which ``model_span`` runs on the
+       model
    * - ``llr_clip_burst``
      - top
      - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
