@@ -820,14 +820,15 @@ plan.
        the difference term on noise random-walk the step by a few hundred
        LSB at 0 ppm. The slow gear kept the step it had at the entry to
        EQ_DD and went on walking, but at a quarter of the gains its phase
-       path holds only about 60 LSB of step error. The NCO then slipped,
+       path holds only about 60 LSB of step error by our estimate. The NCO
+       then slipped,
        the resampled stream drifted by a symbol, the MEQ output power fell
        from about 33,500 to 19,000, and seeds 18 and 21 of 16-superframe
        vectors released 8 LLRs wrong at full magnitude each.
      - Serious
      - The slow gear leaves out the difference term and starts from the
-       mean of the integrator over the errors of the last 2^14 symbols instead
-       of its last value. Both are in the model, its floating-point build
+       mean of the integrator over the errors of the last 2^14 symbols
+       instead of its last value. Both are in the model, its floating-point build
        and the RTL. The fast gear, the lock and the pull-in are unchanged.
      - ``model_span`` (seeds 10, 18 and 21 of that channel, fails without
        the fix). ``ted`` compares the RTL with the model through the gear
