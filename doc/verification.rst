@@ -646,6 +646,15 @@ written says so.
        unerased bit error rate of both groups of slots are printed.
      - ``model_slots`` passes, ``model_slots_64qam`` fails, listed
        as a known issue
+   * - ``model_span``
+     - model
+     - The reference model on the channel of ``llr_span_16qam`` (16QAM at
+       the dispersion limit of N = 32) at P = 8 with that case's registers,
+       on 16-superframe vectors of seeds 10, 18 and 21. Each must reach
+       LOCKED, and the LLRs must meet the LLR rule, with the floating-point
+       model run on the same vector. The lowest MEQ output power in LOCKED
+       (mean of |y|² over 128 beats) is printed.
+     - passes
    * - ``min_chain``
      - top
      - The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
@@ -704,9 +713,10 @@ written says so.
        -3 samples), tributary gains of +1.0 to +2.5 dB, DC of about 5 codes,
        quadrature errors of 4.2 and -3.7 degrees and swapped polarizations.
        LOCKED by superframe 5, the scoreboard and the LLR rule.
-     - passes today (none of 185,561 unerased LLRs at ±15 wrong, the
-       design equal to the model), so it does not yet show the fault it
-       was written for
+     - passes (none of 168,864 unerased LLRs at ±15 wrong, the design
+       equal to the model over 9,037 clocks). Its own vector does not show
+       the equalizer sag at this limit, which ``model_span`` runs on the
+       model
    * - ``llr_clip_burst``
      - top
      - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
