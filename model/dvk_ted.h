@@ -32,7 +32,16 @@ struct TedDetect {
   int64_t angle = 0;  // 2^16 per turn
 };
 
-inline TedDetect ted_detect(const BinBeat& beat, int n) {
+// The bin set at N=16 holds about one bin of the roll-off band, and the matrix of
+// one beat is then close to rank one, so its determinant carries little tone.
+// From TIMING on we take the determinant of the sum of the last 16 matrices.
+inline int ted_window(int n) { return n <= 16 ? 16 : 1; }
+
+struct TedMatrix {
+  Cplx<int64_t> j[2][2] = {};
+};
+
+inline TedMatrix ted_matrix(const BinBeat& beat, int n) {
   const int stages = floor_log2(uint64_t(n));
   int64_t h = floor_shift(beat.offset + (int64_t(1) << (15 - stages)), 16 - stages);
   h = clamp(h, -n / 8, n / 8);
@@ -50,6 +59,15 @@ inline TedDetect ted_detect(const BinBeat& beat, int n) {
       }
     }
   }
+  TedMatrix out;
+  for (int p = 0; p < 2; ++p)
+    for (int q = 0; q < 2; ++q) out.j[p][q] = j[p][q];
+  return out;
+}
+
+// metric_shift is 8 for one matrix and 8 + log2(window) for a sum
+inline TedDetect ted_finish(TedMatrix matrix, int metric_shift) {
+  auto& j = matrix.j;
 
   // common scale of the eight parts
   uint64_t any = 0;
@@ -84,11 +102,18 @@ inline TedDetect ted_detect(const BinBeat& beat, int n) {
   }
   TedDetect out;
   out.angle = z & 0xFFFF;
-  out.metric = std::min<int64_t>(65535, (isqrt(uint64_t(std::max<int64_t>(dr, 0))) << e) >> 8);
+  out.metric = std::min<int64_t>(65535, (isqrt(uint64_t(std::max<int64_t>(dr, 0))) << e) >> metric_shift);
   return out;
 }
 
+inline TedDetect ted_detect(const BinBeat& beat, int n) { return ted_finish(ted_matrix(beat, n), 8); }
+
 constexpr int TED_FREQ_SHIFT = 16;
+
+// Start steps of the loop in the order the acquisition attempts take them: 0, +1,000
+// and +500 ppm of the ADC clock (2^-21 sample per sample). Reset and acq_restart go
+// back to the first.
+constexpr int64_t TED_START_STEPS[3] = {0, 2097, 1049};
 
 class Ted {
  public:
@@ -107,6 +132,9 @@ class Ted {
     l_ = floor_log2(uint64_t(lanes_));
     int w = std::max(2, n_ / 32);
     levels_ = floor_log2(uint64_t(2 * w)) + 1;
+    window_ = ted_window(n_);
+    window_bits_ = floor_log2(uint64_t(window_));
+    extra_ = window_ > 1 ? 2 : 0;
     step_max_ = std::min<int64_t>(32767, (int64_t(1) << 21) / (lanes_ + 2));
     reset();
   }
@@ -118,6 +146,7 @@ class Ted {
     loop_updates_.clear();
     metrics_.clear();
     overflow_ = false;
+    last_beat_ = LastBeat{};
     restart();
   }
 
@@ -128,17 +157,32 @@ class Ted {
   // metric, their words are still sent, and the beat in the input register carries on
   void restart() {
     const int64_t now = clock_ - 1;
-    integ_ = step_ = 0;
+    start_index_ = 0;
+    was_running_ = false;
+    clear_loop();
     mu_ = 0;
-    last_error_ = 0;
+
+    // the moving sum starts again from the beat of the acq_restart clock
+    history_.clear();
+    const bool keep = last_beat_.clock == now;
+    TedDetect again;
+    if (keep && window_ > 1) {
+      history_.push_back(last_beat_.matrix);
+      if (last_beat_.summed) again = ted_finish(last_beat_.matrix, 8 + window_bits_);
+    }
 
     // the word of the bins of the acq_restart clock already carries the cleared NCO
     for (auto& word : words_)
       if (word.first == now + 2) word.second.mu = word.second.step = 0;
     while (!loop_updates_.empty() && loop_updates_.front().source < now) loop_updates_.pop_front();
     for (auto& update : loop_updates_)
-      if (update.source == now) update.error = wrap16(-update.angle);
+      if (update.source == now) {
+        if (keep && last_beat_.summed) update.angle = again.angle;
+        update.error = wrap16(-update.angle);
+      }
     while (!metrics_.empty() && metrics_.front().source < now) metrics_.pop_front();
+    for (auto& metric : metrics_)
+      if (metric.source == now && keep && last_beat_.summed) metric.metric = int(again.metric);
     lock_ = false;
     lock_count_ = 0;
     lock_out_ = false;
@@ -159,14 +203,18 @@ class Ted {
         update.slow = seq_state >= 8;  // EQ_DD and LOCKED
       }
 
-    // after an overflow the loop restarts from zero, and errors up to the overflow clock are dropped
+    // after an overflow the loop restarts from the attempt's start step, and errors up to the
+    // overflow clock are dropped
     if (overflow_) {
       for (auto& update : loop_updates_)
         if (update.clock <= c + 2) update.taken = false;
-      integ_ = step_ = 0;
-      last_error_ = 0;
+      clear_loop();
       overflow_ = false;
     }
+
+    // the next attempt starts from the next start step
+    if (was_running_ && !running) start_index_ = (start_index_ + 1) % 3;
+    was_running_ = running;
 
     // loop filter updates that reach the word of this clock's bins
     while (!loop_updates_.empty() && loop_updates_.front().clock <= c) {
@@ -174,8 +222,7 @@ class Ted {
       loop_updates_.pop_front();
     }
     if (!running) {
-      integ_ = step_ = 0;
-      last_error_ = 0;
+      clear_loop();
       mu_ = 0;
       lock_ = false;
       lock_count_ = 0;
@@ -185,10 +232,29 @@ class Ted {
       TimingWord word{true, mu_, step_};
       words_.push_back({c + 2, word});
       advance_nco();
-      auto det = ted_detect(bins, n_);
+      const TedMatrix matrix = ted_matrix(bins, n_);
+      const bool summed = window_ > 1 && running;
+      TedDetect det;
+      if (window_ > 1) {
+        history_.push_back(matrix);
+        if (int(history_.size()) > window_) history_.pop_front();
+      }
+      if (summed) {
+        TedMatrix sum;
+        for (const auto& past : history_)
+          for (int p = 0; p < 2; ++p)
+            for (int q = 0; q < 2; ++q) {
+              sum.j[p][q].re += past.j[p][q].re;
+              sum.j[p][q].im += past.j[p][q].im;
+            }
+        det = ted_finish(sum, 8 + window_bits_);
+      } else {
+        det = ted_finish(matrix, 8);
+      }
+      last_beat_ = LastBeat{c, matrix, summed};
       const int64_t e = wrap16(-det.angle - 2 * (word.mu & 0x7FFF));
-      loop_updates_.push_back({c + levels_ + 26, e, c, false, false, det.angle});
-      metrics_.push_back({c + levels_ + 40, int(det.metric), bins.bank, c});
+      loop_updates_.push_back({c + levels_ + extra_ + 26, e, c, false, false, det.angle});
+      metrics_.push_back({c + levels_ + extra_ + 40, int(det.metric), bins.bank, c});
     }
 
     while (!words_.empty() && words_.front().first <= c) {
@@ -260,6 +326,12 @@ class Ted {
     mu_ = mu_ + floor_shift(count * step_, 6) + (count - lanes_) * unit;
   }
 
+  void clear_loop() {
+    integ_ = TED_START_STEPS[start_index_] * 256;
+    step_ = TED_START_STEPS[start_index_];
+    last_error_ = 0;
+  }
+
   void lock_step(int metric, int threshold, int64_t c) {
     if (!lock_) {
       lock_count_ = metric > threshold ? lock_count_ + 1 : 0;
@@ -277,8 +349,18 @@ class Ted {
     }
   }
 
+  struct LastBeat {
+    int64_t clock = -1;
+    TedMatrix matrix;
+    bool summed = false;
+  };
+
   Config config_;
-  int n_, lanes_, l_, levels_;
+  int n_, lanes_, l_, levels_, window_, window_bits_, extra_;
+  int start_index_ = 0;
+  bool was_running_ = false;
+  std::deque<TedMatrix> history_;
+  LastBeat last_beat_;
   int64_t step_max_;
   int64_t clock_ = 0;
   int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;

@@ -2,8 +2,9 @@
 // Each bins beat contributes the 2x2 matrix of band-edge products between
 // the polarizations. The matrix is scaled to a common exponent and its
 // determinant goes through a CORDIC: half its angle is the timing phase, the
-// square root of its magnitude is the clock-tone metric. The NCO sends one
-// timing word per bins beat to the resampler.
+// square root of its magnitude is the clock-tone metric. At N=16 the loop
+// uses the sum of the last 16 matrices instead. The NCO sends one timing
+// word per bins beat to the resampler.
 module dvk_ted #(
     parameter integer SPC  = 8,
     parameter integer NFFT = 32
@@ -60,6 +61,9 @@ module dvk_ted #(
   localparam integer PROD_W = 2 * DVK_BIN_W;
   localparam integer TERM_W = PROD_W + 1;
   localparam integer J_W = TERM_W + LEVELS;
+  localparam integer WINDOW = (NFFT <= 16) ? 16 : 1;
+  localparam integer WINDOW_BITS = $clog2(WINDOW);
+  localparam integer SUM_W = J_W + WINDOW_BITS;
   localparam integer NORM_W = 14;
   localparam integer NORM_TOP = NORM_W - 1;
   localparam integer EXP_W = 5;
@@ -95,10 +99,22 @@ module dvk_ted #(
   localparam signed [NCO_W-1:0] LANES_LONG = LANES_P1[NCO_W-1:0];
   localparam signed [NCO_W-1:0] ONE_SAMPLE = 1 << MU_FRAC;
 
+  // start steps of the attempts: 0, +1,000 and +500 ppm
+  localparam integer START_1 = 2097;
+  localparam integer START_2 = 1049;
+  // NCO moves of each start step, which the NCO takes in the clock after a clear
+  localparam integer START_1_SHORT = START_1 * LANES_M1 / 64 - (1 << MU_FRAC);
+  localparam integer START_1_FULL = START_1 * LANES / 64;
+  localparam integer START_1_LONG = START_1 * LANES_P1 / 64 + (1 << MU_FRAC);
+  localparam integer START_2_SHORT = START_2 * LANES_M1 / 64 - (1 << MU_FRAC);
+  localparam integer START_2_FULL = START_2 * LANES / 64;
+  localparam integer START_2_LONG = START_2 * LANES_P1 / 64 + (1 << MU_FRAC);
+
   // detector pipeline positions, counted in clocks after the input register
   localparam integer AT_TERM = 3;
   localparam integer AT_SUM = AT_TERM + LEVELS;
-  localparam integer AT_EXP = AT_SUM + 1;
+  localparam integer AT_PICK = AT_SUM + ((WINDOW > 1) ? 2 : 0);
+  localparam integer AT_EXP = AT_PICK + 1;
   localparam integer AT_NORM = AT_EXP + 1;
   localparam integer AT_DPROD = AT_NORM + 1;
   localparam integer AT_DPAIR = AT_DPROD + 1;
@@ -120,6 +136,7 @@ module dvk_ted #(
   // input register and bin-set shift
   reg in_valid_reg;
   reg in_bank_reg;
+  reg in_sum_reg;
   // Bins away from both band edges are never read, and synthesis drops their
   // flops.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -144,6 +161,7 @@ module dvk_ted #(
       in_valid_reg <= s_bin_valid;
     end
     in_bank_reg <= s_bin_bank;
+    in_sum_reg <= (WINDOW > 1) && (seq_state >= DVK_ST_TIMING);
     in_bins_reg <= s_bin_data;
     if (offset_bins > shift_limit) begin
       shift_reg <= shift_limit[LOG2_N-1:0];
@@ -157,6 +175,7 @@ module dvk_ted #(
   // detector valid, bank and NCO phase along the pipeline
   reg [DEPTH:1] det_valid_reg;
   reg [DEPTH:1] det_bank_reg;
+  reg [DEPTH:1] det_sum_reg;
   reg [DVK_MU_W-1:0] det_mu_reg[1:AT_CORDIC];
   reg [DVK_MU_W-1:0] mu_reg;
 
@@ -168,6 +187,7 @@ module dvk_ted #(
       det_valid_reg <= {det_valid_reg[DEPTH-1:1], in_valid_reg};
     end
     det_bank_reg  <= {det_bank_reg[DEPTH-1:1], in_bank_reg};
+    det_sum_reg   <= {det_sum_reg[DEPTH-1:1], in_sum_reg};
     det_mu_reg[1] <= mu_reg;
     for (i1 = 2; i1 <= AT_CORDIC; i1 = i1 + 1) begin
       det_mu_reg[i1] <= det_mu_reg[i1-1];
@@ -285,17 +305,69 @@ module dvk_ted #(
     end
   end
 
+  // moving sum of the matrix over the last WINDOW valid beats
+  wire signed [SUM_W-1:0] pick_part[0:7];
+
+  genvar part_index;
+  generate
+    if (WINDOW > 1) begin : g_window
+      for (part_index = 0; part_index < 8; part_index = part_index + 1) begin : g_part
+        reg signed [J_W-1:0] line_reg[0:WINDOW-1];
+        reg signed [J_W:0] diff_reg;
+        reg signed [J_W-1:0] beat_reg;
+        reg signed [J_W-1:0] beat_d_reg;
+        reg signed [SUM_W-1:0] sum_reg;
+        wire signed [J_W-1:0] newest = part_index[0] ? tree_im_reg[LEVELS][part_index/2][0] :
+            tree_re_reg[LEVELS][part_index/2][0];
+        wire signed [J_W-1:0] oldest = line_reg[WINDOW-1];
+        integer slot;
+
+        // A restart empties the sum along with the beats in flight, so that
+        // the beat of the restart clock enters an empty sum.
+        always @(posedge clk) begin
+          if (!rst_reg || acq_restart) begin
+            for (slot = 0; slot < WINDOW; slot = slot + 1) begin
+              line_reg[slot] <= {J_W{1'b0}};
+            end
+            sum_reg <= {SUM_W{1'b0}};
+          end else begin
+            if (det_valid_reg[AT_SUM]) begin
+              line_reg[0] <= newest;
+              for (slot = 1; slot < WINDOW; slot = slot + 1) begin
+                line_reg[slot] <= line_reg[slot-1];
+              end
+            end
+            if (det_valid_reg[AT_SUM+1]) begin
+              sum_reg <= sum_reg + {{(SUM_W - J_W - 1) {diff_reg[J_W]}}, diff_reg};
+            end
+          end
+          diff_reg <= {newest[J_W-1], newest} - {oldest[J_W-1], oldest};
+          beat_reg <= newest;
+          beat_d_reg <= beat_reg;
+        end
+
+        assign pick_part[part_index] = det_sum_reg[AT_PICK] ? sum_reg :
+            {{(SUM_W - J_W) {beat_d_reg[J_W-1]}}, beat_d_reg};
+      end
+    end else begin : g_single
+      for (part_index = 0; part_index < 8; part_index = part_index + 1) begin : g_part
+        assign pick_part[part_index] = part_index[0] ? tree_im_reg[LEVELS][part_index/2][0] :
+            tree_re_reg[LEVELS][part_index/2][0];
+      end
+    end
+  endgenerate
+
   // common exponent
-  reg [J_W-1:0] magnitude_or;
+  reg [SUM_W-1:0] magnitude_or;
   reg [EXP_W-1:0] top_bit;
   reg [EXP_W-1:0] exponent_reg;
-  reg signed [J_W-1:0] j_reg[0:7];
+  reg signed [SUM_W-1:0] j_reg[0:7];
   reg signed [NORM_W-1:0] norm_reg[0:7];
   reg [EXP_W-1:0] exponent_norm_reg;
-  reg signed [J_W-1:0] part;
+  reg signed [SUM_W-1:0] part;
   // The exponent leaves only sign copies above the kept bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [J_W-1:0] scaled;
+  reg signed [SUM_W-1:0] scaled;
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [NORM_W-1:0] norm_next[0:7];
 
@@ -307,31 +379,28 @@ module dvk_ted #(
     end
   end
 
-  integer entry2;
+  integer k7;
   integer k3;
   always @(*) begin
-    magnitude_or = {J_W{1'b0}};
-    for (entry2 = 0; entry2 < 4; entry2 = entry2 + 1) begin
-      part = tree_re_reg[LEVELS][entry2][0];
-      magnitude_or = magnitude_or | (part[J_W-1] ? ~part : part);
-      part = tree_im_reg[LEVELS][entry2][0];
-      magnitude_or = magnitude_or | (part[J_W-1] ? ~part : part);
+    magnitude_or = {SUM_W{1'b0}};
+    for (k7 = 0; k7 < 8; k7 = k7 + 1) begin
+      part = pick_part[k7];
+      magnitude_or = magnitude_or | (part[SUM_W-1] ? ~part : part);
     end
     top_bit = {EXP_W{1'b0}};
-    for (k3 = 0; k3 < J_W; k3 = k3 + 1) begin
+    for (k3 = 0; k3 < SUM_W; k3 = k3 + 1) begin
       if (magnitude_or[k3]) begin
         top_bit = k3[EXP_W-1:0];
       end
     end
   end
 
-  integer entry3;
+  integer k8;
   integer k4;
   always @(posedge clk) begin
     exponent_reg <= (top_bit > TOP_KEEP) ? top_bit - TOP_KEEP : {EXP_W{1'b0}};
-    for (entry3 = 0; entry3 < 4; entry3 = entry3 + 1) begin
-      j_reg[2*entry3]   <= tree_re_reg[LEVELS][entry3][0];
-      j_reg[2*entry3+1] <= tree_im_reg[LEVELS][entry3][0];
+    for (k8 = 0; k8 < 8; k8 = k8 + 1) begin
+      j_reg[k8] <= pick_part[k8];
     end
     for (k4 = 0; k4 < 8; k4 = k4 + 1) begin
       norm_reg[k4] <= norm_next[k4];
@@ -427,8 +496,9 @@ module dvk_ted #(
       .root    (root)
   );
 
+  // the sum of WINDOW matrices takes log2(WINDOW) more bits off the metric
   always @(*) begin
-    tone_wide = {{31{1'b0}}, root} << exponent_d_reg[AT_ROOT];
+    tone_wide = ({{31{1'b0}}, root} << exponent_d_reg[AT_ROOT]) >> (det_sum_reg[AT_ROOT] ? WINDOW_BITS : 0);
   end
 
   always @(posedge clk) begin
@@ -441,6 +511,55 @@ module dvk_ted #(
     tone_reg <= (|tone_wide[ROOT_W+31-1:DVK_TONE_W+TONE_SHIFT]) ? {DVK_TONE_W{1'b1}} :
         tone_wide[TONE_SHIFT+:DVK_TONE_W];
   end
+
+  // Each acquisition attempt starts the loop from the next of three steps, so
+  // that an ADC far from the start of one attempt is near that of another.
+  // An attempt ends when seq_state falls below TIMING, and reset and
+  // acq_restart go back to a start step of 0.
+  reg loop_run_last_reg;
+  reg [1:0] start_index_reg;
+  wire attempt_end = loop_run_last_reg && (seq_state < DVK_ST_TIMING);
+  wire [1:0] start_index_next = (start_index_reg == 2'd2) ? 2'd0 : start_index_reg + 2'd1;
+  wire [1:0] start_index = (!rst_reg || acq_restart) ? 2'd0 : attempt_end ? start_index_next : start_index_reg;
+  reg signed [DVK_STEP_W-1:0] start_step;
+  reg signed [DVK_MU_W+1:0] start_short;
+  reg signed [DVK_MU_W+1:0] start_full;
+  reg signed [DVK_MU_W+1:0] start_long;
+
+  always @(*) begin
+    case (start_index)
+      2'd1: begin
+        start_step  = START_1[DVK_STEP_W-1:0];
+        start_short = START_1_SHORT[DVK_MU_W+1:0];
+        start_full  = START_1_FULL[DVK_MU_W+1:0];
+        start_long  = START_1_LONG[DVK_MU_W+1:0];
+      end
+      2'd2: begin
+        start_step  = START_2[DVK_STEP_W-1:0];
+        start_short = START_2_SHORT[DVK_MU_W+1:0];
+        start_full  = START_2_FULL[DVK_MU_W+1:0];
+        start_long  = START_2_LONG[DVK_MU_W+1:0];
+      end
+      default: begin
+        start_step  = {DVK_STEP_W{1'b0}};
+        start_short = {(DVK_MU_W + 2) {1'b0}};
+        start_full  = {(DVK_MU_W + 2) {1'b0}};
+        start_long  = {(DVK_MU_W + 2) {1'b0}};
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_reg) begin
+      loop_run_last_reg <= 1'b0;
+      start_index_reg <= 2'd0;
+    end else begin
+      loop_run_last_reg <= loop_run;
+      start_index_reg <= start_index;
+    end
+  end
+
+  wire signed [INT_W-1:0] start_integ = {{(INT_W - DVK_STEP_W - 8) {start_step[DVK_STEP_W-1]}}, start_step, 8'd0};
 
   // loop filter
   reg lf_valid_reg;
@@ -483,27 +602,27 @@ module dvk_ted #(
   wire signed [NCO_W-1:0] move_long = ((step_nco * LANES_LONG) >>> 6) + ONE_SAMPLE;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A gearbox overflow proves the step wrong. We restart the filter from zero
-  // and drop the errors in flight, but the NCO phase and the words already
-  // formed from the old step carry on.
+  // A gearbox overflow proves the step wrong. We restart the filter from the
+  // attempt's start step and drop the errors in flight, but the NCO phase
+  // and the words already formed from the old step carry on.
   always @(posedge clk) begin
     if (!rst_reg || !loop_run) begin
       lf_valid_reg <= 1'b0;
       lf_int_valid_reg <= 1'b0;
       err_last_reg <= 16'sd0;
-      integ_reg <= {INT_W{1'b0}};
-      step_reg <= {DVK_STEP_W{1'b0}};
-      step_use_reg <= {DVK_STEP_W{1'b0}};
-      adv_short_reg <= {(DVK_MU_W + 2) {1'b0}};
-      adv_full_reg <= {(DVK_MU_W + 2) {1'b0}};
-      adv_long_reg <= {(DVK_MU_W + 2) {1'b0}};
+      integ_reg <= start_integ;
+      step_reg <= start_step;
+      step_use_reg <= start_step;
+      adv_short_reg <= start_short;
+      adv_full_reg <= start_full;
+      adv_long_reg <= start_long;
     end else begin
       if (gb_overflow) begin
         lf_valid_reg <= 1'b0;
         lf_int_valid_reg <= 1'b0;
         err_last_reg <= 16'sd0;
-        integ_reg <= {INT_W{1'b0}};
-        step_reg <= {DVK_STEP_W{1'b0}};
+        integ_reg <= start_integ;
+        step_reg <= start_step;
       end else begin
         lf_valid_reg <= err_valid_reg;
         lf_int_valid_reg <= lf_valid_reg;

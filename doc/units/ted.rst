@@ -89,6 +89,37 @@ A_i = round(atan(2^-i)·65,536/(2π)) is the table ``dvk_ted_atan``. The tone
 metric is min(65,535, (isqrt(r)·2^E) >> 8), where isqrt is the integer square
 root rounded down. It saturates only near full-scale bins.
 
+Moving sum at N=16
+~~~~~~~~~~~~~~~~~~
+
+At N=16 a bin is 0.4·Rs wide, so the roll-off band at each band edge
+(±0.1·Rs) covers little more than one of the five bins of the set. The
+matrix of one beat is then the outer product of almost a single pair of
+polarization vectors, close to rank one, and its determinant is mostly
+noise. On clean QPSK at -812 MHz the single-beat angle has a circular mean
+resultant of 0.03 (0.61 at P=8, N=32), and the loop drifts to a false step.
+Beats with different data give different vectors, so a sum of matrices over
+several beats has full rank.
+
+At N=16 the detector therefore keeps the matrices of the last 16 valid beats
+and their sum S (8 parts of J_W + 4 bits). A beat presented while
+``seq_state`` is TIMING or a later state goes through the determinant,
+CORDIC and metric with S in place of its own J, and its metric is
+min(65,535, (isqrt(r)·2^E) >> 12), so that a steady tone gives the same
+metric as from one beat. A beat presented before TIMING uses its own J as
+at every other N, so the CDC's dispersion scan sees the metric of each beat
+alone. The matrices of every valid beat enter the sum in every state, so the
+first beat in TIMING already has 16 beats behind it. Reset and
+``acq_restart`` empty the sum, and the beat of the restart clock enters it
+first. At N of 32 or more there is no sum.
+
+A steady ADC offset turns the determinant's phase by 2P·ppm·10^-6 turns per
+beat, so 16 beats at +1,000 ppm and P=4 span 0.13 turn, which costs about
+3 % of the summed tone. The sum also adds 7.5 beats of mean delay to the
+loop. On the same QPSK channel the model locks on seeds 1, 2 and 47 within
+6,273 clocks of LOS clearing and keeps LOCKED to the end of 16 superframes,
+where it lost LOCKED before.
+
 Tone metric level
 ~~~~~~~~~~~~~~~~~
 
@@ -173,14 +204,16 @@ and the lower integral gain gives the delayed loop back its margin. The
 damping of the phase loop alone is about 1.4.
 
 STEP_MAX is defined in the resampler chapter. Outside TIMING and later
-states, and in the clock of ``acq_restart``, i, s and e' are cleared and the
-NCO holds mu = 0. A fall-back from a later state to TIMING leaves i, s, e'
+states, and in the clock of ``acq_restart``, the loop is cleared: i and s are
+set to the start step of the attempt (see Start steps below), e' to 0, and
+the NCO holds mu = 0. A fall-back from a later state to TIMING leaves i, s, e'
 and mu as they are, because the loop is usually still close to the right
 phase.
 
 A gearbox overflow is the exception. When ``gb_overflow`` is high in clock k
-while the loop runs, i, s and e' are cleared at the edge that ends clock k,
-so the timing word of bins presented in clock k+1 carries a step of 0. The
+while the loop runs, i, s and e' are cleared to the attempt's start step at
+the edge that ends clock k, so the timing word of bins presented in clock
+k+1 carries that step. The
 errors of clocks k-2 to k (the clock of e in the latency table), which have
 not reached s yet, are dropped. The first error the loop takes after the
 clear is one of clock k+1 or later, with e' = 0. The NCO keeps mu, and the
@@ -215,6 +248,47 @@ after TIMING begins at +500 ppm, and from 1,728 to 1,899 words at +1,000 ppm
 symbols.
 The noise that the difference term passes to the step is larger at P=64 by
 the same factor, and its effect in LOCKED is given under Gear shift.
+
+Start steps
+~~~~~~~~~~~
+
+At P=8 the loop pulls in only about ±500 ppm from where it starts. At
++1,000 ppm the ramp of 0.016 sample per beat is more than the proportional
+path corrects (0.5/32 per beat), the phase slips, and FRAME times out
+before the difference term has moved the step. Starting every clear at
++500 ppm, the middle of the ADC's range, fixes +1,000 ppm in the model but
+moves the same limit to 0 ppm. QPSK at 9.25 dB and 0 ppm (the channel of
+``llr_first_scale`` on seeds 1 to 6) then locked 4,223 clocks after LOS
+cleared on one seed, after 13,439 and 15,487 clocks on two and not at all
+on three, against 4,222 clocks on every seed from a start of 0.
+
+We therefore give each acquisition attempt its own start step. An attempt
+ends in the clock in which ``seq_state`` falls below TIMING while the loop
+ran in the clock before, which is the sequencer's return to SIGNAL after a
+timeout. The attempts take the start steps in this order and then repeat:
+
+=======  ===========  ==========
+Attempt  Start step   ADC offset
+=======  ===========  ==========
+1        0            0 ppm
+2        2,097        +1,000 ppm
+3        1,049        +500 ppm
+=======  ===========  ==========
+
+Reset and ``acq_restart`` go back to attempt 1. The clear in the clock that
+ends an attempt already uses the next start step, and so does a gearbox
+overflow, which clears to the start step of the attempt in which it
+happens. A fall-back to TIMING does not end an attempt. The NCO holds
+mu = 0 while the loop is cleared, and the words of those beats carry the
+start step.
+
+At N of 32 or more a channel that locks on its first attempt runs exactly
+as it did with a single start step of 0. At P=8, N=32 the channel of
+``ppm1000_reset`` locks on the second attempt in the model, 11,402 clocks
+after LOS clears, and so does the same channel with the ADC +750 ppm fast.
+A channel at 0 ppm whose first attempt times out for another reason spends
+its second attempt at +1,000 ppm, and at P=8 we expect that attempt to time
+out as well before the third starts at +500 ppm. No test runs such a case.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three
@@ -321,16 +395,17 @@ Latency
 -------
 
 For bins presented at clock t, with V = ceil(log2(2W+1)) adder levels (3 at
-N=32, 4 at N=128, 5 at N=256):
+N=16 and N=32, 4 at N=128, 5 at N=256), and M = 2 clocks for the moving sum
+at N=16 and 0 at other N:
 
 ====================================  ==============
 Output                                Clock
 ====================================  ==============
 m_tim word of the beat                t+2
-error e of the beat                   t+V+23
-first timing word using that error    bins at t+V+26
-tone metric and bank id               t+V+40
-tim_lock, tim_loss                    t+V+41
+error e of the beat                   t+V+M+23
+first timing word using that error    bins at t+V+M+26
+tone metric and bank id               t+V+M+40
+tim_lock, tim_loss                    t+V+M+41
 ====================================  ==============
 
 The tone metric is produced in every state. ``acq_restart`` clears the valid
@@ -355,7 +430,10 @@ fall-back to TIMING, the second to a walk of 40 clocks each through EQ_CMA,
 FO_COARSE, FRAME, EQ_DD and LOCKED and another fall-back, and the third to
 EQ_CMA until the end. The restart keeps the state in its own clock and then
 passes through SIGNAL, and a walk that it cuts short is repeated. The walk
-takes the loop into the slow gear at EQ_DD and back at the fall-back.
+takes the loop into the slow gear at EQ_DD and back at the fall-back. Before
+the first lock, SIGNAL replaces TIMING for 10 clocks twice (70 and 150
+clocks into TIMING), as after a timeout, so that the loop runs from each of
+the three start steps.
 
 There is no resampler, so the stimulus pulses ``gb_overflow`` itself, three
 times: in CD_SCAN, where it must change nothing, 60 clocks into the first
@@ -366,10 +444,13 @@ Apart from the comparison with the model, the testbench checks from this
 chapter alone that ``tim_lock`` is low in the clock after each fall-back taken
 while locked, that it comes back only after at least 64 tone metrics, and
 that the word of bins presented in the clock after an overflow while the loop
-runs carries a step of 0. The model requires two such fall-backs, each
-followed by a new lock. The checker ``dvk_ted_sva`` holds the same drop of the
-lock and the count on every change into TIMING, and i and s at 0 in the clock
-after an overflow while the loop runs. The model's own check (``model_ted``)
+runs carries the attempt's start step, and that the word of every beat
+presented while the loop is cleared carries mu = 0 and that step. It counts
+the attempts itself and requires two of them to end. The model requires two
+such fall-backs, each followed by a new lock. The checker ``dvk_ted_sva``
+holds the same drop of the lock and the count on every change into TIMING,
+and in the clock after an overflow while the loop runs, s at one of the
+three start steps and i at 2^8 times s. The model's own check (``model_ted``)
 compares the first step of a loop started in TIMING and one started in EQ_DD
 with the table above.
 
@@ -383,4 +464,9 @@ for seeds 1 to 5, 8 and 9.
 
 ``TED_SPC`` (8 by default) sets the test's P. With ``TED_SPC=64
 TED_SIZES=256`` it runs the loop at the product size, where the model pulls
-in from a step of 0 within the stimulus.
+in from a step of 0 within the stimulus. With ``TED_SPC=4 TED_SIZES=16`` it
+runs the moving sum. There the case without DGD passes, and the case with
+the DGD of T/2 stops before the design runs, because the test's own premise
+fails: the plain X+Y sum does not vanish at N=16 (ratio 1.76 against the
+limit of 0.5), although the model locks and holds the step (1,040.4 for
+1,048.6).

@@ -70,6 +70,15 @@ module tb_ted;
   integer overflows = 0;
   integer cleared_words = 0;
   integer clear_due = -1;
+  integer clear_step = 0;
+
+  // start step of each attempt, and the attempt of the words of held beats
+  localparam integer START_STEPS[3] = '{0, 2097, 1049};
+  integer attempt = 0;
+  integer attempt_ends = 0;
+  reg running_last = 1'b0;
+  integer held_attempt[0:MAX_CLK+3];
+  integer held_words = 0;
   integer nclk = 0;
   integer cycle = 0;
   string dir;
@@ -83,6 +92,7 @@ module tb_ted;
       $display("FAIL ted: bad clock count %0d", nclk);
       $finish;
     end
+    for (int slot = 0; slot <= MAX_CLK + 3; slot++) held_attempt[slot] = -1;
     $readmemh({dir, "/stim.hex"}, stim);
     $readmemh({dir, "/exp.hex"}, expect_mem);
     repeat (4) @(posedge clk);
@@ -99,6 +109,15 @@ module tb_ted;
       seq_state = stim[index][BIN_W+35+:4];
       gb_overflow = stim[index][BIN_W+39];
       #0.1;
+
+      if (acq_restart) attempt = 0;
+      else if (running_last && seq_state < 4'd3) begin
+        attempt = (attempt + 1) % 3;
+        attempt_ends++;
+      end
+      running_last = seq_state >= 4'd3 && !acq_restart;
+      if (s_bin_valid && (seq_state < 4'd3 || acq_restart)) held_attempt[index+2] = attempt;
+
       expected = expect_mem[index];
       actual = {
         tim_loss,
@@ -116,10 +135,20 @@ module tb_ted;
         if (errors < 10) $display("ERROR clock %0d: dut %h model %h", index, actual, expected);
         errors++;
       end
-      // the word of the bins after an overflow carries a step of 0
+      // the word of a beat presented while the loop is held carries mu 0 and the start step
+      if (held_attempt[index] >= 0 && m_tim_valid) begin
+        held_words++;
+        if (m_tim_mu !== 16'd0 || m_tim_step !== START_STEPS[held_attempt[index]][15:0]) begin
+          $display("ERROR clock %0d: held word mu %0d step %0d, attempt %0d", index, m_tim_mu,
+                   $signed(m_tim_step), held_attempt[index]);
+          errors++;
+        end
+      end
+
+      // the word of the bins after an overflow carries the attempt's start step
       if (index == clear_due && m_tim_valid) begin
         cleared_words++;
-        if (m_tim_step !== 16'd0) begin
+        if (m_tim_step !== clear_step[15:0]) begin
           $display("ERROR clock %0d: step %0d in the first word after an overflow", index,
                    $signed(m_tim_step));
           errors++;
@@ -128,6 +157,7 @@ module tb_ted;
       if (gb_overflow && seq_state >= 4'd3 && !acq_restart) begin
         overflows++;
         clear_due = index + 3;
+        clear_step = START_STEPS[attempt];
       end
 
       // fall-back into TIMING while locked
@@ -169,8 +199,10 @@ module tb_ted;
              NFFT, fallbacks, relocks, cut_short);
     $display("ted N=%0d: %0d gearbox overflows in the loop, %0d first words after them", NFFT,
              overflows, cleared_words);
+    $display("ted N=%0d: %0d attempts ended, %0d words of held beats", NFFT, attempt_ends, held_words);
     if (errors == 0 && words > 0 && tones > 0 && locked_clocks > 0 && relocks > 0 &&
-        relocks + cut_short == fallbacks && overflows > 0 && cleared_words > 0)
+        relocks + cut_short == fallbacks && overflows > 0 && cleared_words > 0 && attempt_ends >= 2 &&
+        held_words > 0)
       $display("PASS ted %s", dir);
     else $display("FAIL ted %s: %0d errors", dir, errors);
     $finish;

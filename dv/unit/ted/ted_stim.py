@@ -180,6 +180,9 @@ def main():
     # or whose lock it cuts short after the fall-back, is started again at the next lock.
     # Gearbox overflows: one before TIMING, one in the first pull-in, and one two clocks before the walk
     # falls back from LOCKED, so that the fall-back is the sequencer's answer to it.
+    # Two timeouts to SIGNAL before the first lock end two attempts, so that the loop starts from each
+    # of the three start steps.
+    timeouts = [range(70, 80), range(150, 160)]
     timing_from = next(c for c, item in enumerate(clocks) if item["state"] == ST_TIMING)
     clocks[timing_from - 20]["overflow"] = 1
     clocks[timing_from + 60]["overflow"] = 1
@@ -190,6 +193,8 @@ def main():
     def next_state(clock, out):
         if clock < timing_from:
             return ST_CD_SCAN
+        if any(clock - timing_from in span for span in timeouts):
+            return ST_SIGNAL
         if clocks[clock]["restart"]:
             if plan["relocking"]:
                 plan["stage"] -= 1
