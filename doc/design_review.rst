@@ -795,3 +795,71 @@ table, not with the project's model.
      - Undecided
      - Not adopted.
      - None
+
+Start steps and moving sum of the timing loop
+---------------------------------------------
+
+These entries come from runs of the bit-exact model and the design on the
+cases of the verification plan, not from a review of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L-1
+     - At P = 8, N = 32 with the registers at their reset values the loop
+       does not pull in at +1,000 ppm (or +750 ppm) from a step of 0. The
+       phase slips and FRAME times out on every attempt, so the channel of
+       ``ppm1000_reset`` never locks.
+     - Serious
+     - Each acquisition attempt starts from the next of the steps 0,
+       +1,000 and +500 ppm, and reset and ``acq_restart`` go back to 0
+       (TED chapter, Start steps). The channel locks on the second attempt,
+       11,402 to 11,403 clocks after LOS clears on seeds 1 to 6.
+     - ``ppm1000_reset``, ``ppm1000_reset_seeds``, ``ted`` (two attempts end
+       in its stimulus)
+   * - L-2
+     - A single start step of +500 ppm at every clear, tried on a copy of
+       the model, locks ``ppm1000_reset`` but moves the pull-in limit to
+       0 ppm: QPSK at 9.25 dB (the channel of ``llr_first_scale``, seeds 1
+       to 6) locked after 4,223, 13,439 and 15,487 clocks on three seeds and
+       not at all on three, against 4,222 clocks on all six from 0.
+     - Serious
+     - Not adopted (L-1 instead).
+     - None
+   * - L-3
+     - At P = 4, N = 16 the matrix of one beat is close to rank one, so
+       the determinant carries almost no tone (circular mean resultant 0.03
+       on clean QPSK at -812 MHz). The loop drifts to a false step and the
+       model left LOCKED on the channel of ``p4_clean``.
+     - Serious
+     - At N = 16 a beat presented from TIMING on uses the sum of the last 16
+       matrices (TED chapter, Moving sum at N=16). The model locks 6,273
+       clocks after LOS clears on seeds 1 to 6 and keeps LOCKED over 66
+       superframes.
+     - ``p4_clean``, ``p4_clean_seeds``, ``ted`` with ``TED_SPC=4
+       TED_SIZES=16``
+   * - L-4
+     - At P = 4, N = 16 on 16QAM at 28 dB with the ADC +119 ppm fast the
+       step still swings in LOCKED. The means of 600 words lie from 154 to
+       420 against 250 in the model (-57 to 423 before the moving sum). The
+       64-word mean leaves 250 ± 250 in bursts of 80 to 300 clocks every
+       2,031 to 2,200 clocks, about the 2,101 clocks in which the ADC at
+       +119 ppm drifts by one symbol against the FFT frames. That points to
+       a detector bias that depends on the timing phase against the frames,
+       which the sum over beats cannot remove. It has not been traced.
+     - Serious
+     - Not fixed.
+     - ``p4_step`` (fails)
+   * - L-5
+     - A channel at 0 ppm whose first attempt times out for another reason
+       runs its second attempt from +1,000 ppm, which at P = 8 is expected
+       to time out too, so its lock comes one timeout later than before.
+     - Minor
+     - None.
+     - None

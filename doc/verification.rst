@@ -276,8 +276,11 @@ written says so.
    * - ``ted``
      - unit
      - Timing lock with an offset and +500 ppm, and at DGD = T/2 (R-1),
-       through the gear shift and gearbox overflows. ``TED_SPC=64
-       TED_SIZES=256`` runs it at the product size (by hand).
+       through the gear shift, gearbox overflows and two timeouts that
+       move the loop through its three start steps. ``TED_SPC=64
+       TED_SIZES=256`` runs it at the product size and ``TED_SPC=4
+       TED_SIZES=16`` with the moving sum (by hand, where the DGD = T/2
+       case stops on the test's premise, see the TED chapter).
      - see README
    * - ``model_ppm_p64``
      - model (long, by name)

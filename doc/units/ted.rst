@@ -116,9 +116,9 @@ first. At N of 32 or more there is no sum.
 A steady ADC offset turns the determinant's phase by 2P·ppm·10^-6 turns per
 beat, so 16 beats at +1,000 ppm and P=4 span 0.13 turn, which costs about
 3 % of the summed tone. The sum also adds 7.5 beats of mean delay to the
-loop. On the same QPSK channel the model locks on seeds 1, 2 and 47 within
-6,273 clocks of LOS clearing and keeps LOCKED to the end of 16 superframes,
-where it lost LOCKED before.
+loop. On the same QPSK channel the model locks 6,273 clocks after LOS
+clears on seeds 1 to 6 and keeps LOCKED over 66 superframes
+(``p4_clean_seeds``), where before it left LOCKED or never reached it.
 
 Tone metric level
 ~~~~~~~~~~~~~~~~~
