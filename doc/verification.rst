@@ -762,18 +762,20 @@ written says so.
        blind QPSK at 22 dB: LOCKED within 12 of 16 superframes and kept to
        the end, with the scoreboard and the LLR rule, and on the bit-exact
        model on seeds 1 to 6 LOCKED within 2^19 symbols and kept.
-     - written, not yet run on the design, whose P = 4 build did not finish on the
-       shared machine. ``seed_sweep.py`` as ``p4_clean_seeds``
-       runs it, on seed 1 only, fails: the model locks 10,370 clocks after
-       LOS clears, leaves LOCKED four times and ends in FRAME
+     - ``p4_clean`` passes on the design: LOCKED at ADC beat 6,532 and kept,
+       no scoreboard mismatch in 33,497 clocks. ``p4_clean_seeds`` passes,
+       LOCKED 6,273 clocks after LOS clears on seeds 1 to 6 and kept over 66
+       superframes
    * - ``p4_step``
      - top (long, by name)
      - The same build at P = 4 and N = 16, blind 16QAM at 28 dB with the ADC
        119 ppm fast. Every mean of 600 timing words in LOCKED must lie
        within 10 % of the right step, ppm·2^21·10^-6, which is what the
        ``ted`` test asks of the pull-in. The scoreboard and the LLR rule.
-     - written, not yet run on the design, whose P = 4 build did not finish on the
-       shared machine
+     - fails, listed as a known issue: the means of 600 words in LOCKED lie
+       from 154.2 to 420.1 against 249.6. LOCKED comes at ADC beat 6,792
+       and is kept, no unerased LLR at full magnitude is wrong, and the
+       design equals the model in every clock
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
