@@ -824,11 +824,12 @@ cases of the verification plan, not from a review of the plan.
      - ``ppm1000_reset``, ``ppm1000_reset_seeds``, ``ted`` (two attempts end
        in its stimulus)
    * - L-2
-     - A single start step of +500 ppm at every clear, tried on a copy of
-       the model, locks ``ppm1000_reset`` but moves the pull-in limit to
-       0 ppm: QPSK at 9.25 dB (the channel of ``llr_first_scale``, seeds 1
-       to 6) locked after 4,223, 13,439 and 15,487 clocks on three seeds and
-       not at all on three, against 4,222 clocks on all six from 0.
+     - A single start step of +500 ppm at every clear, tried by hand on a
+       copy of the model, locks the channel of ``ppm1000_reset`` but moves
+       the pull-in limit to 0 ppm: QPSK at 9.25 dB (the vectors of
+       ``llr_first_scale``, seeds 1 to 6) locked after 4,223, 13,439 and
+       15,487 clocks on three seeds and not at all on three, against 4,222
+       clocks on all six from 0.
      - Serious
      - Not adopted (L-1 instead).
      - None
@@ -847,8 +848,9 @@ cases of the verification plan, not from a review of the plan.
    * - L-4
      - At P = 4, N = 16 on 16QAM at 28 dB with the ADC +119 ppm fast the
        step still swings in LOCKED. The means of 600 words lie from 154 to
-       420 against 250 in the model (-57 to 423 before the moving sum). The
-       64-word mean leaves 250 ± 250 in bursts of 80 to 300 clocks every
+       420 against 250 (``p4_step`` on the design, -57 to 423 in the model
+       before the moving sum). In the model's timing words the 64-word mean
+       leaves 250 ± 250 in bursts of 80 to 300 clocks every
        2,031 to 2,200 clocks, about the 2,101 clocks in which the ADC at
        +119 ppm drifts by one symbol against the FFT frames. That points to
        a detector bias that depends on the timing phase against the frames,

@@ -256,11 +256,12 @@ At P=8 the loop pulls in only about ±500 ppm from where it starts. At
 +1,000 ppm the ramp of 0.016 sample per beat is more than the proportional
 path corrects (0.5/32 per beat), the phase slips, and FRAME times out
 before the difference term has moved the step. Starting every clear at
-+500 ppm, the middle of the ADC's range, fixes +1,000 ppm in the model but
-moves the same limit to 0 ppm. QPSK at 9.25 dB and 0 ppm (the channel of
-``llr_first_scale`` on seeds 1 to 6) then locked 4,223 clocks after LOS
-cleared on one seed, after 13,439 and 15,487 clocks on two and not at all
-on three, against 4,222 clocks on every seed from a start of 0.
++500 ppm, the middle of the ADC's range, fixes +1,000 ppm but moves the
+same limit to 0 ppm. We tried it on a copy of the model, run by hand on the
+vectors of ``llr_first_scale`` (QPSK at 9.25 dB and 0 ppm, seeds 1 to 6,
+without its restarts). It locked 4,223 clocks after LOS cleared on one
+seed, after 13,439 and 15,487 clocks on two and not at all on three,
+against 4,222 clocks on every seed from a start of 0.
 
 We therefore give each acquisition attempt its own start step. An attempt
 ends in the clock in which ``seq_state`` falls below TIMING while the loop
@@ -284,8 +285,10 @@ start step.
 
 At N of 32 or more a channel that locks on its first attempt runs exactly
 as it did with a single start step of 0. At P=8, N=32 the channel of
-``ppm1000_reset`` locks on the second attempt in the model, 11,402 clocks
-after LOS clears, and so does the same channel with the ADC +750 ppm fast.
+``ppm1000_reset`` locks on the second attempt in the model, 11,402 to
+11,403 clocks after LOS clears on seeds 1 to 6 (``ppm1000_reset_seeds``).
+A run by hand of the same channel with the ADC +750 ppm fast (seed 46)
+locks on the second attempt as well.
 A channel at 0 ppm whose first attempt times out for another reason spends
 its second attempt at +1,000 ppm, and at P=8 we expect that attempt to time
 out as well before the third starts at +500 ppm. No test runs such a case.
