@@ -820,7 +820,8 @@ cases of the verification plan, not from a review of the plan.
      - Each acquisition attempt starts from the next of the steps 0,
        +1,000 and +500 ppm, and reset and ``acq_restart`` go back to 0
        (TED chapter, Start steps). The channel locks on the second attempt,
-       11,402 to 11,403 clocks after LOS clears on seeds 1 to 6.
+       11,402 to 11,403 clocks after LOS clears on seeds 1 to 6, and in runs
+       by hand at P = 16 and P = 32 as well.
      - ``ppm1000_reset``, ``ppm1000_reset_seeds``, ``ted`` (two attempts end
        in its stimulus)
    * - L-2

@@ -288,7 +288,12 @@ as it did with a single start step of 0. At P=8, N=32 the channel of
 ``ppm1000_reset`` locks on the second attempt in the model, 11,402 to
 11,403 clocks after LOS clears on seeds 1 to 6 (``ppm1000_reset_seeds``).
 A run by hand of the same channel with the ADC +750 ppm fast (seed 46)
-locks on the second attempt as well.
+locks on the second attempt as well. So do runs by hand of the
+``ppm1000_reset`` channel (seed 46, 16 superframes) at P=16, N=64 and at
+P=32, N=128, which never locked from a single start of 0. They lock 116,896
+and 120,384 symbols after LOS clears. At P=64, N=256 the example channel
+(seed 1) locks on the first attempt at 0 and +1,000 ppm, 76,608 and 199,744
+symbols after LOS clears, as it did before.
 A channel at 0 ppm whose first attempt times out for another reason spends
 its second attempt at +1,000 ppm, and at P=8 we expect that attempt to time
 out as well before the third starts at +500 ppm. No test runs such a case.
