@@ -752,10 +752,11 @@ written says so.
        CI run has 16 superframes and must reach LOCKED by superframe 12,
        over twice the time the same channel takes from 0 to +500 ppm. The
        scoreboard, and the LLR rule once it locks.
-     - ``ppm1000_reset`` fails, listed as a known issue: FRAME times out at
-       clocks 8,475 and 16,119 and the vector ends without LOCKED, with the
-       design equal to the model. The long runs have not been run on the
-       design
+     - ``ppm1000_reset_seeds`` passes: the model locks on the second
+       attempt (TED chapter, Start steps), 11,402 to 11,403 clocks after
+       LOS clears on seeds 1 to 6, and keeps LOCKED. ``ppm1000_reset`` has
+       not been run on the design since that change and stays listed as a
+       known issue. The long run has not been run on the design
    * - ``p4_clean``, ``p4_clean_seeds``
      - top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
