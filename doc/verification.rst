@@ -752,11 +752,12 @@ written says so.
        CI run has 16 superframes and must reach LOCKED by superframe 12,
        over twice the time the same channel takes from 0 to +500 ppm. The
        scoreboard, and the LLR rule once it locks.
-     - ``ppm1000_reset_seeds`` passes: the model locks on the second
-       attempt (TED chapter, Start steps), 11,402 to 11,403 clocks after
-       LOS clears on seeds 1 to 6, and keeps LOCKED. ``ppm1000_reset`` has
-       not been run on the design since that change and stays listed as a
-       known issue. The long run has not been run on the design
+     - ``ppm1000_reset`` passes on the design: LOCKED on the second attempt
+       (TED chapter, Start steps) at ADC beat 11,704 against the required
+       12,288, no scoreboard mismatch in 17,259 clocks and no wrong LLR at
+       full magnitude. ``ppm1000_reset_seeds`` passes, 11,402 to 11,403
+       clocks after LOS clears on seeds 1 to 6 with LOCKED kept. The long
+       run has not been run on the design
    * - ``p4_clean``, ``p4_clean_seeds``
      - top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
