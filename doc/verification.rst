@@ -284,8 +284,11 @@ written says so.
    * - ``ted``
      - unit
      - Timing lock with an offset and +500 ppm, and at DGD = T/2 (R-1),
-       through the gear shift and gearbox overflows. ``TED_SPC=64
-       TED_SIZES=256`` runs it at the product size (by hand).
+       through the gear shift, gearbox overflows and two timeouts that
+       move the loop through its three start steps. ``TED_SPC=64
+       TED_SIZES=256`` runs it at the product size and ``TED_SPC=4
+       TED_SIZES=16`` with the moving sum (by hand, where the DGD = T/2
+       case stops on the test's premise, see the TED chapter).
      - see README
    * - ``model_ppm_p64``
      - model (long, by name)
@@ -812,22 +815,19 @@ written says so.
        CI run has 16 superframes and must reach LOCKED by superframe 12,
        over twice the time the same channel takes from 0 to +500 ppm. The
        scoreboard, and the LLR rule once it locks.
-     - ``ppm1000_reset`` fails, listed as a known issue: FRAME times out at
-       clocks 8,475 and 16,119 and the vector ends without LOCKED, with the
-       design equal to the model. ``ppm1000_reset_seeds`` fails, listed as a
-       known issue: only seed 3 reaches LOCKED within the budget, 40,102
-       clocks after LOS clears, and the other five never do.
-       ``ppm1000_reset_long`` has not been run on the design
+     - ``ppm1000_reset`` passes on the design: LOCKED on the second attempt
+       (TED chapter, Start steps) at ADC beat 11,704 against the required
+       12,288, no scoreboard mismatch in 17,259 clocks and no wrong LLR at
+       full magnitude. ``ppm1000_reset_seeds`` passes, 11,402 to 11,403
+       clocks after LOS clears on seeds 1 to 6 with LOCKED kept. The long
+       run has not been run on the design
    * - ``p4_ppm1000_reset``
      - top (long, by name)
      - The channel of ``ppm1000_reset`` at P = 4 and N = 16 on the build
        without CDC, 64QAM and snapshot, with the same lock requirement
        (LOCKED by superframe 12 of 16), the scoreboard, and the LLR rule
        once it locks.
-     - fails on the design, listed as a known issue: equal to the model
-       over 33,497 clocks, but FRAME is left for TIMING at clock 15,275 and
-       for EQ_CMA at clock 29,111, and the vector ends in FRAME without
-       LOCKED
+     - PENDING_P4PPM
    * - ``p4_clean``, ``p4_clean_long``, ``p4_clean_seeds``
      - top (long, by name); top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
@@ -836,30 +836,21 @@ written says so.
        the same of the design over 66 superframes, and ``p4_clean_seeds``
        asks the bit-exact model on seeds 1 to 6 for LOCKED within 2^19
        symbols and kept.
-     - ``p4_clean`` passes on the design: equal to the model over 33,497
-       clocks, LOCKED at ADC beat 6,792 and kept to the end, none of
-       387,312 unerased LLRs at ±15 wrong. ``p4_clean_long`` fails, listed
-       as a known issue: LOCKED at ADC beat 6,532 is left three times, from
-       clock 65,843 on, and SLIP_CNT sums to 34. ``p4_clean_seeds`` fails, listed
-       as a known issue: every seed reaches LOCKED within the budget, 6,274
-       to 20,610 clocks after LOS clears, but leaves it 2 to 5 times, and
-       seeds 1, 5 and 6 end in FRAME
+     - PENDING_P4CLEAN
    * - ``p4_step``
      - top (long, by name)
      - The same build at P = 4 and N = 16, blind 16QAM at 28 dB with the ADC
        119 ppm fast. Every mean of 600 timing words in LOCKED must lie
        within 10 % of the right step, ppm·2^21·10^-6, which is what the
        ``ted`` test asks of the pull-in. The scoreboard and the LLR rule.
-     - fails on the design, listed as a known issue: equal to the model
-       over 25,313 clocks and LOCKED at ADC beat 6,792, but the means of
-       600 words in LOCKED run from -58.5 to 316.5 against 249.6, LOCKED is
-       left for FRAME at clock 20,715, and 9 of 165,420 unerased LLRs at
-       ±15 are wrong against a bound of 5 (floating-point model 5). Note
-       that the LLR rule lets up to 5 wrong LLRs at ±15 pass on this vector
-       and the floating-point model's loop swings as well, so a swing that
-       leaves fewer is caught by the step check alone. A swing faster than
-       600 words is not caught, because the timing detector chapter gives no limit for
-       shorter means
+     - fails, listed as a known issue: the means of 600 words in LOCKED lie
+       from 154.2 to 420.1 against 249.6. LOCKED comes at ADC beat 6,792
+       and is kept, no unerased LLR at full magnitude is wrong, and the
+       design equals the model in every clock. Note that the LLR rule lets
+       up to 5 wrong LLRs at ±15 pass on this vector, so a swing that leaves
+       fewer is caught by the step check alone. A swing faster than 600
+       words is not caught, because the timing detector chapter gives no
+       limit for shorter means
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
