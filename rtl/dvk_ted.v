@@ -519,11 +519,14 @@ module dvk_ted #(
   // Each acquisition attempt starts the loop from the next of three steps, so
   // that an ADC far from the start of one attempt is near that of another.
   // An attempt ends when seq_state falls below TIMING, and reset and
-  // acq_restart go back to a start step of 0.
+  // acq_restart go back to a start step of 0. An attempt that reached LOCKED
+  // is tried once more from its own step, because a LOS in LOCKED also ends it.
   reg loop_run_last_reg;
+  reg locked_seen_reg;
   reg [1:0] start_index_reg;
   wire attempt_end = loop_run_last_reg && (seq_state < DVK_ST_TIMING);
-  wire [1:0] start_index_next = (start_index_reg == 2'd2) ? 2'd0 : start_index_reg + 2'd1;
+  wire [1:0] start_index_next = locked_seen_reg ? start_index_reg :
+      (start_index_reg == 2'd2) ? 2'd0 : start_index_reg + 2'd1;
   wire [1:0] start_index = (!rst_reg || acq_restart) ? 2'd0 : attempt_end ? start_index_next : start_index_reg;
   reg signed [DVK_STEP_W-1:0] start_step;
   reg signed [DVK_MU_W+1:0] start_short;
@@ -556,10 +559,16 @@ module dvk_ted #(
   always @(posedge clk) begin
     if (!rst_reg) begin
       loop_run_last_reg <= 1'b0;
+      locked_seen_reg <= 1'b0;
       start_index_reg <= 2'd0;
     end else begin
       loop_run_last_reg <= loop_run;
       start_index_reg <= start_index;
+      if (acq_restart || attempt_end) begin
+        locked_seen_reg <= 1'b0;
+      end else if (seq_state == DVK_ST_LOCKED) begin
+        locked_seen_reg <= 1'b1;
+      end
     end
   end
 
@@ -604,11 +613,11 @@ module dvk_ted #(
   wire signed [INT_W-1:0] integ_base = (lf_slow_reg && !gear_last_reg) ? mean_now : integ_reg;
   wire signed [MEAN_W-1:0] mean_gap = ({{MEAN_SHIFT{integ_reg[INT_W-1]}}, integ_reg} <<< MEAN_SHIFT) - mean_reg;
   reg [3:0] mean_rate;
-  integer k7;
+  integer k9;
   always @(*) begin
     mean_rate = 4'd0;
-    for (k7 = 1; k7 <= MEAN_SHIFT; k7 = k7 + 1) begin
-      if ({1'b0, mean_count_reg} + 1'b1 >= (1 << k7)) mean_rate = k7[3:0];
+    for (k9 = 1; k9 <= MEAN_SHIFT; k9 = k9 + 1) begin
+      if ({1'b0, mean_count_reg} + 1'b1 >= (1 << k9)) mean_rate = k9[3:0];
     end
   end
   wire signed [INT_W:0] integ_sum = {integ_base[INT_W-1], integ_base} + {lf_sum_reg[INT_W-1], lf_sum_reg} +

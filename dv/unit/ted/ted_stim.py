@@ -187,7 +187,9 @@ def main():
     clocks[timing_from - 20]["overflow"] = 1
     clocks[timing_from + 60]["overflow"] = 1
     walk = [ST_EQ_CMA, ST_FO_COARSE, ST_FRAME, ST_EQ_DD, ST_LOCKED]
-    stages = [[ST_EQ_CMA] * 200, [code for code in walk for _ in range(40)], [ST_EQ_CMA] * len(clocks)]
+    # The third lock starts with a LOS-like stretch of SIGNAL, which ends an attempt that reached LOCKED.
+    stages = [[ST_EQ_CMA] * 200, [code for code in walk for _ in range(40)],
+              [ST_SIGNAL] * 10 + [ST_TIMING] * 40 + [ST_EQ_CMA] * len(clocks)]
     plan = dict(stage=0, walking=False, relocking=False, queue=[], dwell=0, state=ST_CD_SCAN)
 
     def next_state(clock, out):
