@@ -73,6 +73,14 @@ Every check of an LLR comparison that fails prints one line of the form
      - w exceeds the bound of the LLR rule
    * - ``llr_float``
      - w exceeds the floating-point model's count on the same vector
+   * - ``llr_confident_payload``, ``llr_confident_training``, ``llr_confident_pilot``
+     - with ``--by-kind``, w exceeds the bound of the LLR rule among the
+       unerased LLRs at ±15 of payload symbols, training words or pilots
+       alone. The rule holds for every bit, so it holds for each kind of
+       symbol on its own. A fault confined to the few known symbols can
+       stay under the bound of the whole run, which a 10-superframe 16QAM
+       run sets by some 300,000 saturated bits, while only about 2,000 of
+       them belong to training words
    * - ``llr_slip``
      - an unerased LLR of a slipped or misaligned symbol has the wrong sign
    * - ``llr_unaligned``
@@ -707,6 +715,46 @@ written says so.
        floating-point model none of 633,216), so it does not yet show the
        fault it was written for. It stopped at clock 9,393 before the FE
        compared a beat's power drop with the meter after the previous beat
+   * - ``llr_clip_16qam``
+     - top
+     - Blind 16QAM at 28 dB with the ADC at 49 codes RMS, so that 0.65 % of
+       the samples clip, -2 GHz, 200 kHz linewidth, the polarization
+       state rotating at 1e-5 rad per symbol, 1.03 symbols of DGD, +500 ppm
+       and 3.27 symbols of dispersion (CD_SPAN 26), 10 superframes. LOCKED
+       by superframe 5, the scoreboard, and the LLR rule with ``--by-kind``.
+     - fails, listed as a known issue: the design equals the model over
+       10,957 clocks and LOCKED is seen at ADC beat 4,632, but 4 of the
+       2,008 unerased training-word LLRs at ±15 are wrong (corners of the
+       training words of superframes 6 and 8, the last bit of I or Q)
+       against a bound of 2 for them, while the whole run's 4 of 314,641
+       stay within its bound of 6. The floating-point model gives 3
+   * - ``llr_clip_64qam``
+     - top
+     - The same channel with blind 64QAM at 34 dB (0.8 % clipped), 0.63
+       symbols of DGD and -4.77 symbols of dispersion (CD_SPAN -38).
+     - fails, listed as a known issue: the design equals the model over
+       10,957 clocks and LOCKED is seen at ADC beat 4,632, but 26 of
+       244,643 unerased LLRs at ±15 are wrong against a bound of 5, 20 of
+       them on training-word corners (superframes 6 and 9, mostly the last
+       bit of I or Q), 3 on pilots (bound 2) and 3 on payload. The floating-point
+       model gives 18
+   * - ``llr_span_sag``
+     - top
+     - The channel of ``llr_span_16qam`` on a vector (seed 153) on which the
+       equalizer output power dips to about 60 % some 1,750 clocks after
+       LOCKED and recovers within about 1,000 clocks. LOCKED by superframe
+       5, the scoreboard, and the LLR rule with ``--by-kind``.
+     - fails, listed as a known issue: the design equals the model over
+       9,047 clocks and LOCKED is seen at ADC beat 4,632. The standalone
+       model, run by hand with the ADC started 47 clocks after reset as in
+       the testbench, gives the design's LLR stream, and its mean MEQ
+       output power per symbol over 128 beats is about 33,000 in LOCKED,
+       starts to fall at clock 5,385, reaches 20,015 at clock 6,281 and is
+       back at 33,556 by clock 6,921. The only
+       symbols released, 768 as the dip sets in (LLR output clocks 5,502 to
+       5,637), carry 12 wrong LLRs at ±15 of 2,105 (bound 2), all payload of
+       superframe 5, at a payload bit error rate of 6.1e-2. The
+       floating-point model releases 43,792 symbols with none wrong
    * - ``llr_first_scale``
      - top (long, by name)
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The
