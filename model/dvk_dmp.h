@@ -91,6 +91,7 @@ class Dmp {
 
   void reset() {
     pipe_.clear();
+    run_.clear();
     clear_state();
     last_ = FrameBeat<V>();
     last_sync_ = true;
@@ -123,6 +124,8 @@ class Dmp {
     clear_state();
     if (last_.valid) count(last_);
     if (!last_sync_) lose_sync();
+    for (auto& comps : run_) comps = {V(0), V(0)};
+    if (!run_.empty()) run_.back() = {llr_est_[0].comp, llr_est_[1].comp};
   }
 
   // One clock; returns the output of the beat presented DMP_LATENCY clocks ago.
@@ -137,6 +140,8 @@ class Dmp {
       lose_sync();
     }
     pipe_.push_back(stage);
+    run_.push_back({llr_est_[0].comp, llr_est_[1].comp});
+    if (run_.size() > size_t(run_lag())) run_.pop_front();
 
     // the monitor words change when the apply beat reads its scale
     if (pipe_.size() > size_t(DMP_SCALE_READ)) {
@@ -183,6 +188,9 @@ class Dmp {
     if (mod == MOD_64QAM && !config_.qam64_en) mod = MOD_16QAM;
     return mod;
   }
+
+  // The open measurement reaches the cap compare this many clocks after a beat.
+  int run_lag() const { return 1 + floor_log2(uint64_t(config_.spc)); }
 
   V initial_scale() const { return V(16 * grid_step(modulation())); }
 
@@ -347,7 +355,7 @@ class Dmp {
         }
         // A known symbol is a corner, so any lower point is its own compression
         // and every boundary above it is in reach.
-        const V reach = in.known[idx] ? V(2 * DMP_COMP_MAX) : llr_est_[p].reach;
+        const V reach = in.known[idx] ? V(2 * DMP_COMP_MAX) : std::max(llr_est_[p].reach, 2 * open_comp(p));
         for (int dim = 0; dim < 2; ++dim) {
           const V y = dim ? in.sym[idx].im : in.sym[idx].re;
           const V a = y < 0 ? -y : y;
@@ -362,6 +370,10 @@ class Dmp {
     return stage;
   }
 
+  // largest compression of the open measurement, from the beats presented at
+  // least run_lag() clocks ago
+  V open_comp(int p) const { return run_.size() < size_t(run_lag()) ? V(0) : run_.front()[p]; }
+
   // 0 marks an erasure, so a bit-exact LLR that rounds to 0 keeps its sign as +-1
   static V llr(V t, V scale) {
     V value = A::lim(A::rnd_sat(t * scale, 14, 32), -LLR_MAX, LLR_MAX);
@@ -371,6 +383,8 @@ class Dmp {
 
   Config config_;
   std::deque<Stage> pipe_;
+  // compression of the open measurements after each of the last run_lag() clocks
+  std::deque<std::array<V, 2>> run_;
   Estimate llr_est_[2], mon_est_[2];
   V out_sig_[2], out_var_[2], out_mon_sig_[2], out_mon_var_[2];
   int since_start_;

@@ -223,6 +223,8 @@ module dvk_dmp #(
   wire [REACH_W-1:0] reach[0:1];
   wire [REACH_W-1:0] next_reach[0:1];
   reg [REACH_W-1:0] reach_use_reg[0:1];
+  wire [REACH_W-1:0] open_reach[0:1];
+  reg [REACH_W-1:0] open_use_reg[0:1];
 
   // the apply beat sits in the stage ahead of the scale multiply
   wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
@@ -279,7 +281,8 @@ module dvk_dmp #(
           .next_scale(next_scale[p]),
           .scale_init(scale_init[p]),
           .reach     (reach[p]),
-          .next_reach(next_reach[p])
+          .next_reach(next_reach[p]),
+          .open_reach(open_reach[p])
       );
 
       // The multipliers take the scale from a register of its own, loaded with
@@ -306,6 +309,17 @@ module dvk_dmp #(
         end
       end
 
+      // The open measurement's reach lets a clipped training word cover the
+      // payload right behind it. A beat's known symbols arrive here for the
+      // beats presented 1 + log2(SPC) clocks or more after it.
+      always @(posedge clk) begin
+        if (clear) begin
+          open_use_reg[p] <= {REACH_W{1'b0}};
+        end else begin
+          open_use_reg[p] <= open_reach[p];
+        end
+      end
+
       // The monitor measures every known symbol in sync, also those that the
       // framer has not released yet, so that SNR_EST has a measure by LOCKED.
       // Its scale, reach and take go nowhere.
@@ -316,6 +330,7 @@ module dvk_dmp #(
       wire mon_scale_init;
       wire [REACH_W-1:0] mon_reach;
       wire [REACH_W-1:0] mon_next_reach;
+      wire [REACH_W-1:0] mon_open_reach;
       /* verilator lint_on UNUSEDSIGNAL */
 
       dvk_dmp_estimate #(
@@ -347,7 +362,8 @@ module dvk_dmp #(
           .next_scale(mon_next_scale),
           .scale_init(mon_scale_init),
           .reach     (mon_reach),
-          .next_reach(mon_next_reach)
+          .next_reach(mon_next_reach),
+          .open_reach(mon_open_reach)
       );
     end
   endgenerate
@@ -369,14 +385,15 @@ module dvk_dmp #(
           .GRID_16 (DVK_GRID_16QAM),
           .GRID_64 (DVK_GRID_64QAM)
       ) u_dim_i (
-          .clk   (clk),
-          .mod_16(mod_16_reg),
-          .mod_64(mod_64_reg),
-          .coord (in_data_reg[k*CPLX_W+:DVK_SYM_W]),
-          .known (in_known_reg[k]),
-          .scale (scale_use_reg[k/SPC]),
-          .reach (reach_use_reg[k/SPC]),
-          .llr   (llr_i[k])
+          .clk       (clk),
+          .mod_16    (mod_16_reg),
+          .mod_64    (mod_64_reg),
+          .coord     (in_data_reg[k*CPLX_W+:DVK_SYM_W]),
+          .known     (in_known_reg[k]),
+          .scale     (scale_use_reg[k/SPC]),
+          .reach     (reach_use_reg[k/SPC]),
+          .open_reach(open_use_reg[k/SPC]),
+          .llr       (llr_i[k])
       );
 
       dvk_dmp_dim #(
@@ -389,14 +406,15 @@ module dvk_dmp #(
           .GRID_16 (DVK_GRID_16QAM),
           .GRID_64 (DVK_GRID_64QAM)
       ) u_dim_q (
-          .clk   (clk),
-          .mod_16(mod_16_reg),
-          .mod_64(mod_64_reg),
-          .coord (in_data_reg[k*CPLX_W+DVK_SYM_W+:DVK_SYM_W]),
-          .known (in_known_reg[k]),
-          .scale (scale_use_reg[k/SPC]),
-          .reach (reach_use_reg[k/SPC]),
-          .llr   (llr_q[k])
+          .clk       (clk),
+          .mod_16    (mod_16_reg),
+          .mod_64    (mod_64_reg),
+          .coord     (in_data_reg[k*CPLX_W+DVK_SYM_W+:DVK_SYM_W]),
+          .known     (in_known_reg[k]),
+          .scale     (scale_use_reg[k/SPC]),
+          .reach     (reach_use_reg[k/SPC]),
+          .open_reach(open_use_reg[k/SPC]),
+          .llr       (llr_q[k])
       );
     end
   endgenerate

@@ -20,6 +20,7 @@ module dvk_dmp_dim #(
     input  wire               known,
     input  wire [SCALE_W-1:0] scale,
     input  wire [REACH_W-1:0] reach,
+    input  wire [REACH_W-1:0] open_reach,
     output wire [3*LLR_W-1:0] llr
 );
 
@@ -272,7 +273,7 @@ module dvk_dmp_dim #(
     integer b;
     for (b = 0; b < NBITS; b = b + 1) begin
       scaled_reg[b] <= line_reg[b] * scale_ext;
-      cap_reg[b] <= cap_ok4_reg[b] & (known4_reg | (cap_dist4_reg[b] <= reach));
+      cap_reg[b] <= cap_ok4_reg[b] & (known4_reg | (cap_dist4_reg[b] <= reach) | (cap_dist4_reg[b] <= open_reach));
     end
   end
 

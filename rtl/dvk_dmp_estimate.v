@@ -1,8 +1,8 @@
 // Known-symbol estimate of one polarization: the sums of a superframe are
 // closed at its frame start, turned into noise variance, signal power, LLR
 // scale and compression reach, and held until the apply beat, where a result
-// with enough symbols is taken. The LLR scale and the SNR monitor each use one
-// per polarization.
+// with enough symbols is taken. The open measurement's reach is passed on as it
+// grows. The LLR scale and the SNR monitor each use one per polarization.
 module dvk_dmp_estimate #(
     parameter integer SPC = 8,
     parameter integer SYM_W = 10,
@@ -32,7 +32,8 @@ module dvk_dmp_estimate #(
     output wire [    SCALE_W-1:0] next_scale,
     output wire                   scale_init,
     output wire [       COMP_W:0] reach,
-    output wire [       COMP_W:0] next_reach
+    output wire [       COMP_W:0] next_reach,
+    output wire [       COMP_W:0] open_reach
 );
 
   // sums of the known symbols
@@ -41,6 +42,7 @@ module dvk_dmp_estimate #(
   wire [ACC_W-1:0] meas_pow;
   wire [CNT_W-1:0] meas_count;
   wire [COMP_W-1:0] meas_comp;
+  wire [COMP_W-1:0] meas_comp_open;
 
   dvk_dmp_meas #(
       .SPC(SPC),
@@ -50,19 +52,20 @@ module dvk_dmp_estimate #(
       .CNT_W(CNT_W),
       .COMP_W(COMP_W)
   ) u_meas (
-      .clk      (clk),
-      .clear    (clear),
-      .s_valid  (s_valid),
-      .s_start  (s_start),
-      .s_data   (s_data),
-      .s_count  (s_count),
-      .s_ref    (s_ref),
-      .corner   (corner),
-      .m_valid  (meas_valid),
-      .m_err_sum(meas_err),
-      .m_pow_sum(meas_pow),
-      .m_count  (meas_count),
-      .m_comp   (meas_comp)
+      .clk        (clk),
+      .clear      (clear),
+      .s_valid    (s_valid),
+      .s_start    (s_start),
+      .s_data     (s_data),
+      .s_count    (s_count),
+      .s_ref      (s_ref),
+      .corner     (corner),
+      .m_valid    (meas_valid),
+      .m_err_sum  (meas_err),
+      .m_pow_sum  (meas_pow),
+      .m_count    (meas_count),
+      .m_comp     (meas_comp),
+      .m_comp_open(meas_comp_open)
   );
 
   // means and scale
@@ -154,5 +157,6 @@ module dvk_dmp_estimate #(
   assign scale_init = init_reg;
   assign reach = reach_reg;
   assign next_reach = next_reach_reg;
+  assign open_reach = {meas_comp_open, 1'b0};
 
 endmodule

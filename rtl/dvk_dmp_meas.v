@@ -1,5 +1,6 @@
 // Error and power sums of the counted known symbols of one polarization, and
-// the largest compression of a counted symbol towards the centre. Each beat's
+// the largest compression of a counted symbol towards the centre, also while
+// the measurement is still open. Each beat's
 // squares go through a lane tree into saturating accumulators, and the
 // frame-start beat hands the closed sums over and starts new ones.
 module dvk_dmp_meas #(
@@ -22,7 +23,8 @@ module dvk_dmp_meas #(
     output reg  [      ACC_W-1:0] m_err_sum,
     output reg  [      ACC_W-1:0] m_pow_sum,
     output reg  [      CNT_W-1:0] m_count,
-    output reg  [     COMP_W-1:0] m_comp
+    output reg  [     COMP_W-1:0] m_comp,
+    output wire [     COMP_W-1:0] m_comp_open
 );
 
   localparam integer ERR_W = SYM_W + 1;
@@ -226,6 +228,8 @@ module dvk_dmp_meas #(
       end
     end
   end
+
+  assign m_comp_open = comp_acc_reg;
 
   // closed sums
   always @(posedge clk) begin

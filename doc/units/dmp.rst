@@ -127,11 +127,17 @@ as a weak bit.
 A known symbol is a corner, so its shortfall is its own compression and every
 boundary above a is in reach. Its R is the largest possible, 510, which caps
 every bit with a boundary between the point and its corner. This covers the
-training word and the pilots. Every other symbol uses R_p = 2·c_max of its
-polarization, where c_max is the largest compression of the counted known
-symbols of a superframe (see Noise variance and scale). The factor of two
-covers a superframe whose outer points are compressed more than the known
-symbols of the one before.
+training word and the pilots. Every other symbol uses the larger of two
+reaches of its polarization. R_p = 2·c_max is taken with the noise variance
+on the beat with index 32, where c_max is the largest compression of the
+counted known symbols of the last closed measurement (see Noise variance and
+scale). The open reach R_o = 2·c_open, where c_open is the largest
+compression of the counted known symbols of the measurement still open, grows
+from the frame start on. A clipping burst over the training word therefore
+already covers the payload right behind it. This matters most for the beats
+below index 32, because their R_p comes from the superframe two back. The
+factor of two leaves room for payload that is compressed more than the known
+symbols around it.
 
 For example, with 64QAM (D = 28, corner 196) and c_max = 60, R_p is 120. A
 payload coordinate at a = 150 is decided as level 5, and level 7 lies 46
@@ -139,9 +145,20 @@ above it, so bit 2 is capped. At a = 60 the nearest level beyond a bit 2
 boundary is again level 7, 136 away, so bit 2 keeps its LLR, but bit 1 is
 capped because level 5 beyond its boundary at 4D is 80 away.
 
+In a second example, take 64QAM 3 dB above the BER target (σ² of about 118) after
+clean superframes, so R_p is about 66. A burst over the training word pulls
+its corners and the payload corner behind it in by 90 LSB. The training word
+makes R_o at least 180, so the payload point at a = 106, decided as level 3,
+has bit 2 capped (level 7 beyond 6D is 90 away) and leaves it at -7, not
+at -15.
+
+Without clipping, c_max is the noise maximum of the known symbols (about 3σ),
+so the cap also lowers payload bits near a boundary to ±7 when nothing is
+compressed. Their signs, and so the hard decisions, are unchanged.
+
 The cap covers compression only. A payload point compressed by more than
-R_p, or a point pushed outwards past a boundary (the dispersion compensation
-spreads a clipped sample over its neighbours with either sign), can still
+both reaches, or a point pushed outwards past a boundary (the dispersion
+compensation spreads a clipped sample over its neighbours with either sign), can still
 leave at ±15 with the wrong sign.
 
 Noise variance and scale
@@ -160,7 +177,8 @@ polarization and counts the symbols. The sums are 32 bits and the count 16
 bits, all saturating, which a superframe (at most 318 known symbols) never
 reaches. Beside them it keeps the largest compression c_max of a counted
 symbol, the larger of A - r_I·sgn(c_I) and A - r_Q·sgn(c_Q), floored at 0
-and saturated to 255.
+and saturated to 255. The running value c_open of the open measurement goes
+to the cap as it grows (see Timing).
 
 The frame-start beat closes a measurement. Its own symbols belong to the
 next measurement. With the closed sums E (errors) and S (power) and count n,
@@ -295,17 +313,24 @@ the amplitude fitted from the two words (Monitors, SNR).
 Timing
 ------
 
-An input beat at clock t leaves on the AXI4-Stream at clock t+8. The
-stages are the input register, absolute value, region, slope product, line
-sum, scale multiply, round and saturate, and erase and pack. The scale
-multiply of a beat presented at clock t reads the scale at clock t+5, and
-the reach compare beside it reads the reach in the same clock, so a beat's
-scale and reach always come from the same update. The cap acts in the round
-and saturate stage. The
-measurement path goes from the input register through the error, the
-squares, their sum, a tree of log2(P) levels over the lanes, the
-accumulators and ten stages of reciprocal arithmetic. The compression takes
-the same path with a maximum in place of the sums.
+An input beat at clock t leaves on the AXI4-Stream at clock t+8. The stages
+are the input register, absolute value, region, slope product, line sum,
+scale multiply, round and saturate, and erase and pack. The scale multiply
+of a beat presented at clock t reads the scale at clock t+5, and the reach
+compare beside it reads R_p in the same clock, so a beat's scale and R_p
+always come from the same update. The compare of a beat presented at clock t
+sees in R_o exactly the counted known symbols of the beats presented up to
+clock t - 1 - log2(P), back to and including the last frame-start beat among
+them. A beat less than 1 + log2(P) clocks behind a frame start therefore
+still sees the measurement that the frame start closed. At P=8 a beat sees
+the beats presented four or more clocks before it, so a payload beat right
+behind the training word misses at most the word's last three beats. After a
+restart at clock c, R_o holds only beats presented at clock c or later. The
+cap acts in the round and saturate stage. The measurement path goes from the
+input register through the error, the squares, their sum, a tree of log2(P)
+levels over the lanes, the accumulators and ten stages of reciprocal
+arithmetic. The compression takes the same path with a maximum in place of
+the sums.
 
 Reset clears the valid bits, the accumulators, the monitors, the variance,
 the reach and the flags of the measured scale. Pipeline data is not reset.

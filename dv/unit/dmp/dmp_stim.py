@@ -98,14 +98,18 @@ def main():
 
     def frame(mod, beats, noise, erase_rate=0.1, known_lanes=(0, 3), force_rate=0.05,
               known_erase=None, idle_rate=0.2, dropout=None, wild=False, extra_known=0.02,
-              unsynced=(), quiet=(), restart_at=None, restart_idle=False, squeeze=0.0):
+              unsynced=(), quiet=(), restart_at=None, restart_idle=False, squeeze=0.0,
+              training=None, burst=None, sent=None):
         """One short frame: start beat, then beats with known symbols in fixed lanes. frm_sync is low
         in the clocks of the beats numbered in unsynced, known_erase may give a rate per
         polarization, and the beats numbered in quiet have every symbol erased. acq_restart pulses
         with beat restart_at, or in an idle clock right after it with restart_idle. With squeeze, a
         third of the outermost levels are moved towards the centre, as the ADC clipping does, the
         payload by up to squeeze grid steps and the known corners by up to one, which keeps the
-        variance low enough for LLRs at full magnitude."""
+        variance low enough for LLRs at full magnitude. With training, every lane of the first
+        training beats is known and no other symbol is. A burst (until, low, high) pulls every
+        outermost level of the beats before until towards the centre by low to high LSB, and sent
+        collects the levels of those beats."""
         shape = 1 if (mod == 2 and not args.qam64) else mod
         A = CORNER[shape]
         d = GRID[shape]
@@ -117,7 +121,7 @@ def main():
             data, erase, known, ref = [], [], [], []
             for idx in range(2 * spc):
                 lane = idx % spc
-                is_known = lane in known_lanes
+                is_known = (b < training) if training else lane in known_lanes
                 if is_known:
                     ri, rq = rng.integers(0, 2, 2)
                     ci, cq = (-A if ri else A), (-A if rq else A)
@@ -131,6 +135,14 @@ def main():
                     pulls = rng.uniform(0, (1.0 if is_known else squeeze) * d, 2) * (rng.random(2) < 1 / 3)
                     ci -= int(np.sign(ci) * pulls[0]) if abs(ci) == top else 0
                     cq -= int(np.sign(cq) * pulls[1]) if abs(cq) == top else 0
+                if burst and b < burst[0]:
+                    top = (2 ** m - 1) * d
+                    levels = (ci, cq)
+                    pulls = rng.uniform(burst[1], burst[2], 2)
+                    ci -= int(np.sign(ci) * pulls[0]) if abs(ci) == top else 0
+                    cq -= int(np.sign(cq) * pulls[1]) if abs(cq) == top else 0
+                    if sent is not None:
+                        sent.append((b, idx, is_known, levels))
                 if wild:
                     i, q = rng.integers(-512, 512, 2)
                 else:
@@ -147,7 +159,7 @@ def main():
                     er = True
                 data.append((int(i), int(q)))
                 erase.append(er)
-                known.append(is_known or (rng.random() < extra_known))
+                known.append(is_known or (not training and rng.random() < extra_known))
             force = int(rng.random() < force_rate)
             acq = int(b == restart_at and not restart_idle)
             emit_beat(mod, force, int(b == 0), data, erase, known, ref, sync, acq)
@@ -193,6 +205,18 @@ def main():
     frame(2, 80, 15.0, erase_rate=0.0, force_rate=0.0, extra_known=0.0)
     after_beat = beats[0]
     emit_idle(20, 2)
+    # A clipping burst over a training word and the payload behind it, at 3 dB above the BER target
+    # of 64QAM, after clean frames that leave a reach of about the noise maximum
+    emit_idle(4, 2, restart_first=True)
+    emit_idle(40, 2)
+    word = -(-96 // spc)
+    trained = dict(erase_rate=0.02, force_rate=0.0, training=word)
+    for _ in range(3):
+        frame(2, 80, 10.9, **trained)
+    burst_sent = []
+    burst_first = beats[0]
+    frame(2, 80, 10.9, **trained, burst=(word + 200 // spc + 1, 90, 130), sent=burst_sent)
+    frame(2, 80, 10.9, **trained)
     # A restart while the last result taken had enough symbols. The frame after it has its apply
     # beat before any new result, so it keeps the initial scale and leaves erased.
     emit_idle(4, 2, restart_first=True)
@@ -310,6 +334,31 @@ def main():
               f"neighbouring magnitude and {full} at +-15 on the bits other than the sign")
         if capped <= 4 * near or full == 0:
             raise SystemExit(f"FAIL dmp: the compressed frame of modulation {mod} does not show the cap")
+
+    # The burst must leave no wrong bit above the cap. Bits at the cap with the wrong sign show that
+    # the burst was deep enough to need it.
+    shape = 2 if args.qam64 else 1
+    m, d = BITS[shape], GRID[shape]
+    wrong_capped = wrong_full = payload_bits = 0
+    for beat, idx, is_known, levels in burst_sent:
+        tdata, tuser = expect[burst_first + beat][0], expect[burst_first + beat][1]
+        if is_known or (tuser >> (1 + idx)) & 1:
+            continue
+        for dim, level in enumerate(levels):
+            index = (level // d + 2 ** m - 1) // 2
+            label = format(index ^ (index >> 1), f"0{m}b")
+            for bit in range(m):
+                value = (tdata >> (idx * 30 + 5 * (dim * m + bit))) & 0x1F
+                value -= 32 if value >= 16 else 0
+                payload_bits += 1
+                if (value > 0) != (label[bit] == "0"):
+                    wrong_capped += int(abs(value) == LLR_CAP)
+                    wrong_full += int(abs(value) > LLR_CAP)
+    print(f"clipping burst over a training word: {payload_bits} payload bits, {wrong_capped} wrong at "
+          f"+-{LLR_CAP}, {wrong_full} wrong above it")
+    if wrong_full or not wrong_capped:
+        raise SystemExit("FAIL dmp: the burst over the training word leaves wrong bits above the cap, "
+                         "or none at it")
 
     # dropout, against the float definition of the variance
     before = expect[before_beat - 1][3] & 0xFFFF

@@ -17,6 +17,8 @@ FIRST_START = 100
 UNSYNCED = ((FIRST_START + (2 * 8192 + 2816) // SPC, 12), (FIRST_START + 5 * 8192 // SPC + 2, 3))
 COMP_MAX = 255
 LLR_CAP = 7
+# clocks from a beat to the cap compares that see its compression in the open measurement
+OPEN_LAG = 1 + (SPC.bit_length() - 1)
 
 
 def gray_labels(bits):
@@ -142,8 +144,12 @@ def expected(mod, beats_in, syncs):
     # counted symbols in the open sums, some before a clock out of sync, clean result waiting, scale measured
     has, mixed, fresh, measured = [False] * 2, [False] * 2, [False] * 2, [False] * 2
     scales, monitors, floats, released = [], [], [], []
-    for beat, sync in zip(beats_in, syncs):
+    # compression of the open measurement after every clock
+    history = []
+    for clock, (beat, sync) in enumerate(zip(beats_in, syncs)):
+        opened = history[clock - OPEN_LAG] if clock >= OPEN_LAG else (0, 0)
         if beat is None:
+            history.append(tuple(comp))
             if not sync:
                 mixed = [m or h for m, h in zip(mixed, has)]
                 fresh, measured = [False] * 2, [False] * 2
@@ -187,7 +193,8 @@ def expected(mod, beats_in, syncs):
         if not sync:
             mixed = [m or h for m, h in zip(mixed, has)]
             fresh, measured = [False] * 2, [False] * 2
-        scales.append((tuple(scale), tuple(reach)))
+        history.append(tuple(comp))
+        scales.append((tuple(scale), tuple(max(r, 2 * c) for r, c in zip(reach, opened))))
         monitors.append(mon)
         released.append(tuple(measured))
     return scales, monitors, floats, released
