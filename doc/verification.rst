@@ -471,7 +471,11 @@ written says so.
        between a frame start and its apply beat, with Y measured a
        superframe after X, and with sync lost before the new sums counted a
        symbol. The stimulus checks the model's erasures of these frames
-       against the DMP chapter's rule before the design is compared.
+       against the DMP chapter's rule before the design is compared. A
+       64QAM clipping burst over a training word and about 200 payload
+       symbols behind it (pulled in by 90 to 130 LSB, 3 dB above the BER
+       target, after clean frames) must leave no wrong payload bit above
+       the cap of ±7 and some wrong bits at it.
        The bound checker also holds that an unerased symbol has no LLR of 0
        in the slots of its modulation, and that the monitor words change
        only three clocks ahead of ``mon_valid`` or after a restart.
