@@ -726,22 +726,18 @@ written says so.
        state rotating at 1e-5 rad per symbol, 1.03 symbols of DGD, +500 ppm
        and 3.27 symbols of dispersion (CD_SPAN 26), 10 superframes. LOCKED
        by superframe 5, the scoreboard, and the LLR rule with ``--by-kind``.
-     - fails, listed as a known issue: the design equals the model over
-       10,957 clocks and LOCKED is seen at ADC beat 4,632, but 4 of the
-       2,008 unerased training-word LLRs at ±15 are wrong (corners of the
-       training words of superframes 6 and 8, the last bit of I or Q)
-       against a bound of 2 for them, while the whole run's 4 of 314,641
-       stay within its bound of 6. The floating-point model gives 3
+     - passes: the design equals the model over 10,957 clocks, LOCKED is
+       seen at ADC beat 4,632, and none of 246,785 unerased LLRs at ±15 is
+       wrong (payload 0 of 235,018, training words 0 of 2,004, pilots 0 of
+       9,763). The floating-point model has none wrong of 237,751
    * - ``llr_clip_64qam``
      - top
      - The same channel with blind 64QAM at 34 dB (0.8 % clipped), 0.63
        symbols of DGD and -4.77 symbols of dispersion (CD_SPAN -38).
-     - fails, listed as a known issue: the design equals the model over
-       10,957 clocks and LOCKED is seen at ADC beat 4,632, but 26 of
-       244,643 unerased LLRs at ±15 are wrong against a bound of 5, 20 of
-       them on training-word corners (superframes 6 and 9, mostly the last
-       bit of I or Q), 3 on pilots (bound 2) and 3 on payload. The floating-point
-       model gives 18
+     - passes: the design equals the model over 10,957 clocks, LOCKED is
+       seen at ADC beat 4,632, and none of 182,945 unerased LLRs at ±15 is
+       wrong (payload 0 of 170,679, training words 0 of 1,710, pilots 0 of
+       10,556). The floating-point model has none wrong of 166,427
    * - ``llr_span_sag``
      - top
      - The channel of ``llr_span_16qam`` on a vector (seed 153) on which the
