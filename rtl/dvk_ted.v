@@ -165,7 +165,7 @@ module dvk_ted #(
       in_valid_reg <= s_bin_valid;
     end
     in_bank_reg <= s_bin_bank;
-    in_sum_reg <= (WINDOW > 1) && (seq_state >= DVK_ST_TIMING);
+    in_sum_reg  <= (WINDOW > 1) && (seq_state >= DVK_ST_TIMING);
     in_bins_reg <= s_bin_data;
     if (offset_bins > shift_limit) begin
       shift_reg <= shift_limit[LOG2_N-1:0];
@@ -345,8 +345,8 @@ module dvk_ted #(
               sum_reg <= sum_reg + {{(SUM_W - J_W - 1) {diff_reg[J_W]}}, diff_reg};
             end
           end
-          diff_reg <= {newest[J_W-1], newest} - {oldest[J_W-1], oldest};
-          beat_reg <= newest;
+          diff_reg   <= {newest[J_W-1], newest} - {oldest[J_W-1], oldest};
+          beat_reg   <= newest;
           beat_d_reg <= beat_reg;
         end
 
@@ -559,11 +559,11 @@ module dvk_ted #(
   always @(posedge clk) begin
     if (!rst_reg) begin
       loop_run_last_reg <= 1'b0;
-      locked_seen_reg <= 1'b0;
-      start_index_reg <= 2'd0;
+      locked_seen_reg   <= 1'b0;
+      start_index_reg   <= 2'd0;
     end else begin
       loop_run_last_reg <= loop_run;
-      start_index_reg <= start_index;
+      start_index_reg   <= start_index;
       if (acq_restart || attempt_end) begin
         locked_seen_reg <= 1'b0;
       end else if (seq_state == DVK_ST_LOCKED) begin
@@ -572,7 +572,9 @@ module dvk_ted #(
     end
   end
 
-  wire signed [INT_W-1:0] start_integ = {{(INT_W - DVK_STEP_W - 8) {start_step[DVK_STEP_W-1]}}, start_step, 8'd0};
+  wire signed [INT_W-1:0] start_integ = {
+    {(INT_W - DVK_STEP_W - 8) {start_step[DVK_STEP_W-1]}}, start_step, 8'd0
+  };
 
   // loop filter
   reg lf_valid_reg;

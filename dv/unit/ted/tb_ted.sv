@@ -162,7 +162,7 @@ module tb_ted;
       end
       if (gb_overflow && seq_state >= 4'd3 && !acq_restart) begin
         overflows++;
-        clear_due = index + 3;
+        clear_due  = index + 3;
         clear_step = START_STEPS[attempt];
       end
 
@@ -205,7 +205,8 @@ module tb_ted;
              NFFT, fallbacks, relocks, cut_short);
     $display("ted N=%0d: %0d gearbox overflows in the loop, %0d first words after them", NFFT,
              overflows, cleared_words);
-    $display("ted N=%0d: %0d attempts ended, %0d words of held beats", NFFT, attempt_ends, held_words);
+    $display("ted N=%0d: %0d attempts ended, %0d words of held beats", NFFT, attempt_ends,
+             held_words);
     if (errors == 0 && words > 0 && tones > 0 && locked_clocks > 0 && relocks > 0 &&
         relocks + cut_short == fallbacks && overflows > 0 && cleared_words > 0 && attempt_ends >= 2 &&
         held_words > 0)
