@@ -957,3 +957,149 @@ cases of the verification plan, not from a review of the plan.
      - Minor
      - None.
      - None
+
+LLR cap for compressed outer points
+-----------------------------------
+
+The ADC clipping of the example channel let the DMP release LLRs of ±15 on
+wrong bits, most of them on the training word's corners. The DMP now caps
+the LLRs of bits that a compressed point of a higher level could have
+flipped (DMP chapter, Compressed points). K-1 comes from runs of the model
+and the design. K-2 to K-5 come from a review of the changed chapter by an
+engineer who had only the requirements and that chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K-1
+     - 64QAM at 34 dB and 16QAM at 28 dB on the example channel's
+       impairments with 1 % of the samples clipped, P = 8, N = 32: the
+       training word's corners and some payload corners arrive pulled in
+       past their inner neighbour, and 4 to 26 unerased LLRs leave at ±15
+       with the wrong sign per 10 superframes (the floating-point model
+       alike).
+     - Serious
+     - The DMP measures the largest compression of the counted known
+       symbols per polarization, and caps at ±7 every non-sign bit that a
+       point of a higher level within twice that reach could have flipped.
+       Known symbols use the largest reach.
+     - ``llr_clip_16qam``, ``llr_clip_64qam`` (both fail without the cap),
+       ``model_scale_first_sync`` (its confident check), ``dmp``,
+       ``model_dmp``
+   * - K-2
+     - A clipping burst over a training word is measured in superframe k
+       and applied only from beat 32 of k+1, so it never protects the
+       payload behind it. 64QAM 3 dB above the BER target after clean
+       superframes (reach about 66 LSB): a payload corner pulled in by
+       90 LSB leaves bit 2 at -15, wrong.
+     - Serious
+     - The cap also uses twice the running largest compression of the open
+       measurement, read with a lag of 1 + log2(P) clocks (DMP chapter,
+       Timing).
+     - ``dmp`` (a burst case that fails without the open reach)
+   * - K-3
+     - Beats with an index below 32 use the reach of two superframes
+       back, not one, as the chapter said.
+     - Moderate
+     - The chapter says so, and the open reach of K-2 covers those beats.
+     - ``dmp``
+   * - K-4
+     - Without clipping the reach is mostly the largest noise excursion,
+       about 3 sigma, so 5 to 9 % of the LLRs at the SNR of the BER target
+       (16QAM and 64QAM) are lowered from 8 to 14 to 7. Hard decisions and
+       the bit error rate are unchanged.
+     - Minor
+     - Not fixed. A noise allowance taken off the measured compression
+       before it is doubled would avoid most of it. Known issue.
+     - None (no test measures the information at the FEC's input)
+   * - K-5
+     - The chapter said that a corner pulled in by more than D leaves at
+       ±15. Near D its last bit has a metric near 0, and -15 needs a pull
+       of about 2D 3 dB above the BER target.
+     - Minor
+     - Wording corrected.
+     - None needed
+
+Start steps, moving sum and slow gear of the timing loop
+--------------------------------------------------------
+
+The changed TED chapter (Moving sum at N=16, Start steps, Gear shift) was
+reviewed by an engineer who had only the requirements and the changed
+chapters, with the control and resampler chapters for context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A-1
+     - A LOS in LOCKED also ends an attempt. At P = 8 and 0 ppm a channel
+       that locked on attempt 1 would relock from +1,000 ppm, an attempt
+       that times out at P = 8, and only then from +500 ppm.
+     - Moderate
+     - An attempt in which LOCKED was reached is tried once more from its
+       own start step when it ends (TED chapter, Start steps).
+     - ``ted`` (a stretch of SIGNAL after LOCKED, with the testbench's own
+       attempt rule), ``los_relock`` (by name)
+   * - A-2
+     - ACQ_START from a running state meets "acq_restart goes back to
+       attempt 1" and an attempt end in one clock, with no order given.
+     - Moderate
+     - ``acq_restart`` wins in its own clock (chapter and RTL).
+     - ``ted`` restarts, compared with the model
+   * - A-3
+     - The chapter said the first beat in TIMING has 16 beats in its sum.
+       After a restart with a short SIGNAL it has about 6, and its metric is
+       about 0.34 of the steady one.
+     - Minor
+     - Wording corrected. No fill count was added.
+     - None
+   * - A-4
+     - The word of bins presented in the first clock of a clear carries the
+       old step and mu, because the clear acts at the edge that ends that
+       clock.
+     - Minor
+     - None needed. The ``ted`` testbench checks the held words from the
+       clock after.
+     - ``ted``
+   * - A-5
+     - The clear values read as i equal to the start step and e' set to
+       it.
+     - Minor
+     - Wording corrected: i is 2^8 times the start step, s the start step,
+       e', m and n are 0.
+     - ``ted``
+   * - W-3
+     - The slow gear starts from the integrator's mean, which during a
+       pull-in lags i. At P = 64 and +500 ppm with EQ_DD entered 1,600
+       words after TIMING, i is 46 LSB off and the mean 89 LSB off, beyond
+       the roughly 60 LSB the slow gear's phase path holds, and the slow gear
+       has no difference term to pull it in.
+     - Serious
+     - Not fixed. Taking the mean only when it is complete and close to i,
+       and a slow difference term with a wrap guard, were proposed and not
+       tried. Known issue.
+     - None (``model_ppm_p64`` with EQ_DD forced early would show it)
+   * - W-4
+     - The chapter said the cleared value does not pull the mean down. The
+       first update takes it as the mean's first sample, with a weight that
+       fades as about 1/n.
+     - Minor
+     - Wording corrected.
+     - None needed
+   * - W-5
+     - The slow-gear change and the start steps each had their own clear
+       rule.
+     - Minor
+     - One clear rule for both (TED chapter, Loop filter and NCO).
+     - ``ted``

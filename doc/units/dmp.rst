@@ -99,8 +99,9 @@ The ADC clips the signal peaks, and after dispersion compensation and the
 equalizer a clipped outer point arrives pulled towards the centre by many
 times the noise. The training word suffers most, because its 64 corners in a
 row raise the sample peaks. A 64QAM corner pulled in by more than D crosses
-the boundary at 6D, and with the noise variance of the superframe its last
-bit would leave at ±15 with the wrong sign. So we hold the LLR of a bit to
+the boundary at 6D, and pulled in by about 2D or more (3 dB above the SNR of
+the BER target) its last bit would leave at ±15 with the wrong sign, scaled
+by the noise variance of the superframe. So we hold the LLR of a bit to
 at most ``L_CAP`` = 7 in magnitude whenever a point of a higher level,
 compressed by no more than a reach R, could have landed on y.
 

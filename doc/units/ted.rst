@@ -108,10 +108,13 @@ CORDIC and metric with S in place of its own J, and its metric is
 min(65,535, (isqrt(r)·2^E) >> 12), so that a steady tone gives the same
 metric as from one beat. A beat presented before TIMING uses its own J as
 at every other N, so the CDC's dispersion scan sees the metric of each beat
-alone. The matrices of every valid beat enter the sum in every state, so the
-first beat in TIMING already has 16 beats behind it. Reset and
-``acq_restart`` empty the sum, and the beat of the restart clock enters it
-first. At N of 32 or more there is no sum.
+alone. The matrices of every valid beat enter the sum in every state. Reset
+and ``acq_restart`` empty the sum, and the beat of the restart clock enters
+it first, so the sum holds fewer than 16 beats until 16 valid beats have
+entered since then. When TIMING follows a restart within a few clocks, as in
+the sequencer's shortest walk, its first errors and metrics come from a
+partial sum (about 0.34 of the steady metric with 6 beats). At N of 32 or
+more there is no sum.
 
 A steady ADC offset turns the determinant's phase by 2P·ppm·10^-6 turns per
 beat, so 16 beats at +1,000 ppm and P=4 span 0.13 turn, which costs about
@@ -272,8 +275,9 @@ against 4,222 clocks on every seed from a start of 0.
 
 We therefore give each acquisition attempt its own start step. An attempt
 ends in the clock in which ``seq_state`` falls below TIMING while the loop
-ran in the clock before, which is the sequencer's return to SIGNAL after a
-timeout. The attempts take the start steps in this order and then repeat:
+ran in the clock before. That is the sequencer's return to SIGNAL after a
+timeout, and also after a LOS. The attempts take the start steps in this
+order and then repeat:
 
 =======  ===========  ==========
 Attempt  Start step   ADC offset
@@ -283,10 +287,14 @@ Attempt  Start step   ADC offset
 3        1,049        +500 ppm
 =======  ===========  ==========
 
-Reset and ``acq_restart`` go back to attempt 1. The clear in the clock that
-ends an attempt already uses the next start step, and so does a gearbox
-overflow, which clears to the start step of the attempt in which it
-happens. A fall-back to TIMING does not end an attempt. The NCO holds
+Reset and ``acq_restart`` go back to attempt 1, and ``acq_restart`` wins
+over an attempt end in the same clock. An attempt in which ``seq_state``
+reached LOCKED is tried once more from its own start step when it ends, so
+a LOS in LOCKED, or a timeout after a fall-back from LOCKED, relocks from the
+step that locked. The attempt after that takes the next step as usual. The
+clear in the clock that ends an attempt already uses the start step of the
+following attempt, and a gearbox overflow clears to the start step of the
+attempt in which it happens. A fall-back to TIMING does not end an attempt. The NCO holds
 mu = 0 while the loop is cleared, and the words of those beats carry the
 start step.
 
@@ -330,9 +338,10 @@ the filter takes e.
 The first error of the slow gear starts the integrator from the mean m instead
 of i, so the step moves once, by (m >>> A) - i over 2^8, in the first step
 formed in the slow gear. e', mu and the mean carry on. The mean covers the
-last 2^A errors (2^14 symbols, 2,048 errors at P=8 and 256 at P=64), and all
-of them after a clear, because its rate r starts at 0 and grows with n, so the
-0 that i was cleared to does not pull the mean down. For example, when
+last 2^A errors (2^14 symbols, 2,048 errors at P=8 and 256 at P=64). After a
+clear its rate r starts at 0 and grows with n, so the value that i was cleared
+to enters the mean as its first sample, with a weight that fades as about 1/n.
+For example, when
 ``seq_state`` shows FRAME in clock c-1 and EQ_DD in clock c, the error of
 clock c-1 is the last one in the fast gear, the error of clock c takes b = m
 >>> A, and the first step formed in the slow gear reaches the word of bins
