@@ -827,7 +827,9 @@ written says so.
        without CDC, 64QAM and snapshot, with the same lock requirement
        (LOCKED by superframe 12 of 16), the scoreboard, and the LLR rule
        once it locks.
-     - PENDING_P4PPM
+     - passes on the design: LOCKED on the first attempt at ADC beat 6,792
+       and kept to the end, equal to the model over 33,497 clocks, none of
+       387,296 unerased LLRs at ±15 wrong
    * - ``p4_clean``, ``p4_clean_long``, ``p4_clean_seeds``
      - top (long, by name); top (long, by name); model (long, by name)
      - The build without CDC, 64QAM and snapshot at P = 4 and N = 16, clean
@@ -836,7 +838,13 @@ written says so.
        the same of the design over 66 superframes, and ``p4_clean_seeds``
        asks the bit-exact model on seeds 1 to 6 for LOCKED within 2^19
        symbols and kept.
-     - PENDING_P4CLEAN
+     - all three pass. ``p4_clean`` on the design: LOCKED at ADC beat
+       6,532 and kept, equal to the model over 33,497 clocks, none of
+       387,312 unerased LLRs at ±15 wrong. ``p4_clean_long`` on the design:
+       LOCKED at ADC beat 6,532 and kept over 66 superframes, equal to the
+       model over 135,769 clocks, no slip counted and none of 2,025,712
+       unerased LLRs at ±15 wrong. ``p4_clean_seeds``: LOCKED 6,273 clocks
+       after LOS clears on seeds 1 to 6 and kept over 66 superframes
    * - ``p4_step``
      - top (long, by name)
      - The same build at P = 4 and N = 16, blind 16QAM at 28 dB with the ADC
