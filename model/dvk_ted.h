@@ -136,7 +136,6 @@ class Ted {
     window_bits_ = floor_log2(uint64_t(window_));
     extra_ = window_ > 1 ? 2 : 0;
     step_max_ = std::min<int64_t>(32767, (int64_t(1) << 21) / (lanes_ + 2));
-    mean_shift_ = 15 - l_;
     reset();
   }
 
@@ -308,27 +307,15 @@ class Ted {
     int64_t source;
   };
 
-  // from EQ_DD on the phase gains are a quarter of the TIMING gear's; the frequency gain does not fall with P
+  // from EQ_DD on every gain is a quarter of the TIMING gear's; the frequency gain does not fall with P
   void filter(int64_t e, bool slow) {
     const int gear = slow ? 2 : 0;
     int64_t d = (e - last_error_) & 0xFFFF;
     if (d >= 32768) d -= 65536;
     last_error_ = e;
-
-    // the slow gear starts from the mean of i and drops the difference term
-    const int64_t base = slow && !last_slow_ ? floor_shift(mean_, mean_shift_) : integ_;
-    mean_ += floor_shift(integ_ * (int64_t(1) << mean_shift_) - mean_, floor_log2(uint64_t(mean_count_ + 1)));
-    mean_count_ = std::min<int64_t>(mean_count_ + 1, int64_t(1) << mean_shift_);
-    last_slow_ = slow;
-    const int64_t difference = slow ? 0 : floor_shift(d * 8192, TED_FREQ_SHIFT);
-    integ_ = clamp(base + floor_shift(e * 8192, l_ + 13 + gear) + difference, -step_max_ * 256, step_max_ * 256);
+    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
+                   -step_max_ * 256, step_max_ * 256);
     step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5 + gear), -step_max_, step_max_);
-  }
-
-  void clear_mean() {
-    mean_ = 0;
-    mean_count_ = 0;
-    last_slow_ = false;
   }
 
   void advance_nco() {
@@ -348,7 +335,6 @@ class Ted {
     integ_ = TED_START_STEPS[start_index_] * 256;
     step_ = TED_START_STEPS[start_index_];
     last_error_ = 0;
-    clear_mean();
   }
 
   void lock_step(int metric, int threshold, int64_t c) {
@@ -384,9 +370,6 @@ class Ted {
   int64_t step_max_;
   int64_t clock_ = 0;
   int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;
-  int mean_shift_;
-  int64_t mean_ = 0, mean_count_ = 0;
-  bool last_slow_ = false;
   std::deque<std::pair<int64_t, TimingWord>> words_;
   std::deque<LoopUpdate> loop_updates_;
   std::deque<Metric> metrics_;

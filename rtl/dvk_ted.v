@@ -88,10 +88,6 @@ module dvk_ted #(
   localparam integer KF_SHIFT = 16;
   localparam integer KP_SHIFT = 5;
   localparam integer GEAR_SHIFT = 2;
-  localparam integer MEAN_SHIFT = 15 - LOG2_LANES;
-  localparam integer MEAN_W = INT_W + MEAN_SHIFT;
-  localparam integer MEAN_COUNT_W = MEAN_SHIFT + 1;
-  localparam [MEAN_COUNT_W-1:0] MEAN_COUNT_MAX = 1 << MEAN_SHIFT;
   localparam integer TONE_SHIFT = 8;
   localparam integer NCO_W = DVK_MU_W + 9;
   localparam [INT_W-1:0] INTEG_LIMIT = STEP_LIMIT * 256;
@@ -590,10 +586,6 @@ module dvk_ted #(
   reg signed [DVK_MU_W+1:0] adv_short_reg;
   reg signed [DVK_MU_W+1:0] adv_full_reg;
   reg signed [DVK_MU_W+1:0] adv_long_reg;
-  reg lf_slow_reg;
-  reg gear_last_reg;
-  reg signed [MEAN_W-1:0] mean_reg;
-  reg [MEAN_COUNT_W-1:0] mean_count_reg;
 
   // gains by the state of the error's own clock, a quarter from EQ_DD on
   wire slow_gear = seq_state >= DVK_ST_EQ_DD;
@@ -607,22 +599,8 @@ module dvk_ted #(
   // The frequency gain does not fall with P, so a step error decays over the
   // same number of symbols at every P.
   wire signed [INT_W-1:0] freq_fast = (diff_wide <<< 13) >>> KF_SHIFT;
-
-  // The slow gear starts from the mean of i, and its difference term is 0
-  // because its wraps on a weak tone only random-walk the step. The mean
-  // covers the errors since the clear, at most the last 2^MEAN_SHIFT.
-  wire signed [INT_W-1:0] mean_now = mean_reg[MEAN_SHIFT+:INT_W];
-  wire signed [INT_W-1:0] integ_base = (lf_slow_reg && !gear_last_reg) ? mean_now : integ_reg;
-  wire signed [MEAN_W-1:0] mean_gap = ({{MEAN_SHIFT{integ_reg[INT_W-1]}}, integ_reg} <<< MEAN_SHIFT) - mean_reg;
-  reg [3:0] mean_rate;
-  integer k9;
-  always @(*) begin
-    mean_rate = 4'd0;
-    for (k9 = 1; k9 <= MEAN_SHIFT; k9 = k9 + 1) begin
-      if ({1'b0, mean_count_reg} + 1'b1 >= (1 << k9)) mean_rate = k9[3:0];
-    end
-  end
-  wire signed [INT_W:0] integ_sum = {integ_base[INT_W-1], integ_base} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
+  wire signed [INT_W-1:0] freq_slow = (diff_wide <<< 13) >>> (KF_SHIFT + GEAR_SHIFT);
+  wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
       {lf_freq_reg[INT_W-1], lf_freq_reg};
   wire signed [INT_W:0] integ_limit = {1'b0, INTEG_LIMIT};
   wire signed [INT_W-1:0] step_sum = (integ_reg >>> 8) + lf_prop_d_reg;
@@ -649,9 +627,6 @@ module dvk_ted #(
       adv_short_reg <= start_short;
       adv_full_reg <= start_full;
       adv_long_reg <= start_long;
-      gear_last_reg <= 1'b0;
-      mean_reg <= {MEAN_W{1'b0}};
-      mean_count_reg <= {MEAN_COUNT_W{1'b0}};
     end else begin
       if (gb_overflow) begin
         lf_valid_reg <= 1'b0;
@@ -659,9 +634,6 @@ module dvk_ted #(
         err_last_reg <= 16'sd0;
         integ_reg <= start_integ;
         step_reg <= start_step;
-        gear_last_reg <= 1'b0;
-        mean_reg <= {MEAN_W{1'b0}};
-        mean_count_reg <= {MEAN_COUNT_W{1'b0}};
       end else begin
         lf_valid_reg <= err_valid_reg;
         lf_int_valid_reg <= lf_valid_reg;
@@ -669,9 +641,6 @@ module dvk_ted #(
           err_last_reg <= err_reg;
         end
         if (lf_valid_reg) begin
-          gear_last_reg <= lf_slow_reg;
-          mean_reg <= mean_reg + (mean_gap >>> mean_rate);
-          if (mean_count_reg != MEAN_COUNT_MAX) mean_count_reg <= mean_count_reg + 1'b1;
           if (integ_sum > integ_limit) begin
             integ_reg <= integ_limit[INT_W-1:0];
           end else if (integ_sum < -integ_limit) begin
@@ -696,8 +665,7 @@ module dvk_ted #(
       adv_long_reg  <= move_long[DVK_MU_W+1:0];
     end
     lf_sum_reg <= slow_gear ? int_slow : int_fast;
-    lf_freq_reg <= slow_gear ? {INT_W{1'b0}} : freq_fast;
-    lf_slow_reg <= slow_gear;
+    lf_freq_reg <= slow_gear ? freq_slow : freq_fast;
     lf_prop_reg <= slow_gear ? prop_slow : prop_fast;
     lf_prop_d_reg <= lf_prop_reg;
   end

@@ -115,9 +115,7 @@ def main():
     for state, gear in ((TIMING, 0), (EQ_DD, 2)):
         out = run_unit("ted", 1, [row(1, state, 65535, b) for b in beats], f"ted_gear{gear}", extra=[f"nfft={N}"])
         error = ((-int(out[0][8]) + 32768) % 65536) - 32768
-        # the slow gear leaves the difference term out
-        difference = ((error << 13) >> 16) if gear == 0 else 0
-        integ = ((error << 13) >> (shift + 13 + gear)) + difference
+        integ = ((error << 13) >> (shift + 13 + gear)) + ((error << 13) >> (16 + gear))
         step = (integ >> 8) + ((error << 5) >> (shift + 5 + gear))
         got = [int(out[c][2]) for c in (first - 1, first)]
         checker.check(f"ted gear {gear}", got == [0, step] and step != 0,

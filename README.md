@@ -119,7 +119,7 @@ figures of the earlier design.
 | `make test TEST=model_acq_p64` | Reference model with the blind scan on the example channel at P=64, N=256, 20 seeds, offsets -4.8 to +4.8 GHz: LOCKED 271,936 to 370,304 symbols after LOS clears for QPSK (latest seed 5, -4.8 GHz), 288,320 to 353,920 for 16QAM (seed 9, +4.8 GHz) and 296,512 to 387,456 for 64QAM (seed 10, -4.8 GHz), 20 of 20 each within 2^19, measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it. The three modulations ran one after the other with `check_acq.py --lock --product --mods ... --jobs 1`, 35 minutes in all |
 | `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.012 and 0.006 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.046 and 0.043 at P=8, N=128; walk 0.10, 0.02, 0.20 and 0.19 sample peak to peak; every run in LOCKED from its first entry on. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.010 dB at P=64, and between 0.034 and 0.142 dB (16QAM) and 0.121 and 0.445 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift). Before the slow gear left out its difference term and started from the integrator's mean, the same runs gave 0.015 and 0.014 sample RMS at P=64 and 0.059 and 0.052 at P=8 (walk 0.10, 0.09, 0.25 and 0.23) |
 | `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length) at N=128 with the blind scan (64QAM), measured after `fe_settled` waited 768 beats: LOCKED after 181,984 symbols, within the 2^19 budget, every stream equal to the model over 82,685 clocks, payload bit error rate 1.64e-2 on 5,476,032 unerased payload bits (floating-point model 1.50e-2), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased. Before the change the scan picked the alias, LOCKED came after 452,448 symbols and the bit error rate was 4.95e-2 (fails then) |
-| `make test TEST=los_relock SEED=4` | LOCKED after 190,176 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 58,912 symbols after LOS cleared, with the span reloaded by the reuse retry. Every stream equal to the model over 135,961 clocks, the swap resolved (no unerased symbol outside the frame alignment), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased across the event, but a payload bit error rate of 4.75e-2 on 7,922,862 unerased payload bits (floating-point model 4.40e-2), above 2e-2 (fails) |
+| `make test TEST=los_relock SEED=4` | RELOCK_TREE LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.471e-2 on 9,323,520 unerased payload bits (X 1.513e-2, Y 1.431e-2, floating-point model 1.452e-2), none of 3,800,926 unerased LLRs at full magnitude wrong (limit 18) and no slipped or misaligned symbol unerased (passes, 18 minutes) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
@@ -253,12 +253,12 @@ a time-out always fails.
 
 | Issue | Reason |
 |---|---|
-| Accuracy target not met (`model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `los_relock`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate), now at half its former strength because at full strength it rang in FRAME and LOCKED at P=8, keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but in the runs before that change its equalizer output stayed about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols. `fw_customer` now passes its LLR check at 1.45e-2 on 224 symbols and `offset_edge` gives 2.59e-2 and 2.81e-2 (its -4.8 GHz vector now runs 72 superframes, the acquisition budget and eight after it); the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.010 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_lock_long`) turned stretches leave unerased, as before; `model_llr` now passes. |
+| Accuracy target not met (`model_lock_long`, `model_lock_long_checks`, `model_lock_long_pilots`, `offset_edge`, `offset_edge_n128`, `pdl45`, `accuracy`) | The MUP's decision-aided gain term (MUP chapter, Gain estimate), now at half its former strength because at full strength it rang in FRAME and LOCKED at P=8, keeps 64QAM in LOCKED on the example channel, where it used to collapse in DD, but in the runs before that change its equalizer output stayed about 6 dB below the channel (15.5 dB on 21.4 dB at P=8, N=128) with its gain 2 to 5 % below the constellation scale, against the 1 % asked for. At the SNR of the BER target 64QAM still collapses in LOCKED, and 16QAM 6 dB below the target does not lock. So 64QAM LLRs stay above the bit error rate target at the top level (`shift` 4.93e-2, `offset_edge` 7.8e-2 and 7.4e-2 with few symbols released) and in the model (`model_lock_long_pilots` 4.70e-2). These were measured before the FE's loops kept their P=64 time constant at P=8, after which `dr4` gives 1.28e-2 and `shift` 1.93e-2 for 64QAM, and `fw_customer` 3.13e-2 on its 240 symbols. `fw_customer` now passes its LLR check at 1.45e-2 on 224 symbols and `offset_edge` gives 2.59e-2 and 2.81e-2 (its -4.8 GHz vector now runs 72 superframes, the acquisition budget and eight after it); the others have not been rerun. QPSK and 16QAM meet the rate at the 3 dB margin (`top_chain`, `min_chain`, `ppm1000`, `pilot_aided`, `shift`, `quality`). `pdl45` misses on its attenuated polarization (see Recentering and re-seed). The TED's sample-phase error in LOCKED costs an estimated 0.010 dB at most at P=64 (`model_ted_jitter`); the equalizer SNR with the loop frozen has not been measured. Without the FRM checks (`model_lock_long`) turned stretches leave unerased, as before; `model_llr` now passes. |
 | Accuracy target at the product size (`accuracy`, `accuracy_budget`, `top_p64`) | At P=64, N=256 the MUP now starts from low-pass taps, because from the centre spike the noise band above 0.6/T stayed open for the whole run (MUP chapter, Master taps). With AWGN alone this took the equalizer loss from 1.4 to 0.15 dB (16QAM) and from 3.3 to 0.39 dB (64QAM) (`accuracy_budget`). On the example channel pilot-aided 16QAM now meets the target, 0.67 dB above theory and 0.01 dB from its floating-point model (`accuracy`; it was 1.71 dB and 0.46 dB before the CPR's input scale and the MUP's second-order tracking). 64QAM collapsed as soon as the polarization state rotated, because the first-order tap loop does not follow 1e-5 rad per symbol at P=64 (one update per 64 symbols). With the MUP's second-order tracking the budget's rotating row keeps 18.42 dB against 18.53 dB with a fixed state (`model_track_sweep`, `accuracy_budget` rows `fixed,dgd`), and with it `accuracy` finds pilot-aided 64QAM at 2e-2 2.46 dB above theory, 0.04 dB below the floating-point model (+2.50 dB), so the remaining loss is common to both models. P=8 keeps the spike, because there the low-pass start made the 64QAM gain loop less stable (`eq` conv 64QAM 21.4 against 22.7 dB). At P=16 and N=128 the design equals the model in every clock of the example channel through LOCKED (`top_p64` at that size), with its 64QAM LLRs at 8.0e-2 (floating-point model 4.86e-2). At P=64 the build does not fit beside the other jobs on this machine: Verilator alone holds 9.7 GB after two minutes, and the one attempt was stopped after 5 minutes when the machine ran short. Run by hand, the model alone reaches LOCKED at P=64 on the full example channel 2,604 clocks in, but falls back to FRAME three times, ends in FRAME and releases none of its 8,644 slots. |
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
-| Acquisition (`acq`, `model_scan`, `los_relock`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. `los_relock` (SEED=4) equals the model over 135,961 clocks and relocks 58,912 symbols after LOS clears, with the swap resolved. Both fail only on the 64QAM bit error rate (4.95e-2 and 4.75e-2, floating-point model 4.50e-2 and 4.40e-2, see accuracy). Since `fe_settled` waits 768 beats the scan on the customer's vector finds the span itself, and `acq` locks after 181,984 symbols and passes at 1.64e-2. At the product's N=256 the range holds no alias. |
+| Acquisition (`acq`, `model_scan`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. Since `fe_settled` waits 768 beats the scan on the customer's vector finds the span itself, and `acq` locks after 181,984 symbols and passes at 1.64e-2. `los_relock` (SEED=4) passes as well (see its row in Measured results). At the product's N=256 the range holds no alias. |
 | QPSK acquisition at the SNR of the BER target (`model_robust`, `model_conv_qpsk`) | The MUP's CMA threshold for `eq_conv` is still 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). A converged QPSK output has a mean F of 3562 at P=8 and 3593 at P=64 at 6.25 dB, against the threshold 3580, and 3800 and 3864 at 5.25 dB, so the flag rises only on a lucky stretch at the target's SNR and never 1 dB below it (`model_conv_qpsk` fails at 5.25 dB at P=8 and at both SNRs at P=64). At P=64 and N=256 pilot-aided QPSK left EQ_CMA for LOCKED only 3.66 million symbols after LOS cleared (`model_robust`), and at P=8 it got through after nine timeouts. The threshold cannot simply be raised. The CMA loop sets the gain of whatever it sees, and at that gain an output that mixes two QPSK streams at equal power is far from Gaussian: with two streams on each input polarization its F at 16.25 dB is 4129 (P=8) and 4004 (P=64), within about two standard deviations of a converged output at 5.25 dB (`model_conv`). A second measure that sees the mixing itself is needed, for example how the powers of the two outputs move against each other, and it is not built. In model runs outside the suite, the ratio of the summed |rX - rY| to the summed |rX + rY - m| (r the signed radius error of each output's lane, m its running mean) stayed at 0.98 to 1.02 for converged QPSK at 5.25 to 16 dB, and rose to 1.3 to 11 for outputs held at a 45-degree mix from 6.25 to 25 dB, so a rule that this ratio stay below 1.5, beside a QPSK threshold near 4200, would separate the two; mixing with rows that are not orthogonal was not measured. The 16QAM and 64QAM thresholds were raised to 5350 and 5750, and both converge at the target's SNR and 1 dB below in `model_conv`. |
 | Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed). The channel could not provoke that case on the reference model (`model_scale_first_sync`, `model_scale_step`, both listed): at 34 dB the check erased only 11 slots by itself, because the CPR's input gain follows the power, and the channel model has no SNR step. Its wrong LLRs at full magnitude on the training word's clipped corners are gone since the DMP's cap for compressed points (see LLR cap for compressed points). In `model_scale_step` a 1.5 dB ADC gain step in LOCKED with 1 % clipping raises the clipping to 6 %, every training word then trips the FE's burst rule and the framer's misaligned flag never clears, so nothing is released for 543,056 symbols while LOCKED holds; without clipping the same step now passes every check (LOCKED kept, at most 12,704 symbols erased), where before the CPR's half step in LOCKED it lost the carrier. A 0.5 dB step is absorbed. Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
 | Slip counted on the customer's channel (`fw_customer`) | The design counts one slip before LOCKED on the customer vector (SLIP_CNT 1 at clock 14,560), from zero and from random initial state alike, and the firmware's check, which wants none on a channel without a phase jump, fails (the requirement asks for no uncorrected slip). Every data stream equals the model up to LOCKED, so the model confirms the slip too; on the standalone model with its own register timing the count is 0. Not traced. |
@@ -283,5 +283,4 @@ a time-out always fails.
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
 | Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, and the FRM, TED, RSM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run now takes about 42 minutes, about 300 core-minutes, against the half hour aimed at, so 2 cores would need smaller CI sizes, which has not been measured. |
 | Restarts | The DMP erases every beat in flight at a restart (DMP chapter, Timing), and the `dmp` test restarts at every pipeline position after an apply beat and a frame start. Mutant M54 stays waived: it changes the apply beat's clear of the held-result flag, which by reading cannot change any output (no proof was run). `llr_first_scale` now equals the model on the LLR stream through five restarts, but the framer's erasure stream differs 16 clocks after the fifth ACQ_START (not traced). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
-| Wrong LLRs at full magnitude in `los_relock` | On the merged tree `make test TEST=los_relock SEED=4` equals the model in every clock and relocks 302,368 symbols after LOS clears, but 998 of its unerased LLRs are wrong at full magnitude, against 157 in the floating-point model, which releases only 32,352 symbols there. The block must never hand the FEC such LLRs, and the cause has not been traced. The run was made before the DMP erased a polarization until its noise variance is measured, the framer's scale check and the MUP's halved gain term, and has not been repeated since. The test is run by name, outside CI. |
 | Coverage (`make coverage`) | The 39 line points still unhit in the clean-clone run of the merged tree have no test or exclusion of their own yet. By file in that run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
