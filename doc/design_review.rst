@@ -842,10 +842,10 @@ Slow gear of the timing loop
 
 The equalizer output sagged in LOCKED on the channel of
 ``llr_span_16qam`` (16QAM at the dispersion limit of N = 32), and the framer
-released wrong LLRs at full magnitude at the onset of the sag. The loop
-filter's slow gear was changed for it (TED chapter, Gear shift). This entry
-comes from measurements on the project's model, not from a review of the
-plan.
+released wrong LLRs at full magnitude at the onset of the sag. A change to
+the loop filter's slow gear was tried for it and withdrawn. This entry comes
+from measurements on the project's model and the design, not from a review
+of the plan.
 
 .. list-table::
    :header-rows: 1
@@ -859,33 +859,32 @@ plan.
    * - W-1
      - On that channel the detector carries a weak tone, and the wraps of
        the difference term on noise random-walk the step by a few hundred
-       LSB at 0 ppm. The slow gear kept the step it had at the entry to
-       EQ_DD and went on walking, but at a quarter of the gains its phase
+       LSB at 0 ppm. The slow gear keeps the step it had at the entry to
+       EQ_DD and goes on walking, but at a quarter of the gains its phase
        path holds only about 60 LSB of step error by our estimate. The NCO
-       then slipped,
-       the resampled stream drifted by a symbol, the MEQ output power fell
-       from about 33,500 to 19,000, and seeds 18 and 21 of 16-superframe
-       vectors released 8 LLRs wrong at full magnitude each.
+       then slips, the resampled stream drifts by a symbol, the MEQ output
+       power falls from about 33,500 to 19,000, and seeds 18 and 21 of
+       16-superframe vectors release 8 LLRs wrong at full magnitude each.
      - Serious
-     - The slow gear leaves out the difference term and starts from the
-       mean of the integrator over the errors of the last 2^14 symbols
-       instead of its last value. Both are in the model, its floating-point build
-       and the RTL. The fast gear, the lock and the pull-in are unchanged.
-     - ``model_span`` (seeds 10, 18 and 21 of that channel, fails without
-       the fix). ``ted`` compares the RTL with the model through the gear
-       shift and back. ``llr_span_16qam`` runs the case's own vector on the
-       design.
+     - Not fixed. A slow gear without the difference term, started from the
+       mean of the integrator over the last 2^14 symbols, passed
+       ``model_span``, but with it ``ppm1000`` (the ADC +1,000 ppm fast at
+       P = 8) fell from LOCKED to FRAME 832 ADC beats after LOCKED and
+       released nothing, because during a pull-in the mean lags i and the
+       slow gear had no term left to pull in the rest (W-3). It was
+       withdrawn. Known issue.
+     - ``model_span`` and ``llr_span_sag`` (both fail, listed)
    * - W-2
-     - The fast gear walks the same way. On two of 24 seeds its step
-       stayed 170 to 680 LSB below the right one for the 2,000 clocks
-       before EQ_DD, longer than the mean covers, so the slow gear started
-       far off as well. The output still sags to 21,272 and 23,564 in
-       LOCKED, below 30,000 for about 2,700 and 900 clocks, without a wrong
+     - The fast gear walks the same way. With W-1's change in place, on two
+       of 24 seeds the step stayed 170 to 680 LSB below the right one for
+       the 2,000 clocks before EQ_DD, longer than the mean covers, and the
+       output still sagged to 21,272 and 23,564 in LOCKED without a wrong
        LLR at full magnitude.
      - Minor
      - Not fixed. A detector with more tone at this size would cut the
        walk in both gears. Known issue.
-     - ``check_span.py --seeds`` over 1 to 24 (run by hand)
+     - ``check_span.py --seeds`` over 1 to 24 (run by hand with W-1's
+       change)
 
 Start steps and moving sum of the timing loop
 ---------------------------------------------
@@ -1080,26 +1079,25 @@ chapters, with the control and resampler chapters for context.
        e', m and n are 0.
      - ``ted``
    * - W-3
-     - The slow gear starts from the integrator's mean, which during a
-       pull-in lags i. At P = 64 and +500 ppm with EQ_DD entered 1,600
-       words after TIMING, i is 46 LSB off and the mean 89 LSB off, beyond
-       the roughly 60 LSB the slow gear's phase path holds, and the slow gear
-       has no difference term to pull it in.
+     - The slow gear of W-1's change starts from the integrator's mean,
+       which during a pull-in lags i. At P = 64 and +500 ppm with EQ_DD
+       entered 1,600 words after TIMING, i is 46 LSB off and the mean 89 LSB
+       off, beyond the roughly 60 LSB the slow gear's phase path holds, and
+       that slow gear has no difference term to pull it in. On the design
+       ``ppm1000`` showed it at P = 8.
      - Serious
-     - Not fixed. Taking the mean only when it is complete and close to i,
-       and a slow difference term with a wrap guard, were proposed and not
-       tried. Known issue.
-     - None (``model_ppm_p64`` with EQ_DD forced early would show it)
+     - The change was withdrawn, so the slow gear again keeps its
+       difference term at a quarter of the gain and starts from i.
+     - ``ppm1000``
    * - W-4
      - The chapter said the cleared value does not pull the mean down. The
-       first update takes it as the mean's first sample, with a weight that
-       fades as about 1/n.
+       first update takes it as the mean's first sample.
      - Minor
-     - Wording corrected.
+     - No longer applies, the mean was withdrawn with W-1's change.
      - None needed
    * - W-5
      - The slow-gear change and the start steps each had their own clear
        rule.
      - Minor
-     - One clear rule for both (TED chapter, Loop filter and NCO).
+     - One clear rule (TED chapter, Loop filter and NCO).
      - ``ted``

@@ -661,7 +661,10 @@ written says so.
        LOCKED, and the LLRs must meet the LLR rule, with the floating-point
        model run on the same vector. The lowest MEQ output power in LOCKED
        (mean of |y|² over 128 beats) is printed.
-     - passes
+     - fails, listed as a known issue: the MEQ output power sags in
+       LOCKED, and seed 21 leaves 3 unerased LLRs wrong at full magnitude
+       against the floating-point model's 1 (seed 18 leaves 2, within the
+       LLR rule's bound)
    * - ``min_chain``
      - top
      - The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
@@ -720,10 +723,10 @@ written says so.
        -3 samples), tributary gains of +1.0 to +2.5 dB, DC of about 5 codes,
        quadrature errors of 4.2 and -3.7 degrees and swapped polarizations.
        LOCKED by superframe 5, the scoreboard and the LLR rule.
-     - passes (none of 168,864 unerased LLRs at ±15 wrong, the design
-       equal to the model over 9,037 clocks). Its own vector does not show
-       the equalizer sag at this limit, which ``model_span`` runs on the
-       model
+     - passes (none of 185,561 unerased LLRs at ±15 wrong, the design
+       equal to the model). Its own vector does not show the equalizer sag
+       at this limit, which ``llr_span_sag`` shows on the design and
+       ``model_span`` on the model
    * - ``llr_clip_burst``
      - top
      - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two

@@ -173,26 +173,19 @@ later state, with L = log2(2P). Besides the phase error e it uses the wrapped
 difference d = (e - e') mod 2^16, read as a signed 16-bit number, where e' is
 the previous valid error that the loop filter took (0 for the first error
 after the loop starts), and the gear shift g of the error, which is 0 in
-TIMING and 2 from EQ_DD on (see Gear shift below). The difference term is
-D = (d·2^13) >>> 16 in the fast gear (g = 0) and 0 in the slow gear. The
-integrator starts each update from b, which is m >>> A for an error in the
-slow gear whose previous error went through the fast gear, and i otherwise.
-The mean m of i has the shift A = 15 - L and the rate r = floor(log2(n+1)),
-where n counts the errors the filter has taken since i was last cleared,
-up to 2^A:
+TIMING and 2 from EQ_DD on (see Gear shift below):
 
 =========  ================================================================  ======
 Register   Update                                                            Width
 =========  ================================================================  ======
-i          clamp(b + ((e·2^13) >>> (L+13+g)) + D, ±STEP_MAX·2^8)             32
+i          clamp(i + ((e·2^13) >>> (L+13+g)) + ((d·2^13) >>> (16+g)),        32
+           ±STEP_MAX·2^8)
 s          clamp((i >>> 8) + ((e·2^5) >>> (L+5+g)), ±STEP_MAX)               16
-m          m + ((i·2^A - m) >>> r), from i before its update                 32+A
-n          min(n + 1, 2^A)                                                   A+1
 =========  ================================================================  ======
 
 The three error terms (integral, difference and proportional) are formed
-and registered one clock after e, i, m and n update in the next clock, and s
-one clock after i, from the new i and the proportional term of the same beat.
+and registered one clock after e, i updates in the next clock, and s one
+clock after i, from the new i and the proportional term of the same beat.
 In TIMING (g = 0), per beat, the proportional path corrects 1/32 of the phase
 error and the integral path adds 1/8,192 of it to the phase advance. The
 difference term adds P/32,768 of the beat-to-beat change of the error to the
@@ -216,23 +209,23 @@ damping of the phase loop alone is about 1.4.
 STEP_MAX is defined in the resampler chapter. Outside TIMING and later
 states, and in the clock of ``acq_restart``, the loop is cleared: i is set
 to 2^8 times the start step of the attempt (see Start steps below), s to the
-start step, e', m and n to 0, and the NCO holds mu = 0. A fall-back from a
-later state to TIMING leaves i, s, e', m, n and mu as they are, because the
-loop is usually still close to the right phase.
+start step, e' to 0, and the NCO holds mu = 0. A fall-back from a later state to TIMING leaves i, s, e'
+and mu as they are, because the loop is usually still close to the right
+phase.
 
 A gearbox overflow is the exception. When ``gb_overflow`` is high in clock k
 while the loop runs, the loop is cleared in the same way at the edge that
 ends clock k, with the start step of the current attempt, so the timing word
 of bins presented in clock k+1 carries that step. The
 errors of clocks k-2 to k (the clock of e in the latency table), which have
-not reached s yet, are dropped. The first error the loop takes after the clear
-is one of clock k+1 or later, with e' = 0. The NCO keeps mu, and the words of
-bins up to clock k keep the old step. We clear the loop because an overflow
-proves the step wrong. At the right step the gearbox never fills for an ADC 0
-to +1,000 ppm fast, whereas the loop can settle on a false step (about -2,000
-instead of +1,048 at +500 ppm) where its phase and difference terms cancel,
-and keeping it would make the sequencer's return to TIMING end in the same
-overflow again.
+not reached s yet, are dropped. The first error the loop takes after the
+clear is one of clock k+1 or later, with e' = 0. The NCO keeps mu, and the
+words of bins up to clock k keep the old step. We clear the loop because an
+overflow proves the step wrong. At the right step the gearbox never fills
+for an ADC 0 to +1,000 ppm fast, whereas the loop can settle on a false step
+(about -2,000 instead of +1,048 at +500 ppm) where its phase and difference
+terms cancel, and keeping it would make the sequencer's return to TIMING end
+in the same overflow again.
 
 Noise can move the error by more than half a sample from one beat to the
 next, and then d wraps and adds a step of the wrong sign to i. On the example
@@ -257,7 +250,7 @@ after TIMING begins at +500 ppm, and from 1,728 to 1,899 words at +1,000 ppm
 (``model_ppm_p64``), and every run of that test reaches LOCKED within 2^19
 symbols.
 The noise that the difference term passes to the step is larger at P=64 by
-the same factor. The slow gear leaves the term out (see Gear shift).
+the same factor, and its effect in LOCKED is given under Gear shift.
 
 Start steps
 ~~~~~~~~~~~
@@ -328,31 +321,26 @@ The loop filter has two gears, and the state decides which one an error
 goes through. An error e of a clock in which ``seq_state`` is TIMING to FRAME
 is filtered in the fast gear (g = 0) with the gains given above. An error of a
 clock in EQ_DD or LOCKED is filtered in the slow gear (g = 2), in which the
-shifts L+13 and L+5 of the table grow by 2 to L+15 and L+7 and the
-difference term is left out. The proportional path then corrects 1/128 of
-the phase error per beat and the integral path adds 1/32,768 of it to the
-phase advance, a quarter of the fast gains. The gear is read in the clock of
-e (the clock of e in the latency table), the same clock that decides whether
-the filter takes e.
+three shifts L+13, 16 and L+5 of the table grow by 2 to L+15, 18 and L+7.
+Every gain is then a quarter of the fast one, so the proportional path
+corrects 1/128 of the phase error per beat and the integral and difference
+paths add 1/32,768 of the error and P/131,072 of its change to the phase
+advance (1/16,384 at P=8). The gear is read in the clock of e (the clock of e in the latency
+table), the same clock that decides whether the filter takes e.
 
-The first error of the slow gear starts the integrator from the mean m instead
-of i, so the step moves once, by (m >>> A) - i over 2^8, in the first step
-formed in the slow gear. e', mu and the mean carry on. The mean covers the
-last 2^A errors (2^14 symbols, 2,048 errors at P=8 and 256 at P=64). After a
-clear its rate r starts at 0 and grows with n, so the value that i was cleared
-to enters the mean as its first sample, with a weight that fades as about 1/n.
-For example, when
-``seq_state`` shows FRAME in clock c-1 and EQ_DD in clock c, the error of
-clock c-1 is the last one in the fast gear, the error of clock c takes b = m
->>> A, and the first step formed in the slow gear reaches the word of bins
-presented in clock c+3. A fall-back from EQ_DD or LOCKED to TIMING switches
-back to the fast gear from the error of its first TIMING clock and keeps i, s,
-e', m, n and mu, as any fall-back does, and the next entry to EQ_DD takes the
-mean again. A gearbox overflow clears i, s, e', m and n as described above in
-either gear and leaves the gear to ``seq_state``. After an overflow in EQ_DD
-or LOCKED the sequencer returns to TIMING within a few clocks (fall-back rule
-3 of the control unit chapter), and the errors taken from the cleared loop
-before that go through the slow gear.
+Only the shifts change at a switch. i, s, e' and mu carry on in both
+directions, because i/2^8 is the step in either gear, so a switch moves
+neither the step nor the phase. For example, when ``seq_state`` shows FRAME
+in clock c-1 and EQ_DD in clock c, the error of clock c-1 is the last one in
+the fast gear, and the first step formed in the slow gear reaches the word of
+bins presented in clock c+3. A fall-back from EQ_DD or LOCKED to TIMING
+switches back to the fast gear from the error of its first TIMING clock and
+keeps i, s, e' and mu, as any fall-back does. A gearbox overflow clears i, s
+and e' as described above in either gear and leaves the gear to
+``seq_state``. After an overflow in EQ_DD or LOCKED the sequencer returns to
+TIMING within a few clocks (fall-back rule 3 of the control unit chapter),
+and the errors taken from the cleared loop before that go through the slow
+gear.
 
 We shift gears because the fast gains leave too much timing jitter once the
 equalizer depends on a steady sample phase. On the example channel they let
@@ -362,26 +350,6 @@ equalizer output collapses. A quarter of the gains narrows the loop, so far
 less of the beat noise reaches the step and the integrator. With the slow
 gear, QPSK in ``model_lock_long`` stays in LOCKED to the end and its LLR bit
 error rate falls from 8.6e-2 to 3.7e-3.
-
-The slow gear leaves out the difference term and starts from the mean
-because of channels on which the detector carries a weak tone. At the
-dispersion limit of N=32 (``llr_span_16qam``'s channel, 16QAM at 28 dB with
-8 symbols of dispersion) an instrumented copy of the model shows a mean
-resultant of the detector angle of only 0.15 to 0.3, so e is spread over
-most of its range and d wraps on about a fifth of the beats. Each wrap
-moves the step by 32 LSB in the fast gear (8 LSB at a quarter of the
-gain), and at 0 ppm the step random-walks by a few hundred LSB. With that
-tone we estimate that the slow phase path holds only about 60 LSB of step
-error, so when the walk or the step taken into EQ_DD went beyond that,
-the NCO slipped and the equalizer followed a drifting sample phase. Its
-output power then sagged from about 33,500 to 19,000 in LOCKED. Once the
-loop holds its phase, the difference term adds almost nothing but these
-wraps, and the integral path alone keeps the frequency. The mean takes the
-step at the switch from its level over the last 2^14 symbols instead of its
-last value, which the walk may have moved far from it just then.
-``make test TEST=model_span`` runs the case on three seeds on which the
-equalizer sagged without these two rules, two of them with LLRs wrong at
-full magnitude.
 
 ``model_ted_jitter`` measures the sample phase of the words in LOCKED
 against the channel's own ADC clock, on the example channel at +500 ppm
@@ -396,16 +364,17 @@ error, not measured at the equalizer output.
 P, N      Modulation  RMS error  Above 4,096   Walk       Penalty (dB)
                       (sample)   (symbol RMS)  (sample)   whole / above
 ========  ==========  =========  ============  =========  ===============
-64, 256   16QAM       0.012      0.0005        0.10       0.010 / 0.000
-64, 256   64QAM       0.006      0.0005        0.02       0.008 / 0.000
-8, 128    16QAM       0.046      0.0111        0.20       0.142 / 0.034
-8, 128    64QAM       0.043      0.0110        0.19       0.445 / 0.121
+64, 256   16QAM       0.037      0.0006        0.18       0.094 / 0.000
+64, 256   64QAM       0.016      0.0005        0.09       0.062 / 0.000
+8, 128    16QAM       0.065      0.0116        0.30       0.281 / 0.036
+8, 128    64QAM       0.061      0.0117        0.25       0.858 / 0.137
 ========  ==========  =========  ============  =========  ===============
 
 The walk is the peak-to-peak of the error's mean over 4,096 symbols. At P=8
 the loop's bandwidth in symbols is eight times that at P=64, so more of the
-beat noise falls above 4,096 symbols there. Every run stays in LOCKED from
-its first entry to the end.
+beat noise falls above 4,096 symbols there. The 64QAM runs leave LOCKED for
+FRAME several times, and each stretch is measured alone, which takes part
+of the slow walk out of their figures.
 
 The shift waits for EQ_DD because ``tim_lock`` rests on the tone alone, so
 the sequencer leaves TIMING 64 metrics after the tone appears, whether or not

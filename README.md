@@ -22,7 +22,7 @@ specification is in `doc/`.
 |---|---|
 | `dvk_fe` | Clip counters, skew removal of ±8 samples, DC removal, AGC, Gram-Schmidt I/Q orthogonalization (loops with the same time constant in symbols at every P), LOS with debounce, in-band suspect bit |
 | `dvk_cdc` | Overlap-save over NFFT points with a parallel pipelined FFT and IFFT, centred bank with offset shift, double-buffered banks, spectral offset tracker with fraction bits and a gear shift, manual and held settings, blind scan (coarse then fine, scored by the tone metric per bank id, CD_FAIL when no peak stands out) |
-| `dvk_ted` | Godard detector over all four polarization products (determinant), PI loop with a frequency term and a gear shift from EQ_DD on (a quarter of the phase gains, no frequency term, integrator started from its mean), NCO, tone metric, lock and loss |
+| `dvk_ted` | Godard detector over all four polarization products (determinant), moving sum of the detector matrix over 16 beats at N=16, PI loop with a frequency term and a gear shift to a quarter of the gains from EQ_DD on, a start step per acquisition attempt (0, +1,000 and +500 ppm), NCO, tone metric, lock and loss |
 | `dvk_rsm` | Cubic Farrow interpolator and gearbox for an ADC 0 to +1,000 ppm fast, overflow by whole symbols |
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
 | `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, a decision-aided gain term in the RDE and DD errors, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, decision-quality level at the slicer's scale for the sequencer, second-order tap tracking with a velocity per tap part in RDE and DD (EQ_CTRL.TRACK_EN, on after reset), beat store and output store behind one-read one-write RAM wrappers, tap-centroid recentering and the singular-row re-seed (both on after reset, EQ_CTRL) |
@@ -108,8 +108,8 @@ figures of the earlier design.
 | `make test TEST=model_scale_dropout` | The same gain over the 32,768 symbols after a 10-beat dropout in LOCKED (P=64, under the LOS debounce, after the FE's 96-beat hold), with the MUP making no update on suspect beats (MUP chapter, Suspect beats) and the CPR's gain moving halfway per block in LOCKED (CPR chapter, Update in LOCKED): 16QAM 1.0015 (floating-point model 1.0019), 64QAM 1.0019 (1.0007) with its hard decisions at 2.70e-2 after the dropout against 2.52e-2 before, LOCKED never left (passes). With full steps of the CPR's gain 64QAM gave 1.0058 (fails). Before the MUP's rule for suspect beats, with the gain term at full strength and full steps, it gave 1.0174 (1.0158), 8.65e-2 after the dropout and one exit from LOCKED. 74 s on two processes |
 | `make test TEST=top_p64` | At P=16 and N=128 (`TOP_P64_SPC=16 TOP_P64_NFFT=128`, the smallest N that holds the example's 48 symbols of span at P=16) on the full example channel (64QAM with MODE.PILOTS, 48 superframes): every unit boundary stream, the taps, decisions, LLRs, erasures, sequencer state and every register read equal to the reference model over 25,405 clocks, with no mismatch on any stream (`+sb_all`). LOCKED at clock 5,503, back to FRAME three times and LOCKED again each time, LOCKED at the end of the vector. LLR bit error rate 8.0e-2 on the 26,176 unerased symbols (floating-point model 4.86e-2 on 125,088) against 2e-2, no wrong LLR at full magnitude (floating-point model 0) and no slipped or misaligned symbol unerased. The build took 5.1 minutes and 3.7 GB in Verilator and about 13 minutes in under 1 GB for the C++ with two jobs, and the simulation 36 s (298 s under load). At P=64 and N=256 one attempt ran on the full example channel, started with 14.5 GB free on the machine: Verilator held 9.7 GB after two minutes and had written no C++ when the free memory fell under 2 GB after 5 minutes and the build was stopped. The earlier attempts, with coverage, Verilator kept through the compile and the evaluation code in two units (Verilator groups its C++ by its job count), stopped at 4.06 GB in Verilator after 5 min 49 s at P=64, and at P=16 after 17 of 235 C++ files. A build at P=32, N=256 was tried four times: Verilator reached 6.8 GB and had not finished after 9.6 minutes in its longest try, three tries were stopped when the free memory fell under 2 GB and the last was stopped unfinished. So P=64 does not fit beside the other jobs on this machine, and P=16, N=128 is the largest size built and run. (fails) |
 | `make test TEST=model_slots` | Reference model on the example channel at P=8, N=128 (32 superframes, FRM checks on, blind search): RMS radial error of the 16QAM payload in slots 2 to 7 after the training word 0.199 of the point spacing against 0.195 in slots 8 to 255, at the MEQ output and at the framer output (ratio 1.02, limit 1.05). No payload of slots 2 to 7 erased, unerased bit error rate 5.7e-3 there and 5.2e-3 elsewhere. With the FE loops as they were before, the ratio was 1.28, 29 % of that payload was erased, and the rest of the superframe had 0.216 at 9.8e-3. `model_slots_64qam` gives 1.11 (was 1.96) and 12,071 of 13,732 slots released (was 268 of 13,220), most of the excess in slot 2 from the ADC clipping of the training word, 1.04 without clipping (fails, see known issues). At P=64, N=256 (`SPC=64 NFFT=256`, 64 superframes), where the FE is unchanged, 16QAM gives 0.202 against 0.202 (ratio 1.00) |
-| `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 8,343 (16QAM) and 7,318 (QPSK), the same clocks as before the slow gear's change |
-| `make test TEST=model_span` | Reference model on the channel of `llr_span_16qam` at P=8, N=32 with that case's registers, 16 superframes, seeds 10, 18 and 21: LOCKED at clock 4,480 on each, lowest MEQ output power in LOCKED 31,780, 31,694 and 31,683 (mean of \|y\|² over 128 beats, about 33,300 typical), no LLR wrong at full magnitude (floating-point model 0). Before the slow gear's change the same seeds fell to 19,007, 19,465 and 19,292 and seeds 18 and 21 released 8 LLRs wrong at full magnitude each (fails) |
+| `make test TEST=model_lock` | Reference model locks on the example channel at 20 superframes: clock 8,343 (16QAM) and 7,318 (QPSK), the same clocks with the start steps as without them |
+| `make test TEST=model_span` | Reference model on the channel of `llr_span_16qam` at P=8, N=32 with that case's registers, 16 superframes, seeds 10, 18 and 21: the MEQ output power sags in LOCKED, and seed 21 leaves 3 unerased LLRs wrong at full magnitude against the floating-point model's 1, seed 18 leaves 2 (fails, see known issues; 8 each before the DMP's cap and the CPR's half step in LOCKED). A slow gear without the difference term, started from the integrator's mean, passed it on all three seeds but was withdrawn, because `ppm1000` then lost LOCKED (design review W-1, W-3) |
 | `make test TEST=model_scan` | Reference model's blind scan on the example channel, 20 seeds, offsets -4.8 to +4.8 GHz: 2,421 clocks in CD_SCAN and +46 to +49 symbols for +48 on every seed at P=64, N=256; at P=8, N=128 the alias at -28.8 symbols on 7 seeds (fails) |
 | `make test TEST=cdc_scan` | CDC and TED equal to the reference model in every clock through a blind scan at N=32: a channel without dispersion (-1 symbol found, with a restart and a second scan, then a walk back to CD_SCAN that reloads -1 symbol after FO_COARSE and again after LOCKED, and sweeps again after a reload that did not lock; 11,400 clocks), white noise with a range past the span limit on both sides (cd_fail), and 600 clocks without input that cut a trial short (cd_fail over 8,600 clocks, where the same case without the stretch finds -1 symbol, run by hand) |
 | `make test TEST=cdc_bypass` | The build without the compensator (CDC_EN = 0) equal to the reference model in all 2,600 clocks at P=8 with N=32 and at P=4 with N=16, samples, bins, offset and the cd_* outputs, and 2,008 and 2,014 sample beats equal to the input stream delayed by D at a latency of 8L + 5 clocks, as the CDC chapter gives |
@@ -117,7 +117,7 @@ figures of the earlier design.
 | `make test TEST=model_acq_scan` | Reference model, blind scan on the example channel, 20 seeds at P=8, N=128: LOCKED within 2^19 symbols on 20 of 20. 11 seeds whose sweep found the span lock in 172,296 to 188,688 symbols, 9 that picked the alias lock after the alias retry in 434,568 to 450,960 |
 | `make test TEST=model_ppm_p64` | Reference model at P=64, N=256 with the span set: LOCKED 76,608 to 207,808 symbols after LOS clears on the example channel at 0, +500 and +1,000 ppm (seeds 1 to 3), and 158,528 to 183,232 on the acquisition target's channel at +500 and +1,000 ppm (seeds 11 and 12), against the 2^19 budget. The 64-word mean step stays within 5 % of the channel's from 1,512 to 1,650 words after TIMING begins at +500 ppm and 1,728 to 1,899 at +1,000 ppm |
 | `make test TEST=model_acq_p64` | Reference model with the blind scan on the example channel at P=64, N=256, 20 seeds, offsets -4.8 to +4.8 GHz: LOCKED 271,936 to 370,304 symbols after LOS clears for QPSK (latest seed 5, -4.8 GHz), 288,320 to 353,920 for 16QAM (seed 9, +4.8 GHz) and 296,512 to 387,456 for 64QAM (seed 10, -4.8 GHz), 20 of 20 each within 2^19, measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it. The three modulations ran one after the other with `check_acq.py --lock --product --mods ... --jobs 1`, 35 minutes in all |
-| `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.012 and 0.006 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.046 and 0.043 at P=8, N=128; walk 0.10, 0.02, 0.20 and 0.19 sample peak to peak; every run in LOCKED from its first entry on. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.010 dB at P=64, and between 0.034 and 0.142 dB (16QAM) and 0.121 and 0.445 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift). Before the slow gear left out its difference term and started from the integrator's mean, the same runs gave 0.015 and 0.014 sample RMS at P=64 and 0.059 and 0.052 at P=8 (walk 0.10, 0.09, 0.25 and 0.23) |
+| `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.037 and 0.016 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.065 and 0.061 at P=8, N=128; walk 0.18, 0.09, 0.30 and 0.25 sample peak to peak. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.094 dB at P=64, and between 0.036 and 0.281 dB (16QAM) and 0.137 and 0.858 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift) |
 | `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length) at N=128 with the blind scan (64QAM), measured after `fe_settled` waited 768 beats: LOCKED after 181,984 symbols, within the 2^19 budget, every stream equal to the model over 82,685 clocks, payload bit error rate 1.64e-2 on 5,476,032 unerased payload bits (floating-point model 1.50e-2), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased. Before the change the scan picked the alias, LOCKED came after 452,448 symbols and the bit error rate was 4.95e-2 (fails then) |
 | `make test TEST=los_relock SEED=4` | RELOCK_TREE LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.471e-2 on 9,323,520 unerased payload bits (X 1.513e-2, Y 1.431e-2, floating-point model 1.452e-2), none of 3,800,926 unerased LLRs at full magnitude wrong (limit 18) and no slipped or misaligned symbol unerased (passes, 18 minutes) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
@@ -263,9 +263,9 @@ a time-out always fails.
 | Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed). The channel could not provoke that case on the reference model (`model_scale_first_sync`, `model_scale_step`, both listed): at 34 dB the check erased only 11 slots by itself, because the CPR's input gain follows the power, and the channel model has no SNR step. Its wrong LLRs at full magnitude on the training word's clipped corners are gone since the DMP's cap for compressed points (see LLR cap for compressed points). In `model_scale_step` a 1.5 dB ADC gain step in LOCKED with 1 % clipping raises the clipping to 6 %, every training word then trips the FE's burst rule and the framer's misaligned flag never clears, so nothing is released for 543,056 symbols while LOCKED holds; without clipping the same step now passes every check (LOCKED kept, at most 12,704 symbols erased), where before the CPR's half step in LOCKED it lost the carrier. A 0.5 dB step is absorbed. Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
 | Slip counted on the customer's channel (`fw_customer`) | The design counts one slip before LOCKED on the customer vector (SLIP_CNT 1 at clock 14,560), from zero and from random initial state alike, and the firmware's check, which wants none on a channel without a phase jump, fails (the requirement asks for no uncorrected slip). Every data stream equals the model up to LOCKED, so the model confirms the slip too; on the standalone model with its own register timing the count is 0. Not traced. |
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
-| Equalizer sag at the span limit (`model_span`) | On the channel of `llr_span_16qam` the TED's detector carries a weak tone, and the wraps of the loop's difference term on noise random-walk the step by a few hundred LSB at 0 ppm. In the slow gear the phase path could not hold that, so the NCO slipped in LOCKED, the MEQ output power sagged from about 33,500 to 19,000 and LLRs wrong at full magnitude were released. The slow gear now leaves the difference term out and starts from the integrator's mean (TED chapter, Gear shift), and `model_span` passes on the three seeds that failed or sagged before. The fast gear still walks: on seeds 11 and 12 of 24 (`check_span.py --seeds` 1 to 24, every seed within the LLR rule) its step stayed 170 to 680 LSB off for the 2,000 clocks before EQ_DD, and the output still sags to 21,272 and 23,564 in LOCKED, without a wrong LLR at full magnitude (design review, W-2). The other 22 seeds stay at 31,500 or more. A detector with more tone at N=32 would cut the walk in both gears and is not built. |
+| Equalizer sag at the span limit (`model_span`, `llr_span_sag`) | On the channel of `llr_span_16qam` the TED's detector carries a weak tone, and the wraps of the loop's difference term on noise random-walk the step by a few hundred LSB at 0 ppm. In the slow gear the phase path cannot hold that, so the NCO slips in LOCKED, the MEQ output power sags from about 33,500 to 19,000 and LLRs wrong at full magnitude are released: `model_span` on seeds 18 and 21 (2 and 3 at full magnitude), and `llr_span_sag` on the design (seed 153, 12 of 2,105 unerased LLRs at ±15 wrong, where the case `llr_span_16qam` on seed 43 passes). A slow gear without the difference term, started from the integrator's mean over the last 2^14 symbols, passed `model_span` and `llr_span_sag`, but on the design `ppm1000` then fell from LOCKED to FRAME 832 ADC beats after LOCKED and released nothing, because during a pull-in the mean lags the integrator and nothing was left to pull in the rest (design review W-1 and W-3), so it was withdrawn. Even with it the fast gear walked far enough on 2 of 24 seeds to sag the output to 21,272 without a wrong LLR (W-2). A detector with more tone at N=32, or a slow gear that keeps a frequency term guarded against wraps, is the next thing to try. Not fixed. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
-| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A 0 ppm channel whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well (L-5, no test). The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. The slow gear starts from the integrator's mean, which lags i during a pull-in, so at P=64 an entry into EQ_DD before the step has settled could leave the step beyond what the slow gear holds (design review W-3, not fixed, no test). |
+| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A 0 ppm channel whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well (L-5, no test). The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open (DMP chapter, Compressed points). `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at ±15, and the confident check of `model_scale_first_sync` passes (5 of 2,965,571, limit 16). The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, and payload compressed by more than the reach, are not covered: the 5 wrong LLRs left in `model_scale_first_sync` are inner payload points pushed outward. The `dmp` stimulus fails its own frame count at SPC=16, and SPC=64 has not been run. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
