@@ -174,9 +174,11 @@ size.
 | `llr_clean_64qam` | 64QAM at 34 dB, 1.098 GHz below the carrier, no dispersion, ADC at 32 codes RMS, 8 superframes, once blind (`+pilots=0`) and once with MODE.PILOTS, RDE_DWELL and DD_DWELL at 256 (`+rde_dwell`, `+dd_dwell`). LOCKED by ADC beat 5,120 (`lock_check.py`), then the scoreboard and the LLR check. |
 | `llr_span_16qam` | Blind 16QAM at 28 dB with 8 symbols of dispersion (CD_SPAN 64), tributaries delayed by 8, 8, 7 and -3 samples and SKEW set to remove them (`+skew=0x1D070808`), tributary gains of +0.99 to +2.45 dB (`chan.py --trib-gain`), DC, quadrature errors and the polarizations swapped, 8 superframes. LOCKED by ADC beat 5,120, the scoreboard and the LLR check. |
 | `llr_clip_burst` | Blind 16QAM at 28 dB with five dropouts of 56 symbols, each followed 10,488 symbols later by a 12 dB clipping burst of 120 symbols starting 20 symbols before the training word of superframes 9, 11, 13, 15 and 17. LOCKED by ADC beat 7,168, before the first dropout, the scoreboard and the LLR check. |
+| `llr_clip_16qam`, `llr_clip_64qam` | The example channel's impairments at a clean SNR with the ADC at 49 codes RMS, so that about 1 % of the samples clip: blind 16QAM at 28 dB (CD_SPAN 26, DGD 1.03 symbols) and blind 64QAM at 34 dB (CD_SPAN -38, DGD 0.63 symbols), -2 GHz, 200 kHz linewidth, 1e-5 rad per symbol, +500 ppm, 10 superframes. LOCKED by ADC beat 5,120, the scoreboard, and the LLR check with its bound applied to payload, training word and pilots apart (`acq_check.py --by-kind`). |
+| `llr_span_sag` | The channel of `llr_span_16qam` on seed 153, where the MEQ output sags in LOCKED, with the same registers, LOCKED by ADC beat 5,120, the scoreboard and the LLR check by kind. |
 | `llr_first_scale` | Blind QPSK at 9.25 dB over 32 superframes, with ACQ_START written again 2,048 clocks after every LOCKED that the firmware sees (`+restart_after=2048`), so that the LLRs checked all come from the first two superframes after a LOCKED. At least four entries to LOCKED, the scoreboard and the LLR check. The floating-point model runs without the restarts. |
-| `ppm1000_reset` | Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its reset value, 16 superframes, LOCKED by ADC beat 12,288 (superframe 12), the scoreboard, and the LLR check if it locks (`--lock-optional`). `ppm1000_reset_long` runs the same channel over 66 superframes with LOCKED by ADC beat 65,536 (2^19 symbols), and `ppm1000_reset_seeds` runs that vector's case on the bit-exact model on seeds 1 to 6 (`seed_sweep.py`, `SEED_SWEEP_SEEDS`). Both are long tests. |
-| `p4_clean` | The build without CDC, 64QAM and snapshot at P=4 and N=16: blind QPSK at 22 dB without clock offset, 16 superframes, LOCKED by ADC beat 24,576 and kept to the end of the vector, the scoreboard and the LLR check. `p4_clean_seeds` runs the case on the bit-exact model on seeds 1 to 6 over 66 superframes, LOCKED within 2^19 symbols of LOS clearing and kept, and is a long test. |
+| `ppm1000_reset` | Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its reset value, 16 superframes, LOCKED by ADC beat 12,288 (superframe 12), the scoreboard, and the LLR check if it locks (`--lock-optional`). `ppm1000_reset_long` runs the same channel over 66 superframes with LOCKED by ADC beat 65,536 (2^19 symbols), and `ppm1000_reset_seeds` runs that vector's case on the bit-exact model on seeds 1 to 6 (`seed_sweep.py`, `SEED_SWEEP_SEEDS`). Both are long tests. `p4_ppm1000_reset` runs the channel at P=4 and N=16 on the reduced build. |
+| `p4_clean` | The build without CDC, 64QAM and snapshot at P=4 and N=16: blind QPSK at 22 dB without clock offset, 16 superframes, LOCKED by ADC beat 24,576 and kept to the end of the vector, the scoreboard and the LLR check. `p4_clean_seeds` runs the case on the bit-exact model on seeds 1 to 6 over 66 superframes, LOCKED within 2^19 symbols of LOS clearing and kept, and is a long test. `p4_clean_long` runs the same channel on the design over 66 superframes. |
 | `p4_step` | The same build at P=4 and N=16: blind 16QAM at 28 dB with the ADC 119 ppm fast, 12 superframes, LOCKED by ADC beat 16,384. The scoreboard dumps the TED's timing words (`+tim_dump`), and `step_check.py` requires every mean of 600 words in LOCKED within 10 % of ppm·2^21·10^-6, besides the LLR check. |
 | `scan_noise` | The blind scan (CD_CTRL = CD_SCAN) on ADC noise, which has no clock tone, with the scoreboard: CD_SCAN must end in SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and start again, with every LLR erased. |
 
