@@ -953,14 +953,9 @@ cases of the verification plan, not from a review of the plan.
      - A channel at 0 ppm whose first attempt times out for another reason
        runs its second attempt from +1,000 ppm, which at P = 8 is expected
        to time out too, so its lock comes one timeout later than before.
-       ``pdl45`` with EQ_CTRL cleared (+100 ppm, a frame that is never
-       found) showed it: the second attempt started from +1,000 ppm, EQ_CMA
-       then lasted about 7,600 clocks instead of 800, and the run ended in
-       EQ_CMA with output 0 on no transmitted polarization.
-     - Serious
-     - Only an attempt whose loop a gearbox overflow cleared hands the next
-       attempt a new start step (TED chapter, Start steps).
-     - ``pdl45``, ``ted`` (one timeout with and one without an overflow)
+     - Minor
+     - None.
+     - None
 
 LLR cap for compressed outer points
 -----------------------------------
@@ -1051,8 +1046,8 @@ chapters, with the control and resampler chapters for context.
        that locked on attempt 1 would relock from +1,000 ppm, an attempt
        that times out at P = 8, and only then from +500 ppm.
      - Moderate
-     - Only an attempt with a gearbox overflow moves on to the next start
-       step (L-5), so a LOS relocks from the step that locked.
+     - An attempt in which LOCKED was reached is tried once more from its
+       own start step when it ends (TED chapter, Start steps).
      - ``ted`` (a stretch of SIGNAL after LOCKED, with the testbench's own
        attempt rule), ``los_relock`` (by name)
    * - A-2

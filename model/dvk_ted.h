@@ -159,7 +159,7 @@ class Ted {
     const int64_t now = clock_ - 1;
     start_index_ = 0;
     was_running_ = false;
-    overflow_seen_ = false;
+    locked_seen_ = false;
     clear_loop();
     mu_ = 0;
 
@@ -211,15 +211,15 @@ class Ted {
         if (update.clock <= c + 2) update.taken = false;
       clear_loop();
       overflow_ = false;
-      if (was_running_) overflow_seen_ = true;
     }
 
-    // the next attempt starts from the next start step only after an overflow proved this one wrong
+    // the next attempt starts from the next start step
     if (was_running_ && !running) {
-      if (overflow_seen_) start_index_ = (start_index_ + 1) % 3;
-      overflow_seen_ = false;
+      if (!locked_seen_) start_index_ = (start_index_ + 1) % 3;
+      locked_seen_ = false;
     }
     was_running_ = running;
+    if (seq_state == 9) locked_seen_ = true;
 
     // loop filter updates that reach the word of this clock's bins
     while (!loop_updates_.empty() && loop_updates_.front().clock <= c) {
@@ -364,7 +364,7 @@ class Ted {
   int n_, lanes_, l_, levels_, window_, window_bits_, extra_;
   int start_index_ = 0;
   bool was_running_ = false;
-  bool overflow_seen_ = false;
+  bool locked_seen_ = false;
   std::deque<TedMatrix> history_;
   LastBeat last_beat_;
   int64_t step_max_;

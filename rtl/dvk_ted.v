@@ -515,14 +515,13 @@ module dvk_ted #(
   // Each acquisition attempt starts the loop from the next of three steps, so
   // that an ADC far from the start of one attempt is near that of another.
   // An attempt ends when seq_state falls below TIMING, and reset and
-  // acq_restart go back to a start step of 0. Only an attempt whose loop was
-  // cleared by a gearbox overflow moves on to the next step, because a LOS or a
-  // timeout for another reason proves nothing against the step.
+  // acq_restart go back to a start step of 0. An attempt that reached LOCKED
+  // is tried once more from its own step, because a LOS in LOCKED also ends it.
   reg loop_run_last_reg;
-  reg overflow_seen_reg;
+  reg locked_seen_reg;
   reg [1:0] start_index_reg;
   wire attempt_end = loop_run_last_reg && (seq_state < DVK_ST_TIMING);
-  wire [1:0] start_index_next = !overflow_seen_reg ? start_index_reg :
+  wire [1:0] start_index_next = locked_seen_reg ? start_index_reg :
       (start_index_reg == 2'd2) ? 2'd0 : start_index_reg + 2'd1;
   wire [1:0] start_index = (!rst_reg || acq_restart) ? 2'd0 : attempt_end ? start_index_next : start_index_reg;
   reg signed [DVK_STEP_W-1:0] start_step;
@@ -556,15 +555,15 @@ module dvk_ted #(
   always @(posedge clk) begin
     if (!rst_reg) begin
       loop_run_last_reg <= 1'b0;
-      overflow_seen_reg <= 1'b0;
+      locked_seen_reg   <= 1'b0;
       start_index_reg   <= 2'd0;
     end else begin
       loop_run_last_reg <= loop_run;
       start_index_reg   <= start_index;
       if (acq_restart || attempt_end) begin
-        overflow_seen_reg <= 1'b0;
-      end else if (gb_overflow && loop_run) begin
-        overflow_seen_reg <= 1'b1;
+        locked_seen_reg <= 1'b0;
+      end else if (seq_state == DVK_ST_LOCKED) begin
+        locked_seen_reg <= 1'b1;
       end
     end
   end

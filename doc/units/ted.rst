@@ -266,13 +266,11 @@ without its restarts). It locked 4,223 clocks after LOS cleared on one
 seed, after 13,439 and 15,487 clocks on two and not at all on three,
 against 4,222 clocks on every seed from a start of 0.
 
-We therefore let each acquisition attempt that has proved its step wrong
-hand the next attempt a new one. An attempt ends in the clock in which
-``seq_state`` falls below TIMING while the loop ran in the clock before.
-That is the sequencer's return to SIGNAL after a timeout, and also after a
-LOS. The step is proved wrong when a gearbox overflow cleared the loop
-during the attempt (see above), and then the next attempt takes the next
-start step of this cycle:
+We therefore give each acquisition attempt its own start step. An attempt
+ends in the clock in which ``seq_state`` falls below TIMING while the loop
+ran in the clock before. That is the sequencer's return to SIGNAL after a
+timeout, and also after a LOS. The attempts take the start steps in this
+order and then repeat:
 
 =======  ===========  ==========
 Attempt  Start step   ADC offset
@@ -282,17 +280,16 @@ Attempt  Start step   ADC offset
 3        1,049        +500 ppm
 =======  ===========  ==========
 
-An attempt without an overflow hands its own start step on, so a LOS in
-LOCKED relocks from the step that locked, and a channel whose attempt times
-out for another reason (a frame that is not found, for example) keeps its
-step. Reset and ``acq_restart`` go back to attempt 1, and ``acq_restart``
-wins over an attempt end in the same clock. An overflow counts when
-``gb_overflow`` is high while the loop runs, and it counts for the attempt
-of that clock. The clear in the clock that ends an attempt already uses the
-start step of the following attempt, and a gearbox overflow clears to the
-start step of the attempt in which it happens. A fall-back to TIMING does
-not end an attempt. The NCO holds mu = 0 while the loop is cleared, and the
-words of those beats carry the start step.
+Reset and ``acq_restart`` go back to attempt 1, and ``acq_restart`` wins
+over an attempt end in the same clock. An attempt in which ``seq_state``
+reached LOCKED is tried once more from its own start step when it ends, so
+a LOS in LOCKED, or a timeout after a fall-back from LOCKED, relocks from the
+step that locked. The attempt after that takes the next step as usual. The
+clear in the clock that ends an attempt already uses the start step of the
+following attempt, and a gearbox overflow clears to the start step of the
+attempt in which it happens. A fall-back to TIMING does not end an attempt. The NCO holds
+mu = 0 while the loop is cleared, and the words of those beats carry the
+start step.
 
 At N of 32 or more a channel that locks on its first attempt runs exactly
 as it did with a single start step of 0. At P=8, N=32 the channel of
@@ -305,10 +302,9 @@ P=32, N=128, which never locked from a single start of 0. They lock 116,896
 and 120,384 symbols after LOS clears. At P=64, N=256 the example channel
 (seed 1) locks on the first attempt at 0 and +1,000 ppm, 76,608 and 199,744
 symbols after LOS clears, as it did before.
-On the channel of ``ppm1000_reset`` the first attempt overflows before its
-timeout. A channel near 0 ppm whose first attempt times out without an
-overflow (``pdl45`` with EQ_CTRL cleared, whose frame is never found)
-starts every later attempt from 0 ppm, as it did before the start steps.
+A channel at 0 ppm whose first attempt times out for another reason spends
+its second attempt at +1,000 ppm, and at P=8 we expect that attempt to time
+out as well before the third starts at +500 ppm. No test runs such a case.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three

@@ -76,7 +76,7 @@ module tb_ted;
   localparam integer START_STEPS[3] = '{0, 2097, 1049};
   integer attempt = 0;
   integer attempt_ends = 0;
-  integer overflow_seen = 0;
+  integer locked_seen = 0;
   reg running_last = 1'b0;
   integer held_attempt[0:MAX_CLK+3];
   integer held_words = 0;
@@ -113,14 +113,15 @@ module tb_ted;
 
       if (acq_restart) begin
         attempt = 0;
-        overflow_seen = 0;
+        locked_seen = 0;
       end else if (running_last && seq_state < 4'd3) begin
-        if (overflow_seen) attempt = (attempt + 1) % 3;
-        overflow_seen = 0;
+        if (!locked_seen) attempt = (attempt + 1) % 3;
+        locked_seen = 0;
         attempt_ends++;
+      end else if (seq_state == 4'd9) begin
+        locked_seen = 1;
       end
       running_last = seq_state >= 4'd3 && !acq_restart;
-      if (gb_overflow && running_last) overflow_seen = 1;
       if (s_bin_valid && (seq_state < 4'd3 || acq_restart)) held_attempt[index+2] = attempt;
 
       expected = expect_mem[index];

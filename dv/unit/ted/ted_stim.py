@@ -180,15 +180,14 @@ def main():
     # or whose lock it cuts short after the fall-back, is started again at the next lock.
     # Gearbox overflows: one before TIMING, one in the first pull-in, and one two clocks before the walk
     # falls back from LOCKED, so that the fall-back is the sequencer's answer to it.
-    # Two timeouts to SIGNAL before the first lock end two attempts. Only the first follows an overflow,
-    # so the second attempt starts again from its own step, and the stretch of SIGNAL after the walk's
-    # overflow takes the loop to the third start step.
+    # Two timeouts to SIGNAL before the first lock end two attempts, so that the loop starts from each
+    # of the three start steps.
     timeouts = [range(70, 80), range(150, 160)]
     timing_from = next(c for c, item in enumerate(clocks) if item["state"] == ST_TIMING)
     clocks[timing_from - 20]["overflow"] = 1
     clocks[timing_from + 60]["overflow"] = 1
     walk = [ST_EQ_CMA, ST_FO_COARSE, ST_FRAME, ST_EQ_DD, ST_LOCKED]
-    # The third lock starts with a LOS-like stretch of SIGNAL.
+    # The third lock starts with a LOS-like stretch of SIGNAL, which ends an attempt that reached LOCKED.
     stages = [[ST_EQ_CMA] * 200, [code for code in walk for _ in range(40)],
               [ST_SIGNAL] * 10 + [ST_TIMING] * 40 + [ST_EQ_CMA] * len(clocks)]
     plan = dict(stage=0, walking=False, relocking=False, queue=[], dwell=0, state=ST_CD_SCAN)
