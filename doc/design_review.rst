@@ -953,9 +953,18 @@ cases of the verification plan, not from a review of the plan.
      - A channel at 0 ppm whose first attempt times out for another reason
        runs its second attempt from +1,000 ppm, which at P = 8 is expected
        to time out too, so its lock comes one timeout later than before.
+       ``pdl45`` with EQ_CTRL cleared at 3 dB (+100 ppm, a frame that is
+       never found) shows it: EQ_CMA of the second attempt lasts about
+       7,600 clocks instead of 800, and the vector ends in EQ_CMA with
+       output 0 on no transmitted polarization.
      - Minor
-     - None.
-     - None
+     - Not fixed. Moving on to the next start step only after a gearbox
+       overflow was tried: ``pdl45`` then ran as before, but on the model
+       ``ppm1000_reset`` locked 40,102 to 51,378 clocks after LOS cleared on
+       seeds 1 to 6 instead of 11,402, within 2^19 symbols but past its own
+       test's limit, because the first attempt does not always overflow
+       before it times out. Known issue.
+     - ``pdl45`` (fails, listed)
 
 LLR cap for compressed outer points
 -----------------------------------

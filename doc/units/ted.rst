@@ -304,7 +304,8 @@ and 120,384 symbols after LOS clears. At P=64, N=256 the example channel
 symbols after LOS clears, as it did before.
 A channel at 0 ppm whose first attempt times out for another reason spends
 its second attempt at +1,000 ppm, and at P=8 we expect that attempt to time
-out as well before the third starts at +500 ppm. No test runs such a case.
+out as well before the third starts at +500 ppm. ``pdl45`` with EQ_CTRL
+cleared at 3 dB, whose frame is never found, shows it.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three

@@ -265,7 +265,7 @@ a time-out always fails.
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
 | Equalizer sag at the span limit (`model_span`, `llr_span_sag`) | On the channel of `llr_span_16qam` the TED's detector carries a weak tone, and the wraps of the loop's difference term on noise random-walk the step by a few hundred LSB at 0 ppm. In the slow gear the phase path cannot hold that, so the NCO slips in LOCKED, the MEQ output power sags from about 33,500 to 19,000 and LLRs wrong at full magnitude are released: `model_span` on seeds 18 and 21 (2 and 3 at full magnitude), and `llr_span_sag` on the design (seed 153, 12 of 2,105 unerased LLRs at ±15 wrong, where the case `llr_span_16qam` on seed 43 passes). A slow gear without the difference term, started from the integrator's mean over the last 2^14 symbols, passed `model_span` and `llr_span_sag`, but on the design `ppm1000` then fell from LOCKED to FRAME 832 ADC beats after LOCKED and released nothing, because during a pull-in the mean lags the integrator and nothing was left to pull in the rest (design review W-1 and W-3), so it was withdrawn. Even with it the fast gear walked far enough on 2 of 24 seeds to sag the output to 21,272 without a wrong LLR (W-2). A detector with more tone at N=32, or a slow gear that keeps a frequency term guarded against wraps, is the next thing to try. Not fixed. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
-| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A 0 ppm channel whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well (L-5, no test). The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
+| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A channel near 0 ppm whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well: `pdl45` with EQ_CTRL cleared at 3 dB (+100 ppm, a frame never found) now ends its vector in EQ_CMA of that attempt, so its check that both outputs carry one polarization fails (listed, design review L-5). Moving on only after a gearbox overflow kept `pdl45` as it was but made `ppm1000_reset` lock only 40,102 to 51,378 clocks after LOS cleared on the model (seeds 1 to 6), past its test's limit, so it was not adopted. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open (DMP chapter, Compressed points). `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at ±15, and the confident check of `model_scale_first_sync` passes (5 of 2,965,571, limit 16). The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, and payload compressed by more than the reach, are not covered: the 5 wrong LLRs left in `model_scale_first_sync` are inner payload points pushed outward. The `dmp` stimulus fails its own frame count at SPC=16, and SPC=64 has not been run. |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
