@@ -119,7 +119,7 @@ figures of the earlier design.
 | `make test TEST=model_acq_p64` | Reference model with the blind scan on the example channel at P=64, N=256, 20 seeds, offsets -4.8 to +4.8 GHz: LOCKED 271,936 to 370,304 symbols after LOS clears for QPSK (latest seed 5, -4.8 GHz), 288,320 to 353,920 for 16QAM (seed 9, +4.8 GHz) and 296,512 to 387,456 for 64QAM (seed 10, -4.8 GHz), 20 of 20 each within 2^19, measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it. The three modulations ran one after the other with `check_acq.py --lock --product --mods ... --jobs 1`, 35 minutes in all |
 | `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.037 and 0.016 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.065 and 0.061 at P=8, N=128; walk 0.18, 0.09, 0.30 and 0.25 sample peak to peak. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.094 dB at P=64, and between 0.036 and 0.281 dB (16QAM) and 0.137 and 0.858 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift) |
 | `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length) at N=128 with the blind scan (64QAM), measured after `fe_settled` waited 768 beats: LOCKED after 181,984 symbols, within the 2^19 budget, every stream equal to the model over 82,685 clocks, payload bit error rate 1.64e-2 on 5,476,032 unerased payload bits (floating-point model 1.50e-2), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased. Before the change the scan picked the alias, LOCKED came after 452,448 symbols and the bit error rate was 4.95e-2 (fails then) |
-| `make test TEST=los_relock SEED=4` | Run on the tree before the DMP's cap, the CPR's half step and the TED's start steps, and not repeated since: LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.471e-2 on 9,323,520 unerased payload bits (X 1.513e-2, Y 1.431e-2, floating-point model 1.452e-2), none of 3,800,926 unerased LLRs at full magnitude wrong (limit 18) and no slipped or misaligned symbol unerased (passes, 18 minutes) |
+| `make test TEST=los_relock SEED=4` | On the merged tree: LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.475e-2 on 9,388,992 unerased payload bits (X 1.524e-2, Y 1.426e-2, floating-point model 1.438e-2), none of 3,264,551 unerased LLRs at full magnitude wrong (limit 17, training word 0 of 41,798 and pilots 0 of 187,460) and no slipped or misaligned symbol unerased (passes, 11 minutes). The tree before the DMP's cap, the CPR's half step and the start steps gave the same lock times and 1.471e-2 |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
