@@ -764,17 +764,14 @@ written says so.
        equalizer output power dips to about 60 % some 1,750 clocks after
        LOCKED and recovers within about 1,000 clocks. LOCKED by superframe
        5, the scoreboard, and the LLR rule with ``--by-kind``.
-     - fails, listed as a known issue: the design equals the model over
-       9,047 clocks and LOCKED is seen at ADC beat 4,632. The standalone
-       model, run by hand with the ADC started 47 clocks after reset as in
-       the testbench, gives the design's LLR stream, and its mean MEQ
-       output power per symbol over 128 beats is about 33,000 in LOCKED,
-       starts to fall at clock 5,385, reaches 20,015 at clock 6,281 and is
-       back at 33,556 by clock 6,921. The only
-       symbols released, 768 as the dip sets in (LLR output clocks 5,502 to
-       5,637), carry 12 wrong LLRs at ±15 of 2,105 (bound 2), all payload of
-       superframe 5, at a payload bit error rate of 6.1e-2. The
-       floating-point model releases 43,792 symbols with none wrong
+     - fails, listed as a known issue: the design equals the model, and
+       the few symbols released as the sag sets in carry 6 of 1,637
+       unerased LLRs at ±15 wrong (bound 2) at a payload bit error rate of
+       6.08e-2, where the floating-point model has none wrong. The
+       standalone model, run by hand with the ADC started 47 clocks after
+       reset as in the testbench, shows the MEQ output power at about
+       33,000 in LOCKED falling to about 20,000 and recovering within
+       about 1,000 clocks
    * - ``llr_first_scale``
      - top (long, by name)
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The

@@ -76,7 +76,7 @@ def main():
     for p, output in enumerate(outputs):
         stretch = output[-args.symbols:]
         if len(stretch) < args.symbols:
-            print(f"FAIL CPR output {p} has only {len(stretch)} symbols")
+            print(f"FAIL cpr_pols.output_{p}_length: CPR output {p} has only {len(stretch)} symbols")
             return 1
         scores = {}
         for q in (0, 1):
@@ -92,18 +92,18 @@ def main():
         print("cpr_pols: output %d carries %s (%s)" % (
             p, best, ", ".join(f"{name} {value:.2f}" for name, value in scores.items())))
         if weak:
-            print(f"FAIL CPR output {p} correlates with no transmitted polarization above {args.min_score}")
+            print(f"FAIL cpr_pols.output_{p}_score: CPR output {p} correlates with no transmitted polarization above {args.min_score}")
             return 1
     if args.expect in ("same", "apart"):
         same = found[0][0] == found[1][0]
         if same != (args.expect == "same"):
-            print(f"FAIL CPR outputs carry {','.join(found)}, the case needs the polarizations {args.expect}")
+            print(f"FAIL cpr_pols.polarizations: CPR outputs carry {','.join(found)}, the case needs the polarizations {args.expect}")
             return 1
         print("PASS cpr_pols")
         return 0
     expected = args.expect.split(",")
     if found != expected:
-        print(f"FAIL CPR outputs carry {','.join(found)}, the case needs {args.expect}")
+        print(f"FAIL cpr_pols.polarizations: CPR outputs carry {','.join(found)}, the case needs {args.expect}")
         return 1
     print("PASS cpr_pols")
     return 0
