@@ -109,6 +109,10 @@ inline TedDetect ted_finish(TedMatrix matrix, int metric_shift) {
 inline TedDetect ted_detect(const BinBeat& beat, int n) { return ted_finish(ted_matrix(beat, n), 8); }
 
 constexpr int TED_FREQ_SHIFT = 16;
+// In the slow gear a difference of errors beyond an eighth of a turn is taken as a wrap on noise.
+constexpr int TED_WRAP_GUARD = 8192;
+// The slow gear starts from the mean of i over the errors of the last 2^12 symbols.
+constexpr int TED_MEAN_SYMBOLS_LOG2 = 12;
 
 // Start steps of the loop in the order the acquisition attempts take them: 0, +1,000
 // and +500 ppm of the ADC clock (2^-21 sample per sample). Reset and acq_restart go
@@ -136,6 +140,7 @@ class Ted {
     window_bits_ = floor_log2(uint64_t(window_));
     extra_ = window_ > 1 ? 2 : 0;
     step_max_ = std::min<int64_t>(32767, (int64_t(1) << 21) / (lanes_ + 2));
+    mean_shift_ = TED_MEAN_SYMBOLS_LOG2 + 1 - l_;  // P symbols an error
     reset();
   }
 
@@ -307,13 +312,20 @@ class Ted {
     int64_t source;
   };
 
-  // from EQ_DD on every gain is a quarter of the TIMING gear's; the frequency gain does not fall with P
+  // From EQ_DD on the phase and frequency gains are a quarter of the TIMING gear's; the
+  // frequency gain does not fall with P. The first error of the slow gear after a fast
+  // one starts i from its mean, and the slow gear leaves out a difference beyond the guard.
   void filter(int64_t e, bool slow) {
     const int gear = slow ? 2 : 0;
     int64_t d = (e - last_error_) & 0xFFFF;
     if (d >= 32768) d -= 65536;
+    if (slow && (d > TED_WRAP_GUARD || d < -TED_WRAP_GUARD)) d = 0;
     last_error_ = e;
-    integ_ = clamp(integ_ + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
+    const int64_t base = slow && !last_slow_ ? floor_shift(mean_, mean_shift_) : integ_;
+    mean_ += floor_shift(integ_ * (int64_t(1) << mean_shift_) - mean_, floor_log2(uint64_t(mean_count_ + 1)));
+    mean_count_ = std::min<int64_t>(mean_count_ + 1, int64_t(1) << mean_shift_);
+    last_slow_ = slow;
+    integ_ = clamp(base + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
                    -step_max_ * 256, step_max_ * 256);
     step_ = clamp(floor_shift(integ_, 8) + floor_shift(e * 32, l_ + 5 + gear), -step_max_, step_max_);
   }
@@ -335,6 +347,9 @@ class Ted {
     integ_ = TED_START_STEPS[start_index_] * 256;
     step_ = TED_START_STEPS[start_index_];
     last_error_ = 0;
+    mean_ = integ_ * (int64_t(1) << mean_shift_);
+    mean_count_ = 0;
+    last_slow_ = false;
   }
 
   void lock_step(int metric, int threshold, int64_t c) {
@@ -370,6 +385,9 @@ class Ted {
   int64_t step_max_;
   int64_t clock_ = 0;
   int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;
+  int mean_shift_ = 0;
+  int64_t mean_ = 0, mean_count_ = 0;
+  bool last_slow_ = false;
   std::deque<std::pair<int64_t, TimingWord>> words_;
   std::deque<LoopUpdate> loop_updates_;
   std::deque<Metric> metrics_;

@@ -115,7 +115,9 @@ def main():
     for state, gear in ((TIMING, 0), (EQ_DD, 2)):
         out = run_unit("ted", 1, [row(1, state, 65535, b) for b in beats], f"ted_gear{gear}", extra=[f"nfft={N}"])
         error = ((-int(out[0][8]) + 32768) % 65536) - 32768
-        integ = ((error << 13) >> (shift + 13 + gear)) + ((error << 13) >> (16 + gear))
+        # the slow gear drops a difference from the cleared last error beyond an eighth of a turn
+        diff = error if gear == 0 or abs(error) <= 8192 else 0
+        integ = ((error << 13) >> (shift + 13 + gear)) + ((diff << 13) >> (16 + gear))
         step = (integ >> 8) + ((error << 5) >> (shift + 5 + gear))
         got = [int(out[c][2]) for c in (first - 1, first)]
         checker.check(f"ted gear {gear}", got == [0, step] and step != 0,
