@@ -842,10 +842,9 @@ Slow gear of the timing loop
 
 The equalizer output sagged in LOCKED on the channel of
 ``llr_span_16qam`` (16QAM at the dispersion limit of N = 32), and the framer
-released wrong LLRs at full magnitude at the onset of the sag. A change to
-the loop filter's slow gear was tried for it and withdrawn. This entry comes
-from measurements on the project's model and the design, not from a review
-of the plan.
+released wrong LLRs at full magnitude at the onset of the sag. This entry
+comes from measurements on the project's model and the design, not from a
+review of the plan.
 
 .. list-table::
    :header-rows: 1
@@ -859,32 +858,28 @@ of the plan.
    * - W-1
      - On that channel the detector carries a weak tone, and the wraps of
        the difference term on noise random-walk the step by a few hundred
-       LSB at 0 ppm. The slow gear keeps the step it had at the entry to
-       EQ_DD and goes on walking, but at a quarter of the gains its phase
-       path holds only about 60 LSB of step error by our estimate. The NCO
-       then slips, the resampled stream drifts by a symbol, the MEQ output
-       power falls from about 33,500 to 19,000, and seeds 18 and 21 of
-       16-superframe vectors release 8 LLRs wrong at full magnitude each.
+       LSB at 0 ppm. The slow gear went on walking in LOCKED, but at a
+       quarter of the gains its phase path holds only about 60 LSB of step
+       error by our estimate. The NCO then slipped, the resampled stream
+       drifted by a symbol, the MEQ output power fell from about 33,500 to
+       19,000, and seeds 18 and 21 of 16-superframe vectors released 8 LLRs
+       wrong at full magnitude each.
      - Serious
-     - Not fixed. A slow gear without the difference term, started from the
-       mean of the integrator over the last 2^14 symbols, passed
-       ``model_span``, but with it ``ppm1000`` (the ADC +1,000 ppm fast at
-       P = 8) fell from LOCKED to FRAME 832 ADC beats after LOCKED and
-       released nothing, because during a pull-in the mean lags i and the
-       slow gear had no term left to pull in the rest (W-3). It was
-       withdrawn. Known issue.
-     - ``model_span`` and ``llr_span_sag`` (both fail, listed)
+     - Fixed. The slow gear takes a difference beyond ±2^13 as 0 (TED
+       chapter, Gear shift). A first version without any difference term in
+       the slow gear was withdrawn (W-3).
+     - ``model_span``, ``llr_span_sag``
    * - W-2
-     - The fast gear walks the same way. With W-1's change in place, on two
-       of 24 seeds the step stayed 170 to 680 LSB below the right one for
-       the 2,000 clocks before EQ_DD, longer than the mean covers, and the
-       output still sagged to 21,272 and 23,564 in LOCKED without a wrong
-       LLR at full magnitude.
-     - Minor
-     - Not fixed. A detector with more tone at this size would cut the
-       walk in both gears. Known issue.
-     - ``check_span.py --seeds`` over 1 to 24 (run by hand with W-1's
-       change)
+     - The fast gear walks the same way, and the slow gear kept the step it
+       had at the entry to EQ_DD. On seeds 10 and 21 the step stood 220 to
+       270 LSB off when EQ_DD began, and the output sagged to 19,300 and
+       20,200 although the guard of W-1 was in place.
+     - Serious
+     - Fixed. The first error of the slow gear starts i from its mean over
+       the last 2^12 symbols (TED chapter, Gear shift). The lowest MEQ
+       output power in LOCKED on seeds 10, 18 and 21 is then 31,821, 31,718
+       and 31,722 in the model.
+     - ``model_span``
 
 Start steps and moving sum of the timing loop
 ---------------------------------------------
@@ -1084,26 +1079,30 @@ chapters, with the control and resampler chapters for context.
      - The clear values read as i equal to the start step and e' set to
        it.
      - Minor
-     - Wording corrected: i is 2^8 times the start step, s the start step,
-       e', m and n are 0.
+     - Wording corrected: i is 2^8 times the start step, s the start step
+       and e' 0.
      - ``ted``
    * - W-3
-     - The slow gear of W-1's change starts from the integrator's mean,
-       which during a pull-in lags i. At P = 64 and +500 ppm with EQ_DD
-       entered 1,600 words after TIMING, i is 46 LSB off and the mean 89 LSB
-       off, beyond the roughly 60 LSB the slow gear's phase path holds, and
-       that slow gear has no difference term to pull it in. On the design
-       ``ppm1000`` showed it at P = 8.
+     - A slow gear that starts from the integrator's mean lags i during a
+       pull-in. At P = 64 and +500 ppm with EQ_DD entered 1,600 words after
+       TIMING, i is 46 LSB off and a mean over 2^14 symbols 89 LSB off,
+       beyond the roughly 60 LSB the slow gear's phase path holds. A first
+       version with that mean and no difference term in the slow gear made
+       ``ppm1000`` fall from LOCKED to FRAME on the design at P = 8, and the
+       same mean with the guarded difference term still left LOCKED on that
+       channel in the model.
      - Serious
-     - The change was withdrawn, so the slow gear again keeps its
-       difference term at a quarter of the gain and starts from i.
-     - ``ppm1000``
+     - The mean covers 2^12 symbols, a quarter of the first version's, and
+       the slow gear keeps its guarded difference term. ``ppm1000``'s
+       channel then keeps LOCKED in the model.
+     - ``ppm1000``, ``model_ted_entry``
    * - W-4
      - The chapter said the cleared value does not pull the mean down. The
        first update takes it as the mean's first sample.
      - Minor
-     - No longer applies, the mean was withdrawn with W-1's change.
-     - None needed
+     - Every clear sets the mean to the cleared i, so a mean read right
+       after a clear gives the start step (TED chapter, Gear shift).
+     - ``ted``
    * - W-5
      - The slow-gear change and the start steps each had their own clear
        rule.

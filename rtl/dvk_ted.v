@@ -88,6 +88,14 @@ module dvk_ted #(
   localparam integer KF_SHIFT = 16;
   localparam integer KP_SHIFT = 5;
   localparam integer GEAR_SHIFT = 2;
+  // A difference of errors beyond an eighth of a turn is taken as a wrap on
+  // noise and left out of the slow gear's frequency term.
+  localparam signed [15:0] WRAP_GUARD = 16'sd8192;
+  // The slow gear starts from the mean of i over the errors of 2^12 symbols.
+  localparam integer MEAN_SHIFT = 13 - LOG2_LANES;
+  localparam integer MEAN_W = INT_W + MEAN_SHIFT;
+  localparam integer MEAN_COUNT_W = MEAN_SHIFT + 1;
+  localparam [MEAN_COUNT_W-1:0] MEAN_COUNT_MAX = 1 << MEAN_SHIFT;
   localparam integer TONE_SHIFT = 8;
   localparam integer NCO_W = DVK_MU_W + 9;
   localparam [INT_W-1:0] INTEG_LIMIT = STEP_LIMIT * 256;
@@ -586,12 +594,19 @@ module dvk_ted #(
   reg signed [DVK_MU_W+1:0] adv_short_reg;
   reg signed [DVK_MU_W+1:0] adv_full_reg;
   reg signed [DVK_MU_W+1:0] adv_long_reg;
+  reg lf_slow_reg;
+  reg gear_last_reg;
+  reg signed [MEAN_W-1:0] mean_reg;
+  reg [MEAN_COUNT_W-1:0] mean_count_reg;
 
   // gains by the state of the error's own clock, a quarter from EQ_DD on
   wire slow_gear = seq_state >= DVK_ST_EQ_DD;
   wire signed [15:0] err_diff = err_reg - err_last_reg;
   wire signed [INT_W-1:0] err_wide = {{(INT_W - 16) {err_reg[15]}}, err_reg};
+  wire diff_wrap = (err_diff > WRAP_GUARD) || (err_diff < -WRAP_GUARD);
+  wire signed [15:0] diff_kept = diff_wrap ? 16'sd0 : err_diff;
   wire signed [INT_W-1:0] diff_wide = {{(INT_W - 16) {err_diff[15]}}, err_diff};
+  wire signed [INT_W-1:0] kept_wide = {{(INT_W - 16) {diff_kept[15]}}, diff_kept};
   wire signed [INT_W-1:0] int_fast = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT);
   wire signed [INT_W-1:0] int_slow = (err_wide <<< 13) >>> (LOG2_LANES + KI_SHIFT + GEAR_SHIFT);
   wire signed [INT_W-1:0] prop_fast = (err_wide <<< 5) >>> (LOG2_LANES + KP_SHIFT);
@@ -599,8 +614,23 @@ module dvk_ted #(
   // The frequency gain does not fall with P, so a step error decays over the
   // same number of symbols at every P.
   wire signed [INT_W-1:0] freq_fast = (diff_wide <<< 13) >>> KF_SHIFT;
-  wire signed [INT_W-1:0] freq_slow = (diff_wide <<< 13) >>> (KF_SHIFT + GEAR_SHIFT);
-  wire signed [INT_W:0] integ_sum = {integ_reg[INT_W-1], integ_reg} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
+  wire signed [INT_W-1:0] freq_slow = (kept_wide <<< 13) >>> (KF_SHIFT + GEAR_SHIFT);
+
+  // running mean of i since the clear, over at most the last 2^MEAN_SHIFT errors
+  wire signed [INT_W-1:0] mean_now = mean_reg[MEAN_SHIFT+:INT_W];
+  wire signed [INT_W-1:0] integ_base = (lf_slow_reg && !gear_last_reg) ? mean_now : integ_reg;
+  wire signed [MEAN_W-1:0] mean_gap = ({{MEAN_SHIFT{integ_reg[INT_W-1]}}, integ_reg} <<< MEAN_SHIFT) - mean_reg;
+  wire signed [MEAN_W-1:0] mean_start = {{MEAN_SHIFT{start_integ[INT_W-1]}}, start_integ} <<< MEAN_SHIFT;
+  reg [3:0] mean_rate;
+  integer rate_bit;
+  always @(*) begin
+    mean_rate = 4'd0;
+    for (rate_bit = 1; rate_bit <= MEAN_SHIFT; rate_bit = rate_bit + 1) begin
+      if ({1'b0, mean_count_reg} + 1'b1 >= (1 << rate_bit)) mean_rate = rate_bit[3:0];
+    end
+  end
+
+  wire signed [INT_W:0] integ_sum = {integ_base[INT_W-1], integ_base} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
       {lf_freq_reg[INT_W-1], lf_freq_reg};
   wire signed [INT_W:0] integ_limit = {1'b0, INTEG_LIMIT};
   wire signed [INT_W-1:0] step_sum = (integ_reg >>> 8) + lf_prop_d_reg;
@@ -622,6 +652,9 @@ module dvk_ted #(
       lf_int_valid_reg <= 1'b0;
       err_last_reg <= 16'sd0;
       integ_reg <= start_integ;
+      gear_last_reg <= 1'b0;
+      mean_reg <= mean_start;
+      mean_count_reg <= {MEAN_COUNT_W{1'b0}};
       step_reg <= start_step;
       step_use_reg <= start_step;
       adv_short_reg <= start_short;
@@ -633,6 +666,9 @@ module dvk_ted #(
         lf_int_valid_reg <= 1'b0;
         err_last_reg <= 16'sd0;
         integ_reg <= start_integ;
+        gear_last_reg <= 1'b0;
+        mean_reg <= mean_start;
+        mean_count_reg <= {MEAN_COUNT_W{1'b0}};
         step_reg <= start_step;
       end else begin
         lf_valid_reg <= err_valid_reg;
@@ -641,6 +677,9 @@ module dvk_ted #(
           err_last_reg <= err_reg;
         end
         if (lf_valid_reg) begin
+          gear_last_reg <= lf_slow_reg;
+          mean_reg <= mean_reg + (mean_gap >>> mean_rate);
+          if (mean_count_reg != MEAN_COUNT_MAX) mean_count_reg <= mean_count_reg + 1'b1;
           if (integ_sum > integ_limit) begin
             integ_reg <= integ_limit[INT_W-1:0];
           end else if (integ_sum < -integ_limit) begin
@@ -666,6 +705,7 @@ module dvk_ted #(
     end
     lf_sum_reg <= slow_gear ? int_slow : int_fast;
     lf_freq_reg <= slow_gear ? freq_slow : freq_fast;
+    lf_slow_reg <= slow_gear;
     lf_prop_reg <= slow_gear ? prop_slow : prop_fast;
     lf_prop_d_reg <= lf_prop_reg;
   end

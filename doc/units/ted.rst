@@ -173,7 +173,8 @@ later state, with L = log2(2P). Besides the phase error e it uses the wrapped
 difference d = (e - e') mod 2^16, read as a signed 16-bit number, where e' is
 the previous valid error that the loop filter took (0 for the first error
 after the loop starts), and the gear shift g of the error, which is 0 in
-TIMING and 2 from EQ_DD on (see Gear shift below):
+TIMING and 2 from EQ_DD on (see Gear shift below, which also gives the
+slow gear's limit on d and the value of i that its first error starts from):
 
 =========  ================================================================  ======
 Register   Update                                                            Width
@@ -209,7 +210,8 @@ damping of the phase loop alone is about 1.4.
 STEP_MAX is defined in the resampler chapter. Outside TIMING and later
 states, and in the clock of ``acq_restart``, the loop is cleared: i is set
 to 2^8 times the start step of the attempt (see Start steps below), s to the
-start step, e' to 0, and the NCO holds mu = 0. A fall-back from a later state to TIMING leaves i, s, e'
+start step, e' to 0, the mean m and its count n as given under Gear shift,
+and the NCO holds mu = 0. A fall-back from a later state to TIMING leaves i, s, e'
 and mu as they are, because the loop is usually still close to the right
 phase.
 
@@ -329,19 +331,59 @@ paths add 1/32,768 of the error and P/131,072 of its change to the phase
 advance (1/16,384 at P=8). The gear is read in the clock of e (the clock of e in the latency
 table), the same clock that decides whether the filter takes e.
 
-Only the shifts change at a switch. i, s, e' and mu carry on in both
-directions, because i/2^8 is the step in either gear, so a switch moves
-neither the step nor the phase. For example, when ``seq_state`` shows FRAME
-in clock c-1 and EQ_DD in clock c, the error of clock c-1 is the last one in
-the fast gear, and the first step formed in the slow gear reaches the word of
-bins presented in clock c+3. A fall-back from EQ_DD or LOCKED to TIMING
+At a switch from the fast gear to the slow one, i starts from its own mean
+instead of its last value. The loop filter keeps a running mean m of i over
+its last 2^A errors, with A = 13 - L, which is 2^12 symbols at every P (512
+errors at P=8, 64 at P=64). With n the number of errors since the last
+clear (held at 2^A), every error updates
+
+=========  ================================================================  ======
+Register   Update                                                            Width
+=========  ================================================================  ======
+m          m + ((i·2^A - m) >>> r), r = min(floor(log2(n+1)), A)              32+A
+n          min(n + 1, 2^A)                                                    A+1
+=========  ================================================================  ======
+
+from i before its own update, so m is the plain mean while n is small and an
+average over about the last 2^A errors after that. The first error of the
+slow gear after an error of the fast one adds its terms to m/2^A (read
+before m's update) in place of i. Every clear that sets i to 2^8 times the
+start step also sets m to 2^A times that i and n to 0, so a mean read right
+after a clear gives the start step.
+
+In the slow gear a difference d beyond ±2^13 (an eighth of a turn) is
+taken as 0. The fast gear keeps every d. s, e' and mu carry on in both
+directions, and a switch back to the fast gear keeps i as it is. For
+example, when ``seq_state`` shows FRAME in clock c-1 and EQ_DD in clock c,
+the error of clock c-1 is the last one in the fast gear, the error of clock
+c starts from m, and the first step formed in the slow gear reaches the word
+of bins presented in clock c+3. A fall-back from EQ_DD or LOCKED to TIMING
 switches back to the fast gear from the error of its first TIMING clock and
-keeps i, s, e' and mu, as any fall-back does. A gearbox overflow clears i, s
-and e' as described above in either gear and leaves the gear to
-``seq_state``. After an overflow in EQ_DD or LOCKED the sequencer returns to
-TIMING within a few clocks (fall-back rule 3 of the control unit chapter),
-and the errors taken from the cleared loop before that go through the slow
-gear.
+keeps i, s, e' and mu, as any fall-back does, and the next EQ_DD starts from
+m again. A gearbox overflow clears i, s, e', m and n as described above in
+either gear and leaves the gear to ``seq_state``. After an overflow in EQ_DD
+or LOCKED the sequencer returns to TIMING within a few clocks (fall-back rule
+3 of the control unit chapter), and the errors taken from the cleared loop
+before that go through the slow gear.
+
+We need the mean and the guard at the edge of the dispersion range, where
+the tone is weak. At N=32 with a span of 8 symbols (the case of
+``llr_span_sag``) the detector's error is close to uniform on noise, so in
+the fast gear i wanders by a few hundred LSB of step even at 0 ppm, and the
+wrapped difference d, which wraps on about a fifth of the beats there,
+random-walks it further in either gear. The slow gear's phase path holds a
+step error of only about 60 LSB, so a step frozen at the switch, or walked
+off in LOCKED, lets the NCO slip, and the equalizer output sags as it
+follows a drifting sample phase. The mean of the last 2^12 symbols takes out
+the wander, and the guard stops the walk in the slow gear. A real offset
+moves the error by 2P·ppm samples per beat, far less than the guard, so the
+slow gear still pulls in what is left of it. The mean covers only 2^12
+symbols, so that it does not lag a pull-in that is still ending when the
+sequencer reaches EQ_DD. Over 2^14 symbols it left the step about 200 LSB
+low on ``ppm1000``'s channel, whose loop pulls in from 0 during EQ_RDE and
+FRAME, and LOCKED was then lost. The fast gear keeps the full difference,
+because the pull-in itself relies on it: with the guard in the fast gear
+from EQ_CMA on, ``ppm1000`` no longer pulled in.
 
 We shift gears because the fast gains leave too much timing jitter once the
 equalizer depends on a steady sample phase. On the example channel they let
