@@ -878,8 +878,11 @@ review of the plan.
      - Fixed. The first error of the slow gear starts i from its mean over
        the last 2^12 symbols (TED chapter, Gear shift). The lowest MEQ
        output power in LOCKED on seeds 10, 18 and 21 is then 31,821, 31,718
-       and 31,722 in the model.
-     - ``model_span``
+       and 31,722 in the model. Over seeds 1 to 24 one output (seed 12)
+       still dips to 22,253 for a stretch that the framer erases, with no
+       LLR wrong at full magnitude. Known issue.
+     - ``model_span``, ``check_span.py --seeds`` over 1 to 24 (run by
+       hand)
 
 Start steps and moving sum of the timing loop
 ---------------------------------------------

@@ -661,10 +661,8 @@ written says so.
        LOCKED, and the LLRs must meet the LLR rule, with the floating-point
        model run on the same vector. The lowest MEQ output power in LOCKED
        (mean of |y|² over 128 beats) is printed.
-     - fails, listed as a known issue: the MEQ output power sags in
-       LOCKED, and seed 21 leaves 3 unerased LLRs wrong at full magnitude
-       against the floating-point model's 1 (seed 18 leaves 2, within the
-       LLR rule's bound)
+     - passes (lowest MEQ output power in LOCKED 31,821, 31,718 and
+       31,722, no unerased LLR at ±15 wrong)
    * - ``min_chain``
      - top
      - The build without CDC, 64QAM and snapshot: QPSK and 16QAM without
@@ -724,9 +722,9 @@ written says so.
        quadrature errors of 4.2 and -3.7 degrees and swapped polarizations.
        LOCKED by superframe 5, the scoreboard and the LLR rule.
      - passes (none of 185,561 unerased LLRs at ±15 wrong, the design
-       equal to the model). Its own vector does not show the equalizer sag
-       at this limit, which ``llr_span_sag`` shows on the design and
-       ``model_span`` on the model
+       equal to the model). Its own vector did not show the equalizer sag
+       at this limit, which ``llr_span_sag`` and ``model_span`` were added
+       for
    * - ``llr_clip_burst``
      - top
      - Blind 16QAM at 28 dB with five pairs of events in LOCKED, two
@@ -760,18 +758,14 @@ written says so.
        10,556). The floating-point model has none wrong of 166,427
    * - ``llr_span_sag``
      - top
-     - The channel of ``llr_span_16qam`` on a vector (seed 153) on which the
-       equalizer output power dips to about 60 % some 1,750 clocks after
-       LOCKED and recovers within about 1,000 clocks. LOCKED by superframe
+     - The channel of ``llr_span_16qam`` on a vector (seed 153) whose weak
+       tone walks the timing loop's step off in the fast gear. A slow gear
+       that kept that step let the equalizer output power dip to about
+       60 % some 1,750 clocks after LOCKED (TED chapter, Gear shift). LOCKED by superframe
        5, the scoreboard, and the LLR rule with ``--by-kind``.
-     - fails, listed as a known issue: the design equals the model, and
-       the few symbols released as the sag sets in carry 6 of 1,637
-       unerased LLRs at ±15 wrong (bound 2) at a payload bit error rate of
-       6.08e-2, where the floating-point model has none wrong. The
-       standalone model, run by hand with the ADC started 47 clocks after
-       reset as in the testbench, shows the MEQ output power at about
-       33,000 in LOCKED falling to about 20,000 and recovering within
-       about 1,000 clocks
+     - passes (none of 181,301 unerased LLRs at ±15 wrong, 45,904
+       symbols unerased at a bit error rate of 2.83e-5, the design equal
+       to the model)
    * - ``llr_first_scale``
      - top (long, by name)
      - Blind QPSK at 9.25 dB, 3 dB above the SNR of the BER target. The

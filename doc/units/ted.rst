@@ -407,17 +407,16 @@ error, not measured at the equalizer output.
 P, N      Modulation  RMS error  Above 4,096   Walk       Penalty (dB)
                       (sample)   (symbol RMS)  (sample)   whole / above
 ========  ==========  =========  ============  =========  ===============
-64, 256   16QAM       0.037      0.0006        0.18       0.094 / 0.000
-64, 256   64QAM       0.016      0.0005        0.09       0.062 / 0.000
-8, 128    16QAM       0.065      0.0116        0.30       0.281 / 0.036
-8, 128    64QAM       0.061      0.0117        0.25       0.858 / 0.137
+64, 256   16QAM       0.025      0.0006        0.12       0.042 / 0.000
+64, 256   64QAM       0.022      0.0005        0.10       0.118 / 0.000
+8, 128    16QAM       0.047      0.0113        0.21       0.147 / 0.035
+8, 128    64QAM       0.044      0.0110        0.23       0.457 / 0.122
 ========  ==========  =========  ============  =========  ===============
 
 The walk is the peak-to-peak of the error's mean over 4,096 symbols. At P=8
 the loop's bandwidth in symbols is eight times that at P=64, so more of the
-beat noise falls above 4,096 symbols there. The 64QAM runs leave LOCKED for
-FRAME several times, and each stretch is measured alone, which takes part
-of the slow walk out of their figures.
+beat noise falls above 4,096 symbols there. Every run stays in LOCKED
+from its first entry to its end.
 
 The shift waits for EQ_DD because ``tim_lock`` rests on the tone alone, so
 the sequencer leaves TIMING 64 metrics after the tone appears, whether or not
