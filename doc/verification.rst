@@ -546,7 +546,8 @@ written says so.
        symbols at N = 32, and the example channel's 48 symbols at N = 128
        against the 2^19-symbol budget (a long test). The scoreboard and the
        LLR check follow.
-     - written, fails, listed as a known issue
+     - written; ``offset_edge`` fails its +4.8 GHz bit error rate and
+       ``offset_edge_n128`` its LLR check, both listed as known issues
    * - ``slip``
      - top
      - Quarter-turn carrier jumps one symbol after a pilot and at symbol 8170
@@ -554,13 +555,13 @@ written says so.
        on at 6 test phases. SLIP_CNT must count both, and the LLRs must
        meet the LLR rule, with the floating-point model run with the flag
        on.
-     - written, fails, listed as a known issue
+     - written, passes
    * - ``shift``
      - top
      - A symbol gained and a symbol lost in LOCKED, for QPSK, 16QAM (blind)
        and 64QAM, with no unerased LLR of a misaligned symbol of the wrong
        sign (DR-6).
-     - written, fails, listed as a known issue
+     - written, passes
    * - chance pilot match
      - top
      - A chance pilot match after a shift (R-2): ``shift_16qam`` in
