@@ -118,12 +118,13 @@ module dvk_dmp_sva #(
       assert property (@(posedge clk) disable iff (!reset_applied)
           m_axis_tvalid && !m_axis_tuser[1+k] |-> !llr_zero);
 
+      // Called outside the property, because with line coverage on Verilator
+      // treats a function call inside it as a side effect.
+      wire corner_ok = corner_held(m_axis_tdata[k*SYM_LLR_W+:SYM_LLR_W], used_slots);
+
       a_known_corner_held :
       assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
-          s_frm_valid && s_frm_known[k] |-> ##LATENCY
-          (m_axis_tuser[1+k] || corner_held(
-          m_axis_tdata[k*SYM_LLR_W+:SYM_LLR_W], used_slots
-      )));
+          s_frm_valid && s_frm_known[k] |-> ##LATENCY (m_axis_tuser[1+k] || corner_ok));
 
       a_erase_passes :
       assert property (@(posedge clk) disable iff (!reset_applied || !rst_n || !rst_n_seen)
