@@ -210,9 +210,16 @@ module dvk_cpr_scale #(
   wire [DVK_POW_W-1:0] noise_var_y = s_dmp_noise_var[DVK_POW_W+:DVK_POW_W];
 
   always @(posedge clk) begin
-    if (closing) begin
-      mean_reg  <= mean_next;
+    if (restart) begin
+      halve_reg <= 1'b0;
+    end else if (closing) begin
       halve_reg <= (seq_state == DVK_ST_LOCKED);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (closing) begin
+      mean_reg <= mean_next;
       if (s_tb_swap) begin
         noise_reg <= {noise_term(sig_pow_x, noise_var_x), noise_term(sig_pow_y, noise_var_y)};
       end else begin
