@@ -325,7 +325,12 @@ clock t - 1 - log2(P), back to and including the last frame-start beat among
 them. A beat less than 1 + log2(P) clocks behind a frame start therefore
 still sees the measurement that the frame start closed. At P=8 a beat sees
 the beats presented four or more clocks before it, so a payload beat right
-behind the training word misses at most the word's last three beats. After a
+behind the training word misses at most the word's last three beats. At P=64
+it takes seven clocks, so with a beat in every clock the six payload beats
+right behind a one-beat training word see none of it in R_o. A burst that
+pulls in the word and that payload leaves those beats with R_p and the reach
+of the measurement before, and their bits can still leave at ±15 with the
+wrong sign, as ``make test TEST=dmp SPC=64`` shows. After a
 restart at clock c, R_o holds only beats presented at clock c or later. The
 cap acts in the round and saturate stage. The measurement path goes from the
 input register through the error, the squares, their sum, a tree of log2(P)

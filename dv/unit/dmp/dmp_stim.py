@@ -188,7 +188,7 @@ def main():
         frame(mod, 80, 30.0, wild=True)
         frame(mod, 80, 30.0)
         # too few counted known symbols, previous values kept
-        frame(mod, 80, 30.0, known_lanes=(1,), known_erase=0.5)
+        frame(mod, 80, 30.0, known_lanes=(1,), known_erase=0.5, extra_known=0.0)
         sparse = list(counted[0])
         frame(mod, 80, 30.0)
         if max(sparse) >= MIN_COUNT:
@@ -288,30 +288,44 @@ def main():
     if len(expect) != beats[0]:
         raise SystemExit(f"FAIL dmp: the reference model gave {len(expect)} beats for {beats[0]}")
 
+    # The checks of the model below name their failure and let the vectors be written, so that
+    # the design is still compared with the model.
+    failed = []
+
+    def fail(check, text):
+        print(f"FAIL dmp.{check}: {text}")
+        failed.append(check)
+
     # scale erasure against the rule of the DMP chapter
+    wrong_erasure = []
     for first, count, x_from, x_until, y_from, y_until in rule:
         for pol, (lo, hi) in enumerate(((x_from, x_until), (y_from, y_until))):
             for n in range(count):
-                tuser = expect[first + n][1]
-                erased = (tuser >> (1 + pol * spc)) & ((1 << spc) - 1)
+                erased = (expect[first + n][1] >> (1 + pol * spc)) & ((1 << spc) - 1)
                 want = 0 if lo <= n < hi else (1 << spc) - 1
                 if erased != want:
-                    raise SystemExit(f"FAIL dmp: the model erases {erased:x} in beat {n} of polarization "
-                                     f"{'XY'[pol]} of the frame at beat {first}, the scale rule gives {want:x}")
-    print(f"scale erasure of {len(rule)} frames after a restart and losses of sync as the rule gives")
+                    wrong_erasure.append((first, n, pol, erased, want))
+    if wrong_erasure:
+        first, n, pol, erased, want = wrong_erasure[0]
+        fail("scale_rule", f"the model erases {erased:x} in beat {n} of polarization {'XY'[pol]} of the frame "
+             f"at beat {first}, the scale rule gives {want:x} ({len(wrong_erasure)} beats differ)")
+    else:
+        print(f"scale erasure of {len(rule)} frames after a restart and losses of sync as the rule gives")
 
     # an apply beat in flight at a restart takes nothing
-    for beat, mon in flight_mons:
-        if expect[beat][2] != mon or (mon and expect[beat][3:] != (1024 | (1024 << 16), 0)):
-            raise SystemExit(f"FAIL dmp: apply beat {beat} in flight at a restart leaves with "
-                             f"{expect[beat][2:]} in the model, not the restart values")
-    print(f"{len(flight_mons)} apply beats in flight at a restart leave with the restart values")
+    wrong_flight = [beat for beat, mon in flight_mons
+                    if expect[beat][2] != mon or (mon and expect[beat][3:] != (1024 | (1024 << 16), 0))]
+    if wrong_flight:
+        fail("flight_apply", f"apply beat {wrong_flight[0]} in flight at a restart leaves with "
+             f"{expect[wrong_flight[0]][2:]} in the model, not the restart values")
+    else:
+        print(f"{len(flight_mons)} apply beats in flight at a restart leave with the restart values")
 
     # every sparse frame keeps the monitors of the frame before
     for end in sparse_checks:
         mons = [e for e in expect[:end] if e[2]]
         if mons[-1][3:] != mons[-2][3:]:
-            raise SystemExit(f"FAIL dmp: sparse frame ending at beat {end} changed the monitors in the model")
+            fail("sparse_kept", f"sparse frame ending at beat {end} changed the monitors in the model")
 
     # The compressed frames must show the cap. Without it the magnitudes of the bits other than
     # the sign spread evenly below 15, so LLR_CAP must stand far above its neighbours.
@@ -333,13 +347,14 @@ def main():
         print(f"compressed frame, modulation {mod}: {capped} LLRs at +-{LLR_CAP}, at most {near} at a "
               f"neighbouring magnitude and {full} at +-15 on the bits other than the sign")
         if capped <= 4 * near or full == 0:
-            raise SystemExit(f"FAIL dmp: the compressed frame of modulation {mod} does not show the cap")
+            fail("compressed_cap", f"the compressed frame of modulation {mod} does not show the cap")
 
     # The burst must leave no wrong bit above the cap. Bits at the cap with the wrong sign show that
     # the burst was deep enough to need it.
     shape = 2 if args.qam64 else 1
     m, d = BITS[shape], GRID[shape]
     wrong_capped = wrong_full = payload_bits = 0
+    wrong_beats = set()
     for beat, idx, is_known, levels in burst_sent:
         tdata, tuser = expect[burst_first + beat][0], expect[burst_first + beat][1]
         if is_known or (tuser >> (1 + idx)) & 1:
@@ -354,11 +369,14 @@ def main():
                 if (value > 0) != (label[bit] == "0"):
                     wrong_capped += int(abs(value) == LLR_CAP)
                     wrong_full += int(abs(value) > LLR_CAP)
+                    if abs(value) > LLR_CAP:
+                        wrong_beats.add(beat)
     print(f"clipping burst over a training word: {payload_bits} payload bits, {wrong_capped} wrong at "
           f"+-{LLR_CAP}, {wrong_full} wrong above it")
     if wrong_full or not wrong_capped:
-        raise SystemExit("FAIL dmp: the burst over the training word leaves wrong bits above the cap, "
-                         "or none at it")
+        where = f", in frame beats {sorted(wrong_beats)} behind a training word of {word}" if wrong_beats else ""
+        fail("burst_cap", f"the burst over the training word leaves {wrong_full} wrong bits above the cap "
+             f"and {wrong_capped} at it{where}")
 
     # dropout, against the float definition of the variance
     before = expect[before_beat - 1][3] & 0xFFFF
@@ -366,10 +384,10 @@ def main():
     ratio = after / before
     print(f"dropout: noise_var before {before}, after {after}, ratio {ratio:.3f}")
     if not 0.8 < ratio < 1.25:
-        raise SystemExit("FAIL dmp: dropout changed the variance")
+        fail("dropout_ratio", f"dropout changed the variance by a factor of {ratio:.3f}")
     expected_var = 15.0 ** 2
     if not 0.85 * expected_var < after < 1.15 * expected_var:
-        raise SystemExit(f"FAIL dmp: variance {after} far from {expected_var}")
+        fail("dropout_variance", f"variance {after} far from {expected_var}")
     with open(os.path.join(args.out, "dmp_stim.txt"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
     with open(os.path.join(args.out, "dmp_expect.txt"), "w") as handle:
@@ -377,6 +395,8 @@ def main():
             handle.write("%x %x %d %x %x\n" % (tdata, tuser, int(mon), var, pw))
     print(f"dmp vectors from the reference model: {len(stim)} clocks, {len(expect)} beats, "
           f"{sum(1 for e in expect if e[2])} monitor updates")
+    if failed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

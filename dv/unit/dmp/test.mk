@@ -12,13 +12,16 @@ DMP_QAM64 ?= 1 0
 
 unit_model = $(if $(DVK_UNIT),true,$(MAKE) -s -f model/model.mk BUILD=$(BUILD) $(BUILD)/model/dvk_unit)
 
+# A failed check of the model in the stimulus fails the test only after the
+# design has been compared with the model.
 .PHONY: test-dmp
 test-dmp:
 	$(unit_model)
 	rm -rf $(BUILD)/dmp
 	@set -e; for q in $(DMP_QAM64); do \
 	  dir=$(BUILD)/dmp/qam64_$$q; mkdir -p $$dir; \
-	  python3 dv/unit/dmp/dmp_stim.py --spc $(SPC) --seed $(SEED) --qam64 $$q --out $$dir; \
+	  python3 dv/unit/dmp/dmp_stim.py --spc $(SPC) --seed $(SEED) --qam64 $$q --out $$dir || touch $$dir/stim.failed; \
+	  [ -f $$dir/dmp_expect.txt ] || exit 1; \
 	  ( verilator $(DMP_VFLAGS) -GSPC=$(SPC) -GQAM64_EN=$$q -Mdir $$dir/obj -o tb $(DMP_TB) $(DMP_SRC) \
 	      >$$dir/build.log 2>&1; echo $$? >$$dir/build.rc ) & \
 	done; wait; \
@@ -27,5 +30,6 @@ test-dmp:
 	  [ "$$(cat $$dir/build.rc)" = 0 ] || { tail -20 $$dir/build.log; exit 1; }; \
 	  (cd $$dir && ./obj/tb $(VL_RAND) $(call cov_file,dmp_qam64_$$q)) | tee $$dir/run.log; \
 	  grep -q '^PASS' $$dir/run.log || fail=1; \
+	  [ ! -f $$dir/stim.failed ] || fail=1; \
 	  ! grep -q 'Assertion failed\|%Error' $$dir/run.log || fail=1; \
 	done; [ $$fail = 0 ]; echo "PASS dmp (QAM64_EN=$(DMP_QAM64))"
