@@ -12,9 +12,8 @@ import time
 
 import numpy as np
 
-from common import BUILD, Checker, main_guard, read_status
+from common import BUILD, Checker, Truth, main_guard, read_llr, read_status
 from check_lock import CHANNEL, MODS, ROOT, summary_field
-from acq_check import read_model_dump, read_truth, score
 
 sys.path.insert(0, os.path.join(ROOT, "model"))
 from chan import SF_LEN, esn0_for_ber, frame_kinds  # noqa: E402
@@ -76,19 +75,17 @@ def run_model(vec, out, mod, nfft, pilots, use_float, span=SPAN_EIGHTHS, extra=(
     return subprocess.run(command, check=True, stdout=subprocess.PIPE, text=True).stdout
 
 
-def llr_count(vec, run, spc, locked, slot_bits):
+def llr_count(vec, run, spc, locked):
     """Payload bits and errors of the LLR output from the first LOCKED clock on.
 
     A payload bit that is erased, unaligned or otherwise left unscored counts
     as half an error, because the FEC sees an LLR of 0 for it. Positions in
     the superframe follow the frame starts of the output.
     """
-    position, kind, labels, _ = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
-    start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), spc)
-    with open(os.path.join(run, "llr.txt")) as handle:
-        clocks = np.array([int(line.split(maxsplit=1)[0]) for line in handle if not line.startswith("#")])
-    keep = clocks >= locked
-    start, erased, llr = start[keep], erased[keep], llr[keep]
+    truth = Truth(vec)
+    slot_bits = truth.slot_bits
+    dump = read_llr(run, spc, locked)
+    start, erased = dump.start, dump.erased
     beats = np.arange(len(start))
     starts = np.flatnonzero(start)
     if len(starts):
@@ -101,7 +98,7 @@ def llr_count(vec, run, spc, locked, slot_bits):
     total = int(payload.sum()) * slot_bits
     erased_bits = int((payload & erased).sum()) * slot_bits
 
-    scored = score(start, erased, llr, spc, position, kind, labels, slot_bits)
+    scored = truth.score(dump, slips=False)
     counted = min(scored["payload_bits"], total)
     errors = (scored["ber"] * scored["payload_bits"] if scored["payload_bits"] else 0.0) + 0.5 * (total - counted)
     return {"bits": total, "errors": errors, "ber": errors / total if total else float("nan"),
@@ -132,7 +129,7 @@ def measure(job):
             result["locked"] = locked
             result["exits"] = sum(1 for a, b in zip(states, states[1:]) if a == LOCKED and b != LOCKED)
             if locked is not None:
-                result.update(llr_count(vec, run, spc, locked, slot_bits))
+                result.update(llr_count(vec, run, spc, locked))
         except (OSError, RuntimeError, SystemExit, subprocess.CalledProcessError, ValueError) as error:
             result["error"] = f"{type(error).__name__}: {error}"
         finally:

@@ -77,7 +77,7 @@ def measure(job):
             result["locked"] = locked
             result["exits"] = sum(1 for a, b in zip(states, states[1:]) if a == LOCKED and b != LOCKED)
             if locked is not None:
-                result.update(llr_count(vec, run, spc, locked, slot_bits))
+                result.update(llr_count(vec, run, spc, locked))
                 for unit, fit, derotate in (("meq", MEQ_FIT, True), ("cpr", CPR_FIT, False)):
                     clocks, symbols = stream_snr.read_stream(os.path.join(run, unit + ".txt"), spc, use_float)
                     symbols = symbols[:, np.repeat(clocks >= locked, spc)]
@@ -87,7 +87,7 @@ def measure(job):
                     result[unit + "_share"] = used / symbols.size if symbols.size else 0.0
                     if unit == "cpr":
                         result.update(decisions.hard(symbols, sent, kinds, step, header["bits_per_dim"]))
-                result.update(decisions.erasures(vec, run, spc, locked, slot_bits, step, use_float))
+                result.update(decisions.erasures(vec, run, spc, locked, step, use_float))
         except (OSError, RuntimeError, SystemExit, subprocess.CalledProcessError, ValueError) as error:
             result["error"] = f"{type(error).__name__}: {error}"
         finally:

@@ -8,11 +8,9 @@ import sys
 
 import numpy as np
 
-from common import BUILD, SPC, Checker, main_guard, read_status
+from common import BUILD, SPC, Checker, Truth, llr_rule, main_guard, read_llr, read_status
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
-sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
-from acq_check import confident_limit, read_model_dump, read_truth, score  # noqa: E402
 
 NFFT = 128
 SPAN = 48
@@ -195,12 +193,8 @@ def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False,
     if locked is None or not check_llr:
         return
 
-    with open(os.path.join(vec, "header.json")) as handle:
-        header = json.load(handle)
-    slot_bits = 2 * header["bits_per_dim"]
-    position, kind, labels, levels = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
-    start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), SPC)
-    result = score(start, erased, llr, SPC, position, kind, labels, slot_bits, levels)
+    truth = Truth(vec)
+    result = truth.score(read_llr(run, SPC))
     exits = sum(1 for a, b in zip(states, states[1:]) if a == 9 and b != 9)
     print(f"{mod} llr: {result['payload_bits']} payload bits unerased, BER {result['ber']:.3e} "
           f"(theory 2e-2 at 3 dB less SNR), {result['saturated']} unerased LLRs at full magnitude, "
@@ -217,14 +211,13 @@ def run_one(checker, mod, superframes, check_llr, frm_checks, count_slips=False,
         return
 
     # the top-level LLR rules, with the floating-point model on the same vector as an extra check
-    mean, limit = confident_limit(result["saturated"])
-    checker.check(f"llr_confident_{mod}", result["wrong_full"] <= limit,
-                  f"{result['wrong_full']} unerased LLRs wrong at full magnitude of {result['saturated']}, "
-                  f"limit {limit} (Poisson mean {mean:.3g})")
     reference = run_model(vec, run + "_float", mod, options, use_float=True)
-    f_start, f_erased, f_llr = read_model_dump(os.path.join(run + "_float", "llr.txt"), SPC)
-    bound = score(f_start, f_erased, f_llr, SPC, position, kind, labels, slot_bits)
-    checker.check(f"llr_float_{mod}", result["wrong_full"] <= bound["wrong_full"],
+    bound = truth.score(read_llr(run + "_float", SPC), slips=False)
+    rule = llr_rule(result, bound)
+    checker.check(f"llr_confident_{mod}", rule["confident"],
+                  f"{result['wrong_full']} unerased LLRs wrong at full magnitude of {result['saturated']}, "
+                  f"limit {rule['limit']} (Poisson mean {rule['mean']:.3g})")
+    checker.check(f"llr_float_{mod}", rule["float"],
                   f"{result['wrong_full']} unerased LLRs wrong at full magnitude, floating-point model "
                   f"{bound['wrong_full']} (its BER {bound['ber']:.3e} on {bound['payload_bits']} payload bits, "
                   f"slips confirmed {summary_field(reference, 'frm slips ').split()[0]})")

@@ -1,15 +1,15 @@
 #!/usr/bin/env python3
 """Model chain at the SNR of the BER target: no uncorrected cycle slip in 2^22 symbols after LOCKED."""
 import argparse
-import json
 import os
 import shutil
 import subprocess
 import sys
 
-from common import BUILD, SPC, Checker, main_guard, read_status
+import numpy as np
+
+from common import BUILD, SPC, Checker, Truth, main_guard, read_llr, read_status
 from check_lock import CHANNEL, MODS, NFFT, ROOT, cpr_slips, model_options, released_share, run_model, summary_field
-from acq_check import read_model_dump, read_truth, score
 
 AFTER_LOCK = 1 << 22
 SF_LEN = 8192
@@ -48,11 +48,10 @@ def run_one(checker, mod, superframes, pilots, keep, reuse, margin, cpr_ctrl=Non
     if locked is None:
         return
 
-    with open(os.path.join(vec, "header.json")) as handle:
-        header = json.load(handle)
-    start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), SPC)
-    with open(os.path.join(run, "llr.txt")) as handle:
-        after = SPC * sum(1 for line in handle if not line.startswith("#") and int(line.split(maxsplit=1)[0]) >= locked)
+    truth = Truth(vec)
+    header = truth.header
+    dump = read_llr(run, SPC)
+    after = SPC * int(np.sum(dump.clocks >= locked))
     checker.check(f"{mod} length", after >= AFTER_LOCK and margin == 0,
                   f"{after} symbols per polarization from LOCKED on ({superframes} superframes, "
                   f"Es/N0 {header['esn0_db']:.2f} dB, {margin:g} dB above the target's SNR, "
@@ -64,9 +63,7 @@ def run_one(checker, mod, superframes, pilots, keep, reuse, margin, cpr_ctrl=Non
     print(f"{mod} cpr slips in LOCKED: X {slips_x} in {symbols_x} symbols, Y {slips_y} in {symbols_y}; "
           f"slips confirmed by the FRM {confirmed.split()[0]}")
 
-    slot_bits = 2 * header["bits_per_dim"]
-    position, kind, labels, levels = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
-    result = score(start, erased, llr, SPC, position, kind, labels, slot_bits, levels)
+    result = truth.score(dump)
     turned = sum(n for (turns, shift), n in result["slip_fits"].items() if shift == 0)
     shifted = sum(n for (turns, shift), n in result["slip_fits"].items() if shift != 0)
     print(f"{mod} llr: {result['payload_bits']} payload bits unerased, BER {result['ber']:.3e} "

@@ -2,7 +2,6 @@
 """LLR release and confidence of 64QAM at 34 dB under scale disturbances, from the first sync and after an ADC gain step."""
 import argparse
 import concurrent.futures
-import json
 import os
 import shutil
 import subprocess
@@ -11,9 +10,8 @@ import time
 
 import numpy as np
 
-from common import BUILD, Checker, main_guard, read_status
+from common import BUILD, Checker, Truth, llr_rule, main_guard, read_llr, read_status
 from check_lock import CHANNEL, MODS, ROOT
-from acq_check import confident_limit, read_model_dump, read_truth, score
 
 sys.path.insert(0, os.path.join(ROOT, "model"))
 from chan import SF_LEN  # noqa: E402
@@ -101,26 +99,19 @@ def release(vec, run, spc, locked, stepped):
     The reference is the first LLR beat from LOCKED on, or with a step the first aligned beat that carries a symbol
     transmitted at or after the step.
     """
-    with open(os.path.join(vec, "header.json")) as handle:
-        slot_bits = 2 * json.load(handle)["bits_per_dim"]
-    position, kind, labels, levels = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
-    start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), spc)
-    with open(os.path.join(run, "llr.txt")) as handle:
-        clocks = np.array([int(line.split(maxsplit=1)[0]) for line in handle if not line.startswith("#")])
-    keep = clocks >= locked
-    start, erased, llr = start[keep], erased[keep], llr[keep]
-    index = np.full((len(start), spc), -1, dtype=np.int64)
-    scored = score(start, erased, llr, spc, position, kind, labels, slot_bits, levels, index=index)
+    dump = read_llr(run, spc, locked)
+    erased = dump.erased
+    scored = Truth(vec).score(dump)
     result = {"saturated": scored["saturated"], "wrong_full": scored["wrong_full"], "ber": scored["ber"],
-              "payload_bits": scored["payload_bits"], "slip_wrong": scored["slip_wrong"]}
+              "payload_bits": scored["payload_bits"], "slip_wrong": scored["slip_wrong"], "rule": llr_rule(scored)}
     if stepped:
-        after = np.flatnonzero((index >= STEP_AT).any(axis=1))
+        after = np.flatnonzero((scored["index"] >= STEP_AT).any(axis=1))
         if len(after) == 0:
             raise RuntimeError("no aligned LLR beat carries a symbol sent after the step")
         first = int(after[0])
     else:
         first = 0
-    result["room"] = (len(start) - first) * spc
+    result["room"] = (len(erased) - first) * spc
     result["gap"] = []
     for pol in (0, 1):
         shut = np.concatenate([[0], erased[first:, pol, :].all(axis=1).astype(np.int8), [0]])
@@ -174,11 +165,11 @@ def main():
                     checker.check(f"{name} release {pol}", gap <= BUDGET,
                                   f"longest stretch of {pol} erased in full {gap} symbols of the {result['room']} "
                                   f"after {event} (limit {BUDGET})")
-            mean, limit = confident_limit(result["saturated"])
-            checker.check(f"{name} confident", result["wrong_full"] <= limit,
+            rule = result["rule"]
+            checker.check(f"{name} confident", rule["confident"],
                           f"{result['wrong_full']} unerased LLRs wrong at full magnitude of {result['saturated']}, "
-                          f"limit {limit} (Poisson mean {mean:.3g}); {result['slip_wrong']} wrong-sign LLRs on "
-                          "slipped or misaligned symbols")
+                          f"limit {rule['limit']} (Poisson mean {rule['mean']:.3g}); {result['slip_wrong']} "
+                          "wrong-sign LLRs on slipped or misaligned symbols")
             sys.stdout.flush()
     shutil.rmtree(folder, ignore_errors=True)
     return checker.finish()

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Radial error per slot of the superframe on the example channel, against the transmitted symbols."""
 import argparse
-import json
 import os
 import subprocess
 import sys
@@ -9,11 +8,8 @@ import sys
 import numpy as np
 
 from check_lock import CHANNEL, ROOT, run_model
-from common import BUILD, SPC, Checker, main_guard, read_status
+from common import BUILD, SPC, Checker, Truth, main_guard, read_llr, read_status
 from stream_snr import align, read_sent, read_stream
-
-sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
-from acq_check import read_model_dump  # noqa: E402
 
 SF_LEN = 8192
 SLOT = 32
@@ -28,20 +24,6 @@ SETTLE_SYMBOLS = 16384
 MIN_PER_SLOT = 1000
 # the FE's output beat at clock c holds the ADC beat of clock c - LAG when the ADC has no gaps
 FE_LAGS = range(10, 18)
-
-
-def read_truth(vec, slot_bits):
-    position, kind, labels = [], [], []
-    with open(os.path.join(vec, "truth.txt")) as handle:
-        for line in handle:
-            if line.startswith("#"):
-                continue
-            fields = line.split()
-            position.append(int(fields[1]))
-            kind.append(int(fields[2]))
-            labels.append(fields[7] + fields[8])
-    bits = np.frombuffer("".join(labels).encode(), dtype=np.uint8) - ord("0")
-    return np.array(position), np.array(kind), bits.reshape(len(labels), 2, slot_bits)
 
 
 def aligned(run, name, sent, locked):
@@ -140,10 +122,9 @@ def run_one(checker, mod, superframes, nfft, clip):
     if locked is None:
         checker.check(f"{mod} locked", False, "the model never reached LOCKED")
         return
-    with open(os.path.join(vec, "header.json")) as handle:
-        header = json.load(handle)
-    slot_bits = 2 * header["bits_per_dim"]
-    position, kind, labels = read_truth(vec, slot_bits)
+    truth = Truth(vec)
+    header, slot_bits = truth.header, truth.slot_bits
+    position, kind, labels = truth.position, truth.kind, truth.labels
     sent = read_sent(vec)
 
     gain, lag = fe_gain_per_slot(vec, run, 1.0 + header["params"]["ppm"] * 1e-6)
@@ -163,7 +144,7 @@ def run_one(checker, mod, superframes, nfft, clip):
 
     # what the excess costs after the framer: erasures and the unerased payload bit error rate
     _, frm_symbols = aligned(run, "frm", sent, locked)
-    start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), SPC)
+    _, start, erased, llr = read_llr(run, SPC)
     index, pol, sent_index, source = frm_symbols
     inside = (index < len(start) * SPC) & (kind[sent_index] == 0)
     index, pol, sent_index, source = index[inside], pol[inside], sent_index[inside], source[inside]

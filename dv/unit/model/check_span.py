@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Model chain on the channel of llr_span_16qam, on longer vectors of other seeds, under the LLR rule."""
 import argparse
-import json
 import os
 import shlex
 import subprocess
@@ -9,11 +8,9 @@ import sys
 
 import numpy as np
 
-from common import BUILD, SPC, Checker, read_status
+from common import BUILD, SPC, Checker, Truth, llr_rule, read_llr, read_status
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
-sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
-from acq_check import confident_limit, read_model_dump, read_truth, score  # noqa: E402
 
 NFFT = 32
 CASE = os.path.join(ROOT, "dv", "tests", "cases", "llr_span_16qam.chan")
@@ -92,20 +89,17 @@ def run_seed(checker, seed, superframes):
         print(f"seed {seed} MEQ output power in LOCKED: lowest {after[low].min():.0f} at clock "
               f"{clocks[clocks > locked][low]}, median {np.median(after):.0f}")
 
-    with open(os.path.join(vec, "header.json")) as handle:
-        slot_bits = 2 * json.load(handle)["bits_per_dim"]
-    position, kind, labels, levels = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
-    start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), SPC)
-    result = score(start, erased, llr, SPC, position, kind, labels, slot_bits, levels)
-    mean, limit = confident_limit(result["saturated"])
-    checker.check(f"seed{seed}_llr_confident", result["wrong_full"] <= limit,
-                  f"{result['wrong_full']} unerased LLRs wrong at full magnitude of {result['saturated']} "
-                  f"(X {result['pol_wrong_full'][0]}, Y {result['pol_wrong_full'][1]}), limit {limit} "
-                  f"(Poisson mean {mean:.3g}), BER {result['ber']:.3e} on {result['payload_bits']} payload bits")
+    truth = Truth(vec)
+    result = truth.score(read_llr(run, SPC))
     run_model(vec, run + "_float", use_float=True)
-    f_start, f_erased, f_llr = read_model_dump(os.path.join(run + "_float", "llr.txt"), SPC)
-    bound = score(f_start, f_erased, f_llr, SPC, position, kind, labels, slot_bits)
-    checker.check(f"seed{seed}_llr_float", result["wrong_full"] <= bound["wrong_full"],
+    bound = truth.score(read_llr(run + "_float", SPC), slips=False)
+    rule = llr_rule(result, bound)
+    checker.check(f"seed{seed}_llr_confident", rule["confident"],
+                  f"{result['wrong_full']} unerased LLRs wrong at full magnitude of {result['saturated']} "
+                  f"(X {result['pol_wrong_full'][0]}, Y {result['pol_wrong_full'][1]}), limit {rule['limit']} "
+                  f"(Poisson mean {rule['mean']:.3g}), BER {result['ber']:.3e} on {result['payload_bits']} "
+                  "payload bits")
+    checker.check(f"seed{seed}_llr_float", rule["float"],
                   f"{result['wrong_full']} unerased LLRs wrong at full magnitude, floating-point model "
                   f"{bound['wrong_full']}")
     checker.check(f"seed{seed}_llr_slip", result["slip_wrong"] == 0 and result["unaligned"] == 0,

@@ -1,7 +1,14 @@
 """Helpers shared by the reference model self-checks."""
+import collections
+import json
 import os
 import subprocess
 import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "top"))
+from acq_check import confident_limit, read_model_dump, read_truth, score  # noqa: E402
 
 BUILD = os.environ.get("BUILD", "build")
 SPC = int(os.environ.get("SPC", "8"))
@@ -43,6 +50,56 @@ def read_status(run):
         if not states or states[-1] != r[1]:
             states.append(r[1])
     return clear, locked, states
+
+
+LlrDump = collections.namedtuple("LlrDump", "clocks start erased llr")
+
+
+def read_llr(run, spc, locked=None):
+    """The standalone model's LLR dump, from the first beat at clock locked on when given."""
+    path = os.path.join(run, "llr.txt")
+    start, erased, llr = read_model_dump(path, spc)
+    with open(path) as handle:
+        clocks = np.array([int(line.split(maxsplit=1)[0]) for line in handle if not line.startswith("#")])
+    if locked is None:
+        return LlrDump(clocks, start, erased, llr)
+    keep = clocks >= locked
+    return LlrDump(clocks[keep], start[keep], erased[keep], llr[keep])
+
+
+class Truth:
+    """Transmitted symbols and bits of a vector, against which the model's LLR dumps are scored."""
+
+    def __init__(self, vec):
+        with open(os.path.join(vec, "header.json")) as handle:
+            self.header = json.load(handle)
+        self.slot_bits = 2 * self.header["bits_per_dim"]
+        self.position, self.kind, self.labels, self.levels = read_truth(os.path.join(vec, "truth.txt"),
+                                                                        self.slot_bits)
+
+    def score(self, dump, slips=True):
+        """acq_check.score of a dump, with the transmitted symbol of every aligned lane (-1 elsewhere) under index.
+
+        Without slips the runs that fit a turned or shifted transmission are not looked for, which saves time
+        where only the bit error rate is wanted.
+        """
+        spc = dump.erased.shape[2]
+        index = np.full((len(dump.start), spc), -1, dtype=np.int64)
+        result = score(dump.start, dump.erased, dump.llr, spc, self.position, self.kind, self.labels,
+                       self.slot_bits, self.levels if slips else None, index=index)
+        result["index"] = index
+        return result
+
+
+def llr_rule(result, reference=None):
+    """The LLR rule on a score: its unerased LLRs wrong at full magnitude within the 1e-6 Poisson tail, and with
+    the floating-point model's score on the same vector, no more of them than it has."""
+    mean, limit = confident_limit(result["saturated"])
+    rule = {"confident": result["wrong_full"] <= limit, "limit": limit, "mean": mean}
+    if reference is not None:
+        rule["float"] = result["wrong_full"] <= reference["wrong_full"]
+    return rule
+
 
 def run_unit(unit, mod, lines, tag, use_float=False, extra=()):
     os.makedirs(OUT, exist_ok=True)

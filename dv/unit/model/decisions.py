@@ -3,7 +3,7 @@ import os
 
 import numpy as np
 
-from acq_check import read_model_dump, read_truth, score
+from common import Truth, read_llr
 import stream_snr
 
 # symbols per polarization over which a quadrant and gain are taken
@@ -67,25 +67,23 @@ def hard(symbols, sent, kinds, step, dim_bits, window=None):
             "gain": float(np.mean(gains)) if gains else float("nan")}
 
 
-def erasures(vec, run, spc, locked, slot_bits, step, use_float):
+def erasures(vec, run, spc, locked, step, use_float):
     """Erased payload bits from the first LOCKED on, in all and in blocks of the FRM output that are
     aligned and turned right, and the LLR bit error rate of the unerased payload bits."""
-    position, kind, labels, levels = read_truth(os.path.join(vec, "truth.txt"), slot_bits)
-    start, erased, llr = read_model_dump(os.path.join(run, "llr.txt"), spc)
-    with open(os.path.join(run, "llr.txt")) as handle:
-        clocks = np.array([int(line.split(maxsplit=1)[0]) for line in handle if not line.startswith("#")])
+    truth = Truth(vec)
+    kind, levels, slot_bits = truth.kind, truth.levels, truth.slot_bits
+    dump = read_llr(run, spc, locked)
+    clocks, erased, llr = dump.clocks, dump.erased, dump.llr
     frm_clocks, frm = stream_snr.read_stream(os.path.join(run, "frm.txt"), spc, use_float)
     frm = frm.reshape(2, -1, spc).transpose(1, 0, 2)
-    keep = clocks >= locked
-    start, erased, llr, clocks = start[keep], erased[keep], llr[keep], clocks[keep]
     at = np.searchsorted(frm_clocks, clocks - DMP_LATENCY)
     if len(clocks) == 0 or np.any(at >= len(frm_clocks)) or np.any(frm_clocks[np.minimum(at, len(frm_clocks) - 1)]
                                                                     != clocks - DMP_LATENCY):
         raise RuntimeError("LLR beats without their FRM beat")
     frm = frm[at] / step
 
-    index = np.full((len(start), spc), -1, dtype=np.int64)
-    scored = score(start, erased, llr, spc, position, kind, labels, slot_bits, index=index)
+    scored = truth.score(dump, slips=False)
+    index = scored["index"]
     aligned = index >= 0
     payload = aligned & (kind[np.maximum(index, 0)] == 0)
     total = clean = every = 0
