@@ -308,6 +308,19 @@ written says so.
        a run has less than 65,536 symbols in LOCKED or a mean step more than
        10 % off the channel's. The figures are printed without a limit.
      - see README
+   * - ``model_ted_entry``
+     - model
+     - The TED model alone on bins of the acquisition target's channel
+       without dispersion, at +500 and +1,000 ppm, P = 64 with N = 256 and
+       P = 8 with N = 32, with the state taken from TIMING into EQ_DD and
+       LOCKED early in the pull-in (1,000 and 1,600 words after TIMING at
+       P = 64, 64, 128 and 1,024 at P = 8) and held there for 2^19 symbols.
+       The mean step of the slow gear must lie within 5 % of the channel's
+       offset, and the mean sample phase over 4,096 symbols, against the
+       channel's own ADC clock, must move less than half a sample, which is
+       where the error's branch changes and the NCO slips.
+     - fails at P = 64 from 1,000 words, at P = 64 and +1,000 ppm from
+       1,600 words and at P = 8 and +500 ppm, listed as a known issue
    * - ``farrow``
      - unit
      - Farrow interpolation against the reference model.

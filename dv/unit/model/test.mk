@@ -74,6 +74,12 @@ UNIT_TESTS += model_ted
 test-model_ted: model-unit-driver
 	python3 dv/unit/model/check_ted.py
 
+# the TED model taken into the slow gear before its step has pulled in, at P=64 and P=8
+UNIT_TESTS += model_ted_entry
+
+test-model_ted_entry: model-unit-driver
+	python3 dv/unit/model/check_ted_entry.py
+
 UNIT_TESTS += model_acq
 
 test-model_acq:
