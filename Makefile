@@ -50,7 +50,7 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 -include model/model.mk
 
 .PHONY: all check check-parallel lint lint-verilator lint-slang lint-format elab elab-full elab-min lint-product \
-  test test-list test-list-slow test-prebuild test-coverage coverage formal mutants synth pnr pnr-report gate_x clean
+  test test-list test-list-slow test-list-order test-prebuild test-coverage coverage formal mutants synth pnr pnr-report gate_x clean
 
 all: check
 
@@ -122,15 +122,29 @@ coverage:
 test-list:
 	@echo $(UNIT_TESTS) $(filter-out $(if $(filter all,$(TEST)),$(LONG_TESTS)),$(TOP_TESTS))
 
-# Tests that take longest start first, and the two top-level builds start with
-# them, so that no runner slot waits on a build while short tests queue.
-SLOW_TESTS := cdc_scan top_front eq_latency cdc_os cdc_os_p64 cpr ted eq eq_loop frm_checks cdc_fft model_acq ctl_unit
+# Tests that take longest start first, longest first, and top_front makes the
+# default top-level build beside them, so that no runner slot waits on a build
+# while short tests queue. The other top-level tests follow the unit tests,
+# the long ones first, and the two that also need the reduced build last.
+SLOW_TESTS := cpr_pilot cpr_restart top_front cpr cdc_os_p64 cdc_os eq_latency eq ctl_unit ted eq_loop cdc_scan \
+  frm_checks cdc_fft cdc_bypass model_acq
+TOP_FIRST_TESTS := pdl45 offset_edge shift quality dr4 pilot_aided fw_customer top_chain
+TOP_LAST_TESTS := min_chain regs
 
 test-list-slow:
 	@echo $(SLOW_TESTS)
 
+# the run order: slow tests, then top-level tests to start first, to start last, and all top-level tests
+test-list-order:
+	@echo $(SLOW_TESTS)
+	@echo $(TOP_FIRST_TESTS)
+	@echo $(TOP_LAST_TESTS)
+	@echo $(TOP_TESTS)
+
+# The reduced build waits for the default one, which every top-level test
+# needs, so that the two never compile at once.
 test-prebuild:
-	$(call top_make,$(TOP_MIN) $(TOP_FULL) $(MODEL_SO) $(MODEL_TOOL))
+	$(call top_make,$(TOP_FULL) $(TOP_MIN) $(MODEL_SO) $(MODEL_TOOL))
 
 formal: $(addprefix formal-,$(FORMAL_TESTS))
 

@@ -388,7 +388,34 @@ written says so.
    * - ``cpr``
      - unit
      - The blind search under phase steps, phase noise and additive noise,
-       and slip turn requests on the FRM's port in a blind stream, with the
+       with the winner-jump flag on in the random channels and in the
+       directed unwrap steps at a threshold of B/2 (a step of B/2 flagged,
+       B/2 - 1 not), compared with the model, whose flags are checked
+       against the chapter's rule on its own winners. The directed case
+       reads the winners of every lane from the model, so it runs at every
+       P. The input scale with ``seq_state``, ``s_dmp_sig_pow`` and
+       ``s_dmp_noise_var`` driven and ``m_scale`` compared in every clock:
+       seven blocks at low, tiny (the gain limit) and overdriven (the
+       multiply saturates) power, the first three closed in FRAME and the
+       rest in LOCKED, 2 % suspect beats and a burst of 33,
+       targets that follow the DMP's words and ``s_tb_swap``, an entry to
+       SIGNAL seven clocks after a block closes and an acq_restart. The
+       model's gains are checked against the chapter's rule in every clock.
+       The cases of ``cpr``, ``cpr_restart`` and ``cpr_pilot`` get the
+       stimulus of one run through all three in that order, because each
+       test draws the stimulus of the tests before it again without running
+       them.
+     - see README
+   * - ``cpr_restart``
+     - unit
+     - An acq_restart at each of the beats 28 to 39 of the directed step
+       plan, while the unwrap stages still hold the steps of dropped beats.
+       The beats after the restart must start again from quadrant 0, equal
+       to the model.
+     - see README
+   * - ``cpr_pilot``
+     - unit
+     - Slip turn requests on the FRM's port in a blind stream, with the
        turn tag of every beat. The pilot-aided mode with the timebase driven
        as the FRM drives it (offsets 8 symbols apart, swapped outputs, each
        conjugation, sync lost and found again, one output out of sync, an
@@ -399,24 +426,11 @@ written says so.
        symbols with no quadrant search, may exceed a floating-point
        estimate from the channel's own pilots by at most 10% and three
        standard deviations. MODE.PILOTS and PA_LEN changed with
-       acq_restart in traffic, from blind to pilot-aided and back. The
-       winner-jump flag on in the random channels, in the directed unwrap
-       steps at a threshold of B/2 (a step of B/2 flagged, B/2 - 1 not) and
-       in the pilot-aided cases, compared with the model, whose flags are
-       checked against the chapter's rule on its own winners. The directed
-       case reads the winners of every lane from the model, so it runs at
-       every P. The input scale with ``seq_state``, ``s_dmp_sig_pow`` and
-       ``s_dmp_noise_var`` driven and ``m_scale`` compared in every clock:
-       seven blocks at low, tiny (the gain limit) and overdriven (the
-       multiply saturates) power, the first three closed in FRAME and the
-       rest in LOCKED, 2 % suspect beats and a burst of 33,
-       targets that follow the DMP's words and ``s_tb_swap``, an entry to
-       SIGNAL seven clocks after a block closes and an acq_restart. The
-       model's gains are checked against the chapter's rule in every clock.
-       Pilot-aided QPSK at PA_LEN 15 restarted in sync next to a slot end,
-       once at each clock from two before to three after the one in which
-       the slot's phasors reach the angle stage (``cpr_restart_slot`` runs
-       these cases alone).
+       acq_restart in traffic, from blind to pilot-aided and back, with the
+       winner-jump flag on. Pilot-aided QPSK at PA_LEN 15 restarted in sync
+       next to a slot end, once at each clock from two before to three after
+       the one in which the slot's phasors reach the angle stage
+       (``cpr_restart_slot`` runs these cases alone).
      - see README
    * - ``model_scale``
      - model
@@ -589,7 +603,7 @@ written says so.
        STATUS.PA_X and PA_Y, compared with the model at every read, must be
        0 before FRAME, set in LOCKED and equal to each other.
      - see README. The CPR's own part (swap, conjugation, offsets and sync
-       changes of the timebase) runs in ``cpr``.
+       changes of the timebase) runs in ``cpr_pilot``.
    * - ``quality``
      - top
      - The sequencer's decision-quality rules on a 16QAM channel, one run per

@@ -110,10 +110,23 @@ def main():
         subprocess.run(["make", "-s", "-f", "model/model.mk", f"BUILD={build}", "model-build"], check=True)
     passed, failed, known = [], [], []
 
-    # the slow tests go first, and the top-level builds start beside them
-    slow = subprocess.run(["make", "-s", "test-list-slow"], capture_output=True, text=True,
-                          check=True).stdout.split()
-    tests.sort(key=lambda name: slow.index(name) if name in slow else len(slow))
+    # The slow tests go first, longest first, and the default top-level build starts beside them.
+    # The other top-level tests follow the unit tests, the long ones first.
+    order = subprocess.run(["make", "-s", "test-list-order"], capture_output=True, text=True,
+                           check=True).stdout.split("\n")
+    slow, top_first, top_last, top = (line.split() for line in order[:4])
+    listed_at = {name: index for index, name in enumerate(tests)}
+
+    def place(name):
+        if name in slow:
+            return 0, slow.index(name)
+        if name in top_first:
+            return 2, top_first.index(name)
+        if name in top_last:
+            return 4, top_last.index(name)
+        return (3 if name in top else 1), listed_at[name]
+
+    tests.sort(key=place)
     prebuild = None
     if len(tests) > 1:
         prebuild_log = os.path.join(build, "logs", "prebuild.log")

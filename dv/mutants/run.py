@@ -22,6 +22,8 @@ BUILD_ERROR = re.compile(r"%Error: Exiting due to|: (fatal )?error:|^make(\[\d+\
 SMALL = {
     "ted": {"TED_SIZES": "32"},
     "cpr": {"CPR_PHASES": "32"},
+    "cpr_restart": {"CPR_PHASES": "32"},
+    "cpr_pilot": {"CPR_PHASES": "32"},
     "dmp": {"DMP_QAM64": "1"},
     "ctl_unit": {"CTL_UNIT_BUILDS": "full"},
     "cdc_os": {"CDC_OS_SIZES": "32"},

@@ -130,11 +130,12 @@ def scenario(rng, mod):
     return tx, li, lq, rx, phasors, suspects, sigma
 
 
-def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=None):
+def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=None, dry=False):
     """One line per clock. side gives MODE.PILOTS, PA_LEN, the timebase each beat presents
     (held through the idle clocks after it), the chance of a slip request per clock, CPR_CTRL
     as (WJ_EN, WJ_THR), MODE.PILOTS and PA_LEN from the restart clock on ("after"), and
-    seq_state, sig_pow and noise_var by clock ("scale", LOCKED without a DMP measure if absent)."""
+    seq_state, sig_pow and noise_var by clock ("scale", LOCKED without a DMP measure if absent).
+    dry draws the same random numbers and writes nothing."""
     side = side or {}
     pilots = int(side.get("pilots", 0))
     pa_len = int(side.get("pa_len", 0))
@@ -172,6 +173,11 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=Non
             lines.append(f"0 1 {mod} 1 0 0 0 0" + extra())
         elif rng.random() < 0.25:
             lines.append(f"0 0 {mod} 0 0 0 0 0" + extra())
+        elif dry:
+            if timebase is not None:
+                port = tuple(int(v) for v in timebase[beat])
+            extra()
+            beat += 1
         else:
             data = []
             for pol in range(2):
@@ -191,6 +197,8 @@ def write_stimulus(path, mod, rx, phasors, suspects, rng, restart=None, side=Non
         clock += 1
     for _ in range(80):
         lines.append(f"0 0 {mod} 0 0 0 0 0" + extra())
+    if dry:
+        return None, None, None
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     return arrival, restart_clock, ports
@@ -307,9 +315,20 @@ def rtl_outputs(resp):
     return main, dec, res, scale
 
 
+class Replayed(Exception):
+    """A case of an earlier part whose stimulus was drawn and not run."""
+
+
+# set while the cases of earlier parts are drawn again without running
+REPLAY = False
+
+
 def simulate(binary, name, mod, rx, phasors, suspects, rng, restart, tests, side=None):
     stim = os.path.join(BUILD, f"stim_{name}.txt")
     resp = os.path.join(BUILD, f"resp_{name}.txt")
+    if REPLAY:
+        write_stimulus(stim, mod, rx, phasors, suspects, rng, restart, side, dry=True)
+        raise Replayed(name)
     arrival, restart_clock, ports = write_stimulus(stim, mod, rx, phasors, suspects, rng, restart, side)
     pilots = bool((side or {}).get("pilots", 0))
     exp_main, exp_dec, exp_res, exp_scale = model_outputs(stim, mod, tests, name)
@@ -539,11 +558,14 @@ def check_scale(binary, rng):
 
     side = {"tb": timebase, "scale": ports(None)}
     saved = rng.bit_generator.state
-    stim = os.path.join(BUILD, f"stim_{name}.txt")
+    # a part that draws this case again must not write over the file of the part that runs it
+    stim = os.path.join(BUILD, f"stim_{name}" + (f"_replay{os.getpid()}" if REPLAY else "") + ".txt")
     write_stimulus(stim, mod, rx, phasors, suspects, rng, restart, side)
     # SIGNAL entered 7 clocks after the fourth block closes drops its measure. The first three blocks
     # close in FRAME and load their gains, the later ones close in LOCKED and move them halfway.
     closings = closing_clocks(stim)
+    if REPLAY:
+        os.remove(stim)
     entry = closings[3] + 7
     rng.bit_generator.state = saved
     side["scale"] = ports(entry, closings[2] + 1)
@@ -988,8 +1010,75 @@ def pilot_cases(binary, rng):
     return fails
 
 
+def run_part(part, binaries, rng, model_only):
+    """The cases of one part, in the order of the whole run, so that every case draws the stimulus it
+    draws there."""
+    fails = 0
+    if part == "channels":
+        for mod in (0, 1, 2):
+            fails += check_mod(binaries[32], mod, rng)
+        for tests in (32, 16):
+            if tests not in PHASES:
+                print(f"directed_B{tests}: not run, CPR_PHASES={' '.join(map(str, PHASES))}")
+                continue
+            if binaries.get(tests) is None and not model_only and not REPLAY:
+                print(f"directed_B{tests}: no testbench binary given")
+                fails += 1
+                continue
+            fails += check_directed(binaries.get(tests), tests, rng)
+        fails += check_scale(binaries[32], rng)
+    elif part == "restart":
+        # restarts swept over the first quadrant crossings of the step plan
+        for restart in range(28, 40):
+            fails += check_restart(binaries[32], 32, rng, restart)
+    else:
+        fails += pilot_cases(binaries[32], rng)
+    return fails
+
+
+# The parts run as tests of their own side by side. A part draws the stimulus of the parts before it
+# again without running them, which takes a few seconds a case.
+PARTS = ["channels", "restart", "pilot"]
+PART_TESTS = {"channels": "cpr", "restart": "cpr_restart", "pilot": "cpr_pilot"}
+
+
+def replay(part, rng):
+    global REPLAY
+    REPLAY = True
+    try:
+        for earlier in PARTS[:PARTS.index(part)]:
+            calls = {"channels": 6, "restart": 12}[earlier]
+            # each case stops at its simulation, so the part is stepped through case by case
+            done = 0
+            while done < calls:
+                try:
+                    run_part_case(earlier, done, rng)
+                except Replayed:
+                    pass
+                done += 1
+    finally:
+        REPLAY = False
+
+
+def run_part_case(part, index, rng):
+    """One case of the channels or restart part by its place in the part."""
+    if part == "restart":
+        return check_restart(None, 32, rng, 28 + index)
+    if index < 3:
+        return check_mod(None, index, rng)
+    if index < 5:
+        tests = (32, 16)[index - 3]
+        if tests in PHASES:
+            return check_directed(None, tests, rng)
+        return 0
+    return check_scale(None, rng)
+
+
 def main():
     os.makedirs(BUILD, exist_ok=True)
+    if os.environ.get("CPR_BUILD_ONLY") == "1":
+        build()
+        return 0
     # CPR_MODEL_ONLY=1 runs every case through the model alone, without building the design
     model_only = os.environ.get("CPR_MODEL_ONLY") == "1"
     if model_only:
@@ -1017,34 +1106,28 @@ def main():
         fails = pilot_cases(binaries[32], rng)
         print("FAIL cpr" if fails else "cpr: pilot cases only")
         return 1 if fails else 2
-    for mod in (0, 1, 2):
-        fails += check_mod(binaries[32], mod, rng)
-    for tests in (32, 16):
-        if tests not in PHASES:
-            print(f"directed_B{tests}: not run, CPR_PHASES={' '.join(map(str, PHASES))}")
-            continue
-        if binaries.get(tests) is None and not model_only:
-            print(f"directed_B{tests}: no testbench binary given")
-            fails += 1
-            continue
-        fails += check_directed(binaries[tests], tests, rng)
-
-    fails += check_scale(binaries[32], rng)
-
-    # restarts swept over the first quadrant crossings of the step plan
-    for restart in range(28, 40):
-        fails += check_restart(binaries[32], 32, rng, restart)
-    fails += pilot_cases(binaries[32], rng)
-    for tests in PHASES:
-        lat_dec, lat_main = latencies(tests)
-        print(f"latency at P={SPC}, B={tests}: decisions {lat_dec}, main {lat_main} clocks")
+    # CPR_PART runs one part, after drawing the stimulus of the parts before it
+    part = os.environ.get("CPR_PART", "")
+    if part and part not in PARTS:
+        print(f"FAIL cpr: no part {part}, the parts are {' '.join(PARTS)}")
+        return 1
+    selected = [part] if part else PARTS
+    if part:
+        replay(part, rng)
+    name = PART_TESTS[part] if part else "cpr"
+    for each in selected:
+        fails += run_part(each, binaries, rng, model_only)
+    if "channels" in selected:
+        for tests in PHASES:
+            lat_dec, lat_main = latencies(tests)
+            print(f"latency at P={SPC}, B={tests}: decisions {lat_dec}, main {lat_main} clocks")
     if fails:
-        print("FAIL cpr")
+        print(f"FAIL {name}")
         return 1
     if model_only:
-        print("cpr: model only, the design was not run (not a pass)")
+        print(f"{name}: model only, the design was not run (not a pass)")
         return 2
-    print("PASS cpr")
+    print(f"PASS {name}")
     return 0
 
 

@@ -48,12 +48,14 @@ tracker. The MEQ and MUP rows run against ``eq_loop``, the checks of ``eq``
 without its 64QAM convergence case, which fails (a listed known issue).
 
 M35 runs against ``cpr_restart_slot``, the pilot-aided restarts next to a
-slot end of ``cpr`` on their own (about three minutes).
+slot end of ``cpr_pilot`` on their own (about three minutes).
+The other CPR rows run against ``cpr``, ``cpr_restart`` and ``cpr_pilot`` in
+turn, the three parts of the CPR unit test.
 
 M57 sets the scale's close flag in a restart (``close_reg <= 1'b1``), so the
 clock after a restart copies whatever the accumulators hold, often the
 partial sums of the block that the restart broke off, into the closed sums.
-It survived ``cpr`` and is equivalent, because the restart also clears the
+It survived the CPR unit test and is equivalent, because the restart also clears the
 load strobe. The next strobe comes 15 clocks after a closing beat, whose own
 close reloads the closed sums six clocks after the beat (at SPC = 8), and a
 restart in between clears the strobe again. The gain worked out from the
