@@ -22,9 +22,10 @@ cpr_part = CPR_PART=$(1) CPR_BIN=$(call cpr_bin,32) $(if $(filter 16,$(CPR_PHASE
 
 .PHONY: test-cpr test-cpr_restart test-cpr_pilot test-cpr_restart_slot
 
+# B=16 first, so that it builds while another part builds B=32
 test-cpr:
 	$(unit_model)
-	$(call cpr_make,$(CPR_PHASES))
+	$(call cpr_make,$(filter 16,$(CPR_PHASES)) 32)
 	$(call cpr_part,channels)
 
 test-cpr_restart:
