@@ -1112,3 +1112,75 @@ chapters, with the control and resampler chapters for context.
      - Minor
      - One clear rule (TED chapter, Loop filter and NCO).
      - ``ted``
+
+Mean and guard of the slow gear
+-------------------------------
+
+The changed TED chapter (Loop filter and NCO, Gear shift) was reviewed by an
+engineer who had only the requirements and that chapter, with the control
+and resampler chapters for context. The figures come from the reviewer's own
+integer script of the chapter's loop filter on a synthetic detector (a tone
+with white noise and a delay of V+26 beats), which matches the chapter's
+jitter at P=64 but not at P=8, so they show mechanisms and rough sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X-1
+     - The mean lags a pull-in that is still ending, so starting from it
+       is further from the channel's step than keeping i. At P = 64 and
+       +500 ppm with EQ_DD 1,400 beats after TIMING, i was 45 to 72 LSB low
+       and m 70 to 96 LSB low, and on six seeds the NCO slipped 0 to 13
+       samples from m against 0 to 1 from i. ``model_ted_entry`` shows
+       slips on the model from early entries, also when the slow gear
+       starts from i (10.2, 28.1 and 4.4 samples in its three failing P = 64
+       cases).
+     - Moderate
+     - Not fixed. A lag-free estimate (2·m less a second mean), or the mean
+       only when it agrees with i within a quarter of the hold, was
+       suggested. The whole model reaches EQ_DD 313 to 1,110 words after
+       its pull-in in ``model_ppm_p64``. Known issue.
+     - ``model_ted_entry`` (fails, listed)
+   * - X-2
+     - Taking a difference beyond the guard as 0 also drops the
+       differences that a real step error beyond the hold makes. Started
+       150 LSB low at P = 64, the slow gear took 2,621 to 4,287 beats to pull
+       in with the guard and 1,841 to 1,943 without it, and with more noise
+       it did not pull in within 6,000 beats.
+     - Moderate
+     - Not fixed. Clamping d to ±2^13 instead of zeroing it pulled in
+       within 1,909 to 3,771 beats in the reviewer's script and kept the
+       weak-tone wander low. Not tried on the model. Known issue.
+     - None
+   * - X-3
+     - The chapter gave the slow gear's hold as about 60 LSB, which fits
+       P = 64 only. Its bound is 2^(13-L) LSB.
+     - Minor
+     - Wording corrected.
+     - None needed
+   * - X-4
+     - The chapter called m the plain mean while n is small. The weights
+       are unequal, and once n is full m is an exponential average, which
+       lags a ramp twice as much as a plain mean.
+     - Minor
+     - Wording corrected.
+     - None needed
+   * - X-5
+     - The chapter did not say whether errors dropped at a gearbox
+       overflow update m and n.
+     - Minor
+     - They update neither (chapter).
+     - ``ted``
+   * - X-6
+     - A step of the ADC clock offset in LOCKED slips the phase: at P = 64
+       +50 ppm gave 3 to 5 slips and +100 ppm 34 to 48 in the script, and
+       at P = 8 +300 ppm one. The requirements name no such step.
+     - Minor
+     - Not fixed. Known issue.
+     - None

@@ -344,8 +344,9 @@ m          m + ((i·2^A - m) >>> r), r = min(floor(log2(n+1)), A)              3
 n          min(n + 1, 2^A)                                                    A+1
 =========  ================================================================  ======
 
-from i before its own update, so m is the plain mean while n is small and an
-average over about the last 2^A errors after that. The first error of the
+from i before its own update, so m follows i quickly while n is small and
+is an exponential average over about the last 2^A errors after that. Errors
+that a gearbox overflow drops update neither m nor n. The first error of the
 slow gear after an error of the fast one adds its terms to m/2^A (read
 before m's update) in place of i. Every clear that sets i to 2^8 times the
 start step also sets m to 2^A times that i and n to 0, so a mean read right
@@ -372,14 +373,18 @@ the tone is weak. At N=32 with a span of 8 symbols (the case of
 the fast gear i wanders by a few hundred LSB of step even at 0 ppm, and the
 wrapped difference d, which wraps on about a fifth of the beats there,
 random-walks it further in either gear. The slow gear's phase path holds a
-step error of only about 60 LSB, so a step frozen at the switch, or walked
-off in LOCKED, lets the NCO slip, and the equalizer output sags as it
+step error of at most 2^(13-L) LSB (512 at P=8, 64 at P=64), and much less
+on a weak tone, so a step frozen at the switch, or walked off in LOCKED,
+lets the NCO slip, and the equalizer output sags as it
 follows a drifting sample phase. The mean of the last 2^12 symbols takes out
-the wander, and the guard stops the walk in the slow gear. A real offset
-moves the error by 2P·ppm samples per beat, far less than the guard, so the
-slow gear still pulls in what is left of it. The mean covers only 2^12
-symbols, so that it does not lag a pull-in that is still ending when the
-sequencer reaches EQ_DD. Over 2^14 symbols it left the step about 200 LSB
+the wander, and the guard stops the walk in the slow gear. Once the loop
+has pulled in, the error moves by far less than the guard from beat to
+beat, but a step error beyond the slow gear's hold is pulled in slowly,
+because the guard also drops the differences that such an error makes. A
+mean lags a pull-in that is still ending when the sequencer reaches EQ_DD,
+and an entry before the pull-in slips the NCO whether the slow gear starts
+from m or from i (``model_ted_entry``). The mean covers only 2^12 symbols
+to keep that lag small. Over 2^14 symbols it left the step about 200 LSB
 low on ``ppm1000``'s channel, whose loop pulls in from 0 during EQ_RDE and
 FRAME, and LOCKED was then lost. The fast gear keeps the full difference,
 because the pull-in itself relies on it: with the guard in the fast gear
