@@ -268,6 +268,8 @@ a time-out always fails.
 | Slip counted on the customer's channel (`fw_customer`) | The design counts one slip before LOCKED on the customer vector (SLIP_CNT 1 at clock 14,560), from zero and from random initial state alike, and the firmware's check, which wants none on a channel without a phase jump, fails (the requirement asks for no uncorrected slip). Every data stream equals the model up to LOCKED, so the model confirms the slip too; on the standalone model with its own register timing the count is 0. Not traced. |
 | Quarter turn after a dropout (QPSK, model) | On a QPSK channel at 9.25 dB (P=8, N=32, an 80-symbol dropout, seed 3, run by hand on the reference model) 44 unerased symbols turned by a quarter turn leave at clocks 7,657 to 7,661 after the dropout, with 21 of their LLRs wrong at full magnitude under a measured scale. The cause, in the FRM or the CPR, has not been traced, and no test runs the case. |
 | Equalizer sag at the span limit (`model_span`) | On the channel of `llr_span_16qam` the TED's detector carries a weak tone. The slow gear now starts from the mean of the integrator over the last 2^12 symbols and leaves out wrapped differences (TED chapter, Gear shift), and `model_span` and `llr_span_sag` pass. Over 24 seeds of that channel in the model one output still dips to 22,253 for a stretch in LOCKED (seed 12), which the framer erases without a wrong LLR. The fast gear's walk on the weak tone is the likely cause (design review W-2), not traced further. A detector with more tone at N=32 would cut it |
+| Slow gear's guard and clock steps (design review X-2, X-6) | In the slow gear a difference of errors beyond an eighth of a turn is taken as 0, which also drops what a step error beyond the slow gear's hold would show, so such an error is pulled in slowly; clamping the difference was suggested and not tried. A step of the ADC clock offset in LOCKED (not among the requirements' impairments) slips the sample phase in a review script: 3 to 5 slips for +50 ppm at P=64. Neither has a test. |
+| LLR scale after a fast gain loss in LOCKED (`offset_edge`) | On the CI run of the tree before the slow gear's mean (-4.8 GHz case), polarization Y's 64QAM output lost 13 % of its gain and gained noise within one superframe in LOCKED. For about 500 clocks the DMP's variance, measured on the superframe before, was 2.6 to 4.4 times low, the framer's scale check widened its bound with the noise and the pilots stayed clear, so two payload LLRs left wrong at ±15 (within the LLR rule's bound of 9 over 892,777, but above the floating-point model's 0, which had taken another acquisition path and released 23 times fewer saturated LLRs). The trigger of the gain loss was not traced. On today's tree that case keeps LOCKED and passes. The `llr_float` check compares counts on runs that can release very different numbers of symbols. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
 | Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A channel near 0 ppm whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well: `pdl45` with EQ_CTRL cleared at 3 dB (+100 ppm, a frame never found) now ends its vector in EQ_CMA of that attempt, so its check that both outputs carry one polarization fails (listed, design review L-5). Moving on only after a gearbox overflow kept `pdl45` as it was but made `ppm1000_reset` lock only 40,102 to 51,378 clocks after LOS cleared on the model (seeds 1 to 6), past its test's limit, so it was not adopted. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
