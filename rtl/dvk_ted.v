@@ -598,6 +598,7 @@ module dvk_ted #(
   reg gear_last_reg;
   reg signed [MEAN_W-1:0] mean_reg;
   reg [MEAN_COUNT_W-1:0] mean_count_reg;
+  reg [3:0] mean_rate_reg;
 
   // gains by the state of the error's own clock, a quarter from EQ_DD on
   wire slow_gear = seq_state >= DVK_ST_EQ_DD;
@@ -621,14 +622,11 @@ module dvk_ted #(
   wire signed [INT_W-1:0] integ_base = (lf_slow_reg && !gear_last_reg) ? mean_now : integ_reg;
   wire signed [MEAN_W-1:0] mean_gap = ({{MEAN_SHIFT{integ_reg[INT_W-1]}}, integ_reg} <<< MEAN_SHIFT) - mean_reg;
   wire signed [MEAN_W-1:0] mean_start = {{MEAN_SHIFT{start_integ[INT_W-1]}}, start_integ} <<< MEAN_SHIFT;
-  reg [3:0] mean_rate;
-  integer rate_bit;
-  always @(*) begin
-    mean_rate = 4'd0;
-    for (rate_bit = 1; rate_bit <= MEAN_SHIFT; rate_bit = rate_bit + 1) begin
-      if ({1'b0, mean_count_reg} + 1'b1 >= (1 << rate_bit)) mean_rate = rate_bit[3:0];
-    end
-  end
+  // The rate floor(log2(n+1)) is kept in a register beside n, so that the
+  // mean's update does not wait on a compare of the count.
+  wire [MEAN_COUNT_W:0] count_one = {1'b0, mean_count_reg} + 1'b1;
+  wire [MEAN_COUNT_W:0] count_two = count_one + 1'b1;
+  wire rate_up = (count_two & count_one) == {(MEAN_COUNT_W + 1) {1'b0}};
 
   wire signed [INT_W:0] integ_sum = {integ_base[INT_W-1], integ_base} + {lf_sum_reg[INT_W-1], lf_sum_reg} +
       {lf_freq_reg[INT_W-1], lf_freq_reg};
@@ -655,6 +653,7 @@ module dvk_ted #(
       gear_last_reg <= 1'b0;
       mean_reg <= mean_start;
       mean_count_reg <= {MEAN_COUNT_W{1'b0}};
+      mean_rate_reg <= 4'd0;
       step_reg <= start_step;
       step_use_reg <= start_step;
       adv_short_reg <= start_short;
@@ -669,6 +668,7 @@ module dvk_ted #(
         gear_last_reg <= 1'b0;
         mean_reg <= mean_start;
         mean_count_reg <= {MEAN_COUNT_W{1'b0}};
+        mean_rate_reg <= 4'd0;
         step_reg <= start_step;
       end else begin
         lf_valid_reg <= err_valid_reg;
@@ -678,8 +678,11 @@ module dvk_ted #(
         end
         if (lf_valid_reg) begin
           gear_last_reg <= lf_slow_reg;
-          mean_reg <= mean_reg + (mean_gap >>> mean_rate);
-          if (mean_count_reg != MEAN_COUNT_MAX) mean_count_reg <= mean_count_reg + 1'b1;
+          mean_reg <= mean_reg + (mean_gap >>> mean_rate_reg);
+          if (mean_count_reg != MEAN_COUNT_MAX) begin
+            mean_count_reg <= mean_count_reg + 1'b1;
+            if (rate_up) mean_rate_reg <= mean_rate_reg + 1'b1;
+          end
           if (integ_sum > integ_limit) begin
             integ_reg <= integ_limit[INT_W-1:0];
           end else if (integ_sum < -integ_limit) begin
