@@ -181,6 +181,7 @@ or not finished, is in `syn/README.rst`.
 | FFT butterfly, alone and in context | 7,888, 4,567 | -79.6 (from the twiddle input), +330.3 | +322.5, +330.3 |
 | CDC coefficient lane | 7,068 | +110.7 | +502.2 |
 | TED (whole unit, area script) | 503,367 | +655.5 | +655.5 |
+| TED at SPC=4, NFFT=16 (`make synth SYN_UNIT=dvk_ted`, speed script), with the slow gear's mean | 135,115 | +214.6 | +214.6 |
 | FRM correlator (popcounts as timing models) | 226,781 | +621.0 | +961.1 |
 | DMP dimension, scale, measure (area script) | 4,758, 5,514, 430,974 | +69.7, +276.9, +459.1 | +463.0, +574.8, +766.6 |
 | FOE lane (two clocks), FOE ramp lane | 3,588, 1,767 | +154.3, +554.9 | +687.2, +709.0 |
