@@ -62,7 +62,7 @@ be on `PATH`.
 | `make elab` | Yosys with slang on both builds at SPC=8, NFFT=32: no latch, loop, undriven or multiply driven net |
 | `make test [TEST=name] [SEED=n] [VEC=dir] [SPC=p] [NFFT=n]` | Unit and top-level tests, listed in `doc/verification.rst` |
 | `make formal` | SymbiYosys proofs of the gearbox, the bank swap, the sequencer and saturation |
-| `make coverage` | Over every CI test of both builds on a clean clone of the merged tree: 98.7 % of the lines of `rtl/` (2,720 of 2,756), 98.8 % of the branches (1,138 of 1,152), and 112 of 112 cover points hit (the run of the `make test` row). Left out with their reasons in `dv/cov/exclusions.txt`: the line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and the entries of the CPR scale's two root tables, of which CI runs read only those near the nominal power |
+| `make coverage` | Over every CI test of both builds on a clean clone of the merged tree: 98.7 % of the lines of `rtl/` (2,720 of 2,756), 98.8 % of the branches (1,142 of 1,156), and 112 of 112 cover points hit (the run of the `make test` row). Left out with their reasons in `dv/cov/exclusions.txt`: the line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and the entries of the CPR scale's two root tables, of which CI runs read only those near the nominal power |
 | `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass, after one run of every kill test on the unmutated tree, which must fail on nothing but its listed checks |
 | `make synth SYN_UNIT=module` or `SYN_SLICE=name` | OpenROAD flow synthesis of one module or slice on ASAP7 (outside CI, see `syn/README.rst`) |
 | `make pnr SYN_UNIT=module` | The whole OpenROAD flow on one unit at SPC=4, NFFT=16, then its size, slack at both corners and routing (outside CI) |
@@ -120,8 +120,8 @@ figures of the earlier design.
 | `make test TEST=model_acq_p64` | Reference model with the blind scan on the example channel at P=64, N=256, 20 seeds, offsets -4.8 to +4.8 GHz: LOCKED 271,936 to 370,304 symbols after LOS clears for QPSK (latest seed 5, -4.8 GHz), 288,320 to 353,920 for 16QAM (seed 9, +4.8 GHz) and 296,512 to 387,456 for 64QAM (seed 10, -4.8 GHz), 20 of 20 each within 2^19, measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it. The three modulations ran one after the other with `check_acq.py --lock --product --mods ... --jobs 1`, 35 minutes in all |
 | `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.025 and 0.022 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.047 and 0.044 at P=8, N=128; walk 0.12, 0.10, 0.21 and 0.23 sample peak to peak; LOCKED never left. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.118 dB at P=64, and between 0.035 and 0.147 dB (16QAM) and 0.122 and 0.457 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift) |
 | `make test TEST=model_ted_entry` | TED model alone on bins of the acquisition target's channel without dispersion (seed 21), taken from TIMING into EQ_DD and LOCKED and held for 2^19 symbols. In the fast gear alone the 64-word mean step stays within 5 % of the channel's from word 1,616 (+500 ppm) and 1,876 (+1,000 ppm) at P=64, N=256. Entering at 1,600 words at +500 ppm the mean step of the slow gear is 1,048.9 for 1,048.6 and the 4,096-symbol mean sample phase moves 0.36 sample peak to peak. Entering at 1,000 words the slow gear starts at 831 (+500 ppm) and 1,781 (+1,000 ppm), and the phase moves 13.1 and 32.1 samples, and at +1,000 ppm from 1,600 words (1,919) 6.4 samples, against half a sample, while the mean step stays within 2.9 %. At P=8, N=32 (+500 ppm from a start of 0, +1,000 ppm from the second attempt's step) every entry at 1,024 words passes (0.07 and 0.06 sample), and so do entries at 64 and 128 words at +1,000 ppm, but at +500 ppm those hold a false step near 510 and move about 265 samples (fails, 2 minutes 20 s) |
-| `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length) at N=128 with the blind scan (64QAM), measured after `fe_settled` waited 768 beats: LOCKED after 181,984 symbols, within the 2^19 budget, every stream equal to the model over 82,685 clocks, payload bit error rate 1.64e-2 on 5,476,032 unerased payload bits (floating-point model 1.50e-2), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased. Before the change the scan picked the alias, LOCKED came after 452,448 symbols and the bit error rate was 4.95e-2 (fails then) |
-| `make test TEST=los_relock SEED=4` | On the merged tree: LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.475e-2 on 9,388,992 unerased payload bits (X 1.524e-2, Y 1.426e-2, floating-point model 1.438e-2), none of 3,264,551 unerased LLRs at full magnitude wrong (limit 17, training word 0 of 41,798 and pilots 0 of 187,460) and no slipped or misaligned symbol unerased (passes, 11 minutes). The tree before the DMP's cap, the CPR's half step and the start steps gave the same lock times and 1.471e-2 |
+| `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length) at N=128 with the blind scan (64QAM), measured after `fe_settled` waited 768 beats: LOCKED after 181,984 symbols, within the 2^19 budget, every stream equal to the model over 82,685 clocks, payload bit error rate 1.64e-2 on 5,476,032 unerased payload bits (floating-point model 1.50e-2), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased. Before the change the scan picked the alias, LOCKED came after 452,448 symbols and the bit error rate was 4.95e-2 (fails then). Not rerun since the slow gear of the timing loop started from the mean of its integrator |
+| `make test TEST=los_relock SEED=4` | On the merged tree: LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.475e-2 on 9,388,992 unerased payload bits (X 1.524e-2, Y 1.426e-2, floating-point model 1.438e-2), none of 3,264,551 unerased LLRs at full magnitude wrong (limit 17, training word 0 of 41,798 and pilots 0 of 187,460) and no slipped or misaligned symbol unerased (passes, 11 minutes). The tree before the DMP's cap, the CPR's half step and the start steps gave the same lock times and 1.471e-2. Not rerun since the slow gear of the timing loop started from the mean of its integrator, which changes every run that reaches EQ_DD |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
@@ -155,10 +155,10 @@ figures of the earlier design.
 | `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.070e-2 on 635,430 unerased symbols (floating-point model 1.048e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the CPR's half step in LOCKED (CPR chapter, Update in LOCKED). An earlier run with the MUP's rule for suspect beats, before the half step, gave 1.21e-2 on 638,612 (1.10e-2). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
-| `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1, run before the last two changes to the TED (the slow gear's change withdrawn, and a new start step only after an overflow): 59 passed, 8 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_scale_first_sync`, `model_slots_64qam`, `fw_customer`, `offset_edge`), and five failed: `top_front`, whose Verilator build was killed for memory beside a layout and two other builds, and `model_ted`, `model_scale_step`, `ppm1000` and `pdl45`, which were then mended or listed and run again by name on the final tree (see their rows and the known issues). `llr_clip_16qam`, `llr_clip_64qam`, `model_scale_dropout` and `ppm1000_reset` pass. The whole suite has not been run on the final tree |
+| `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1, before a README-only change: 64 passed, and 11 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_ted_entry`, `model_scale_first_sync`, `model_scale_step`, `pdl45`, `offset_edge`, `fw_customer`, `model_slots_64qam`). `llr_span_sag`, `model_span`, `llr_clip_16qam`, `llr_clip_64qam`, `model_scale_dropout`, `ppm1000`, `ppm1000_reset` and `p4_ppm1000_reset` pass |
 | `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums and equal held gains give equal gains through the same five-clock stages and the half step in LOCKED. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
-| `make coverage` | See the build and test table above: 98.6 % of lines, 98.2 % of branches and 112 of 112 cover points on the merged tree |
-| `.ci/run` | 55 minutes 14 seconds on a clean clone of the merged tree on 8 cores beside a layout and three other builds, with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests (57 of 57 mutants killed, proved equivalent or waived). An earlier run of the tree before these changes took 42 minutes 3 seconds alone. A run under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known |
+| `make coverage` | See the build and test table above: 98.7 % of lines, 98.8 % of branches and 112 of 112 cover points on the merged tree |
+| `.ci/run` | 46 minutes 29 seconds on a clean clone of the merged tree on 8 cores beside a layout (one router thread), with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests (57 of 57 mutants killed, proved equivalent or waived); the CPR unit test runs as three tests and the longest tests start first. A run under `taskset -c 0,1` has not been finished, so the two-core figure is not known |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -236,6 +236,7 @@ runs are described in `syn/README.rst`.
 | FOE at SPC=1 | 12,877 | Finished (table above): routed, setup -112.9 ps at WC |
 | DMP, TED, FOE, FRM at SPC=4 | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
 | RSM (`make pnr SYN_UNIT=dvk_rsm`, SPC=4, NFFT=16) | 22,525 | Placed, clock tree built with setup slack +55.8 ps and no negative slack at the slow corner, globally routed; detailed routing was killed by the kernel for memory after 63 minutes (24 GB peak) while top-level builds shared the machine, so routing DRC and the fast corner are not known |
+| TED (`make pnr SYN_UNIT=dvk_ted`, SPC=4, NFFT=16), on the tree before the slow gear's mean | 134,980 | Placed, clock tree built with worst setup slack +1.79 ps at the slow corner, globally routed with worst setup slack -15.52 ps (total -39.47 ps) before detailed routing. Detailed routing was killed by the kernel for memory at 10 % of its first iteration with four router threads (24 GB peak), and a second run from the global route with one thread had reached 13.3 GB at 10 % after 17 minutes, still growing, and was stopped by us; routing DRC and the fast corner are not known. The unit with the mean synthesizes at +214.6 ps (Synthesis) |
 | CDC | not known | Stopped after 21 minutes in synthesis |
 | CPR, MEQ, MUP | not known | Not run |
 
@@ -289,6 +290,6 @@ a time-out always fails.
 | Suspect stretch with a rotating state | The MUP makes no update on a suspect beat, and its taps hold rather than move on with their velocity. By the design review's estimate (U-3) a 45-beat dropout just under the LOS debounce at P=64, with the state rotating at 1e-5 rad per symbol, leaves the taps 0.092 rad behind and the 64QAM SINR at 16.4 dB instead of 18.4 dB for about a superframe. No test runs a dropout with a rotating state. |
 | LLRs of ±1 | Where an unerased LLR would round to 0, the DMP gives ±1 by its sign, so the LLR signs lose nothing against hard decisions. By the design review's estimate (U-4) only 54 to 58 % of those bits have the right sign at the SNR of the BER target, while an LLR of 1 stands for 73 %, and the bitwise mutual information falls slightly. No test checks the LLRs' calibration. |
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
-| Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, the RSM at SPC=4 was killed for memory in detailed routing after clock-tree synthesis with +55.8 ps of setup slack, and the FRM, TED, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run now takes about 42 minutes, about 300 core-minutes, against the half hour aimed at, so 2 cores would need smaller CI sizes, which has not been measured. |
+| Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, the RSM at SPC=4 was killed for memory in detailed routing after clock-tree synthesis with +55.8 ps of setup slack, the TED at SPC=4 failed in detailed routing twice for memory (after global routing at -15.52 ps of setup slack), and the FRM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run now takes about 46 minutes beside a layout, against the half hour aimed at, so 2 cores would need smaller CI sizes, which has not been measured. |
 | Restarts | The DMP erases every beat in flight at a restart (DMP chapter, Timing), and the `dmp` test restarts at every pipeline position after an apply beat and a frame start. Mutant M54 stays waived: it changes the apply beat's clear of the held-result flag, which by reading cannot change any output (no proof was run). `llr_first_scale` now equals the model on the LLR stream through five restarts, but the framer's erasure stream differs 16 clocks after the fifth ACQ_START (not traced). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
 | Coverage (`make coverage`) | The 36 line points still unhit in the last clean-clone run (39 in the run before) have no test or exclusion of their own yet. By file in the earlier run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
