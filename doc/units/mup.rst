@@ -715,9 +715,9 @@ present design:
 64QAM, P = 64, after a dropout   Updates on all   Suspect beats
                                  beats            left out
 ===============================  ===============  ================
-CPR output gain, fixed (float)   1.0174 (1.0158)  1.0019 (1.0007)
-Hard decisions after (before)    8.65e-2          2.70e-2
-                                 (2.66e-2)        (2.52e-2)
+CPR output gain, fixed (float)   1.0174 (1.0158)  0.9994 (1.0005)
+Hard decisions after (before)    8.65e-2          2.57e-2
+                                 (2.66e-2)        (2.51e-2)
 LOCKED left                      once             never
 ===============================  ===============  ================
 
