@@ -724,7 +724,8 @@ LOCKED left                      once             never
 The gain over such a stretch also depends on how the CPR's gain moves in
 LOCKED (CPR chapter, Update in LOCKED). With full steps and the gain term at
 its present strength the same run gave 1.0058. We ran the test's channel on
-seven more seeds with a copy of the model outside the suite, and the output
+seven more seeds with a copy of the model outside the suite, before the
+timing loop's slow gear started from its mean, and the output
 gain over the 32,768 symbols before the dropout and after the FE's hold lay
 in these ranges:
 
