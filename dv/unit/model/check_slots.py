@@ -8,7 +8,7 @@ import sys
 import numpy as np
 
 from check_lock import CHANNEL, ROOT, run_model
-from common import BUILD, SPC, Checker, Truth, main_guard, read_llr, read_status
+from common import BUILD, SPC, Checker, Truth, main_guard, read_adc_beats, read_llr, read_status
 from stream_snr import align, read_sent, read_stream
 
 SF_LEN = 8192
@@ -73,15 +73,9 @@ def radial_per_slot(y, symbols, sent, position, kind):
 def fe_gain_per_slot(vec, run, ratio):
     """AGC gain per slot of ADC time relative to its mean, from the FE output and ADC powers of each beat."""
     lanes = 2 * SPC
-    adc = []
-    with open(os.path.join(vec, "adc.txt")) as handle:
-        for line in handle:
-            fields = line.split()
-            if fields[0] != "1":
-                raise SystemExit("FAIL the FE gain needs an ADC stream without gaps")
-            codes = np.frombuffer(bytes.fromhex("".join(fields[1:])), dtype=np.int8).reshape(4, lanes)[:, ::-1]
-            adc.append(codes)
-    adc = np.array(adc, dtype=np.float64)
+    adc, idle = read_adc_beats(vec, SPC)
+    if idle:
+        raise SystemExit("FAIL the FE gain needs an ADC stream without gaps")
     clocks, smp = read_stream(os.path.join(run, "fe.txt"), 2 * SPC, False)
     # read_stream gives (2, beats * 2P) for P = 2P lanes of samples
     fe = np.stack([smp[0].real, smp[0].imag, smp[1].real, smp[1].imag]).reshape(4, len(clocks), lanes)

@@ -9,7 +9,7 @@ import sys
 
 import numpy as np
 
-from common import OUT, UNIT, Checker, main_guard
+from common import OUT, UNIT, Checker, main_guard, read_adc_beats
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 ST_SIGNAL, ST_TIMING, ST_EQ_DD, ST_LOCKED = 1, 3, 8, 9
@@ -50,19 +50,8 @@ def adc_vector(spc, ppm, beats, seed):
                     "--out", vec], check=True, stdout=subprocess.DEVNULL)
     with open(os.path.join(vec, "header.json")) as handle:
         ratio = 1.0 / json.load(handle)["adc_sample_period"]
-    lanes = 2 * spc
-    rows = []
-    with open(os.path.join(vec, "adc.txt")) as handle:
-        for line in handle:
-            fields = line.split()
-            if fields[0] != "1":
-                continue
-            # lane 0 is the low byte, so the bytes of each bus run from the highest lane down
-            rows.append([np.frombuffer(bytes.fromhex(bus), dtype=np.int8)[::-1] for bus in fields[1:5]])
-    codes = np.array(rows, dtype=np.float64)
+    codes, _ = read_adc_beats(vec, spc)
     samples = codes.transpose(1, 0, 2).reshape(4, -1)
-    if samples.shape[1] != len(rows) * lanes:
-        raise RuntimeError(f"{vec}: ADC lines of the wrong width")
     return samples[0] + 1j * samples[1], samples[2] + 1j * samples[3], ratio
 
 

@@ -55,6 +55,25 @@ def read_status(run):
 LlrDump = collections.namedtuple("LlrDump", "clocks start erased llr")
 
 
+def read_adc_beats(vec, spc):
+    """The valid beats of a vector's ADC file as codes (beat, bus XI XQ YI YQ, lane 0 first), and the idle lines."""
+    lanes = 2 * spc
+    beats = []
+    idle = 0
+    with open(os.path.join(vec, "adc.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] != "1":
+                idle += 1
+                continue
+            codes = np.frombuffer(bytes.fromhex("".join(fields[1:5])), dtype=np.int8)
+            if codes.size != 4 * lanes:
+                raise RuntimeError(f"{vec}: ADC lines of the wrong width")
+            # lane 0 is the low byte, so the bytes of each bus run from the highest lane down
+            beats.append(codes.reshape(4, lanes)[:, ::-1])
+    return np.array(beats, dtype=np.float64), idle
+
+
 def read_llr(run, spc, locked=None):
     """The standalone model's LLR dump, from the first beat at clock locked on when given."""
     path = os.path.join(run, "llr.txt")
