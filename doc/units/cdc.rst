@@ -204,6 +204,18 @@ the metric's peak is about 12 symbols wide at its base. We use a coarse step
 of 8 symbols, which leaves the true span within 4 symbols of a coarse trial,
 and a fine step of 1 symbol.
 
+The scan promises a span at which the receiver locks, not the channel's own
+span. Near the top of the peak the metric changes little from one fine trial
+to the next, so the beat noise of the tone decides between neighbouring
+trials. A winner a few symbols from the channel's span leaves a residual
+that the equalizer's 15 T/2-spaced taps take up. How close the winner lies
+has been measured only on the example channel's 48 symbols (``model_scan``,
+see Duration): +46 to +49 symbols on every seed at N=256, and +45 to +50
+symbols at N=128 whenever the true peak wins. At N=32, where the trials see
+the fewest bins, no test measures the distance. The 2-symbol window of the
+``cdc_scan`` test (see Verification) is the expectation of its own cases,
+not a bound of the scan.
+
 Aliases
 ~~~~~~~
 
