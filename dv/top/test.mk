@@ -5,7 +5,7 @@ TOP_TESTS += slip shift offset_edge ppm1000 pdl45 offset_edge_n128 scan_noise mi
 TOP_TESTS += quality
 TOP_TESTS += llr_clean_64qam llr_span_16qam llr_clip_burst llr_first_scale ppm1000_reset p4_clean p4_step
 TOP_TESTS += llr_clip_16qam llr_clip_64qam llr_span_sag
-TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset p4_clean_long
+TOP_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_ppm1000_reset p4_clean_long p4_steady
 
 # Too long for CI because only they need the NFFT=128 build, so they run by name only.
 # top_front_n128 joins them from dv/unit/top_front/test.mk.
@@ -17,7 +17,7 @@ LONG_TESTS += ppm1000_reset_long ppm1000_reset_seeds p4_clean_seeds p4_clean_lon
 # Their runs stop on a mismatch between design and model (llr_first_scale),
 # which the runner never waives, or need a Verilator build of their own at
 # P=4 and N=16 (p4_clean, p4_step, p4_ppm1000_reset), so they run by name.
-LONG_TESTS += llr_first_scale p4_clean p4_step p4_ppm1000_reset
+LONG_TESTS += llr_first_scale p4_clean p4_step p4_ppm1000_reset p4_steady
 
 # every unit's checker runs in every top-level test
 TOP_SVA := $(sort $(wildcard dv/sva/dvk_*_sva.sv)) dv/unit/gearbox/dvk_rsm_gearbox_sva.sv dv/top/tb_bind.sv
@@ -573,6 +573,35 @@ case-p4_step:
 	  $(call lock_check,p4_step,--lock-by $(call lock_before,8)) || code=1; \
 	  python3 dv/top/step_check.py --tim $(call case_run,p4_step)/tim.txt --vec $(call case_vec,p4_step),\
 	  +cdc=0 +qam64=0 +snap=0)
+
+# 16QAM at 28 dB in a fixed 45-degree polarization state with 3 dB of loss
+# on transmitted Y, blind, on the same build at P=4 and N=16, with the ADC
+# running from reset (dv/fw/steady.c). LOCKED must be reached and kept in
+# STATUS and INT_STATUS, the design must equal the model, and of the payload
+# symbols from 2.25 superframes after the LOCKED read to the end at most
+# 0.3 % may leave erased (steady_check.py), besides the LLR rule. The
+# checks after the simulation run even when it failed.
+.PHONY: test-p4_steady case-p4_steady
+STEADY_RUN = $(call case_run,p4_steady)
+STEADY_VEC = $(call case_vec,p4_steady)
+
+test-p4_steady:
+	@$(MAKE) -s SPC=4 NFFT=16 case-p4_steady
+
+case-p4_steady:
+	$(call top_make,$(STEADY_VEC)/header.json $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/steady.so $(TOP_MIN))
+	@mkdir -p $(STEADY_RUN)
+	$(TOP_MIN) +fw=$(BUILD)/fw/steady.so $(VL_RAND) $(TOP_ARGS_min) $(call cov_file,top_case_p4_steady) \
+	  +model=$(MODEL_SO) +vec=$(STEADY_VEC)/adc.txt +mod=$(call vec_mod,$(STEADY_VEC)) $(DWELL_ARGS) $(SB_ARGS) \
+	  +llr_dump=$(STEADY_RUN)/llr.txt +max_clocks=$$(( $(call vec_clocks,$(STEADY_VEC)) + 2000 )) \
+	  > $(STEADY_RUN)/sim.log 2>&1; code=$$?; cat $(STEADY_RUN)/sim.log; \
+	  $(MODEL_TOOL) --vec $(STEADY_VEC) --out $(STEADY_RUN)/float --nfft $(NFFT) --mod $(call vec_mod,$(STEADY_VEC)) \
+	    --float $(DWELL_MODEL) --no-cdc > $(STEADY_RUN)/float.log || code=1; \
+	  python3 dv/top/acq_check.py --vec $(STEADY_VEC) --llr $(STEADY_RUN)/llr.txt \
+	    --float-llr $(STEADY_RUN)/float/llr.txt --spc $(SPC) --both-pols --case p4_steady || code=1; \
+	  python3 dv/top/steady_check.py --log $(STEADY_RUN)/sim.log --llr $(STEADY_RUN)/llr.txt --vec $(STEADY_VEC) \
+	    --spc $(SPC) --case p4_steady || code=1; \
+	  exit $$code
 
 # The sequencer's decision-quality rules on 12 superframes of the chain
 # channel, one run per rule with the model alongside: DQ_ENTER at 0 from the
