@@ -881,6 +881,22 @@ written says so.
        fewer is caught by the step check alone. A swing faster than 600
        words is not caught, because the timing detector chapter gives no
        limit for shorter means
+   * - ``p4_steady``
+     - top (long, by name)
+     - The same build at P = 4 and N = 16, blind 16QAM at 28 dB in a fixed
+       45-degree polarization state with 3 dB of loss on transmitted Y, 19
+       superframes, with the ADC running from reset. A steady, clean signal
+       must raise no drop event in the FE, so LOCKED must be reached and
+       kept (STATUS and INT_STATUS as firmware reads them), and of the
+       payload symbols from 2.25 superframes after the LOCKED read to the
+       end at most 0.3 % may leave erased, the framer chapter's budget for
+       aligned symbols (Scale check). The scoreboard and the LLR rule.
+     - fails, listed as a known issue: LOCKED at clock 6,563 and kept, the
+       design equals the model over 39,477 clocks and none of 954,112
+       unerased LLRs at ±15 is wrong, but the FE raises a drop event at ADC
+       beats 13,532 and 32,586, where the power of a beat falls below a
+       quarter of the meter by chance. Each leaves 269 LLR beats erased, so
+       1.933 % of the payload is erased on each polarization
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example

@@ -101,7 +101,7 @@ def erased_stretches(erased, first):
 
 def erasure_result(args, notes):
     if notes["locked"] is None:
-        return False, "LOCKED never seen, so there is no stretch to check", None
+        return False, "LOCKED never seen, so there is no stretch to check"
     with open(os.path.join(args.vec, "header.json")) as handle:
         slot_bits = 2 * json.load(handle)["bits_per_dim"]
     position, kind, _, _ = read_truth(os.path.join(args.vec, "truth.txt"), slot_bits)
@@ -109,23 +109,23 @@ def erasure_result(args, notes):
     known = position >= 0
     kind_at[position[known]] = kind[known]
     if (kind_at < 0).any():
-        return False, "the vector's truth does not cover a whole superframe", None
+        return False, "the vector's truth does not cover a whole superframe"
 
     start, erased, _ = read_dump(args.llr, args.spc)
     first = notes["locked"][1] + int(round(args.after * SF_LEN / args.spc))
     if first >= len(start):
-        return False, f"the dump ends at LLR beat {len(start)}, before the stretch from beat {first}", None
+        return False, f"the dump ends at LLR beat {len(start)}, before the stretch from beat {first}"
 
     # superframe position of every symbol from its beat's distance to the last frame start
     starts = np.flatnonzero(start)
     beats = np.arange(first, len(start))
     last = np.searchsorted(starts, beats, side="right") - 1
     if (last < 0).any():
-        return False, f"no frame start before LLR beat {first}", None
+        return False, f"no frame start before LLR beat {first}"
     pos = (beats - starts[last])[:, None] * args.spc + np.arange(args.spc)[None, :]
     outside = int((pos >= SF_LEN).sum())
     if outside:
-        return False, f"{outside} symbol positions lie beyond a superframe after their frame start", None
+        return False, f"{outside} symbol positions lie beyond a superframe after their frame start"
 
     payload = kind_at[pos] == KIND_PAYLOAD
     window = erased[first:]
@@ -147,7 +147,7 @@ def erasure_result(args, notes):
         print("steady_check: stretches with erased payload (first LLR beat + beats): " +
               ", ".join(f"{beat}+{length}" for beat, length in runs[:12]) + (" ..." if len(runs) > 12 else ""))
     passed = total > 0 and share <= args.limit
-    return passed, f"{lost} of {total} payload symbols erased ({100 * share:.3f} %), limit {100 * args.limit:.1f} %", runs
+    return passed, f"{lost} of {total} payload symbols erased ({100 * share:.3f} %), limit {100 * args.limit:.1f} %"
 
 
 def main():
@@ -170,7 +170,7 @@ def main():
     report.check("lock", *lock_result(notes))
     report.check("scoreboard", *scoreboard_result(notes))
     try:
-        passed, detail, _ = erasure_result(args, notes)
+        passed, detail = erasure_result(args, notes)
     except (OSError, SystemExit, ValueError) as error:
         passed, detail = False, f"the dump or vector could not be read: {error}"
     report.check("erasure", passed, detail)
