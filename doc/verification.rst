@@ -107,7 +107,8 @@ that must match the check's line in the test's log, and a test can have
 several lines.
 
 The checkers of the listed tests (``run_eq.py``, ``run_os.py``,
-``run_scan.py``, ``acq_check.py``, ``monitors.py`` and the model checks)
+``run_scan.py``, ``acq_check.py``, ``steady_check.py``, ``monitors.py`` and
+the model checks)
 print one line for each check that fails, in the form
 ``FAIL <check>: <details>``. The check's name has no spaces and names the leg
 it belongs to where a test has several, for example

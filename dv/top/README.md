@@ -147,7 +147,7 @@ each polarization on its own.
 
 Tests run at SPC=8 and NFFT=32, except `acq`, `los_relock` and
 `offset_edge_n128`, which carry the example channel's dispersion and run at
-NFFT=128, and `p4_clean` and `p4_step`, which call `make` again with SPC=4
+NFFT=128, and `p4_clean`, `p4_step`, `p4_ppm1000_reset` and `p4_steady`, which call `make` again with SPC=4
 and NFFT=16 and run on the build without CDC, 64QAM and snapshot at that
 size.
 
@@ -179,6 +179,7 @@ size.
 | `llr_first_scale` | Blind QPSK at 9.25 dB over 32 superframes, with ACQ_START written again 2,048 clocks after every LOCKED that the firmware sees (`+restart_after=2048`), so that the LLRs checked all come from the first two superframes after a LOCKED. At least four entries to LOCKED, the scoreboard and the LLR check. The floating-point model runs without the restarts. |
 | `ppm1000_reset` | Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its reset value, 16 superframes, LOCKED by ADC beat 12,288 (superframe 12), the scoreboard, and the LLR check if it locks (`--lock-optional`). `ppm1000_reset_long` runs the same channel over 66 superframes with LOCKED by ADC beat 65,536 (2^19 symbols), and `ppm1000_reset_seeds` runs that vector's case on the bit-exact model on seeds 1 to 6 (`seed_sweep.py`, `SEED_SWEEP_SEEDS`). Both are long tests. `p4_ppm1000_reset` runs the channel at P=4 and N=16 on the reduced build. |
 | `p4_clean` | The build without CDC, 64QAM and snapshot at P=4 and N=16: blind QPSK at 22 dB without clock offset, 16 superframes, LOCKED by ADC beat 24,576 and kept to the end of the vector, the scoreboard and the LLR check. `p4_clean_seeds` runs the case on the bit-exact model on seeds 1 to 6 over 66 superframes, LOCKED within 2^19 symbols of LOS clearing and kept, and is a long test. `p4_clean_long` runs the same channel on the design over 66 superframes. |
+| `p4_steady` | The same build at P=4 and N=16: blind 16QAM at 28 dB on a fixed 45-degree polarization state with 3 dB of loss on transmitted Y, no clock offset, dispersion or dropout, 19 superframes. LOCKED reached and kept (STATUS and INT_STATUS read every 64 clocks), the scoreboard, at most 0.3 % of the payload symbols erased from 2.25 superframes after LOCKED (`steady_check.py`), and the LLR check. |
 | `p4_step` | The same build at P=4 and N=16: blind 16QAM at 28 dB with the ADC 119 ppm fast, 12 superframes, LOCKED by ADC beat 16,384. The scoreboard dumps the TED's timing words (`+tim_dump`), and `step_check.py` requires every mean of 600 words in LOCKED within 10 % of ppm·2^21·10^-6, besides the LLR check. |
 | `scan_noise` | The blind scan (CD_CTRL = CD_SCAN) on ADC noise, which has no clock tone, with the scoreboard: CD_SCAN must end in SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and start again, with every LLR erased. |
 
