@@ -693,3 +693,34 @@ test-top_p64:
 	  --mod $(call vec_mod,$(TOP_P64_VEC)) --float $(FLOAT_MODE) --cd-span 384 > $(TOP_P64_RUN)/float.log
 	python3 dv/top/acq_check.py --vec $(TOP_P64_VEC) --llr $(TOP_P64_RUN)/llr.txt \
 	  --float-llr $(TOP_P64_RUN)/float/llr.txt --spc $(TOP_P64_SPC)
+
+# A loss of signal of 300 beats from ADC beat 1,911, in FO_COARSE of the first
+# attempt, on the example's impairments at 3 dB above the SNR of the BER
+# target: blind QPSK with the ADC 39.8 ppm fast and blind 16QAM at +500 ppm.
+# LOCKED must come within 2^19 symbols of the STATUS read that sees LOS clear,
+# and the run ends three superframes after it, or when the budget is spent.
+# The vectors cover the budget and that window, so the LLRs are checked in
+# full only when LOCKED came in time (los_check.py).
+LOS_FIRST_CASES := los_first_qpsk los_first_16qam
+LOS_FIRST_WINDOW := $(call lock_before,3)
+TOP_TESTS += los_first_attempt
+.PHONY: test-los_first_attempt $(addprefix case-,$(LOS_FIRST_CASES))
+
+test-los_first_attempt:
+	$(call run_cases,$(LOS_FIRST_CASES))
+
+case-los_first_qpsk case-los_first_16qam: case-%:
+	$(call top_make,$(call case_vec,$*)/header.json $(MODEL_SO) $(MODEL_TOOL) $(BUILD)/fw/los_first.so $(TOP_FULL))
+	@mkdir -p $(call case_run,$*)
+	$(TOP_FULL) +fw=$(BUILD)/fw/los_first.so $(VL_RAND) $(TOP_ARGS_full) $(call cov_file,top_case_$*) +model=$(MODEL_SO) \
+	  +vec=$(call case_vec,$*)/adc.txt +mod=$(call vec_mod,$(call case_vec,$*)) +cd_span=-3 $(DWELL_ARGS) \
+	  +llr_window=$(LOS_FIRST_WINDOW) +llr_dump=$(call case_run,$*)/llr.txt $(SB_ARGS) \
+	  +max_clocks=$$(( $(call vec_clocks,$(call case_vec,$*)) + 2000 )) > $(call case_run,$*)/sim.log 2>&1; \
+	  code=$$?; cat $(call case_run,$*)/sim.log; \
+	  $(MODEL_TOOL) --vec $(call case_vec,$*) --out $(call case_run,$*)/float --nfft $(NFFT) \
+	    --mod $(call vec_mod,$(call case_vec,$*)) --float --cd-span -3 $(DWELL_MODEL) > $(call case_run,$*)/float.log \
+	    || code=1; \
+	  python3 dv/top/los_check.py --log $(call case_run,$*)/sim.log --case $* --spc $(SPC) \
+	    --window $(LOS_FIRST_WINDOW) --vec $(call case_vec,$*) --llr $(call case_run,$*)/llr.txt \
+	    --float-llr $(call case_run,$*)/float/llr.txt || code=1; \
+	  exit $$code

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Lock budget from LOS clearing, scoreboard and LLR checks of a run of dv/fw/los_first.c."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+STATE = re.compile(r"^fw: clock (\d+), ADC beat (\d+): (\w+)$")
+LOS_SET = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS set$")
+LOS_CLEAR = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS clear$")
+LOS_EVENT = re.compile(r"^fw: clock \d+: INT_STATUS ([0-9a-f]+) after LOS cleared")
+LOCKED = re.compile(r"^fw: clock (\d+): LOCKED (\d+) clocks")
+FALLBACK = re.compile(r"^fw: clock (\d+): back in SIGNAL with cause (\w+)")
+GAP = re.compile(r"^fw: STATUS read every (\d+) clocks at most$")
+END = re.compile(r"^fw: end at clock (\d+) \(([^)]*)\): STATUS [0-9a-f]+ \((\w+)\), cause \w+, "
+                 r"RETRY_CNT summed (\d+)")
+SUMMARY = re.compile(r"^firmware errors (\d+), stream violations (\d+), scoreboard mismatches (\d+), clocks (\d+)")
+COMPARED = re.compile(r"^scoreboard: (\d+) clocks compared")
+# The scoreboard starts at R3, after the testbench's reset of 8 clocks.
+SCOREBOARD_LAG = 16
+INT_LOS = 1
+
+
+class Report:
+    def __init__(self, case):
+        self.case = case
+        self.failed = []
+
+    def check(self, name, ok, detail):
+        print(f"{'PASS' if ok else 'FAIL'} {self.case}.{name}: {detail}")
+        if not ok:
+            self.failed.append(name)
+
+
+def read_log(path):
+    run = {"states": [], "los_set": [], "los_clear": [], "fallbacks": [], "mismatch": 0}
+    with open(path) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if match := LOS_SET.match(line):
+                run["los_set"].append(int(match[1]))
+            elif match := LOS_CLEAR.match(line):
+                run["los_clear"].append((int(match[1]), int(match[2])))
+            elif match := STATE.match(line):
+                run["states"].append((int(match[1]), int(match[2]), match[3]))
+            elif match := LOS_EVENT.match(line):
+                run["events"] = int(match[1], 16)
+            elif match := LOCKED.match(line):
+                run["locked"] = (int(match[1]), int(match[2]))
+            elif match := FALLBACK.match(line):
+                run["fallbacks"].append((int(match[1]), match[2]))
+            elif match := GAP.match(line):
+                run["gap"] = int(match[1])
+            elif match := END.match(line):
+                run["end"] = (int(match[1]), match[2], match[3], int(match[4]))
+            elif match := SUMMARY.match(line):
+                run["summary"] = tuple(int(v) for v in match.groups())
+            elif match := COMPARED.match(line):
+                run["compared"] = int(match[1])
+            elif line.startswith("MISMATCH"):
+                run["mismatch"] += 1
+    return run
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--log", required=True, help="simulation log of a run with dv/fw/los_first.c")
+    parser.add_argument("--case", required=True, help="prefix of the check names")
+    parser.add_argument("--spc", type=int, required=True)
+    parser.add_argument("--window", type=int, required=True, help="clocks the firmware runs after LOCKED")
+    parser.add_argument("--vec", required=True, help="chan.py output directory")
+    parser.add_argument("--llr", required=True, help="LLR dump of the run")
+    parser.add_argument("--float-llr", required=True, help="LLR dump of the floating-point model on the vector")
+    args = parser.parse_args()
+    budget = (1 << 19) // args.spc
+    report = Report(args.case)
+
+    run = read_log(args.log) if os.path.exists(args.log) else None
+    if run is None or "end" not in run:
+        reason = "no log" if run is None else "the firmware did not reach its end"
+        for name in ("los", "lock_budget", "scoreboard", "llr_window"):
+            report.check(name, False, f"{reason}, so the check cannot decide")
+        return 1
+
+    # the design's course, for the log
+    for clock, beat, state in run["states"]:
+        print(f"los_check: clock {clock}, ADC beat {beat}: {state}")
+    for clock, cause in run["fallbacks"]:
+        print(f"los_check: clock {clock}: back in SIGNAL, cause {cause}")
+    end_clock, end_reason, end_state, retries = run["end"]
+    gap = run.get("gap", 0)
+    print(f"los_check: run ended at clock {end_clock} ({end_reason}) in {end_state}, RETRY_CNT summed {retries}, "
+          f"STATUS read every {gap} clocks at most")
+
+    # loss of signal seen and cleared
+    events = run.get("events")
+    event_seen = events is not None and bool(events & INT_LOS)
+    seen = bool(run["los_set"]) or event_seen
+    clear = run["los_clear"][-1] if run["los_clear"] else None
+    report.check("los", seen and clear is not None,
+                 f"STATUS.LOS set at clock {run['los_set'][0] if run['los_set'] else 'never'}, "
+                 f"INT_STATUS.LOS {'set' if event_seen else 'not set'}, "
+                 f"clear at clock {clear[0] if clear else 'never'}")
+
+    # LOCKED within the budget, in clocks of the STATUS reads
+    locked = run.get("locked")
+    if clear is None:
+        report.check("lock_budget", False, "LOS never cleared, so the budget has no start")
+    elif locked is None:
+        ran = end_clock - clear[0]
+        ok_to_judge = ran > budget
+        report.check("lock_budget", False,
+                     f"no LOCKED in the {ran} clocks after LOS cleared at clock {clear[0]}, budget {budget}"
+                     + ("" if ok_to_judge else ", and the run ended before the budget did"))
+    else:
+        report.check("lock_budget", locked[1] <= budget,
+                     f"LOCKED at clock {locked[0]}, {locked[1]} clocks ({locked[1] * args.spc} symbols) after "
+                     f"LOS cleared at clock {clear[0]}, budget {budget} clocks, to {gap} clocks")
+
+    # scoreboard over the whole run
+    summary = run.get("summary")
+    compared = run.get("compared")
+    if summary is None or compared is None:
+        report.check("scoreboard", False, "no scoreboard summary in the log (model not loaded or run not ended)")
+    else:
+        fw_errors, violations, mismatches, clocks = summary
+        whole = compared + SCOREBOARD_LAG >= clocks
+        report.check("scoreboard", mismatches == 0 and not run["mismatch"] and whole,
+                     f"{compared} of {clocks} clocks compared, {mismatches} mismatches")
+        report.check("firmware", fw_errors == 0 and violations == 0,
+                     f"{fw_errors} firmware errors, {violations} stream violations")
+
+    # LLRs of the window after LOCKED, and any released before it
+    windowed = locked is not None and end_reason == "LLR window after LOCKED" and end_clock - locked[0] >= args.window
+    report.check("llr_window", windowed,
+                 f"{end_clock - locked[0]} clocks after LOCKED, {args.window} wanted" if locked
+                 else "no LOCKED, so no LLRs after it to check")
+    command = [sys.executable, os.path.join(os.path.dirname(os.path.abspath(__file__)), "acq_check.py"),
+               "--vec", args.vec, "--llr", args.llr, "--float-llr", args.float_llr, "--spc", str(args.spc),
+               "--both-pols", "--case", args.case]
+    if not windowed:
+        command.append("--lock-optional")
+    sys.stdout.flush()
+    llr_code = subprocess.run(command).returncode
+
+    if report.failed or llr_code:
+        print(f"los_check: {args.case} failed {' '.join(report.failed)}{' and the LLR check' if llr_code else ''}")
+        return 1
+    print(f"PASS {args.case}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
