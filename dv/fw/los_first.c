@@ -14,7 +14,7 @@ void fw_main(void) {
   uint32_t budget = (1u << 19) / spc;
   // clocks run after LOCKED for the LLR check
   uint32_t window = tb_plusarg("llr_window", 3 * 8192 / spc);
-  uint32_t status, state, last_state = DVK_ST_IDLE, now, last_read = 0, gap = 0;
+  uint32_t status, state, last_state = DVK_ST_IDLE, now, last_read = 0, gap = 0, step = 0;
   uint32_t los_at = 0, clear_at = 0, locked_at = 0, retries = 0, events = 0;
   const char *end;
 
@@ -36,7 +36,8 @@ void fw_main(void) {
   for (;;) {
     status = fw_rd_ok(DVK_STATUS);
     now = tb_query(TB_Q_CLOCK);
-    if (last_read && now - last_read > gap) gap = now - last_read;
+    step = last_read ? now - last_read : 0;
+    if (step > gap) gap = step;
     last_read = now;
     state = DVK_STATUS_STATE(status);
 
@@ -59,7 +60,8 @@ void fw_main(void) {
       }
     } else if (los_at && !clear_at) {
       clear_at = now;
-      tb_note("clock %u, ADC beat %u: STATUS.LOS clear", now, tb_query(TB_Q_ADC_BEATS));
+      tb_note("clock %u, ADC beat %u: STATUS.LOS clear, %u clocks after the read before", now,
+              tb_query(TB_Q_ADC_BEATS), step);
       events = fw_rd_ok(DVK_INT_STATUS);
       fw_wr_ok(DVK_INT_STATUS, events);
       tb_note("clock %u: INT_STATUS %03x after LOS cleared, LOS event %s", tb_query(TB_Q_CLOCK), events,
@@ -68,8 +70,8 @@ void fw_main(void) {
 
     if (clear_at && !locked_at && (status & DVK_STATUS_LOCKED)) {
       locked_at = now;
-      tb_note("clock %u: LOCKED %u clocks (%u symbols) after LOS cleared", now, now - clear_at,
-              (now - clear_at) * spc);
+      tb_note("clock %u: LOCKED %u clocks (%u symbols) after LOS cleared, %u clocks after the read before", now,
+              now - clear_at, (now - clear_at) * spc, step);
     }
 
     if (locked_at && now - locked_at >= window) {

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Lock budget from LOS clearing, scoreboard and LLR checks of a run of dv/fw/los_first.c."""
 import argparse
+import json
+import math
 import os
 import re
 import subprocess
@@ -8,9 +10,9 @@ import sys
 
 STATE = re.compile(r"^fw: clock (\d+), ADC beat (\d+): (\w+)$")
 LOS_SET = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS set$")
-LOS_CLEAR = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS clear$")
+LOS_CLEAR = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS clear, (\d+) clocks after the read before$")
 LOS_EVENT = re.compile(r"^fw: clock \d+: INT_STATUS ([0-9a-f]+) after LOS cleared")
-LOCKED = re.compile(r"^fw: clock (\d+): LOCKED (\d+) clocks")
+LOCKED = re.compile(r"^fw: clock (\d+): LOCKED (\d+) clocks .* (\d+) clocks after the read before$")
 FALLBACK = re.compile(r"^fw: clock (\d+): back in SIGNAL with cause (\w+)")
 GAP = re.compile(r"^fw: STATUS read every (\d+) clocks at most$")
 END = re.compile(r"^fw: end at clock (\d+) \(([^)]*)\): STATUS [0-9a-f]+ \((\w+)\), cause \w+, "
@@ -39,15 +41,15 @@ def read_log(path):
         for line in handle:
             line = line.rstrip("\n")
             if match := LOS_SET.match(line):
-                run["los_set"].append(int(match[1]))
+                run["los_set"].append((int(match[1]), int(match[2])))
             elif match := LOS_CLEAR.match(line):
-                run["los_clear"].append((int(match[1]), int(match[2])))
+                run["los_clear"].append((int(match[1]), int(match[2]), int(match[3])))
             elif match := STATE.match(line):
                 run["states"].append((int(match[1]), int(match[2]), match[3]))
             elif match := LOS_EVENT.match(line):
                 run["events"] = int(match[1], 16)
             elif match := LOCKED.match(line):
-                run["locked"] = (int(match[1]), int(match[2]))
+                run["locked"] = (int(match[1]), int(match[2]), int(match[3]))
             elif match := FALLBACK.match(line):
                 run["fallbacks"].append((int(match[1]), match[2]))
             elif match := GAP.match(line):
@@ -93,15 +95,28 @@ def main():
     print(f"los_check: run ended at clock {end_clock} ({end_reason}) in {end_state}, RETRY_CNT summed {retries}, "
           f"STATUS read every {gap} clocks at most")
 
-    # loss of signal seen and cleared
+    # The FE shows LOS from reset until it has measured the signal, so the
+    # check wants the vector's own loss: LOS set within its beats and clear after.
+    with open(os.path.join(args.vec, "header.json")) as handle:
+        params = json.load(handle)["params"]
+    # ADC sample k is taken at (timing + k / ratio) / 2 symbols (chan.py)
+    ratio = 1.0 + params["ppm"] * 1e-6
+    first_sample = [math.ceil((2 * start - params["timing"]) * ratio) for start, _ in params["los"]]
+    end_sample = [math.ceil((2 * (start + length) - params["timing"]) * ratio) for start, length in params["los"]]
+    losses = [(first // (2 * args.spc), (end - 1) // (2 * args.spc)) for first, end in zip(first_sample, end_sample)]
     events = run.get("events")
     event_seen = events is not None and bool(events & INT_LOS)
-    seen = bool(run["los_set"]) or event_seen
     clear = run["los_clear"][-1] if run["los_clear"] else None
-    report.check("los", seen and clear is not None,
-                 f"STATUS.LOS set at clock {run['los_set'][0] if run['los_set'] else 'never'}, "
-                 f"INT_STATUS.LOS {'set' if event_seen else 'not set'}, "
-                 f"clear at clock {clear[0] if clear else 'never'}")
+    for first, last in losses:
+        sets = [(clock, beat) for clock, beat in run["los_set"] if first <= beat <= last + 64]
+        cleared = clear is not None and sets and clear[0] > sets[0][0]
+        report.check("los", bool(sets) and cleared,
+                     f"light lost for ADC beats {first} to {last}, STATUS.LOS set at "
+                     f"{f'clock {sets[0][0]}, ADC beat {sets[0][1]}' if sets else 'no read in them'}, "
+                     f"INT_STATUS.LOS {'set' if event_seen else 'not set'} when it cleared, last clear at "
+                     f"{f'clock {clear[0]}, ADC beat {clear[1]}' if clear else 'no read'}")
+    if not losses:
+        report.check("los", False, "the vector has no loss of signal")
 
     # LOCKED within the budget, in clocks of the STATUS reads
     locked = run.get("locked")
@@ -111,12 +126,14 @@ def main():
         ran = end_clock - clear[0]
         ok_to_judge = ran > budget
         report.check("lock_budget", False,
-                     f"no LOCKED in the {ran} clocks after LOS cleared at clock {clear[0]}, budget {budget}"
+                     f"no LOCKED in the {ran} clocks after LOS cleared at clock {clear[0]} (read {clear[2]} clocks "
+                     f"after the read before), budget {budget}"
                      + ("" if ok_to_judge else ", and the run ended before the budget did"))
     else:
         report.check("lock_budget", locked[1] <= budget,
                      f"LOCKED at clock {locked[0]}, {locked[1]} clocks ({locked[1] * args.spc} symbols) after "
-                     f"LOS cleared at clock {clear[0]}, budget {budget} clocks, to {gap} clocks")
+                     f"LOS cleared at clock {clear[0]}, budget {budget} clocks; the two reads came "
+                     f"{clear[2]} and {locked[2]} clocks after the reads before them")
 
     # scoreboard over the whole run
     summary = run.get("summary")

@@ -274,6 +274,7 @@ a time-out always fails.
 | LLR scale after a fast gain loss in LOCKED (`offset_edge`) | On the CI run of the tree before the slow gear's mean (-4.8 GHz case), polarization Y's 64QAM output lost 13 % of its gain and gained noise within one superframe in LOCKED. For about 500 clocks the DMP's variance, measured on the superframe before, was 2.6 to 4.4 times low, the framer's scale check widened its bound with the noise and the pilots stayed clear, so two payload LLRs left wrong at ±15 (within the LLR rule's bound of 9 over 892,777, but above the floating-point model's 0, which had taken another acquisition path and released 23 times fewer saturated LLRs). The trigger of the gain loss was not traced. On today's tree that case keeps LOCKED and passes. The `llr_float` check compares counts on runs that can release very different numbers of symbols. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
 | Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A channel near 0 ppm whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well: `pdl45` with EQ_CTRL cleared at 3 dB (+100 ppm, a frame never found) now ends its vector in EQ_CMA of that attempt, so its check that both outputs carry one polarization fails (listed, design review L-5). Moving on only after a gearbox overflow kept `pdl45` as it was but made `ppm1000_reset` lock only 40,102 to 51,378 clocks after LOS cleared on the model (seeds 1 to 6), past its test's limit, so it was not adopted. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
+| Lock budget after a loss of signal in the first attempt (`los_first_attempt`) | A loss of signal ends the acquisition attempt it falls in, so a loss in FO_COARSE of the first attempt sends the second to the timing loop's +1,000 ppm step (TED chapter, Start steps). On blind QPSK at 9.25 dB with the ADC 39.8 ppm fast (seed 5) that attempt times out in EQ_CMA 33,608 clocks after LOS cleared, and the third, from +500 ppm, is still in EQ_CMA when 65,536 clocks (2^19 symbols) have passed, so the lock budget is missed. The design equals the model in every clock of the run. On the model run by hand the same channel locks within the budget on seeds 1 to 4 and 6, but only 36,993 to 46,209 clocks after LOS cleared. 16QAM at +500 ppm, whose second attempt starts 500 ppm from the channel, locks 5,320 clocks after LOS cleared on the design and passes. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Slow gear entered before the pull-in (`model_ted_entry`) | The slow gear starts from the mean of i over the last 2^12 symbols, which lags i while the step still moves, and its phase path follows only about 64 LSB of step error at P=64 (512 at P=8). Taken into EQ_DD 1,000 words after TIMING at P=64, the model starts the slow gear some 200 to 300 LSB short of the channel's step and its NCO slips 13 to 32 samples over 2^19 symbols, and at +1,000 ppm it still slips 6 samples from 1,600 words. At P=8 an entry 64 or 128 words after TIMING at +500 ppm settles on a false step near half the channel's. In the 13 runs of `model_ppm_p64` the whole model reaches EQ_DD 2,084 to 2,855 words after TIMING at +500 and +1,000 ppm, 313 to 1,110 words after its 64-word mean step stayed within 5 % of the channel's, so these entries are earlier than the sequencer has been seen to make them. Nothing at the top level or in the sequencer keeps EQ_DD from coming that early, and the test drives the TED alone, without the CDC, FE or resampler. |
 | LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open (DMP chapter, Compressed points). `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at ±15, and the confident check of `model_scale_first_sync` passes (5 of 2,965,571, limit 16). The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, and payload compressed by more than the reach, are not covered: the 5 wrong LLRs left in `model_scale_first_sync` are inner payload points pushed outward. At P=64 the open reach holds a beat's known symbols only from 1 + log2(P) = 7 clocks on (DMP chapter, Timing), so the payload beats right behind a short training word are covered by R_p alone. `make test TEST=dmp SPC=64` (run by hand) equals the model in every beat of both builds, but its burst over a two-beat training word leaves 240 payload bits (64QAM) and 493 (16QAM, QAM64_EN=0) wrong above the cap, all in beats 2 to 5 of the frame, against none asked (fails). At SPC=4, 8 and 16 the same check passes. |
