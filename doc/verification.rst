@@ -845,34 +845,36 @@ written says so.
        run has not been run on the design
    * - ``los_first_attempt``
      - top
-     - A loss of signal in FO_COARSE of the first acquisition attempt must
-       not cost the lock budget. The light goes for the 300 ADC beats from
-       beat 1,911 on the example's impairments 3 dB above the SNR of the BER
-       target, with 0.87 symbol of DGD, -0.36 symbol of dispersion and the
-       ADC at 49 codes RMS (0.29 and 0.30 % of the samples clip): blind QPSK at
-       9.25 dB with the ADC 39.8 ppm fast (seed 5), and blind 16QAM at
-       15.71 dB at +500 ppm (seed 1), 70 superframes each. The firmware
-       writes MODE, RDE_DWELL and DD_DWELL at 256, CD_CTRL manual and
-       CD_SPAN -3, then ACQ_START, starts the ADC in the next clock and reads
-       STATUS back to back. LOCKED must come within 65,536 clocks (2^19
-       symbols) of the read that sees LOS clear after the vector's loss.
-       Reads come every 4 clocks and at most 12 apart, so both clocks are
-       known to the distance from the read before, which the check prints.
-       The run ends three superframes after LOCKED, or 65,536 clocks after
-       LOS cleared without it. The scoreboard over the whole run, and the
-       LLR rule on each polarization when those three superframes are in
-       the run (``los_check.py``, then ``acq_check.py``).
+     - A loss of signal in FO_COARSE of the first acquisition attempt must not
+       cost the lock budget. The light goes for the 300 ADC beats from beat
+       1,911 on the example's impairments 3 dB above the SNR of the BER target,
+       with 0.87 symbol of DGD, -0.36 symbol of dispersion and the ADC at 49
+       codes RMS (0.29 and 0.30 % of the samples clip): blind QPSK at 9.25 dB
+       with the ADC 39.8 ppm fast (seed 5), and blind 16QAM at 15.71 dB at +500
+       ppm (seed 1), 70 superframes each. The firmware writes MODE, RDE_DWELL
+       and DD_DWELL at 256, CD_CTRL manual and CD_SPAN -3, then ACQ_START,
+       starts the ADC in the next clock and reads STATUS back to back. LOCKED
+       must come within 65,536 clocks (2^19 symbols) of the read that sees LOS
+       clear after the vector's loss. Reads come every 4 clocks and at most 12
+       apart, so both clocks are known to the distance from the read before,
+       which the check prints. The first fall-back to SIGNAL must have cause
+       LOS, so that the loss still ends the first attempt. The run ends three
+       superframes after LOCKED, or 65,536 clocks after LOS cleared without it.
+       The scoreboard over the whole run, and the LLR rule on each polarization
+       when those three superframes are in the run (``los_check.py``, then
+       ``acq_check.py``).
      - fails, listed as a known issue: QPSK loses the light in FO_COARSE at
-       clock 2,019, LOS clears at clock 2,279, the second attempt (timing
-       loop from +1,000 ppm, TED chapter, Start steps) times out in EQ_CMA
-       at clock 35,887 and the third (+500 ppm) is still in EQ_CMA when the
-       budget ends at clock 67,827, with RETRY_CNT 1. The design equals the
-       model in all 67,831 clocks. 16QAM passes: LOCKED at clock 7,599,
-       5,320 clocks after LOS cleared, and none of 59,325 unerased LLRs at
-       ±15 wrong at a payload bit error rate of 4.72e-3. On the bit-exact
-       model run by hand (``dvk_model``, STATUS every 256 clocks) the QPSK
-       channel reaches LOCKED 36,993 to 46,209 clocks after LOS clears on
-       seeds 1 to 4 and 6, and 16QAM 4,226 to 12,422 clocks on seeds 1 to 6
+       clock 2,019, LOS clears at clock 2,279, the second attempt (timing loop
+       from +1,000 ppm, TED chapter, Start steps) times out in EQ_CMA at clock
+       35,887 and the third (+500 ppm) is still in EQ_CMA when the budget ends
+       at clock 67,827, with RETRY_CNT 1. The design equals the model in all
+       67,831 clocks. 16QAM passes: LOCKED at clock 7,599, 5,320 clocks after
+       LOS cleared, and none of 59,325 unerased LLRs at ±15 wrong at a payload
+       bit error rate of 4.72e-3. On the bit-exact model run by hand
+       (``dvk_model``, STATUS every 256 clocks) the QPSK channel also misses
+       the budget on seed 5, and reaches LOCKED 36,993 to 46,209 clocks after
+       LOS clears on seeds 1 to 4 and 6. 16QAM locks 4,226 to 12,422 clocks
+       after on seeds 1 to 6
    * - ``p4_ppm1000_reset``
      - top (long, by name)
      - The channel of ``ppm1000_reset`` at P = 4 and N = 16 on the build

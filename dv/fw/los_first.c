@@ -90,7 +90,7 @@ void fw_main(void) {
 
   retries += fw_rd_ok(DVK_RETRY_CNT);
   status = fw_rd_ok(DVK_STATUS);
-  tb_note("STATUS read every %u clocks at most", gap);
+  tb_note("STATUS reads at most %u clocks apart", gap);
   tb_note("end at clock %u (%s): STATUS %08x (%s), cause %s, RETRY_CNT summed %u, %u LLR beats, %u unerased symbols",
           tb_query(TB_Q_CLOCK), end, status, fw_state_name(DVK_STATUS_STATE(status)),
           cause_name(DVK_STATUS_CAUSE(status)), retries, tb_query(TB_Q_BEATS), tb_query(TB_Q_UNERASED));

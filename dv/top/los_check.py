@@ -14,7 +14,7 @@ LOS_CLEAR = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS clear, (\
 LOS_EVENT = re.compile(r"^fw: clock \d+: INT_STATUS ([0-9a-f]+) after LOS cleared")
 LOCKED = re.compile(r"^fw: clock (\d+): LOCKED (\d+) clocks .* (\d+) clocks after the read before$")
 FALLBACK = re.compile(r"^fw: clock (\d+): back in SIGNAL with cause (\w+)")
-GAP = re.compile(r"^fw: STATUS read every (\d+) clocks at most$")
+GAP = re.compile(r"^fw: STATUS reads at most (\d+) clocks apart$")
 END = re.compile(r"^fw: end at clock (\d+) \(([^)]*)\): STATUS [0-9a-f]+ \((\w+)\), cause \w+, "
                  r"RETRY_CNT summed (\d+)")
 SUMMARY = re.compile(r"^firmware errors (\d+), stream violations (\d+), scoreboard mismatches (\d+), clocks (\d+)")
@@ -81,7 +81,7 @@ def main():
     run = read_log(args.log) if os.path.exists(args.log) else None
     if run is None or "end" not in run:
         reason = "no log" if run is None else "the firmware did not reach its end"
-        for name in ("los", "lock_budget", "scoreboard", "llr_window"):
+        for name in ("los", "first_attempt", "lock_budget", "scoreboard", "llr_window"):
             report.check(name, False, f"{reason}, so the check cannot decide")
         return 1
 
@@ -93,7 +93,7 @@ def main():
     end_clock, end_reason, end_state, retries = run["end"]
     gap = run.get("gap", 0)
     print(f"los_check: run ended at clock {end_clock} ({end_reason}) in {end_state}, RETRY_CNT summed {retries}, "
-          f"STATUS read every {gap} clocks at most")
+          f"STATUS reads at most {gap} clocks apart")
 
     # The FE shows LOS from reset until it has measured the signal, so the
     # check wants the vector's own loss: LOS set within its beats and clear after.
@@ -117,6 +117,14 @@ def main():
                      f"{f'clock {clear[0]}, ADC beat {clear[1]}' if clear else 'no read'}")
     if not losses:
         report.check("los", False, "the vector has no loss of signal")
+
+    # the loss must end the first attempt, or the case no longer tests what it was made for
+    first = run["fallbacks"][0] if run["fallbacks"] else None
+    before = [state for clock, _, state in run["states"] if first and clock < first[0]]
+    began = first is not None and len(before) > 1
+    report.check("first_attempt", began and first[1] == "los",
+                 f"first fall-back to SIGNAL at clock {first[0]} from {before[-1]}, cause {first[1]}" if began
+                 else "no fall-back to SIGNAL seen after the first attempt began")
 
     # LOCKED within the budget, in clocks of the STATUS reads
     locked = run.get("locked")
