@@ -177,6 +177,7 @@ size.
 | `llr_clip_16qam`, `llr_clip_64qam` | The example channel's impairments at a clean SNR with the ADC at 49 codes RMS, so that about 1 % of the samples clip: blind 16QAM at 28 dB (CD_SPAN 26, DGD 1.03 symbols) and blind 64QAM at 34 dB (CD_SPAN -38, DGD 0.63 symbols), -2 GHz, 200 kHz linewidth, 1e-5 rad per symbol, +500 ppm, 10 superframes. LOCKED by ADC beat 5,120, the scoreboard, and the LLR check with its bound applied to payload, training word and pilots apart (`acq_check.py --by-kind`). |
 | `llr_span_sag` | The channel of `llr_span_16qam` on seed 153, where the MEQ output sags in LOCKED, with the same registers, LOCKED by ADC beat 5,120, the scoreboard and the LLR check by kind. |
 | `llr_first_scale` | Blind QPSK at 9.25 dB over 32 superframes, with ACQ_START written again 2,048 clocks after every LOCKED that the firmware sees (`+restart_after=2048`), so that the LLRs checked all come from the first two superframes after a LOCKED. At least four entries to LOCKED, the scoreboard and the LLR check. The floating-point model runs without the restarts. |
+| `los_first_attempt` | Two example-impairment channels at P=8 and N=32 with the light gone for ADC beats 1,911 to 2,210, during the first acquisition attempt: blind QPSK at 9.25 dB with the ADC 39.8 ppm fast (seed 5) and blind 16QAM at 15.71 dB with the ADC 500 ppm fast. STATUS is polled every 4 clocks: LOS seen and cleared, the first fall-back to SIGNAL with cause LOS, LOCKED within 2^19 symbols of the clear (`los_check.py`), the scoreboard, and the LLR check over three superframes after LOCKED. |
 | `ppm1000_reset` | Blind QPSK at 22 dB with the ADC 1,000 ppm fast and TONE_THR at its reset value, 16 superframes, LOCKED by ADC beat 12,288 (superframe 12), the scoreboard, and the LLR check if it locks (`--lock-optional`). `ppm1000_reset_long` runs the same channel over 66 superframes with LOCKED by ADC beat 65,536 (2^19 symbols), and `ppm1000_reset_seeds` runs that vector's case on the bit-exact model on seeds 1 to 6 (`seed_sweep.py`, `SEED_SWEEP_SEEDS`). Both are long tests. `p4_ppm1000_reset` runs the channel at P=4 and N=16 on the reduced build. |
 | `p4_clean` | The build without CDC, 64QAM and snapshot at P=4 and N=16: blind QPSK at 22 dB without clock offset, 16 superframes, LOCKED by ADC beat 24,576 and kept to the end of the vector, the scoreboard and the LLR check. `p4_clean_seeds` runs the case on the bit-exact model on seeds 1 to 6 over 66 superframes, LOCKED within 2^19 symbols of LOS clearing and kept, and is a long test. `p4_clean_long` runs the same channel on the design over 66 superframes. |
 | `p4_steady` | The same build at P=4 and N=16: blind 16QAM at 28 dB on a fixed 45-degree polarization state with 3 dB of loss on transmitted Y, no clock offset, dispersion or dropout, 19 superframes. LOCKED reached and kept (STATUS and INT_STATUS read every 64 clocks), the scoreboard, at most 0.3 % of the payload symbols erased from 2.25 superframes after LOCKED (`steady_check.py`), and the LLR check. |
