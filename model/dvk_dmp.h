@@ -1,7 +1,6 @@
 // Demapper: max-log LLRs, pilot noise variance and scale
 #pragma once
 #include <algorithm>
-#include <array>
 #include <cstdlib>
 #include <deque>
 
@@ -91,7 +90,6 @@ class Dmp {
 
   void reset() {
     pipe_.clear();
-    run_.clear();
     clear_state();
     last_ = FrameBeat<V>();
     last_sync_ = true;
@@ -124,8 +122,6 @@ class Dmp {
     clear_state();
     if (last_.valid) count(last_);
     if (!last_sync_) lose_sync();
-    for (auto& comps : run_) comps = {V(0), V(0)};
-    if (!run_.empty()) run_.back() = {llr_est_[0].comp, llr_est_[1].comp};
   }
 
   // One clock; returns the output of the beat presented DMP_LATENCY clocks ago.
@@ -140,8 +136,6 @@ class Dmp {
       lose_sync();
     }
     pipe_.push_back(stage);
-    run_.push_back({llr_est_[0].comp, llr_est_[1].comp});
-    if (run_.size() > size_t(run_lag())) run_.pop_front();
 
     // the monitor words change when the apply beat reads its scale
     if (pipe_.size() > size_t(DMP_SCALE_READ)) {
@@ -188,9 +182,6 @@ class Dmp {
     if (mod == MOD_64QAM && !config_.qam64_en) mod = MOD_16QAM;
     return mod;
   }
-
-  // The open measurement reaches the cap compare this many clocks after a beat.
-  int run_lag() const { return 1 + floor_log2(uint64_t(config_.spc)); }
 
   V initial_scale() const { return V(16 * grid_step(modulation())); }
 
@@ -311,6 +302,10 @@ class Dmp {
     Stage stage;
     stage.valid = true;
 
+    // The cap sees the open compression of the beats before this one, and a
+    // frame-start beat that of the measurement it closes.
+    const V open_comp[2] = {llr_est_[0].comp, llr_est_[1].comp};
+
     // close the measurement on frame start
     if (in.start) {
       for (int p = 0; p < 2; ++p) {
@@ -355,7 +350,7 @@ class Dmp {
         }
         // A known symbol is a corner, so any lower point is its own compression
         // and every boundary above it is in reach.
-        const V reach = in.known[idx] ? V(2 * DMP_COMP_MAX) : std::max(llr_est_[p].reach, 2 * open_comp(p));
+        const V reach = in.known[idx] ? V(2 * DMP_COMP_MAX) : std::max(llr_est_[p].reach, 2 * open_comp[p]);
         for (int dim = 0; dim < 2; ++dim) {
           const V y = dim ? in.sym[idx].im : in.sym[idx].re;
           const V a = y < 0 ? -y : y;
@@ -370,10 +365,6 @@ class Dmp {
     return stage;
   }
 
-  // largest compression of the open measurement, from the beats presented at
-  // least run_lag() clocks ago
-  V open_comp(int p) const { return run_.size() < size_t(run_lag()) ? V(0) : run_.front()[p]; }
-
   // 0 marks an erasure, so a bit-exact LLR that rounds to 0 keeps its sign as +-1
   static V llr(V t, V scale) {
     V value = A::lim(A::rnd_sat(t * scale, 14, 32), -LLR_MAX, LLR_MAX);
@@ -383,8 +374,6 @@ class Dmp {
 
   Config config_;
   std::deque<Stage> pipe_;
-  // compression of the open measurements after each of the last run_lag() clocks
-  std::deque<std::array<V, 2>> run_;
   Estimate llr_est_[2], mon_est_[2];
   V out_sig_[2], out_var_[2], out_mon_sig_[2], out_mon_var_[2];
   int since_start_;

@@ -18,7 +18,7 @@ UNSYNCED = ((FIRST_START + (2 * 8192 + 2816) // SPC, 12), (FIRST_START + 5 * 819
 COMP_MAX = 255
 LLR_CAP = 7
 # clocks from a beat to the cap compares that see its compression in the open measurement
-OPEN_LAG = 1 + (SPC.bit_length() - 1)
+OPEN_LAG = 1
 
 
 def gray_labels(bits):
