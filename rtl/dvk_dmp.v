@@ -224,7 +224,6 @@ module dvk_dmp #(
   wire [REACH_W-1:0] next_reach[0:1];
   reg [REACH_W-1:0] reach_use_reg[0:1];
   wire [REACH_W-1:0] open_reach[0:1];
-  reg [REACH_W-1:0] open_use_reg[0:1];
 
   // the apply beat sits in the stage ahead of the scale multiply
   wire apply = valid_pipe_reg[APPLY_STAGE] & mon_pipe_reg[APPLY_STAGE];
@@ -309,17 +308,6 @@ module dvk_dmp #(
         end
       end
 
-      // The open measurement's reach lets a clipped training word cover the
-      // payload right behind it. A beat's known symbols arrive here for the
-      // beats presented 1 + log2(SPC) clocks or more after it.
-      always @(posedge clk) begin
-        if (clear) begin
-          open_use_reg[p] <= {REACH_W{1'b0}};
-        end else begin
-          open_use_reg[p] <= open_reach[p];
-        end
-      end
-
       // The monitor measures every known symbol in sync, also those that the
       // framer has not released yet, so that SNR_EST has a measure by LOCKED.
       // Its scale, reach and take go nowhere.
@@ -392,7 +380,7 @@ module dvk_dmp #(
           .known     (in_known_reg[k]),
           .scale     (scale_use_reg[k/SPC]),
           .reach     (reach_use_reg[k/SPC]),
-          .open_reach(open_use_reg[k/SPC]),
+          .open_reach(open_reach[k/SPC]),
           .llr       (llr_i[k])
       );
 
@@ -413,7 +401,7 @@ module dvk_dmp #(
           .known     (in_known_reg[k]),
           .scale     (scale_use_reg[k/SPC]),
           .reach     (reach_use_reg[k/SPC]),
-          .open_reach(open_use_reg[k/SPC]),
+          .open_reach(open_reach[k/SPC]),
           .llr       (llr_q[k])
       );
     end

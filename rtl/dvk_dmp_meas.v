@@ -1,8 +1,9 @@
 // Error and power sums of the counted known symbols of one polarization, and
 // the largest compression of a counted symbol towards the centre, also while
-// the measurement is still open. Each beat's
-// squares go through a lane tree into saturating accumulators, and the
-// frame-start beat hands the closed sums over and starts new ones.
+// the measurement is still open. Each beat's squares go through a lane tree
+// into saturating accumulators, and the frame-start beat hands the closed sums
+// over and starts new ones. The compression takes a shorter path of its own,
+// with two compares per stage, which the cap's open reach needs.
 module dvk_dmp_meas #(
     parameter integer SPC = 8,
     parameter integer SYM_W = 10,
@@ -34,13 +35,19 @@ module dvk_dmp_meas #(
   localparam integer TREE_W = SUM2_W + LOG2P;
   localparam integer TCNT_W = LOG2P + 1;
   localparam integer DELAY = 3 + LOG2P;
+  // The compression tree takes the I and Q words of every lane and two levels
+  // per stage. Its root is delayed to the open maximum and to the accumulator.
+  localparam integer COMP_STAGES = (LOG2P + 1) / 2;
+  localparam integer OPEN_DELAY = 3 - COMP_STAGES;
+  localparam integer ACC_DELAY = 2 + LOG2P - COMP_STAGES;
+  localparam integer COMP_DELAY = (OPEN_DELAY > ACC_DELAY) ? OPEN_DELAY : ACC_DELAY;
+  localparam integer FLAG_W = (DELAY > 4) ? DELAY : 4;
 
   // stage 1: errors against the reference corner
   reg signed [ERR_W-1:0] err_i_reg[0:SPC-1];
   reg signed [ERR_W-1:0] err_q_reg[0:SPC-1];
   reg signed [SYM_W-1:0] sym_i_reg[0:SPC-1];
   reg signed [SYM_W-1:0] sym_q_reg[0:SPC-1];
-  reg [2*SPC-1:0] ref1_reg;
   reg [SPC-1:0] count1_reg;
 
   wire signed [ERR_W-1:0] corner_pos = {3'b000, corner};
@@ -58,18 +65,15 @@ module dvk_dmp_meas #(
       sym_i_reg[k] <= s_data[k*2*SYM_W+:SYM_W];
       sym_q_reg[k] <= s_data[k*2*SYM_W+SYM_W+:SYM_W];
     end
-    ref1_reg   <= s_ref;
     count1_reg <= s_count;
   end
 
   // stage 2: squares
-  reg [SQ_W-1:0] err_i2_reg[0:SPC-1];
-  reg [SQ_W-1:0] err_q2_reg[0:SPC-1];
-  reg [SQ_W-1:0] sym_i2_reg[0:SPC-1];
-  reg [SQ_W-1:0] sym_q2_reg[0:SPC-1];
-  reg [SPC-1:0] count2_reg;
-  reg signed [ERR_W-1:0] short_i2_reg[0:SPC-1];
-  reg signed [ERR_W-1:0] short_q2_reg[0:SPC-1];
+  reg [SQ_W-1:0] err_i2_reg [0:SPC-1];
+  reg [SQ_W-1:0] err_q2_reg [0:SPC-1];
+  reg [SQ_W-1:0] sym_i2_reg [0:SPC-1];
+  reg [SQ_W-1:0] sym_q2_reg [0:SPC-1];
+  reg [ SPC-1:0] count2_reg;
 
   always @(posedge clk) begin : square
     integer k;
@@ -82,44 +86,22 @@ module dvk_dmp_meas #(
       wide_eq = {{(SQ_W - ERR_W) {err_q_reg[k][ERR_W-1]}}, err_q_reg[k]};
       wide_si = {{(SQ_W - SYM_W) {sym_i_reg[k][SYM_W-1]}}, sym_i_reg[k]};
       wide_sq = {{(SQ_W - SYM_W) {sym_q_reg[k][SYM_W-1]}}, sym_q_reg[k]};
-      err_i2_reg[k]   <= wide_ei * wide_ei;
-      err_q2_reg[k]   <= wide_eq * wide_eq;
-      sym_i2_reg[k]   <= wide_si * wide_si;
-      sym_q2_reg[k]   <= wide_sq * wide_sq;
-      short_i2_reg[k] <= ref1_reg[2*k] ? err_i_reg[k] : -err_i_reg[k];
-      short_q2_reg[k] <= ref1_reg[2*k+1] ? err_q_reg[k] : -err_q_reg[k];
+      err_i2_reg[k] <= wide_ei * wide_ei;
+      err_q2_reg[k] <= wide_eq * wide_eq;
+      sym_i2_reg[k] <= wide_si * wide_si;
+      sym_q2_reg[k] <= wide_sq * wide_sq;
     end
     count2_reg <= count1_reg;
   end
 
-  // negative compressions count as 0 and large ones saturate
-  function automatic [COMP_W-1:0] clamp_comp;
-    input signed [ERR_W-1:0] value;
-    begin
-      if (value[ERR_W-1]) begin
-        clamp_comp = {COMP_W{1'b0}};
-      end else if (|value[ERR_W-2:COMP_W]) begin
-        clamp_comp = {COMP_W{1'b1}};
-      end else begin
-        clamp_comp = value[COMP_W-1:0];
-      end
-    end
-  endfunction
-
-  // stage 3: complex power and compression, uncounted lanes zeroed
+  // stage 3: complex power, uncounted lanes zeroed
   reg [SPC*SUM2_W-1:0] err2_reg;
   reg [SPC*SUM2_W-1:0] pow2_reg;
   reg [SPC-1:0] count3_reg;
-  reg [SPC*COMP_W-1:0] comp3_reg;
 
   always @(posedge clk) begin : power
     integer k;
-    reg [COMP_W-1:0] comp_i;
-    reg [COMP_W-1:0] comp_q;
     for (k = 0; k < SPC; k = k + 1) begin
-      comp_i = clamp_comp(short_i2_reg[k]);
-      comp_q = clamp_comp(short_q2_reg[k]);
-      comp3_reg[k*COMP_W+:COMP_W] <= ~count2_reg[k] ? {COMP_W{1'b0}} : ((comp_i > comp_q) ? comp_i : comp_q);
       err2_reg[k*SUM2_W+:SUM2_W] <= count2_reg[k] ? ({1'b0, err_i2_reg[k]} + {1'b0, err_q2_reg[k]}) : {SUM2_W{1'b0}};
       pow2_reg[k*SUM2_W+:SUM2_W] <= count2_reg[k] ? ({1'b0, sym_i2_reg[k]} + {1'b0, sym_q2_reg[k]}) : {SUM2_W{1'b0}};
     end
@@ -161,34 +143,93 @@ module dvk_dmp_meas #(
       .sum(count_beat)
   );
 
-  wire [COMP_W-1:0] comp_beat;
+  // negative compressions count as 0 and large ones saturate
+  function automatic [COMP_W-1:0] clamp_comp;
+    input signed [ERR_W-1:0] value;
+    begin
+      if (value[ERR_W-1]) begin
+        clamp_comp = {COMP_W{1'b0}};
+      end else if (|value[ERR_W-2:COMP_W]) begin
+        clamp_comp = {COMP_W{1'b1}};
+      end else begin
+        clamp_comp = value[COMP_W-1:0];
+      end
+    end
+  endfunction
+
+  // compression per dimension, uncounted lanes zeroed
+  reg [2*SPC*COMP_W-1:0] short_reg;
+
+  always @(posedge clk) begin : shortfall
+    integer k;
+    reg signed [ERR_W-1:0] ext_i;
+    reg signed [ERR_W-1:0] ext_q;
+    reg signed [ERR_W-1:0] short_i;
+    reg signed [ERR_W-1:0] short_q;
+    for (k = 0; k < SPC; k = k + 1) begin
+      ext_i   = {s_data[k*2*SYM_W+SYM_W-1], s_data[k*2*SYM_W+:SYM_W]};
+      ext_q   = {s_data[k*2*SYM_W+2*SYM_W-1], s_data[k*2*SYM_W+SYM_W+:SYM_W]};
+      short_i = s_ref[2*k] ? ext_i + corner_pos : corner_pos - ext_i;
+      short_q = s_ref[2*k+1] ? ext_q + corner_pos : corner_pos - ext_q;
+      short_reg[2*k*COMP_W+:COMP_W] <= s_count[k] ? clamp_comp(short_i) : {COMP_W{1'b0}};
+      short_reg[(2*k+1)*COMP_W+:COMP_W] <= s_count[k] ? clamp_comp(short_q) : {COMP_W{1'b0}};
+    end
+  end
+
+  wire [COMP_W-1:0] comp_root;
 
   dvk_dmp_tree #(
-      .N    (SPC),
-      .IN_W (COMP_W),
-      .OUT_W(COMP_W),
-      .MAX  (1)
+      .N     (2 * SPC),
+      .IN_W  (COMP_W),
+      .OUT_W (COMP_W),
+      .MAX   (1),
+      .LEVELS(2)
   ) u_comp_tree (
       .clk(clk),
-      .din(comp3_reg),
-      .sum(comp_beat)
+      .din(short_reg),
+      .sum(comp_root)
   );
 
+  // beat maximum delayed by 0 to COMP_DELAY clocks
+  reg [COMP_DELAY*COMP_W-1:0] comp_pipe_reg;
+  wire [(COMP_DELAY+1)*COMP_W-1:0] comp_line = {comp_pipe_reg, comp_root};
+
+  always @(posedge clk) begin
+    comp_pipe_reg <= comp_line[COMP_DELAY*COMP_W-1:0];
+  end
+
+  wire [COMP_W-1:0] comp_open_beat = comp_line[OPEN_DELAY*COMP_W+:COMP_W];
+  wire [COMP_W-1:0] comp_beat = comp_line[ACC_DELAY*COMP_W+:COMP_W];
+
   // valid and start alongside the data
-  reg [DELAY-1:0] valid_pipe_reg;
-  reg [DELAY-1:0] start_pipe_reg;
+  reg  [FLAG_W-1:0] valid_pipe_reg;
+  reg  [FLAG_W-1:0] start_pipe_reg;
 
   always @(posedge clk) begin
     if (clear) begin
-      valid_pipe_reg <= {DELAY{1'b0}};
+      valid_pipe_reg <= {FLAG_W{1'b0}};
     end else begin
-      valid_pipe_reg <= {valid_pipe_reg[DELAY-2:0], s_valid};
+      valid_pipe_reg <= {valid_pipe_reg[FLAG_W-2:0], s_valid};
     end
-    start_pipe_reg <= {start_pipe_reg[DELAY-2:0], s_start};
+    start_pipe_reg <= {start_pipe_reg[FLAG_W-2:0], s_start};
   end
 
   wire beat_valid = valid_pipe_reg[DELAY-1];
   wire beat_start = start_pipe_reg[DELAY-1];
+
+  // The open maximum of the cap takes a beat four clocks after its input
+  // register, so every beat's compare sees all beats before it.
+  reg [COMP_W-1:0] comp_open_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      comp_open_reg <= {COMP_W{1'b0}};
+    end else if (valid_pipe_reg[3]) begin
+      if (start_pipe_reg[3] | (comp_open_beat > comp_open_reg)) begin
+        comp_open_reg <= comp_open_beat;
+      end
+    end
+  end
 
   // accumulators
   reg [ACC_W-1:0] err_acc_reg;
@@ -229,7 +270,7 @@ module dvk_dmp_meas #(
     end
   end
 
-  assign m_comp_open = comp_acc_reg;
+  assign m_comp_open = comp_open_reg;
 
   // closed sums
   always @(posedge clk) begin
