@@ -507,7 +507,9 @@ written says so.
        64QAM clipping burst over a training word and about 200 payload
        symbols behind it (pulled in by 90 to 130 LSB, 3 dB above the BER
        target, after clean frames) must leave no wrong payload bit above
-       the cap of ±7 and some wrong bits at it.
+       the cap of ±7 and some wrong bits at it. Each build runs at the
+       default SPC and at SPC=64, where the training word is two beats long
+       and the cap's compression tree is deepest.
        The bound checker also holds that an unerased symbol has no LLR of 0
        in the slots of its modulation, and that the monitor words change
        only three clocks ahead of ``mon_valid`` or after a restart.

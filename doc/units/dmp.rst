@@ -79,10 +79,12 @@ sign that a hard decision on the symbol would give, right more often than
 not. A t_b of exactly 0 (y on a region boundary) gives +1. The I bits go to
 slots 0 to m-1 and the Q bits to slots m to 2m-1, and the other slots are 0.
 
-On a Gaussian channel an unerased bit with LLR L is wrong with probability
-about 1/(1 + e^|L|), and at ±15 never more often than that. Clipping is not
-Gaussian, and the cap described below (Compressed points) keeps it from
-putting wrong bits at ±15.
+On a Gaussian channel an unerased bit with LLR L that is not capped (see
+Compressed points) is wrong with probability about 1/(1 + e^|L|), and at ±15
+never more often than that. A capped bit there is wrong less often than its
+LLR of ±7 says, because the cap only lowers LLRs that were larger. Clipping
+is not Gaussian, and the cap keeps the compression it can reach from putting
+wrong bits at ±15.
 
 A symbol is erased when its ``s_frm_erase`` bit is set, when ``force_erase``
 is high in the clock its beat is sampled, when its polarization has no
@@ -134,11 +136,11 @@ on the beat with index 32, where c_max is the largest compression of the
 counted known symbols of the last closed measurement (see Noise variance and
 scale). The open reach R_o = 2·c_open, where c_open is the largest
 compression of the counted known symbols of the measurement still open, grows
-from the frame start on. A clipping burst over the training word therefore
-already covers the payload right behind it. This matters most for the beats
-below index 32, because their R_p comes from the superframe two back. The
-factor of two leaves room for payload that is compressed more than the known
-symbols around it.
+from the frame start on. A beat sees in it every beat before it (see Timing),
+so a clipping burst over the training word already covers the payload right
+behind it at every P. This matters most for the beats below index 32, because
+their R_p comes from the superframe two back. The factor of two leaves room
+for payload that is compressed more than the known symbols around it.
 
 For example, with 64QAM (D = 28, corner 196) and c_max = 60, R_p is 120. A
 payload coordinate at a = 150 is decided as level 5, and level 7 lies 46
@@ -159,8 +161,10 @@ compressed. Their signs, and so the hard decisions, are unchanged.
 
 The cap covers compression only. A payload point compressed by more than
 both reaches, or a point pushed outwards past a boundary (the dispersion
-compensation spreads a clipped sample over its neighbours with either sign), can still
-leave at ±15 with the wrong sign.
+compensation spreads a clipped sample over its neighbours with either sign),
+can still leave at ±15 with the wrong sign. So can a payload point whose
+compression only the known symbols of its own beat show, because they join
+R_o from the next beat on.
 
 Noise variance and scale
 ------------------------
@@ -320,23 +324,22 @@ scale multiply, round and saturate, and erase and pack. The scale multiply
 of a beat presented at clock t reads the scale at clock t+5, and the reach
 compare beside it reads R_p in the same clock, so a beat's scale and R_p
 always come from the same update. The compare of a beat presented at clock t
-sees in R_o exactly the counted known symbols of the beats presented up to
-clock t - 1 - log2(P), back to and including the last frame-start beat among
-them. A beat less than 1 + log2(P) clocks behind a frame start therefore
-still sees the measurement that the frame start closed. At P=8 a beat sees
-the beats presented four or more clocks before it, so a payload beat right
-behind the training word misses at most the word's last three beats. At P=64
-it takes seven clocks, so with a beat in every clock the six payload beats
-right behind a one-beat training word see none of it in R_o. A burst that
-pulls in the word and that payload leaves those beats with R_p and the reach
-of the measurement before, and their bits can still leave at ±15 with the
-wrong sign, as ``make test TEST=dmp SPC=64`` shows. After a
+sees in R_o exactly the counted known symbols of the beats presented before
+clock t, back to and including the last frame-start beat among them, at
+every P. A frame-start beat sees the measurement that it closes. After a
 restart at clock c, R_o holds only beats presented at clock c or later. The
-cap acts in the round and saturate stage. The measurement path goes from the
-input register through the error, the squares, their sum, a tree of log2(P)
-levels over the lanes, the accumulators and ten stages of reciprocal
-arithmetic. The compression takes the same path with a maximum in place of
-the sums.
+cap acts in the round and saturate stage.
+
+The measurement path goes from the input register through the error, the
+squares, their sum, a tree of log2(P) levels over the lanes, the
+accumulators and ten stages of reciprocal arithmetic. The compression has a
+shorter path, so that R_o can keep up with the compares. The shortfall of
+every I and Q word is formed and clamped in one stage, a maximum tree over
+the 2P words has a register after every two levels, and the running maximum
+takes a beat in the fourth clock after the input register. At P=64 the last
+tree level and the running maximum share that clock, and below P=32 the
+tree's result is delayed to it. The same result, delayed further, goes to
+the accumulator of c_max.
 
 Reset clears the valid bits, the accumulators, the monitors, the variance,
 the reach and the flags of the measured scale. Pipeline data is not reset.
