@@ -138,7 +138,7 @@ figures of the earlier design.
 | `make test TEST=foe` | Equal to the reference model over 13,170 clocks; coarse estimate within 19.6 MHz across ±4.8 GHz |
 | `make test TEST=frm` | 41,778 beats and status points equal to the reference model in 14 scenarios, all eight swap, conjugation and quadrant cases, offsets up to 8 symbols apart, a leave from the frame states and a restart in sync (`CHECKS` = 0) |
 | `make test TEST=frm_checks` | `CHECKS` = 1 equal to the model in every clock of 68,790 over 15 scenarios (scale steps of 15 % down and back and 15 % up on the other output with 16QAM, a 15 % sag and a 30 % burst over three pilots with 64QAM, with no symbol 10 % or more off the scale left unerased, slips next to a pilot and at 8170, gained and lost symbols, slip under erased pilots, 16QAM chance matches, resync, swap and conjugation changed across two resyncs with a slip outstanding, pilot-aided beats with turned known symbols, CPR winner-jump flags, which erase exactly their 9 slots and the slots after them, pilots with I exactly 0 under a waiting slip correction and a symbol at -512 under a rotation of 3, and a resync with both offsets below P); none of 383,482 unerased symbols off the transmitted frame, and no turn request from a misaligned polarization. The last two scenarios fail on the design before the hold kept its sync bit and the checks sorted each correction on its own, and the -512 symbol on the model before its turns were made in one step. P=4 passed by hand with every scenario (119,474 clocks); P=64 passed by hand with every scenario (`make test TEST=frm_checks SPC=64`, 9,082 clocks); P=4 has not been rerun since the scale check |
-| `make test TEST=dmp` | 380,160 LLR fields per build equal to the reference model (303,360 before the erasure for an unmeasured scale), with a restart while a scale is measured, `frm_sync` low mid-superframe and between a frame start and its update, Y measured a superframe after X, and sync lost before the new sums counted a symbol; `model_dmp` checks the model's LLRs against brute-force max-log and its scale erasures against the DMP chapter's rule Restarts with unerased beats in flight at every pipeline position after an apply beat and after a frame start, whose beats all leave erased (7,720 beats, 741,120 fields). At SPC=4, 16 and 64 (`make test TEST=dmp SPC=n`, run by hand) all 8,600 beats of both builds equal the model, but at SPC=64 the stimulus's check of the model's cap under a clipping burst fails (see known issues) |
+| `make test TEST=dmp` | 380,160 LLR fields per build equal to the reference model (303,360 before the erasure for an unmeasured scale), with a restart while a scale is measured, `frm_sync` low mid-superframe and between a frame start and its update, Y measured a superframe after X, and sync lost before the new sums counted a symbol; `model_dmp` checks the model's LLRs against brute-force max-log and its scale erasures against the DMP chapter's rule Restarts with unerased beats in flight at every pipeline position after an apply beat and after a frame start, whose beats all leave erased (7,720 beats, 741,120 fields). The suite runs both builds at the default SPC and at SPC=64, where all 8,600 beats (6,604,800 LLRs per build) equal the model, in 5 min 21 s on 8 shared cores (SPC=64 builds 2.6 min each, side by side). At SPC=4 and 16 (`make test TEST=dmp SPC=n DMP_SIZES=n`, run by hand) all beats of both builds equal the model as well. The clipping burst over a training word leaves no payload bit wrong above the cap at SPC=4, 8, 16 and 64 (SPC=64: 0 of 3,030 for 64QAM with 439 wrong at ±7, 0 of 2,020 for 16QAM with 496 at ±7) |
 | `make test TEST=ctl_unit` | Every APB read, PSLVERR, PREADY, irq, sequencer state and configuration output equal to the reference model in every clock at SPC=8, 4 (minimal build) and 64 (54,699, 45,106 and 47,805 clocks), with every register (the reset value of FOE_LEN at each P and EQ_CTRL.TRACK_EN through COMMIT and ACQ_START included), PSLVERR case, sequencer transition (the decision-quality fall-backs from EQ_DD and LOCKED included), decision-quality entry held and timed out, meeting case and snapshot tap covered |
 | `make test TEST=ctl_monitors` | Reference model on nineteen channels (QPSK, 16QAM and 64QAM, DGD of 0 to 2 symbols with the axes at -0.6 to 45 degrees, ±4.8 GHz, the example's dispersion) with FOE_LEN at its reset value of 10 at P=8: 17 of 19 channels meet every limit. DGD_EST means within 0.15 symbol of the channel's DGD (1.000 for 1 symbol on the X and Y axes, 1.990 for 2, 0.59 to 0.63 for 0.5, 1.36 and 1.40 for 1.5; limit 0.25); SNR_EST within 0.08 dB of its formula, a measure at the first latch in LOCKED on all 19 channels, and on average -0.58 to -0.05 dB from the framer output's Es/N0 for QPSK and 16QAM but -1.88 and -1.27 dB for 64QAM (limit 1 dB; -2.37 and -1.72 dB when the test's rules ran those two cases again alone on the current design); FO_EST -46 to +252 LSB from the offset at the first latch in LOCKED, -391 and -155 on 64QAM (limit 600 LSB). 18 minutes on two processes beside other jobs (fails on the two 64QAM channels) |
 | `make test TEST=reset` | Resets at random points of traffic from a random initial state, seeds 1 to 7: ports quiet and first access at the bounds of the interface chapter |
@@ -276,7 +276,7 @@ a time-out always fails.
 | Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A channel near 0 ppm whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well: `pdl45` with EQ_CTRL cleared at 3 dB (+100 ppm, a frame never found) now ends its vector in EQ_CMA of that attempt, so its check that both outputs carry one polarization fails (listed, design review L-5). Moving on only after a gearbox overflow kept `pdl45` as it was but made `ppm1000_reset` lock only 40,102 to 51,378 clocks after LOS cleared on the model (seeds 1 to 6), past its test's limit, so it was not adopted. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Slow gear entered before the pull-in (`model_ted_entry`) | The slow gear starts from the mean of i over the last 2^12 symbols, which lags i while the step still moves, and its phase path follows only about 64 LSB of step error at P=64 (512 at P=8). Taken into EQ_DD 1,000 words after TIMING at P=64, the model starts the slow gear some 200 to 300 LSB short of the channel's step and its NCO slips 13 to 32 samples over 2^19 symbols, and at +1,000 ppm it still slips 6 samples from 1,600 words. At P=8 an entry 64 or 128 words after TIMING at +500 ppm settles on a false step near half the channel's. In the 13 runs of `model_ppm_p64` the whole model reaches EQ_DD 2,084 to 2,855 words after TIMING at +500 and +1,000 ppm, 313 to 1,110 words after its 64-word mean step stayed within 5 % of the channel's, so these entries are earlier than the sequencer has been seen to make them. Nothing at the top level or in the sequencer keeps EQ_DD from coming that early, and the test drives the TED alone, without the CDC, FE or resampler. |
-| LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open (DMP chapter, Compressed points). `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at ±15, and the confident check of `model_scale_first_sync` passes (5 of 2,965,571, limit 16). The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, and payload compressed by more than the reach, are not covered: the 5 wrong LLRs left in `model_scale_first_sync` are inner payload points pushed outward. At P=64 the open reach holds a beat's known symbols only from 1 + log2(P) = 7 clocks on (DMP chapter, Timing), so the payload beats right behind a short training word are covered by R_p alone. `make test TEST=dmp SPC=64` (run by hand) equals the model in every beat of both builds, but its burst over a two-beat training word leaves 240 payload bits (64QAM) and 493 (16QAM, QAM64_EN=0) wrong above the cap, all in beats 2 to 5 of the frame, against none asked (fails). At SPC=4, 8 and 16 the same check passes. |
+| LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open, and the open measurement holds every beat before the compared one at every P (DMP chapter, Compressed points and Timing). Since that change `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at full magnitude (0 of 246,995 and 0 of 177,552, training word 0 of 2,006 and 1,827, pilots 0 of 9,768 and 10,336), the confident check of `model_scale_first_sync` passes (5 of 2,838,568, limit 15), and the `dmp` burst check passes at SPC=4, 8, 16 and 64. The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand before the change). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, payload compressed by more than the reach, and payload whose compression only the known symbols of its own beat show are not covered. Before the change the 5 wrong LLRs of `model_scale_first_sync` were traced to inner payload points pushed outward, and it still leaves 5 (not traced again). |
 | Blind scan at N=32 (`cdc_scan_span6`) | At N=32 the whole range holds three coarse trials within one 19.2-symbol period of the tone metric, so a +6-symbol channel gives cd_fail. Design and model agree in every clock. |
 | 64QAM in the penalty budget (`accuracy_budget`) | 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). The LLRs at 0 that cost the bit-exact model 4 to 8 % of bit error rate against hard decisions are gone: the DMP gives them ±1 by their sign, and the AWGN rows now lose nothing against hard decisions. The other rows have not been run since that change. |
 | DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel, measured after the CPR's input scale and the MUP's second-order tracking, 64QAM's FRAME figures reach 4639 6 dB below the target's SNR, above DQ_ENTER, so it never locks, 64QAM at the target's SNR leaves LOCKED twice (LOCKED figures up to 4859, above DQ_COLLAPSE), and 16QAM 3 dB above the target waits in FRAME at up to 3474. Earlier runs supported 4096 and 4608, which are not the reset values and have not been rerun on today's model. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
