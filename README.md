@@ -183,7 +183,8 @@ or not finished, is in `syn/README.rst`.
 | TED (whole unit, area script) | 503,367 | +655.5 | +655.5 |
 | TED at SPC=4, NFFT=16 (`make synth SYN_UNIT=dvk_ted`, speed script), with the slow gear's mean | 135,115 | +214.6 | +214.6 |
 | FRM correlator (popcounts as timing models) | 226,781 | +621.0 | +961.1 |
-| DMP dimension, scale, measure (area script) | 4,758, 5,514, 430,974 | +69.7, +276.9, +459.1 | +463.0, +574.8, +766.6 |
+| DMP dimension, scale, measure (area script) | 4,758, 5,514, 453,019 | +69.7, +276.9, +482.7 | +463.0, +574.8, +755.4 |
+| DMP at SPC=4, NFFT=16 (`make synth SYN_UNIT=dvk_dmp SYN_SPC=4`) | 165,848 | +373.0 | +373.0 |
 | FOE lane (two clocks), FOE ramp lane | 3,588, 1,767 | +154.3, +554.9 | +687.2, +709.0 |
 | CPR metric, alone and behind the CPR's symbol input register | 45,401, 44,229 | -69.4 (from an input), +275.1 | +726.2, +275.1 |
 | CPR pilot-aided slot, interpolation, angle | 91,966, 49,238, 19,504 | +501.4, +507.8, +670.3 | +501.4, +507.8, +797.9 |
