@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <array>
 #include <functional>
-#include <optional>
 #include <deque>
 #include <map>
 #include <vector>
@@ -16,6 +15,7 @@ namespace dvk {
 constexpr int FE_HOLD = 96;
 constexpr int FE_DEBOUNCE = 16;
 constexpr int FE_SETTLE = 96;
+constexpr int FE_DROP_SYMBOLS = 32;
 
 template <class A>
 class Fe {
@@ -33,7 +33,10 @@ class Fe {
     lanes_ = 2 * config.spc;
     l2_ = floor_log2(uint64_t(lanes_));
     fill_ = (16 + lanes_ - 1) / lanes_;
-    join_ = std::max(10, l2_ + 6);
+    // the drop compares the power of at least 32 symbols, so below P=32 it sums several beats
+    window_ = std::max(1, FE_DROP_SYMBOLS / config.spc);
+    event_stage_ = l2_ + 5 + (window_ > 1 ? 1 : 0);
+    join_ = std::max(10, event_stage_ + 1);
     // loop registers carry 7 - L2 more fraction bits below P=64
     extra_ = std::max(0, 7 - l2_);
     settle_ = FE_SETTLE << extra_;
@@ -49,7 +52,7 @@ class Fe {
     flight_.clear();
     updates_.clear();
     emissions_.clear();
-    held_.reset();
+    held_.clear();
     load_loops();
     meter_ = 0;
     los_ = true;
@@ -57,6 +60,8 @@ class Fe {
     settled_out_ = false;
     debounce_ = 0;
     hold_ = FE_HOLD;
+    recent_.assign(window_ - 1, 0);
+    drops_ = 0;
     sequence_ = 0;
     meter_queue_.clear();
     los_queue_.clear();
@@ -80,7 +85,8 @@ class Fe {
     for (auto& release : emissions_)
       if (release.clock_in < now - 1) releases.push_back(release);
     emissions_ = releases;
-    if (held_.has_value() && held_->clock_in >= now - 1) held_.reset();
+    for (auto& slot : held_)
+      if (slot.clock_in >= now - 1) slot.data = false;
     raw_count_ = entered_now_ ? 1 : 0;
     for (auto& status : status_queue_) status.settled = false;
     settled_out_ = false;
@@ -153,7 +159,7 @@ class Fe {
       const Release& release = emissions_.front();
       while (!flight_.empty() && flight_.front().clock < release.clock_in) flight_.pop_front();
       bool suspect = false;
-      for (int64_t k = release.sequence - fill_; k <= release.sequence + 1; ++k)
+      for (int64_t k = release.sequence - fill_; k <= release.sequence + window_; ++k)
         if (k >= 0 && k < int64_t(raw_flags_.size())) suspect = suspect || raw_flags_[k];
       out.beat = emit(flight_.front(), suspect);
       flight_.pop_front();
@@ -175,6 +181,8 @@ class Fe {
   }
 
   int join_stage() const { return join_; }
+  int drop_window() const { return window_; }
+  int64_t drop_events() const { return drops_; }
 
   void configure(const int skew[4], int los_level) {
     for (int t = 0; t < 4; ++t) config_.skew[t] = skew[t];
@@ -231,22 +239,31 @@ class Fe {
     clip_queue_.push_back({c + 2 + l2_, clips});
 
     int64_t power = std::min<int64_t>(65535, squares >> l2_);
-    meter_queue_.push_back({c + l2_ + 5, sequence_, power, total_clips});
+    meter_queue_.push_back({c + event_stage_, sequence_, power, total_clips});
     beat.sequence = sequence_++;
     entered_now_ = true;
 
-    // release the held beat, its suspect window is read when it leaves
-    if (held_.has_value()) emissions_.push_back({held_->sequence, held_->clock_in, c + join_ + 2});
-    held_.reset();
-    if (raw >= fill_) {
-      flight_.push_back(beat);
-      held_ = Held{beat.sequence, c};
+    // The join holds the last drop-window beats. The oldest leaves when a new one arrives, and
+    // its suspect window is read then. A beat without history is an empty slot.
+    if (raw >= fill_) flight_.push_back(beat);
+    held_.push_back(Held{beat.sequence, c, raw >= fill_});
+    if (int(held_.size()) > window_) {
+      const Held& oldest = held_.front();
+      if (oldest.data) emissions_.push_back({oldest.sequence, oldest.clock_in, c + join_ + 2});
+      held_.pop_front();
     }
   }
 
-  // stage L2+5: events against the meter, meter and hold in the next clock, LOS one stage later
+  // event stage: events against the meter, meter and hold in the next clock, LOS one stage later
   void meter(const Meter& entry) {
-    bool drop = 4 * entry.power < meter_;
+    int64_t sum = entry.power;
+    for (int64_t power : recent_) sum += power;
+    bool drop = 4 * sum < meter_ * window_;
+    if (window_ > 1) {
+      recent_.pop_front();
+      recent_.push_back(entry.power);
+    }
+    drops_ += drop;
     bool low = entry.power < config_.los_level;
     bool burst = entry.clips > 2 * config_.spc;
     bool event = drop || low || burst;
@@ -372,10 +389,11 @@ class Fe {
   struct Held {
     int64_t sequence;
     int64_t clock_in;
+    bool data;
   };
 
   Config config_;
-  int lanes_, l2_, fill_, join_, extra_, settle_;
+  int lanes_, l2_, fill_, window_, event_stage_, join_, extra_, settle_;
   int64_t gain_top_, c1_top_;
   int64_t clock_ = 0;
   int64_t raw_count_ = 0;
@@ -383,6 +401,8 @@ class Fe {
   V dc_[4], gain_[4], c1_[2], c2_[2];
   int64_t meter_ = 0;
   int hold_ = 0;
+  std::deque<int64_t> recent_;
+  int64_t drops_ = 0;
   bool los_ = true, los_out_ = true;
   int debounce_ = 0;
   bool settled_ = false, settled_out_ = false;
@@ -394,7 +414,7 @@ class Fe {
   std::multimap<int64_t, std::function<void(Fe&)>> updates_;
   std::deque<Beat> flight_;
   std::deque<Release> emissions_;
-  std::optional<Held> held_;
+  std::deque<Held> held_;
   std::deque<Meter> meter_queue_;
   std::deque<std::pair<int64_t, int64_t>> los_queue_;
   int64_t sequence_ = 0;

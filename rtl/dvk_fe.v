@@ -1,8 +1,9 @@
 // Front end: clip counting, skew, DC removal, AGC and Gram-Schmidt per
 // polarization, plus the power meter behind LOS and the suspect bit.
 // Every loop register updates from a pipelined beat sum and is used by later
-// beats. The output join holds each beat until the next one has been
-// evaluated, because a drop late in a beat may only show in the next.
+// beats. The drop is judged on the power of at least 32 symbols, so below P=32
+// it sums several beats, and the output join holds a beat until every window
+// that can show a drop of its samples has been evaluated.
 module dvk_fe #(
     parameter integer SPC = 8
 ) (
@@ -70,9 +71,13 @@ module dvk_fe #(
   localparam integer HOLD = 96;
   localparam integer HOLD_W = 7;
   localparam integer SETTLE_W = 7 + EXTRA_W;
-  localparam integer AT_EVENT = L2 + 5;
-  localparam integer AT_SUS = L2 + 6;
-  localparam integer JOIN = (L2 + 6 > 10) ? L2 + 6 : 10;
+  localparam integer DROP_BEATS = (SPC < 32) ? 32 / SPC : 1;
+  localparam integer DROP_L2 = $clog2(DROP_BEATS);
+  localparam integer DROP_W = DVK_POW_W + DROP_L2;
+  localparam integer AT_POWER = L2 + 5;
+  localparam integer AT_EVENT = AT_POWER + ((DROP_BEATS > 1) ? 1 : 0);
+  localparam integer AT_SUS = AT_EVENT + 1;
+  localparam integer JOIN = (AT_SUS > 10) ? AT_SUS : 10;
   localparam integer SUS_PAD = JOIN - AT_SUS;
   localparam integer DATA_PAD = JOIN - 10;
   localparam integer BURST = 2 * SPC;
@@ -503,29 +508,78 @@ module dvk_fe #(
     clip_total_reg   <= clip_pair_reg[0] + clip_pair_reg[1];
   end
 
-  // events, meter and suspect flag
-  reg [DVK_POW_W-1:0] meter_reg;
+  // beat power
   reg [DVK_POW_W-1:0] pw_reg;
   reg burst_reg;
-  reg [HOLD_W-1:0] hold_reg;
-  reg sus_reg;
   wire [PSUM_W-L2:0] pw_full = power_sum[PSUM_W:L2];
   wire [DVK_POW_W-1:0] pw_now = (|pw_full[PSUM_W-L2:DVK_POW_W]) ? {DVK_POW_W{1'b1}} : pw_full[DVK_POW_W-1:0];
-
-  // The events are evaluated combinationally in stage L2+5, because a
-  // registered event would compare the drop with a meter one beat older.
-  wire event_now = ({pw_reg, 2'b00} < {2'b00, meter_reg}) || (pw_reg < cfg_los_level) || burst_reg;
 
   always @(posedge clk) begin
     pw_reg <= pw_now;
     burst_reg <= clip_total_reg > BURST[CSUM_W-1:0];
+  end
+
+  // drop window
+  wire [DROP_W-1:0] event_window;
+  wire [DVK_POW_W-1:0] event_pw;
+  wire event_burst;
+
+  generate
+    if (DROP_BEATS > 1) begin : g_window
+      // prefix_reg[k] holds the power of the last k beats that left stage
+      // AT_POWER, so each sum takes one add per beat.
+      reg [DROP_W-1:0] prefix_reg[1:DROP_BEATS-1];
+      reg [DROP_W-1:0] window_reg;
+      reg [DVK_POW_W-1:0] pw_late_reg;
+      reg burst_late_reg;
+      wire [DROP_W-1:0] pw_wide = {{DROP_L2{1'b0}}, pw_reg};
+      integer k;
+
+      always @(posedge clk) begin
+        window_reg <= pw_wide + prefix_reg[DROP_BEATS-1];
+        pw_late_reg <= pw_reg;
+        burst_late_reg <= burst_reg;
+        if (!rst_reg) begin
+          for (k = 1; k < DROP_BEATS; k = k + 1) begin
+            prefix_reg[k] <= {DROP_W{1'b0}};
+          end
+        end else if (raw_valid_reg[AT_POWER]) begin
+          prefix_reg[1] <= pw_wide;
+          for (k = 2; k < DROP_BEATS; k = k + 1) begin
+            prefix_reg[k] <= prefix_reg[k-1] + pw_wide;
+          end
+        end
+      end
+
+      assign event_window = window_reg;
+      assign event_pw = pw_late_reg;
+      assign event_burst = burst_late_reg;
+    end else begin : g_single
+      assign event_window = pw_reg;
+      assign event_pw = pw_reg;
+      assign event_burst = burst_reg;
+    end
+  endgenerate
+
+  // events, meter and suspect flag
+  reg [DVK_POW_W-1:0] meter_reg;
+  reg [HOLD_W-1:0] hold_reg;
+  reg sus_reg;
+  wire [DROP_W+1:0] meter_wide = {{(DROP_L2 + 2) {1'b0}}, meter_reg};
+  wire [DROP_W+1:0] meter_scaled = meter_wide << DROP_L2;
+
+  // The events are evaluated combinationally in stage AT_EVENT, because a
+  // registered event would compare the drop with a meter one beat older.
+  wire event_now = ({event_window, 2'b00} < meter_scaled) || (event_pw < cfg_los_level) || event_burst;
+
+  always @(posedge clk) begin
     sus_reg <= event_now || (hold_reg != {HOLD_W{1'b0}});
     if (!rst_reg) begin
       meter_reg <= {DVK_POW_W{1'b0}};
       hold_reg  <= HOLD[HOLD_W-1:0];
     end else begin
       if (raw_valid_reg[AT_EVENT]) begin
-        meter_reg <= meter_reg - (meter_reg >> 3) + (pw_reg >> 3);
+        meter_reg <= meter_reg - (meter_reg >> 3) + (event_pw >> 3);
       end
       if (acq_restart) begin
         hold_reg <= HOLD[HOLD_W-1:0];
@@ -590,10 +644,10 @@ module dvk_fe #(
     end
   end
 
-  // join: release a beat once the next beat's flag is known
-  localparam integer SUS_HIST = (HIST + LANES - 1) / LANES + 1;
-  reg held_valid_reg;
-  reg [2*LANES*2*Z_W-1:0] held_data_reg;
+  // join: release a beat once every drop window over its samples is known
+  localparam integer SUS_HIST = HIST_BEATS + DROP_BEATS;
+  reg held_valid_reg[0:DROP_BEATS-1];
+  reg [2*LANES*2*Z_W-1:0] held_data_reg[0:DROP_BEATS-1];
   reg [SUS_HIST-1:0] sus_hist_reg;
   reg out_valid_reg;
   reg [2*LANES*2*Z_W-1:0] out_data_reg;
@@ -602,22 +656,31 @@ module dvk_fe #(
   wire join_data = data_valid_reg[JOIN+1];
   wire join_sus = sus_pad_reg[SUS_PAD];
 
+  integer i8;
   always @(posedge clk) begin
     if (!rst_reg) begin
-      held_valid_reg <= 1'b0;
-      sus_hist_reg   <= {SUS_HIST{1'b0}};
-      out_valid_reg  <= 1'b0;
+      for (i8 = 0; i8 < DROP_BEATS; i8 = i8 + 1) begin
+        held_valid_reg[i8] <= 1'b0;
+      end
+      sus_hist_reg  <= {SUS_HIST{1'b0}};
+      out_valid_reg <= 1'b0;
     end else begin
-      out_valid_reg <= join_raw && held_valid_reg;
+      out_valid_reg <= join_raw && held_valid_reg[DROP_BEATS-1];
       if (join_raw) begin
-        held_valid_reg <= join_data;
-        sus_hist_reg   <= {sus_hist_reg[SUS_HIST-2:0], join_sus};
+        held_valid_reg[0] <= join_data;
+        for (i8 = 1; i8 < DROP_BEATS; i8 = i8 + 1) begin
+          held_valid_reg[i8] <= held_valid_reg[i8-1];
+        end
+        sus_hist_reg <= {sus_hist_reg[SUS_HIST-2:0], join_sus};
       end
     end
     out_suspect_reg <= join_sus || (|sus_hist_reg);
-    out_data_reg <= held_data_reg;
+    out_data_reg <= held_data_reg[DROP_BEATS-1];
     if (join_raw) begin
-      held_data_reg <= data_pad_reg[DATA_PAD];
+      held_data_reg[0] <= data_pad_reg[DATA_PAD];
+      for (i8 = 1; i8 < DROP_BEATS; i8 = i8 + 1) begin
+        held_data_reg[i8] <= held_data_reg[i8-1];
+      end
     end
   end
 

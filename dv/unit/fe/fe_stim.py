@@ -12,6 +12,22 @@ import refmodel  # noqa: E402
 
 # idle clocks after the last beat, so the join stage empties
 TAIL = 60
+HOLD = 96
+
+
+def drop_beats(spc):
+    """Beats in the drop window, which spans at least 32 symbols."""
+    return max(1, 32 // spc)
+
+
+def drop_start(spc):
+    """First beat of the power drop, after fe_settled has risen: 96·2^E beats from the restart at clock 200."""
+    return 1000 if spc >= 8 else 2000
+
+
+def reach_back(spc):
+    """Beats of skew history behind an output beat."""
+    return (16 + 2 * spc - 1) // (2 * spc)
 
 
 def simulate(spc, clocks, work):
@@ -54,7 +70,7 @@ def pack(spc, data):
 def build_stimulus(spc, rng, drop_lane, drop_beats):
     """A correlated I/Q signal with DC, gain and skew, clipping, a clear collision and a power drop."""
     lanes = 2 * spc
-    beats = 1400
+    beats = drop_start(spc) + 400
     n = beats * lanes
     base = rng.normal(size=(2, n + 64)) + 1j * rng.normal(size=(2, n + 64))
     taps = np.hanning(7)
@@ -72,7 +88,7 @@ def build_stimulus(spc, rng, drop_lane, drop_beats):
     tribs = np.array(tribs)
     # a clipping burst, then a power drop that starts at a chosen lane
     tribs[:, 700 * lanes:702 * lanes] *= 8
-    start = 1000 * lanes + drop_lane
+    start = drop_start(spc) * lanes + drop_lane
     tribs[:, start:start + drop_beats * lanes] *= 0.02
     codes = np.clip(np.round(tribs), -128, 127).astype(int)
     clocks = []
@@ -155,12 +171,12 @@ def run_model(spc, clocks, directory):
     clocks = clocks + [dict(clocks[-1], valid=0, codes=None, restart=0, clear=[0] * 4)] * TAIL
     os.makedirs(directory, exist_ok=True)
     out = simulate(spc, clocks, directory)
-    # Every beat after the restart leaves the unit except the last, which the join holds until a
-    # next beat, so the beat indices are counted back from the one before the last.
+    # Every beat after the restart leaves the unit except the last drop window's, which the join
+    # holds until later beats arrive, so the beat indices are counted back from the end.
     inputs = [index for index, item in enumerate(clocks) if item["valid"]]
     valid = [o for o in out if o["valid"]]
     for number, o in enumerate(valid):
-        o["index"] = len(inputs) - 1 - len(valid) + number
+        o["index"] = len(inputs) - drop_beats(spc) - len(valid) + number
     write_files(spc, clocks, out, directory)
     return clocks, out, valid
 
@@ -169,15 +185,36 @@ def meter_events(spc, beats, level):
     """The FE chapter's events per beat, from a meter that holds every earlier beat."""
     lanes = 2 * spc
     shift = int(math.log2(lanes))
+    window = drop_beats(spc)
+    recent = [0] * (window - 1)
     meter = 0
     events = []
     for item in beats:
         codes = [v for trib in item["codes"] for v in trib]
         power = min(65535, sum(v * v for v in codes) >> shift)
         clips = sum(1 for v in codes if v in (-128, 127))
-        events.append(dict(drop=4 * power < meter, low=power < level, burst=clips > lanes))
+        events.append(dict(drop=4 * (power + sum(recent)) < window * meter, low=power < level, burst=clips > lanes))
         meter = meter - (meter >> 3) + (power >> 3)
+        recent = (recent + [power])[1:]
     return events
+
+
+def steady_case(args, clocks, out, valid, events):
+    """A steady signal from reset: no event, and no suspect beat once the initial hold has ended."""
+    if args.first_beat:
+        raise SystemExit("FAIL fe: the steady case starts at reset")
+    first_free = HOLD + reach_back(args.spc)
+    late = [o["index"] for o in valid if o["index"] >= first_free and o["suspect"]]
+    fired = [number for number, event in enumerate(events) if any(event.values())]
+    print(f"model SPC={args.spc} {args.vec} beats 0 to {args.beats - 1}: {len(valid)} output beats, "
+          f"events at beats {fired[:8]}, suspect output beats from beat {first_free} on {late[:8]} ({len(late)})")
+    with open(os.path.join(args.out, "steady.cfg"), "w") as handle:
+        handle.write(f"{first_free - reach_back(args.spc)}\n")
+    with open(os.path.join(args.out, "model.txt"), "w") as handle:
+        if fired or late:
+            handle.write(f"MODEL_BAD events at beats {fired[:8]}, suspect output beats {late[:8]}\n")
+        else:
+            handle.write("MODEL_OK\n")
 
 
 def vector_case(args):
@@ -186,13 +223,15 @@ def vector_case(args):
     clocks, out, valid = run_model(args.spc, clocks, args.out)
     beats = [item for item in clocks if item["valid"]]
     events = meter_events(args.spc, beats, beats[0]["level"])
+    if args.steady:
+        steady_case(args, clocks, out, valid, events)
+        return
     first = args.first_beat
     bursts = [first + number for number, event in enumerate(events) if event["burst"]]
     drops = [first + number for number, event in enumerate(events) if event["drop"]]
     last_event = max(first + number for number, event in enumerate(events) if any(event.values()))
     # a beat's flag holds for 96 beats after its event, and an output beat ORs the flags of H beats back to one ahead
-    reach = (16 + 2 * args.spc - 1) // (2 * args.spc)
-    expected_last = last_event + 96 + reach
+    expected_last = last_event + HOLD + reach_back(args.spc)
     flags = {first + o["index"]: o["suspect"] for o in valid}
     model_last = max((number for number, flag in flags.items() if flag), default=-1)
     print(f"model SPC={args.spc} {args.vec} beats {first} to {first + args.beats - 1}: {len(valid)} output beats, "
@@ -215,6 +254,7 @@ def main():
     parser.add_argument("--vec", help="chan.py vector directory, replayed instead of the drop stimulus")
     parser.add_argument("--first-beat", type=int, default=0)
     parser.add_argument("--beats", type=int, default=400)
+    parser.add_argument("--steady", action="store_true", help="expect no event and no suspect beat after the hold")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if args.vec:
@@ -240,7 +280,7 @@ def main():
           f"los changes {sum(1 for a, b in zip(out, out[1:]) if a['los'] != b['los'])}")
 
     # every beat holding a dropped sample must be suspect
-    start = 1000 * lanes + args.drop_lane
+    start = drop_start(args.spc) * lanes + args.drop_lane
     end = start + drop_beats * lanes
     touched = []
     for o in valid:

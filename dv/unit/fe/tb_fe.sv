@@ -56,6 +56,8 @@ module tb_fe;
   integer beats = 0;
   integer suspects = 0;
   integer nclk = 0;
+  integer steady = -1;
+  integer late = 0;
   integer cycle = 0;
   string dir;
   reg [EXP_W-1:0] expected;
@@ -64,6 +66,8 @@ module tb_fe;
   initial begin
     if (!$value$plusargs("dir=%s", dir)) dir = "build/fe";
     if (!$value$plusargs("nclk=%d", nclk)) nclk = 0;
+    // a steady signal: no suspect output beat from this output beat on
+    if (!$value$plusargs("steady=%d", steady)) steady = -1;
     if (nclk <= 0 || nclk > MAX_CLK) begin
       $display("FAIL fe: bad clock count %0d", nclk);
       $finish;
@@ -101,15 +105,24 @@ module tb_fe;
         if (errors == 0) $display("DUT %h\nEXP %h", actual[DATA_W-1:0], expected[DATA_W-1:0]);
         errors++;
       end
+      if (m_smp_valid && m_smp_suspect) begin
+        suspects++;
+        if (steady >= 0 && beats >= steady) begin
+          if (late < 10)
+            $display("ERROR clock %0d: output beat %0d suspect on a steady signal", index, beats);
+          late++;
+        end
+      end
       if (m_smp_valid) beats++;
-      if (m_smp_valid && m_smp_suspect) suspects++;
       @(posedge clk);
       #0.5;
     end
     $display("fe %s: %0d clocks, %0d output beats compared, %0d suspect", dir, nclk, beats,
              suspects);
-    if (errors == 0 && beats > 0) $display("PASS fe %s", dir);
-    else $display("FAIL fe %s: %0d errors", dir, errors);
+    if (steady >= 0)
+      $display("fe %s: %0d suspect output beats from beat %0d on", dir, late, steady);
+    if (errors == 0 && late == 0 && beats > 0) $display("PASS fe %s", dir);
+    else $display("FAIL fe %s: %0d errors, %0d late suspect beats", dir, errors, late);
     $finish;
   end
 

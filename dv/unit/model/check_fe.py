@@ -9,7 +9,8 @@ from common import SPC, Checker, main_guard, run_unit
 
 LANES = 2 * SPC
 FILL = math.ceil(16 / LANES)
-JOIN = max(10, int(math.log2(LANES)) + 6)
+WINDOW = max(1, 32 // SPC)
+JOIN = max(10, int(math.log2(LANES)) + 6 + (1 if WINDOW > 1 else 0))
 TARGET = 64.0 ** 2
 
 
@@ -76,10 +77,10 @@ def converged_checks(checker):
     out, clocks = outputs(rows)
     out_float, _ = outputs(rows_float)
 
-    # latency: beat b leaves J + 2 clocks after beat b + 1 arrives
-    want = [arrivals[b + 1] + JOIN + 2 for b in range(FILL, len(arrivals) - 1)]
+    # latency: beat b leaves J + 2 clocks after beat b + W arrives
+    want = [arrivals[b + WINDOW] + JOIN + 2 for b in range(FILL, len(arrivals) - WINDOW)]
     checker.check("fe latency", clocks == want,
-                  f"{len(clocks)} output beats, expected {len(want)} at next arrival + {JOIN + 2}")
+                  f"{len(clocks)} output beats, expected {len(want)} at the arrival {WINDOW} beats later + {JOIN + 2}")
 
     tail = np.stack([v for _, v in out[-1500:]])
     tail_float = np.stack([v for _, v in out_float[-1500:]])
@@ -139,17 +140,20 @@ def dropout_checks(checker):
     quiet = flags[300:first - 20]
     checker.check("fe quiet", not any(quiet), f"{sum(quiet)} suspect beats in steady signal")
 
-    # long loss: los rises and clears, settled follows
-    codes = tributaries(rng, 3000, [0, 0, 0, 0], drop=(1000, 500))
-    lines, arrivals, _ = stimulus(rng, codes, 3000, [0, 0, 0, 0])
+    # long loss: los rises and clears, settled follows, 96·2^E beats after los clears
+    settle = 96 << max(0, 7 - int(math.log2(LANES)))
+    start = max(1000, settle + 200)
+    beats = start + 500 + settle + 500
+    codes = tributaries(rng, beats, [0, 0, 0, 0], drop=(start, 500))
+    lines, arrivals, _ = stimulus(rng, codes, beats, [0, 0, 0, 0])
     rows = run_unit("fe", 1, lines, "fe_los")
     los = [int(r[2]) for r in rows]
     settled = [int(r[3]) for r in rows]
-    c_drop = arrivals[1000]
-    ok = los[arrivals[900]] == 0 and settled[arrivals[900]] == 1 and los[arrivals[1400]] == 1 \
-        and settled[arrivals[1400]] == 0 and los[-1] == 0 and settled[-1] == 1
+    c_drop = arrivals[start]
+    ok = los[arrivals[start - 100]] == 0 and settled[arrivals[start - 100]] == 1 and los[arrivals[start + 400]] == 1 \
+        and settled[arrivals[start + 400]] == 0 and los[-1] == 0 and settled[-1] == 1
     rise = next((c for c in range(c_drop, len(los)) if los[c]), None)
-    checker.check("fe los", ok and rise is not None and rise < arrivals[1100],
+    checker.check("fe los", ok and rise is not None and rise < arrivals[start + 100],
                   f"los 0 before the loss, 1 inside, 0 after, risen {rise - c_drop if rise else None} clocks in")
     checker.check("fe los start", los[0] == 1, "los is set out of reset")
 
