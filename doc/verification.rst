@@ -224,7 +224,8 @@ written says so.
      - unit
      - Skew, DC and AGC loops, clip counts with a clear in the clock of an
        increment, LOS debounce, suspect bit for a drop at every position in a
-       beat.
+       beat (P = 8 and P = 4), and no suspect beat on a steady 16QAM signal
+       at P = 4 whose one-beat power falls below a quarter of the meter.
      - see README
    * - ``cdc_fft``
      - unit

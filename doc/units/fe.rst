@@ -150,10 +150,15 @@ Power meter, LOS and suspect bit
 
 The squares of the raw codes of all four tributaries go through a tree of 8P
 inputs. In stage L2+5, pw = min(65535, Σ >> L2) is the sum of the four
-tributaries' mean powers in code². In the same stage three events are
+tributaries' mean powers in code². The drop is judged over a window of
+W = max(1, 32/P) beats, so it always spans at least 32 symbols. Its power is
+s = pw(b) + pw(b-1) + ... + pw(b-W+1), with the beats before reset counted as
+0. Below P=32 the sum takes one more stage, so the events, the meter, the hold
+and LOS all sit one stage later there. We call the stage of the events
+E = L2+5 (P=32 and 64) or L2+6 (P=4 to 16). In stage E three events are
 evaluated against the meter register m as it stands in that clock:
 
-* drop: 4·pw < m, a drop of more than 6 dB in one beat,
+* drop: 4·s < W·m, a drop of more than 6 dB over the window,
 * low: pw < ``cfg_los_level``,
 * burst: more than 2P of the beat's 8P codes were clipped (density over
   1/4).
@@ -177,13 +182,17 @@ counter with 96, because the loops start again from their initial values.
 
 Because m is updated in the clock after each beat, beat b is compared with a
 meter that already holds beat b-1, also when the two beats are in
-consecutive clocks. This decides where the hold ends after a clipping burst.
-The burst raises m, and the beats after it are drops until m has decayed to
-four times their power. On the ``llr_clip_burst`` channel the first burst
-clips more than 2P codes in beats 9,214 to 9,227, beats 9,229 to 9,234 are
-drops, and the last suspect output beat is 9,331 (``make test TEST=fe``). A
-meter one beat older would take beat 9,235 as a drop as well and hold the
-flag one beat longer.
+consecutive clocks. The sum s is kept with one add per stage. Register k of
+W-1 prefix registers holds the power of the last k beats that left stage
+L2+5, and each one takes pw plus register k-1 as a beat leaves. In stage
+L2+5 of beat b the last of them already holds beats b-W+1 to b-1, and the sum
+with pw is registered into stage E.
+
+A clipping burst raises m, and the windows after it are drops until m has
+decayed to four times their power. On the ``llr_clip_burst`` channel at P=8
+the first burst clips more than 2P codes in beats 9,214 to 9,227, the windows
+that end at beats 9,232 to 9,235 are drops, and the last suspect output beat
+is 9,332 (``make test TEST=fe``).
 
 ``los`` is debounced from m < ``cfg_los_level`` per valid beat, one stage
 after the meter: it changes after 16 consecutive beats disagreeing with it.
@@ -195,34 +204,105 @@ before it trusts the level. It is cleared by reset, ``acq_restart`` and
 ``los``, and the beat that sets ``los`` clears it in the same clock.
 
 The data of output beat b and the flag of raw beat b reach the join together
-in stage J+1, with J = max(10, L2+6) (10 up to P=8, 13 at P=64) and the
-shorter path padded. The join holds each beat until the next valid beat
-arrives. Then it sends the held beat with ``m_smp_suspect`` set to the OR of
-the flags of beats b-H to b+1, where H = ceil(16/2P), because the skew window
-reaches H beats back and a drop late in a beat may only show in the next.
-A beat whose history was not yet valid passes the join as an empty slot, so
-it releases the held beat but is not sent itself.
+in stage J+1, with J = max(10, E+1) and the shorter path padded. The join
+holds the last W beats. When the next valid beat arrives it sends the oldest,
+beat b, with ``m_smp_suspect`` set to the OR of the flags of beats b-H to
+b+W, where H = ceil(16/2P). The skew window reaches H beats back, and a drop
+that starts late in beat b leaves that beat's power nearly whole, so the
+first window that shows it may end at b+W. A beat whose history was not yet
+valid passes the join as an empty slot. It moves the held beats on like any
+other beat but is not sent itself.
+
+======  ===  =========  ===  ==
+P       W    E          J    H
+======  ===  =========  ===  ==
+4       8    L2+6 = 9   10   2
+8       4    L2+6 = 10  11   1
+16      2    L2+6 = 11  12   1
+32      1    L2+5 = 11  12   1
+64      1    L2+5 = 12  13   1
+======  ===  =========  ===  ==
+
+Drop window
+-----------
+
+The window is sized so that the ordinary power of a steady signal never
+makes a drop. A window of n symbols holds 2n samples per tributary, and its
+power falls below a quarter of the mean only when many samples sit near the
+origin together. With dispersion the samples are Gaussian-like, and the
+probability of that follows from the eigenvalues of the samples' covariance
+(the raised-cosine autocorrelation at two samples per symbol), by a
+saddle-point approximation. With 3 dB between the two polarizations it is
+4.8e-4 for 4 symbols, 2.0e-6 for 8, 4.3e-11 for 16 and 2.8e-20 for 32
+(6.4e-18 with 6 dB between them, where 16 symbols give 7.1e-10). At a
+clock of 600 MHz a rate of 4e-11 per beat is still a drop about every 40
+seconds, which is why the window is 32 symbols and not 16. Note that one
+beat holds only 4 symbols at P=4 and 8 at P=8.
+
+Long steady vectors show the same. The table gives the drop events per beat
+on 4,194,304 symbols of each channel (Es/N0 28 dB, carrier -565 MHz, a
+45-degree state with 3 dB of loss on transmitted Y, 32 codes RMS, dispersion
+of 0 or 48 symbols), regrouped into beats of each P (``make fe-drop-rate``).
+The window's drops are counted by the model, and the one-beat drops by the
+same program from the same beat powers and meter. Without dispersion the
+one-beat rate is lower than for Gaussian samples, but far from zero at P=4.
+
+=====  ==========  =========  =========  ==========  ==========
+Modu-  Dispersion  One beat   One beat   One beat    Window,
+lation (symbols)   P=4        P=8        P=16, 64    every P
+=====  ==========  =========  =========  ==========  ==========
+QPSK   0           0          0          0           0
+QPSK   48          4.4e-4     1.9e-6     0           0
+16QAM  0           1.7e-5     0          0           0
+16QAM  48          5.0e-4     1.9e-6     0           0
+64QAM  0           3.7e-5     0          0           0
+64QAM  48          4.9e-4     0          0           0
+=====  ==========  =========  =========  ==========  ==========
+
+A zero is none in 1,048,576 beats at P=4, 524,288 at P=8, 262,144 at P=16
+and 65,536 at P=64.
+
+A real dropout takes the signal to the noise floor, and it is a drop once
+nearly all of a window lies inside it, while the meter decays by 1/8 per
+beat. For Gaussian samples at 32 codes RMS with the low event left out, the
+shortest dropout that is a drop at eight offsets across a beat is 32 symbols
+at P=4 and P=8, 36 at P=16, 44 at P=32 and 92 at P=64 (``make
+fe-drop-rate``, from the rule above in Python). The beats of a shorter
+dropout are still suspect when their power falls below ``cfg_los_level``,
+that is when the noise left in the dropout is more than 18 dB below a signal
+at the usual level (64 against 4,096 at the reset value).
 
 Latency
 -------
 
 The output of beat b is presented at clock t' + J + 2, where t' is the clock
-at which the next valid ADC beat is presented, so the last beat before a gap
-in the ADC stream waits for the gap to end. ``los`` and ``fe_settled`` are
-presented in stage L2+7 and the clip counters in stage L2+3. Only P=8 has
-been simulated, P=4 and P=64 have been linted only.
+at which valid ADC beat b+W is presented, so the last W beats before a gap in
+the ADC stream wait for the gap to end. With a beat every clock that is
+J + W + 2 clocks (20 at P=4, 17 at P=8, 16 at P=16, 15 at P=32 and 16 at
+P=64).
+``los`` and ``fe_settled`` are presented in stage E+2 and the clip counters
+in stage L2+3. P=4 and P=8 have been simulated against the model, P=16 to
+P=64 have been linted only.
 
 Verification
 ------------
 
-The ``fe`` test runs at P=8 against the reference model and compares every output beat, the suspect bit, ``los``,
-``fe_settled`` and the clip counters bit for bit. It covers skew of every
-tributary, DC and AGC convergence, I/Q correlation, clip counts with a clear
-colliding with an increment, LOS debounce, ``fe_settled`` rising 768 beats
-after ``acq_restart`` and a power drop at every position in a beat (every one
-of the 16 lanes at P=8). A last case replays beats 9,000 to 9,399 of the
+The ``fe`` test runs at P=8 and P=4 against the reference model and compares
+every output beat, the suspect bit, ``los``, ``fe_settled`` and the clip
+counters bit for bit. It covers skew of every tributary, DC and AGC
+convergence, I/Q correlation, clip counts with a clear colliding with an
+increment, LOS debounce, ``fe_settled`` rising 96·2^E beats after
+``acq_restart`` and a power drop at every position in a beat (16 lanes at
+P=8, 8 at P=4). For the drop, the model's output must mark every beat that
+holds a dropped sample after the skew, the beat in which the drop starts
+included. At P=8 a further case replays beats 9,000 to 9,399 of the
 ``llr_clip_burst`` channel, made by ``chan.py`` with that test's arguments,
 over the first clipping burst, the drops after it and the end of the hold.
+At P=4 a steady 16QAM signal from reset (the channel of the drop window's
+table without dispersion, seed 21, 20,500 beats) must give no event in the
+chapter's rule, computed in Python, and no suspect output beat after the
+initial hold, in the model and in the design. Its beat 8,979 has 0.18 of
+the meter's power, a drop under a one-beat window.
 
 ``model_slots`` and ``model_slots_64qam`` run the whole reference model on
 the example channel and hold the radial error of the payload in slots 2 to 7

@@ -43,11 +43,42 @@ def gaussian_tail(symbols, weak, fraction=0.25):
     return norm.cdf(w) + norm.pdf(w) * (1 / w - 1 / u)
 
 
+def dropout_found(rng, spc, symbols, offset):
+    """Whether the chapter's drop rule fires on a dropout of Gaussian samples, with no low event."""
+    lanes = 2 * spc
+    window = max(1, 32 // spc)
+    beats = 400
+    codes = rng.normal(size=(4, beats * lanes)) * 32
+    start = 200 * lanes + offset
+    codes[:, start:start + 2 * symbols] = 0
+    codes = np.clip(np.round(codes), -128, 127).astype(np.int64)
+    power = np.minimum(65535, (codes.reshape(4, beats, lanes) ** 2).sum(axis=(0, 2)) >> int(np.log2(lanes)))
+    meter = 0
+    recent = [0] * (window - 1)
+    for beat in range(beats):
+        if 4 * (int(power[beat]) + sum(recent)) < window * meter:
+            return beat >= 195
+        meter = meter - (meter >> 3) + (int(power[beat]) >> 3)
+        if window > 1:
+            recent = recent[1:] + [int(power[beat])]
+    return False
+
+
+def shortest_dropout(spc):
+    """The shortest dropout in symbols that is a drop at 8 offsets across a beat."""
+    rng = np.random.default_rng(5)
+    lanes = 2 * spc
+    for symbols in range(4, 257, 4):
+        if all(dropout_found(rng, spc, symbols, offset) for offset in range(0, lanes, max(1, lanes // 8))):
+            return symbols
+    return None
+
+
 def measure(tool, vector, spc, skip):
     text = subprocess.run([tool, os.path.join(vector, "adc.txt"), str(spc), str(skip)], check=False,
                           capture_output=True, text=True)
     line = text.stdout.strip().splitlines()[-1] if text.stdout.strip() else ""
-    match = re.match(r"spc \d+ window (\d+) beats \d+ counted (\d+) one_beat (\d+) window_rule (\d+) model (\d+) "
+    match = re.match(r"spc \d+ window (\d+) beats (\d+) counted (\d+) one_beat (\d+) window_rule (\d+) model (\d+) "
                      r"suspect (\d+) runs (\d+)$", line)
     if text.returncode or not match:
         raise SystemExit(f"FAIL fe_drop_rate: {vector} at P={spc}: {line or text.stderr.strip()}")
@@ -75,6 +106,9 @@ def main():
         print(f"  P={spc:<3} one beat {gaussian_tail(spc, 0.5):.2e}  window of {window} beats "
               f"{gaussian_tail(spc * window, 0.5):.2e}")
 
+    print("shortest dropout that is a drop at every offset: " +
+          ", ".join(f"P={spc} {shortest_dropout(spc)} symbols" for spc in sorted(set(args.spcs + [32]))))
+
     for mod in args.mods:
         for cd in args.cds:
             seed = 101 + ["16qam", "qpsk", "64qam"].index(mod) + (3 if cd else 0)
@@ -84,10 +118,10 @@ def main():
                                 *CHANNEL, "--symbols", str(args.symbols), "--spc", "4", "--seed", str(seed),
                                 "--out", vector], check=True, stdout=subprocess.DEVNULL)
             for spc in args.spcs:
-                window, counted, single, windowed, model, suspect, runs = measure(tool, vector, spc, 200)
-                print(f"{mod:5} cd {cd:4g} P={spc:<3} window {window} beats {counted:8d}: one-beat drops {single:6d} "
-                      f"({single / counted:.1e} per beat), window drops {windowed} (model {model}), "
-                      f"suspect beats {suspect} in {runs} runs")
+                window, beats, counted, single, windowed, model, suspect, runs = measure(tool, vector, spc, 200)
+                print(f"{mod:5} cd {cd:4g} P={spc:<3} beats {beats:8d}: one-beat drops {single:4d} ({single / beats:.1e} "
+                      f"per beat), {window}-beat window drops {windowed} (model {model}), suspect beats after "
+                      f"the first 200: {suspect} of {counted}")
 
 
 if __name__ == "__main__":

@@ -59,3 +59,8 @@ test-fe:
 	done; \
 	$(call fe_run,4,steady,--vec $(FE_STEADY) --beats $(FE_STEADY_BEATS) --steady,+steady=$$(cat $$out/steady.cfg)); \
 	echo "PASS fe"
+
+# False drop events on long steady vectors, one beat against the drop window, outside CI (about 25 minutes)
+.PHONY: fe-drop-rate
+fe-drop-rate:
+	python3 $(FE_DIR)/drop_rate.py
