@@ -281,8 +281,9 @@ the ADC stream wait for the gap to end. With a beat every clock that is
 J + W + 2 clocks (20 at P=4, 17 at P=8, 16 at P=16, 15 at P=32 and 16 at
 P=64).
 ``los`` and ``fe_settled`` are presented in stage E+2 and the clip counters
-in stage L2+3. P=4 and P=8 have been simulated against the model, P=16 to
-P=64 have been linted only.
+in stage L2+3. The ``fe`` test runs P=4 and P=8. The drop case has also been
+run by hand at P=16 and P=32 (lanes 0, P and 2P-1), equal to the model, and
+P=64 has been linted only.
 
 Verification
 ------------
