@@ -24,7 +24,7 @@ SMALL = {
     "cpr": {"CPR_PHASES": "32"},
     "cpr_restart": {"CPR_PHASES": "32"},
     "cpr_pilot": {"CPR_PHASES": "32"},
-    "dmp": {"DMP_QAM64": "1"},
+    "dmp": {"DMP_QAM64": "1", "DMP_SIZES": "8"},
     "ctl_unit": {"CTL_UNIT_BUILDS": "full"},
     "cdc_os": {"CDC_OS_SIZES": "32"},
     "cdc_fft": {"CDC_FFT_SIZES": "32"},
