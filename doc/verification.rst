@@ -927,12 +927,11 @@ written says so.
        payload symbols from 2.25 superframes after the LOCKED read to the
        end at most 0.3 % may leave erased, the framer chapter's budget for
        aligned symbols (Scale check). The scoreboard and the LLR rule.
-     - fails, listed as a known issue: LOCKED at clock 6,563 and kept, the
-       design equals the model over 39,477 clocks and none of 954,112
-       unerased LLRs at ±15 is wrong, but the FE raises a drop event at ADC
-       beats 13,532 and 32,586, where the power of a beat falls below a
-       quarter of the meter by chance. Each leaves 269 LLR beats erased, so
-       1.933 % of the payload is erased on each polarization
+     - passes: LOCKED at clock 6,563 and kept, the design equals the model
+       over 39,477 clocks, none of the 214,358 payload symbols in the
+       window is erased and none of 971,008 unerased LLRs at ±15 is wrong.
+       The seed (28) is one on which the FE's former one-beat drop rule
+       fired twice, at ADC beats 13,532 and 32,586
    * - ``top_p64``
      - top (long, by name)
      - The design at the product size, P = 64 and N = 256, on the example
