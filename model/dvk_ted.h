@@ -114,10 +114,12 @@ constexpr int TED_WRAP_GUARD = 8192;
 // The slow gear starts from the mean of i over the errors of the last 2^12 symbols.
 constexpr int TED_MEAN_SYMBOLS_LOG2 = 12;
 
-// Start steps of the loop in the order the acquisition attempts take them: 0, +1,000
-// and +500 ppm of the ADC clock (2^-21 sample per sample). Reset and acq_restart go
-// back to the first.
+// Fixed start steps of the loop in the order the acquisition attempts take them: 0,
+// +1,000 and +500 ppm of the ADC clock (2^-21 sample per sample).
 constexpr int64_t TED_START_STEPS[3] = {0, 2097, 1049};
+// A loop whose mean |e| over its last 2^12 symbols lies below 7/8 of that of a uniform
+// error (2^14) has held the phase, and the next attempt starts from its mean step.
+constexpr int64_t TED_HELD_SPREAD = 14336;
 
 class Ted {
  public:
@@ -163,8 +165,8 @@ class Ted {
   void restart() {
     const int64_t now = clock_ - 1;
     start_index_ = 0;
+    start_step_ = TED_START_STEPS[0];
     was_running_ = false;
-    locked_seen_ = false;
     clear_loop();
     mu_ = 0;
 
@@ -218,13 +220,8 @@ class Ted {
       overflow_ = false;
     }
 
-    // the next attempt starts from the next start step
-    if (was_running_ && !running) {
-      if (!locked_seen_) start_index_ = (start_index_ + 1) % 3;
-      locked_seen_ = false;
-    }
+    if (was_running_ && !running) next_start();
     was_running_ = running;
-    if (seq_state == 9) locked_seen_ = true;
 
     // loop filter updates that reach the word of this clock's bins
     while (!loop_updates_.empty() && loop_updates_.front().clock <= c) {
@@ -323,6 +320,7 @@ class Ted {
     last_error_ = e;
     const int64_t base = slow && !last_slow_ ? floor_shift(mean_, mean_shift_) : integ_;
     mean_ += floor_shift(integ_ * (int64_t(1) << mean_shift_) - mean_, floor_log2(uint64_t(mean_count_ + 1)));
+    spread_ += floor_shift(std::abs(e) * (int64_t(1) << mean_shift_) - spread_, floor_log2(uint64_t(mean_count_ + 1)));
     mean_count_ = std::min<int64_t>(mean_count_ + 1, int64_t(1) << mean_shift_);
     last_slow_ = slow;
     integ_ = clamp(base + floor_shift(e * 8192, l_ + 13 + gear) + floor_shift(d * 8192, TED_FREQ_SHIFT + gear),
@@ -343,12 +341,26 @@ class Ted {
     mu_ = mu_ + floor_shift(count * step_, 6) + (count - lanes_) * unit;
   }
 
+  // At an attempt end a loop that ran fewer than 2^A errors since its last clear is
+  // tried again from the same step. A loop that held the phase hands its mean step to the
+  // next attempt, and any other takes the next fixed step.
+  void next_start() {
+    if (mean_count_ < (int64_t(1) << mean_shift_)) return;
+    if (spread_ < TED_HELD_SPREAD * (int64_t(1) << mean_shift_)) {
+      start_step_ = clamp(floor_shift(mean_, mean_shift_ + 8), 0, TED_START_STEPS[1]);
+    } else {
+      start_index_ = (start_index_ + 1) % 3;
+      start_step_ = TED_START_STEPS[start_index_];
+    }
+  }
+
   void clear_loop() {
-    integ_ = TED_START_STEPS[start_index_] * 256;
-    step_ = TED_START_STEPS[start_index_];
+    integ_ = start_step_ * 256;
+    step_ = start_step_;
     last_error_ = 0;
     mean_ = integ_ * (int64_t(1) << mean_shift_);
     mean_count_ = 0;
+    spread_ = 0;
     last_slow_ = false;
   }
 
@@ -378,15 +390,15 @@ class Ted {
   Config config_;
   int n_, lanes_, l_, levels_, window_, window_bits_, extra_;
   int start_index_ = 0;
+  int64_t start_step_ = 0;
   bool was_running_ = false;
-  bool locked_seen_ = false;
   std::deque<TedMatrix> history_;
   LastBeat last_beat_;
   int64_t step_max_;
   int64_t clock_ = 0;
   int64_t integ_ = 0, step_ = 0, mu_ = 0, last_error_ = 0;
   int mean_shift_ = 0;
-  int64_t mean_ = 0, mean_count_ = 0;
+  int64_t mean_ = 0, mean_count_ = 0, spread_ = 0;
   bool last_slow_ = false;
   std::deque<std::pair<int64_t, TimingWord>> words_;
   std::deque<LoopUpdate> loop_updates_;

@@ -262,52 +262,90 @@ At P=8 the loop pulls in only about ±500 ppm from where it starts. At
 path corrects (0.5/32 per beat), the phase slips, and FRAME times out
 before the difference term has moved the step. Starting every clear at
 +500 ppm, the middle of the ADC's range, fixes +1,000 ppm but moves the
-same limit to 0 ppm. We tried it on a copy of the model, run by hand on the
-vectors of ``llr_first_scale`` (QPSK at 9.25 dB and 0 ppm, seeds 1 to 6,
-without its restarts). It locked 4,223 clocks after LOS cleared on one
+same limit to 0 ppm. We tried that on a copy of the model, run by hand on
+the vectors of ``llr_first_scale`` (QPSK at 9.25 dB and 0 ppm, seeds 1 to
+6, without its restarts). It locked 4,223 clocks after LOS cleared on one
 seed, after 13,439 and 15,487 clocks on two and not at all on three,
 against 4,222 clocks on every seed from a start of 0.
 
-We therefore give each acquisition attempt its own start step. An attempt
-ends in the clock in which ``seq_state`` falls below TIMING while the loop
-ran in the clock before. That is the sequencer's return to SIGNAL after a
-timeout, and also after a LOS. The attempts take the start steps in this
-order and then repeat:
+Each acquisition attempt therefore starts the loop from a start step of its
+own. An attempt ends in the clock in which ``seq_state`` falls below TIMING
+while the loop ran in the clock before, which is the sequencer's return to
+SIGNAL after a timeout or a LOS. A fall-back to TIMING does not end an
+attempt. Reset and ``acq_restart`` set the start step to 0 and point at the
+first of the fixed steps below, and ``acq_restart`` wins over an attempt end
+in the same clock.
 
-=======  ===========  ==========
-Attempt  Start step   ADC offset
-=======  ===========  ==========
-1        0            0 ppm
-2        2,097        +1,000 ppm
-3        1,049        +500 ppm
-=======  ===========  ==========
+At an attempt end the next start step is given by the first of these rules
+that holds:
 
-Reset and ``acq_restart`` go back to attempt 1, and ``acq_restart`` wins
-over an attempt end in the same clock. An attempt in which ``seq_state``
-reached LOCKED is tried once more from its own start step when it ends, so
-a LOS in LOCKED, or a timeout after a fall-back from LOCKED, relocks from the
-step that locked. The attempt after that takes the next step as usual. The
-clear in the clock that ends an attempt already uses the start step of the
-following attempt, and a gearbox overflow clears to the start step of the
-attempt in which it happens. A fall-back to TIMING does not end an attempt. The NCO holds
-mu = 0 while the loop is cleared, and the words of those beats carry the
-start step.
+#. The loop took fewer than 2^A errors since its last clear (n < 2^A):
+   the same start step again.
+#. The loop held the phase (h < 14,336·2^A): its mean step
+   floor(m / 2^(A+8)), clamped to 0 to 2,097.
+#. Otherwise: the next fixed step, taken in this order and then from the top
+   again.
 
-At N of 32 or more a channel that locks on its first attempt runs exactly
-as it did with a single start step of 0. At P=8, N=32 the channel of
-``ppm1000_reset`` locks on the second attempt in the model, 11,402 to
-11,403 clocks after LOS clears on seeds 1 to 6 (``ppm1000_reset_seeds``).
-A run by hand of the same channel with the ADC +750 ppm fast (seed 46)
-locks on the second attempt as well. So do runs by hand of the
-``ppm1000_reset`` channel (seed 46, 16 superframes) at P=16, N=64 and at
-P=32, N=128, which never locked from a single start of 0. They lock 116,896
-and 120,384 symbols after LOS clears. At P=64, N=256 the example channel
-(seed 1) locks on the first attempt at 0 and +1,000 ppm, 76,608 and 199,744
-symbols after LOS clears, as it did before.
-A channel at 0 ppm whose first attempt times out for another reason spends
-its second attempt at +1,000 ppm, and at P=8 we expect that attempt to time
-out as well before the third starts at +500 ppm. ``pdl45`` with EQ_CTRL
-cleared at 3 dB, whose frame is never found, shows it.
+=====  ===========  ==========
+Order  Fixed step   ADC offset
+=====  ===========  ==========
+1      0            0 ppm
+2      2,097        +1,000 ppm
+3      1,049        +500 ppm
+=====  ===========  ==========
+
+Here m and n are the mean of i and its count (see Gear shift), and h is the
+mean of |e| over the same errors, with the same rate r and the same point in
+the update:
+
+=========  ================================================================  ======
+Register   Update                                                            Width
+=========  ================================================================  ======
+h          h + ((|e|·2^A - h) >>> r)                                         16+A
+=========  ================================================================  ======
+
+|e| of -2^15 is 2^15, and every clear sets h to 0. An error spread evenly
+over the turn has a mean |e| of 2^14 = 16,384, so the limit of 14,336 is 7/8
+of that. The clear in the clock that ends an attempt already uses the new
+start step. A gearbox overflow clears the loop to the start step of the
+attempt in which it happens, and since it also sets n to 0, an attempt that
+ends soon after an overflow starts the next one from the same step. The NCO
+holds mu = 0 while the loop is cleared, and the words of those beats carry
+the start step.
+
+A LOS, or a timeout in a later state, says nothing against the clock the
+loop has followed, so a loop that held the phase hands its step on, and a LOS
+in LOCKED relocks from the step that locked. A loop that ran less than
+2^12 symbols has not tested its start step, so that step is tried again.
+Only a loop that ran longer without holding the phase moves on to a fixed
+step. A loop that keeps failing that way reaches every fixed step within
+three attempts, and a loop that sat on a false step is caught in the same
+way. For example, on the case of ``model_ted_los`` below, a second attempt
+started from 2,097 ended its EQ_CMA timeout on a mean step of 3,930 (the
+channel's is 83) with h/2^A at 15,898, so rule 3 applied.
+
+The wrapped difference d would give the frequency error directly, but not at
+N=32. There the error of a single beat is mostly pattern noise even on clean
+QPSK at 22 dB, and d wraps on about one beat in six. On the first attempt of
+the ``ppm1000_reset`` channel, which slips 2,047 LSB of step below the ADC,
+the mean of d over the last 2^12 symbols was worth only 246 LSB. The spread
+of the error separates the two kinds of loop instead. At every attempt end
+of the vectors of ``model_ted_los`` and the channels of ``ppm1000_reset`` and
+``pdl45`` (3 dB, EQ_CTRL cleared), run by hand on a copy of the model that
+printed h, loops that held the phase ended at a mean |e| of 8,838 to 11,242
+(16QAM) and 10,349 to 13,513 (QPSK at 9.25 dB and 16QAM with PDL), and loops
+that slipped or sat on a false step at 15,665 to 17,581.
+
+``model_ted_los`` runs the model on a 300-beat loss of light during the
+first attempt (QPSK at 9.25 dB or 16QAM at 15.71 dB with the impairments of
+the example channel) and requires LOCKED within 2^19 symbols of the light's
+return. Its results are given under Verification. At N of 32 or more a
+channel that locks on its first attempt runs exactly as it did with a single
+start step of 0. The channel of ``ppm1000_reset`` ends its first attempt
+without holding the phase (mean |e| of 16,677) and locks on the second from
++1,000 ppm as before. With EQ_CTRL cleared, ``pdl45`` at 3 dB never finds
+the frame, and its later attempts start from the mean steps 203 and 285 of
+the attempts before (the channel's step is 210).
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three
