@@ -220,7 +220,16 @@ class Ted {
       overflow_ = false;
     }
 
-    if (was_running_ && !running) next_start();
+    // The means take an error two clocks after its own clock, before its step reaches a word, so at an
+    // attempt end they already hold the errors up to two clocks before it. Take those in flight first.
+    if (was_running_ && !running) {
+      for (auto& update : loop_updates_)
+        if (update.clock <= c + 1 && update.taken) {
+          filter(update.error, update.slow);
+          update.taken = false;
+        }
+      next_start();
+    }
     was_running_ = running;
 
     // loop filter updates that reach the word of this clock's bins

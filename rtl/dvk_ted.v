@@ -107,16 +107,12 @@ module dvk_ted #(
   localparam signed [NCO_W-1:0] LANES_LONG = LANES_P1[NCO_W-1:0];
   localparam signed [NCO_W-1:0] ONE_SAMPLE = 1 << MU_FRAC;
 
-  // start steps of the attempts: 0, +1,000 and +500 ppm
-  localparam integer START_1 = 2097;
-  localparam integer START_2 = 1049;
-  // NCO moves of each start step, which the NCO takes in the clock after a clear
-  localparam integer START_1_SHORT = START_1 * LANES_M1 / 64 - (1 << MU_FRAC);
-  localparam integer START_1_FULL = START_1 * LANES / 64;
-  localparam integer START_1_LONG = START_1 * LANES_P1 / 64 + (1 << MU_FRAC);
-  localparam integer START_2_SHORT = START_2 * LANES_M1 / 64 - (1 << MU_FRAC);
-  localparam integer START_2_FULL = START_2 * LANES / 64;
-  localparam integer START_2_LONG = START_2 * LANES_P1 / 64 + (1 << MU_FRAC);
+  // fixed start steps of the attempts: 0, +1,000 and +500 ppm
+  localparam signed [DVK_STEP_W-1:0] START_1 = 16'sd2097;
+  localparam signed [DVK_STEP_W-1:0] START_2 = 16'sd1049;
+  // A loop whose mean |e| lies below 7/8 of a uniform error's has held the phase.
+  localparam [15:0] HELD_SPREAD = 16'd14336;
+  localparam integer SPREAD_W = 16 + MEAN_SHIFT;
 
   // detector pipeline positions, counted in clocks after the input register
   localparam integer AT_TERM = 3;
@@ -520,59 +516,55 @@ module dvk_ted #(
         tone_wide[TONE_SHIFT+:DVK_TONE_W];
   end
 
-  // Each acquisition attempt starts the loop from the next of three steps, so
-  // that an ADC far from the start of one attempt is near that of another.
-  // An attempt ends when seq_state falls below TIMING, and reset and
-  // acq_restart go back to a start step of 0. An attempt that reached LOCKED
-  // is tried once more from its own step, because a LOS in LOCKED also ends it.
+  // Each acquisition attempt starts the loop from a start step. At an attempt
+  // end (seq_state falls below TIMING) a loop that ran 2^MEAN_SHIFT errors
+  // since its last clear and held the phase hands its mean step to the next
+  // attempt, one that ran fewer is tried again from the same step, and any
+  // other moves to the next of the three fixed steps.
   reg loop_run_last_reg;
-  reg locked_seen_reg;
   reg [1:0] start_index_reg;
+  reg signed [DVK_STEP_W-1:0] start_step_reg;
+  reg signed [MEAN_W-1:0] mean_reg;
+  reg [MEAN_COUNT_W-1:0] mean_count_reg;
+  reg [SPREAD_W-1:0] spread_reg;
+
   wire attempt_end = loop_run_last_reg && (seq_state < DVK_ST_TIMING);
-  wire [1:0] start_index_next = locked_seen_reg ? start_index_reg :
-      (start_index_reg == 2'd2) ? 2'd0 : start_index_reg + 2'd1;
-  wire [1:0] start_index = (!rst_reg || acq_restart) ? 2'd0 : attempt_end ? start_index_next : start_index_reg;
+  wire mean_full = mean_count_reg == MEAN_COUNT_MAX;
+  wire phase_held = spread_reg[SPREAD_W-1:MEAN_SHIFT+11] < HELD_SPREAD[15:11];
+  wire signed [MEAN_W-1:0] mean_step = mean_reg >>> (MEAN_SHIFT + 8);
+  wire signed [MEAN_W-1:0] step_top = {{(MEAN_W - DVK_STEP_W) {1'b0}}, START_1};
+  wire signed [DVK_STEP_W-1:0] held_step = mean_step[MEAN_W-1] ? {DVK_STEP_W{1'b0}} :
+      (mean_step > step_top) ? START_1 : mean_step[DVK_STEP_W-1:0];
+  wire [1:0] index_next = (start_index_reg == 2'd2) ? 2'd0 : start_index_reg + 2'd1;
+  wire [1:0] start_index = (!rst_reg || acq_restart) ? 2'd0 :
+      (attempt_end && mean_full && !phase_held) ? index_next : start_index_reg;
+  reg signed [DVK_STEP_W-1:0] fixed_step;
   reg signed [DVK_STEP_W-1:0] start_step;
-  reg signed [DVK_MU_W+1:0] start_short;
-  reg signed [DVK_MU_W+1:0] start_full;
-  reg signed [DVK_MU_W+1:0] start_long;
 
   always @(*) begin
     case (start_index)
-      2'd1: begin
-        start_step  = START_1[DVK_STEP_W-1:0];
-        start_short = START_1_SHORT[DVK_MU_W+1:0];
-        start_full  = START_1_FULL[DVK_MU_W+1:0];
-        start_long  = START_1_LONG[DVK_MU_W+1:0];
-      end
-      2'd2: begin
-        start_step  = START_2[DVK_STEP_W-1:0];
-        start_short = START_2_SHORT[DVK_MU_W+1:0];
-        start_full  = START_2_FULL[DVK_MU_W+1:0];
-        start_long  = START_2_LONG[DVK_MU_W+1:0];
-      end
-      default: begin
-        start_step  = {DVK_STEP_W{1'b0}};
-        start_short = {(DVK_MU_W + 2) {1'b0}};
-        start_full  = {(DVK_MU_W + 2) {1'b0}};
-        start_long  = {(DVK_MU_W + 2) {1'b0}};
-      end
+      2'd1: fixed_step = START_1;
+      2'd2: fixed_step = START_2;
+      default: fixed_step = {DVK_STEP_W{1'b0}};
     endcase
+    if (!rst_reg || acq_restart) begin
+      start_step = {DVK_STEP_W{1'b0}};
+    end else if (attempt_end && mean_full) begin
+      start_step = phase_held ? held_step : fixed_step;
+    end else begin
+      start_step = start_step_reg;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_reg) begin
       loop_run_last_reg <= 1'b0;
-      locked_seen_reg   <= 1'b0;
       start_index_reg   <= 2'd0;
+      start_step_reg    <= {DVK_STEP_W{1'b0}};
     end else begin
       loop_run_last_reg <= loop_run;
       start_index_reg   <= start_index;
-      if (acq_restart || attempt_end) begin
-        locked_seen_reg <= 1'b0;
-      end else if (seq_state == DVK_ST_LOCKED) begin
-        locked_seen_reg <= 1'b1;
-      end
+      start_step_reg    <= start_step;
     end
   end
 
@@ -596,8 +588,6 @@ module dvk_ted #(
   reg signed [DVK_MU_W+1:0] adv_long_reg;
   reg lf_slow_reg;
   reg gear_last_reg;
-  reg signed [MEAN_W-1:0] mean_reg;
-  reg [MEAN_COUNT_W-1:0] mean_count_reg;
   reg [3:0] mean_rate_reg;
 
   // gains by the state of the error's own clock, a quarter from EQ_DD on
@@ -622,6 +612,17 @@ module dvk_ted #(
   wire signed [INT_W-1:0] integ_base = (lf_slow_reg && !gear_last_reg) ? mean_now : integ_reg;
   wire signed [MEAN_W-1:0] mean_gap = ({{MEAN_SHIFT{integ_reg[INT_W-1]}}, integ_reg} <<< MEAN_SHIFT) - mean_reg;
   wire signed [MEAN_W-1:0] mean_start = {{MEAN_SHIFT{start_integ[INT_W-1]}}, start_integ} <<< MEAN_SHIFT;
+  wire [15:0] err_size = err_reg[15] ? 16'd0 - err_reg : err_reg;
+  reg [15:0] lf_size_reg;
+  wire signed [SPREAD_W:0] spread_gap = $signed(
+      {1'b0, lf_size_reg, {MEAN_SHIFT{1'b0}}}
+  ) - $signed(
+      {1'b0, spread_reg}
+  );
+  // The spread stays within its own width, so the move's top bit goes unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SPREAD_W:0] spread_move = spread_gap >>> mean_rate_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The rate floor(log2(n+1)) is kept in a register beside n, so that the
   // mean's update does not wait on a compare of the count.
   wire [MEAN_COUNT_W:0] count_one = {1'b0, mean_count_reg} + 1'b1;
@@ -654,11 +655,9 @@ module dvk_ted #(
       mean_reg <= mean_start;
       mean_count_reg <= {MEAN_COUNT_W{1'b0}};
       mean_rate_reg <= 4'd0;
+      spread_reg <= {SPREAD_W{1'b0}};
       step_reg <= start_step;
       step_use_reg <= start_step;
-      adv_short_reg <= start_short;
-      adv_full_reg <= start_full;
-      adv_long_reg <= start_long;
     end else begin
       if (gb_overflow) begin
         lf_valid_reg <= 1'b0;
@@ -669,6 +668,7 @@ module dvk_ted #(
         mean_reg <= mean_start;
         mean_count_reg <= {MEAN_COUNT_W{1'b0}};
         mean_rate_reg <= 4'd0;
+        spread_reg <= {SPREAD_W{1'b0}};
         step_reg <= start_step;
       end else begin
         lf_valid_reg <= err_valid_reg;
@@ -679,6 +679,7 @@ module dvk_ted #(
         if (lf_valid_reg) begin
           gear_last_reg <= lf_slow_reg;
           mean_reg <= mean_reg + (mean_gap >>> mean_rate_reg);
+          spread_reg <= spread_reg + spread_move[SPREAD_W-1:0];
           if (mean_count_reg != MEAN_COUNT_MAX) begin
             mean_count_reg <= mean_count_reg + 1'b1;
             if (rate_up) mean_rate_reg <= mean_rate_reg + 1'b1;
@@ -701,16 +702,17 @@ module dvk_ted #(
           end
         end
       end
-      step_use_reg  <= step_reg;
-      adv_short_reg <= move_short[DVK_MU_W+1:0];
-      adv_full_reg  <= move_full[DVK_MU_W+1:0];
-      adv_long_reg  <= move_long[DVK_MU_W+1:0];
+      step_use_reg <= step_reg;
     end
     lf_sum_reg <= slow_gear ? int_slow : int_fast;
     lf_freq_reg <= slow_gear ? freq_slow : freq_fast;
     lf_slow_reg <= slow_gear;
     lf_prop_reg <= slow_gear ? prop_slow : prop_fast;
     lf_prop_d_reg <= lf_prop_reg;
+    lf_size_reg <= err_size;
+    adv_short_reg <= move_short[DVK_MU_W+1:0];
+    adv_full_reg <= move_full[DVK_MU_W+1:0];
+    adv_long_reg <= move_long[DVK_MU_W+1:0];
   end
 
   // NCO

@@ -324,17 +324,21 @@ way. For example, on the case of ``model_ted_los`` below, a second attempt
 started from 2,097 ended its EQ_CMA timeout on a mean step of 3,930 (the
 channel's is 83) with h/2^A at 15,898, so rule 3 applied.
 
-The wrapped difference d would give the frequency error directly, but not at
-N=32. There the error of a single beat is mostly pattern noise even on clean
-QPSK at 22 dB, and d wraps on about one beat in six. On the first attempt of
-the ``ppm1000_reset`` channel, which slips 2,047 LSB of step below the ADC,
-the mean of d over the last 2^12 symbols was worth only 246 LSB. The spread
-of the error separates the two kinds of loop instead. At every attempt end
-of the vectors of ``model_ted_los`` and the channels of ``ppm1000_reset`` and
-``pdl45`` (3 dB, EQ_CTRL cleared), run by hand on a copy of the model that
-printed h, loops that held the phase ended at a mean |e| of 8,838 to 11,242
-(16QAM) and 10,349 to 13,513 (QPSK at 9.25 dB and 16QAM with PDL), and loops
-that slipped or sat on a false step at 15,665 to 17,581.
+The mean of the wrapped difference d over the same errors would give the
+frequency error the loop still has, but at N=32 the error of a single beat is
+mostly pattern noise, and d wraps on about one beat in six even on clean QPSK
+at 22 dB. On the first attempt of the ``ppm1000_reset`` channel, which slips
+2,047 LSB of step below the ADC, the mean of d was worth 1,989 LSB, close to
+the truth. On the QPSK case of ``model_ted_los`` at 9.25 dB, whose loop had
+followed the ADC to within 110 LSB, the wraps on noise left it at 1,584 LSB,
+and with differences beyond an eighth of a turn left out it gave only 361
+LSB on ``ppm1000_reset``. The spread of the error separates the two kinds
+of loop instead. At every attempt end of the vectors of ``model_ted_los`` and
+of the channels of ``ppm1000_reset`` and ``pdl45`` (3 dB, EQ_CTRL cleared),
+run by hand on a copy of the model that printed h, loops that held the phase
+ended at a mean |e| of 8,838 to 11,242 (16QAM), 10,349 to 11,763 (16QAM
+with PDL) and 12,640 to 13,513 (QPSK at 9.25 dB), and loops that slipped or
+sat on a false step at 15,665 to 17,581.
 
 ``model_ted_los`` runs the model on a 300-beat loss of light during the
 first attempt (QPSK at 9.25 dB or 16QAM at 15.71 dB with the impairments of

@@ -53,11 +53,15 @@ module dvk_ted_sva #(
   nominal_while_held :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) !loop_run |=> mu_reg == 16'd0);
 
-  // the loop restarts from one of the three start steps (0, +1,000 and +500 ppm)
+  // the loop restarts from its start step, which lies within the ADC's range
   overflow_clears_loop :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) loop_run && gb_overflow |=>
       integ_reg == {{8{step_reg[15]}}, step_reg, 8'd0} &&
-      (step_reg == 16'd0 || step_reg == 16'd2097 || step_reg == 16'd1049));
+      $signed(
+      step_reg
+  ) >= 0 && $signed(
+      step_reg
+  ) <= 2097);
 
   loss_clears_lock :
   assert property (@(posedge clk) disable iff (!reset_applied || !rst_reg) tim_loss |-> !tim_lock);

@@ -72,13 +72,14 @@ module tb_ted;
   integer clear_due = -1;
   integer clear_step = 0;
 
-  // start step of each attempt, and the attempt of the words of held beats
-  localparam integer START_STEPS[3] = '{0, 2097, 1049};
-  integer attempt = 0;
+  // The words of the beats presented while the loop is held carry the start step of the next run,
+  // the same in every word of a held stretch and within the ADC's range.
   integer attempt_ends = 0;
-  integer locked_seen = 0;
   reg running_last = 1'b0;
-  integer held_attempt[0:MAX_CLK+3];
+  reg held_word[0:MAX_CLK+3];
+  reg in_stretch = 1'b0;
+  integer start_step = 0;
+  integer stretches = 0;
   integer held_words = 0;
   integer nclk = 0;
   integer cycle = 0;
@@ -93,7 +94,7 @@ module tb_ted;
       $display("FAIL ted: bad clock count %0d", nclk);
       $finish;
     end
-    for (int slot = 0; slot <= MAX_CLK + 3; slot++) held_attempt[slot] = -1;
+    for (int slot = 0; slot <= MAX_CLK + 3; slot++) held_word[slot] = 1'b0;
     $readmemh({dir, "/stim.hex"}, stim);
     $readmemh({dir, "/exp.hex"}, expect_mem);
     repeat (4) @(posedge clk);
@@ -111,18 +112,9 @@ module tb_ted;
       gb_overflow = stim[index][BIN_W+39];
       #0.1;
 
-      if (acq_restart) begin
-        attempt = 0;
-        locked_seen = 0;
-      end else if (running_last && seq_state < 4'd3) begin
-        if (!locked_seen) attempt = (attempt + 1) % 3;
-        locked_seen = 0;
-        attempt_ends++;
-      end else if (seq_state == 4'd9) begin
-        locked_seen = 1;
-      end
+      if (!acq_restart && running_last && seq_state < 4'd3) attempt_ends++;
       running_last = seq_state >= 4'd3 && !acq_restart;
-      if (s_bin_valid && (seq_state < 4'd3 || acq_restart)) held_attempt[index+2] = attempt;
+      if (s_bin_valid && (seq_state < 4'd3 || acq_restart)) held_word[index+2] = 1'b1;
 
       expected = expect_mem[index];
       actual = {
@@ -142,13 +134,22 @@ module tb_ted;
         errors++;
       end
       // the word of a beat presented while the loop is held carries mu 0 and the start step
-      if (held_attempt[index] >= 0 && m_tim_valid) begin
+      if (m_tim_valid && held_word[index]) begin
         held_words++;
-        if (m_tim_mu !== 16'd0 || m_tim_step !== START_STEPS[held_attempt[index]][15:0]) begin
-          $display("ERROR clock %0d: held word mu %0d step %0d, attempt %0d", index, m_tim_mu,
-                   $signed(m_tim_step), held_attempt[index]);
+        if (!in_stretch) begin
+          stretches++;
+          start_step = $signed(m_tim_step);
+        end
+        in_stretch = 1'b1;
+        if (m_tim_mu !== 16'd0 || $signed(
+                m_tim_step
+            ) != start_step || start_step < 0 || start_step > 2097) begin
+          $display("ERROR clock %0d: held word mu %0d step %0d, start step %0d", index, m_tim_mu,
+                   $signed(m_tim_step), start_step);
           errors++;
         end
+      end else if (m_tim_valid) begin
+        in_stretch = 1'b0;
       end
 
       // the word of the bins after an overflow carries the attempt's start step
@@ -163,7 +164,7 @@ module tb_ted;
       if (gb_overflow && seq_state >= 4'd3 && !acq_restart) begin
         overflows++;
         clear_due  = index + 3;
-        clear_step = START_STEPS[attempt];
+        clear_step = start_step;
       end
 
       // fall-back into TIMING while locked
@@ -205,8 +206,8 @@ module tb_ted;
              NFFT, fallbacks, relocks, cut_short);
     $display("ted N=%0d: %0d gearbox overflows in the loop, %0d first words after them", NFFT,
              overflows, cleared_words);
-    $display("ted N=%0d: %0d attempts ended, %0d words of held beats", NFFT, attempt_ends,
-             held_words);
+    $display("ted N=%0d: %0d attempts ended, %0d words of held beats in %0d stretches", NFFT,
+             attempt_ends, held_words, stretches);
     if (errors == 0 && words > 0 && tones > 0 && locked_clocks > 0 && relocks > 0 &&
         relocks + cut_short == fallbacks && overflows > 0 && cleared_words > 0 && attempt_ends >= 2 &&
         held_words > 0)

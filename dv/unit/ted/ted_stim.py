@@ -141,9 +141,16 @@ def main():
     lanes = 2 * args.spc
     # At P=64 the step takes about 1,300 beats to pull in from 0, and the restart halfway starts it again.
     if args.beats is None:
-        args.beats = 3000 if args.spc <= 8 else 6000
+        args.beats = (3000 if args.spc <= 8 else 6000) + (1 << (13 - int(math.log2(lanes))))
     received = make_signal(rng, (args.beats + 2) * lanes + args.nfft, args.ppm, args.tau, args.dgd, args.angle)
     bins = make_bins(args.spc, args.nfft, received, args.beats)
+    # Two stretches of noise in TIMING, each ended by a timeout, come first. They are long enough for the
+    # loop's mean (2^A errors plus the overflow of the first and the latency), and a loop on noise does not
+    # hold the phase, so the attempts after them start from the fixed steps 2,097 and 1,049.
+    dark = (1 << (13 - int(math.log2(lanes)))) + 200
+    noise = rng.standard_normal((2, (2 * dark + 2) * lanes + args.nfft, 2)) @ np.array([1, 1j])
+    noise *= 64 / np.sqrt(np.mean(np.abs(noise) ** 2) / 2)
+    bins = make_bins(args.spc, args.nfft, noise, 2 * dark) + bins
 
     # plain X+Y sum against the determinant, coherently over 200 beats of a clean clock
     still = make_bins(args.spc, args.nfft, make_signal(np.random.default_rng(args.seed + 1),
@@ -164,14 +171,17 @@ def main():
     # stimulus: TIMING after 100 beats, one restart later
     clocks = []
     start = 100
+    beat_clock = []
     for beat, part in enumerate(bins):
         state = ST_TIMING if beat >= start else ST_CD_SCAN
         # spectral offsets, beyond the clamp too, before the loop runs
         offset = int(rng.integers(-12000, 12001)) if beat < start else 0
+        beat_clock.append(len(clocks))
         clocks.append(dict(valid=1, bins=part, offset=offset, bank=beat & 1, state=state, restart=0, thr=thr))
         if beat % 7 == 3:
             clocks.append(dict(valid=0, bins=None, offset=0, bank=0, state=state, restart=0, thr=thr))
-    restart_at = len(clocks) // 2
+    signal_from = beat_clock[2 * dark]
+    restart_at = signal_from + (len(clocks) - signal_from) // 2
     clocks[restart_at]["restart"] = 1
 
     # From TIMING on the state follows tim_lock two clocks late, as the sequencer would. The first lock
@@ -180,16 +190,23 @@ def main():
     # or whose lock it cuts short after the fall-back, is started again at the next lock.
     # Gearbox overflows: one before TIMING, one in the first pull-in, and one two clocks before the walk
     # falls back from LOCKED, so that the fall-back is the sequencer's answer to it.
-    # Two timeouts to SIGNAL before the first lock end two attempts, so that the loop starts from each
-    # of the three start steps.
-    timeouts = [range(70, 80), range(150, 160)]
+    # A timeout to SIGNAL at the end of each noise stretch moves to the next fixed step, and two short
+    # ones before the first lock try the same step again.
     timing_from = next(c for c, item in enumerate(clocks) if item["state"] == ST_TIMING)
+    timeouts = [range(beat_clock[dark] - timing_from, beat_clock[dark] - timing_from + 10),
+                range(signal_from - timing_from, signal_from - timing_from + 10),
+                range(signal_from - timing_from + 70, signal_from - timing_from + 80),
+                range(signal_from - timing_from + 150, signal_from - timing_from + 160)]
     clocks[timing_from - 20]["overflow"] = 1
     clocks[timing_from + 60]["overflow"] = 1
     walk = [ST_EQ_CMA, ST_FO_COARSE, ST_FRAME, ST_EQ_DD, ST_LOCKED]
-    # The third lock starts with a LOS-like stretch of SIGNAL, which ends an attempt that reached LOCKED.
+    # The third lock starts with a LOS-like stretch of SIGNAL, which ends an attempt soon after the
+    # overflow in LOCKED, and a second one after 2^A beats of EQ_CMA ends an attempt whose loop has held
+    # the phase, so the attempt after it starts from the loop's mean step.
+    held_run = [ST_EQ_CMA] * ((1 << (13 - int(math.log2(lanes)))) * 8 // 7 + 200)
     stages = [[ST_EQ_CMA] * 200, [code for code in walk for _ in range(40)],
-              [ST_SIGNAL] * 10 + [ST_TIMING] * 40 + [ST_EQ_CMA] * len(clocks)]
+              [ST_SIGNAL] * 10 + [ST_TIMING] * 40 + held_run + [ST_SIGNAL] * 10 + [ST_TIMING] * 40 +
+              [ST_EQ_CMA] * len(clocks)]
     plan = dict(stage=0, walking=False, relocking=False, queue=[], dwell=0, state=ST_CD_SCAN)
 
     def next_state(clock, out):
@@ -197,6 +214,8 @@ def main():
             return ST_CD_SCAN
         if any(clock - timing_from in span for span in timeouts):
             return ST_SIGNAL
+        if clock < signal_from:
+            return ST_TIMING
         if clocks[clock]["restart"]:
             if plan["relocking"]:
                 plan["stage"] -= 1
@@ -239,6 +258,19 @@ def main():
     locked = out[-1]["lock"]
     lost = sum(o["loss"] for o in out)
 
+    # start steps: the step of the words of held beats, one entry per stretch in which the loop is held
+    starts = []
+    previous = False
+    for clock, item in enumerate(clocks):
+        if not item["valid"]:
+            continue
+        holding = item["state"] < ST_TIMING or item["restart"]
+        if holding and not previous and clock + 2 < len(out) and out[clock + 2]["tim"] is not None:
+            step = out[clock + 2]["tim"][1]
+            starts.append(step - 65536 if step >= 32768 else step)
+        previous = holding
+    estimated = starts[-1]
+
     # every fall-back drops the lock and earns it again over 64 metrics
     states = [item["state"] for item in clocks]
     changes = [c for c in range(1, len(states)) if states[c] != states[c - 1]]
@@ -262,8 +294,13 @@ def main():
             requalified += 1
     print(f"reference model N={args.nfft} dgd={args.dgd}: tone threshold {thr}, plain/determinant ratio {ratio:.3f}, "
           f"mean step {mean_step:.1f} for {expected_step:.1f}, phase jitter {jitter:.4f} samples, "
-          f"lock {locked}, loss pulses {lost}, fall-backs {fallbacks} ({held} locked, {requalified} locked again)")
+          f"lock {locked}, loss pulses {lost}, fall-backs {fallbacks} ({held} locked, {requalified} locked again), "
+          f"start steps {' '.join(map(str, starts))}")
     ok = locked == 1 and held >= 2 and requalified == fallbacks
+    # Noise moves on to the fixed steps and short attempts keep theirs. The last start is the mean step of a
+    # loop that held the phase while it pulled in from the restart's 0, so it lies between 0 and the channel's.
+    ok = ok and starts[:5] == [0, 2097, 1049, 1049, 1049]
+    ok = ok and estimated not in (0, 2097, 1049) and 0 < estimated < 1.05 * expected_step
     ok = ok and abs(mean_step - expected_step) < 0.1 * expected_step and jitter < 0.15
     if args.dgd == 0.5:
         ok = ok and ratio < 0.5
