@@ -533,12 +533,19 @@ From TIMING on, the test's state follows ``tim_lock`` two clocks late, as
 the sequencer would. The first lock leads to 200 clocks of EQ_CMA and a
 fall-back to TIMING, the second to a walk of 40 clocks each through EQ_CMA,
 FO_COARSE, FRAME, EQ_DD and LOCKED and another fall-back, and the third to
-EQ_CMA until the end. The restart keeps the state in its own clock and then
-passes through SIGNAL, and a walk that it cuts short is repeated. The walk
-takes the loop into the slow gear at EQ_DD and back at the fall-back. Before
-the first lock, SIGNAL replaces TIMING for 10 clocks twice (70 and 150
-clocks into TIMING), as after a timeout, so that the loop runs from each of
-the three start steps.
+EQ_CMA, in which 10 clocks of SIGNAL end the attempt after 2^A beats plus
+200, before EQ_CMA to the end. The restart keeps the state in its own clock
+and then passes through SIGNAL, and a walk that it cuts short is repeated.
+The walk takes the loop into the slow gear at EQ_DD and back at the
+fall-back. The stimulus begins with two stretches of noise bins in TIMING,
+each 2^A + 200 beats long and each ended by 10 clocks of SIGNAL, and then
+SIGNAL replaces TIMING twice more for 10 clocks (70 and 150 clocks into the
+signal), as after a timeout. The model must then start the loop from 2,097
+and 1,049 after the noise, from 1,049 again after the short runs, and after
+the last run from a mean step that is no fixed step and lies between 0 and
+1.05 times the channel's step. At N=32 the last start was 715 and 815 (DGD
+0 and T/2, seed 1), and at N=128 the attempt that ends in the first SIGNAL
+of the third lock also starts from its mean step (1,093 and 1,094).
 
 There is no resampler, so the stimulus pulses ``gb_overflow`` itself, three
 times: in CD_SCAN, where it must change nothing, 60 clocks into the first
@@ -548,14 +555,15 @@ fall-back is the sequencer's answer to an overflow in the slow gear.
 Apart from the comparison with the model, the testbench checks from this
 chapter alone that ``tim_lock`` is low in the clock after each fall-back taken
 while locked, that it comes back only after at least 64 tone metrics, and
-that the word of bins presented in the clock after an overflow while the loop
-runs carries the attempt's start step, and that the word of every beat
-presented while the loop is cleared carries mu = 0 and that step. It counts
-the attempts itself and requires two of them to end. The model requires two
+that the word of every beat presented while the loop is cleared carries
+mu = 0 and one step for the whole stretch, within 0 to 2,097, and that the
+word of bins presented in the clock after an overflow while the loop runs
+carries the step of the stretch before the attempt. It counts the attempts
+itself and requires two of them to end. The model requires two
 such fall-backs, each followed by a new lock. The checker ``dvk_ted_sva``
 holds the same drop of the lock and the count on every change into TIMING,
-and in the clock after an overflow while the loop runs, s at one of the
-three start steps and i at 2^8 times s. The model's own check (``model_ted``)
+and in the clock after an overflow while the loop runs, s within 0 to 2,097
+and i at 2^8 times s. The model's own check (``model_ted``)
 compares the first step of a loop started in TIMING and one started in EQ_DD
 with the table above.
 

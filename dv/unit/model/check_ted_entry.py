@@ -30,16 +30,23 @@ STEP_TOLERANCE = 0.05
 # also enters at 1,024 words, nearer the sequencer's own pace.
 CASES = {64: (256, (1000, 1600)), 8: (32, (64, 128, 1024))}
 # At P=8 the loop does not pull in to +1,000 ppm from a start of 0, and the sequencer reaches EQ_DD only on
-# the second attempt, which starts from +1,000 ppm.
+# the second attempt. Its first attempt runs in TIMING long enough for the loop's mean (2^A errors) without
+# holding the phase, so the second starts from the fixed step of +1,000 ppm.
 SECOND_ATTEMPT = {(8, 1000)}
+FIRST_ATTEMPT_BEATS = 1024
+
+
+def lead_beats(spc, ppm):
+    """Beats before the TIMING of the attempt that the entries are counted from."""
+    return SIGNAL_BEATS + (FIRST_ATTEMPT_BEATS + SIGNAL_BEATS if (spc, ppm) in SECOND_ATTEMPT else 0)
 
 
 def signal_states(spc, ppm, beats):
-    """SIGNAL before TIMING, with one clock of TIMING in it that ends the first attempt where needed."""
+    """SIGNAL before TIMING, with a first attempt ended by a timeout to SIGNAL where needed."""
     states = np.full(beats, ST_TIMING)
     states[:SIGNAL_BEATS] = ST_SIGNAL
     if (spc, ppm) in SECOND_ATTEMPT:
-        states[SIGNAL_BEATS // 2] = ST_TIMING
+        states[SIGNAL_BEATS + FIRST_ATTEMPT_BEATS:lead_beats(spc, ppm)] = ST_SIGNAL
     return states
 
 
@@ -127,7 +134,8 @@ def run_size(checker, spc, ppm, seed, entries):
     nfft = CASES[spc][0]
     per_mean = MEAN_SYMBOLS // spc
     slow_beats = SLOW_SYMBOLS // spc
-    beats = SIGNAL_BEATS + max(entries) + slow_beats + 4
+    lead = lead_beats(spc, ppm)
+    beats = lead + max(entries) + slow_beats + 4
     x, y, ratio = adc_vector(spc, ppm, beats + 8, seed)
     bins, _ = bins_of((x, y), spc, nfft, beats)
     expected = (ratio - 1.0) * (1 << 21)
@@ -136,14 +144,18 @@ def run_size(checker, spc, ppm, seed, entries):
     # the fast gear alone, for the pull-in the entries are placed against
     states = signal_states(spc, ppm, beats)
     words = run_ted(spc, nfft, bins, states, f"{tag}_fast")
-    near, settled = pull_in(words[SIGNAL_BEATS:, 1], expected, 64)
-    _, held = pull_in(words[SIGNAL_BEATS:, 1], expected, per_mean)
-    print(f"P={spc} N={nfft} +{ppm} ppm from start step {words[SIGNAL_BEATS, 1]}, step {expected:.1f}: in the fast "
+    near, settled = pull_in(words[lead:, 1], expected, 64)
+    _, held = pull_in(words[lead:, 1], expected, per_mean)
+    print(f"P={spc} N={nfft} +{ppm} ppm from start step {words[lead, 1]}, step {expected:.1f}: in the fast "
           f"gear alone the mean over 64 words first within 5 % at word {near} after TIMING and for good from "
           f"word {settled}, the mean over {per_mean} words for good from word {held}")
+    if (spc, ppm) in SECOND_ATTEMPT:
+        checker.check(f"P={spc}_+{ppm}_ppm_second_start", words[lead, 1] == 2097,
+                      f"second attempt from step {words[lead, 1]}, the fixed step 2097 expected after a first "
+                      f"attempt that did not hold the phase")
 
     for entry in entries:
-        enter = SIGNAL_BEATS + entry
+        enter = lead + entry
         states = signal_states(spc, ppm, beats)
         states[enter:enter + DD_BEATS] = ST_EQ_DD
         states[enter + DD_BEATS:] = ST_LOCKED

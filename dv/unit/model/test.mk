@@ -144,6 +144,14 @@ test-model_ted_jitter:
 	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
 	python3 dv/unit/model/check_jitter.py
 
+# a loss of light during the first acquisition attempt, LOCKED within 2^19 symbols of its return
+TOP_TESTS += model_ted_los
+LONG_TESTS += model_ted_los
+
+test-model_ted_los:
+	$(MAKE) -s -f model/model.mk BUILD=$(BUILD) model-build
+	python3 dv/unit/model/check_ted_los.py
+
 TOP_TESTS += model_ppm_p64 model_acq_p64
 LONG_TESTS += model_ppm_p64 model_acq_p64
 

@@ -3,7 +3,7 @@ module tb_ted;
 
   parameter integer SPC = 8;
   parameter integer NFFT = 32;
-  parameter integer MAX_CLK = 8000;
+  parameter integer MAX_CLK = 12000;
 
   localparam integer BIN_W = 2 * NFFT * 24;
   localparam integer STIM_W = BIN_W + 40;

@@ -129,7 +129,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--spc", type=int, default=8)
     parser.add_argument("--nfft", type=int, required=True)
-    parser.add_argument("--beats", type=int, default=None, help="3,000 up to P=8, else 6,000")
+    parser.add_argument("--beats", type=int, default=None, help="4,000 at P=4, 3,000 at P=8, else 6,000, plus 2^A")
     parser.add_argument("--ppm", type=float, default=500.0)
     parser.add_argument("--tau", type=float, default=0.3)
     parser.add_argument("--dgd", type=float, default=0.0)
@@ -141,7 +141,7 @@ def main():
     lanes = 2 * args.spc
     # At P=64 the step takes about 1,300 beats to pull in from 0, and the restart halfway starts it again.
     if args.beats is None:
-        args.beats = (3000 if args.spc <= 8 else 6000) + (1 << (13 - int(math.log2(lanes))))
+        args.beats = {4: 4000, 8: 3000}.get(args.spc, 6000) + (1 << (13 - int(math.log2(lanes))))
     received = make_signal(rng, (args.beats + 2) * lanes + args.nfft, args.ppm, args.tau, args.dgd, args.angle)
     bins = make_bins(args.spc, args.nfft, received, args.beats)
     # Two stretches of noise in TIMING, each ended by a timeout, come first. They are long enough for the
