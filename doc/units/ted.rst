@@ -123,6 +123,13 @@ loop. On the same QPSK channel the model locks 6,273 clocks after LOS
 clears on seeds 1 to 6 and keeps LOCKED over 66 superframes
 (``p4_clean_seeds``), where before it left LOCKED or never reached it.
 
+The step still moves in LOCKED at this size. With 16QAM at 28 dB and the
+ADC +119 ppm fast, the means of 600 timing words in LOCKED lie from 154.2 to
+420.1 against the channel's 249.6 (``p4_step``), in bursts about every 2,100
+clocks, the time in which the ADC drifts a symbol against the FFT frames.
+On the ``ted`` test's stimulus at P=4 (seed 1, +500 ppm) the mean of the
+last 600 words is 1,192.1 against 1,048.6.
+
 Tone metric level
 ~~~~~~~~~~~~~~~~~
 
@@ -575,11 +582,44 @@ not come before the stimulus ended, although the step had pulled in
 reference model meets the test's lock criteria at N=32 with the DGD of T/2
 for seeds 1 to 5, 8 and 9.
 
+``model_ted_los`` runs the whole model with the ADC beat in every clock, a
+300-beat loss of light during the first attempt and MODE, RDE_DWELL,
+DD_DWELL and CD_SPAN as in the QPSK case of the Start steps. LOCKED follows
+the light's return by the number of symbols below, against 2^19.
+
+======  ==========  ===========  ============  ================
+P, N    Modulation  ADC (ppm)    Light gone    Symbols to lock
+                                 (ADC beat)
+======  ==========  ===========  ============  ================
+8, 32   QPSK        +39.8        1,200         32,048
+8, 32   QPSK        +39.8        1,911         34,552
+8, 32   QPSK        +39.8        2,400         30,640
+8, 32   QPSK        +39.8        3,600         29,232
+8, 32   QPSK        +500         1,200         40,256
+8, 32   QPSK        +500         1,911         100,136
+8, 32   QPSK        +500         2,400         104,424
+8, 32   QPSK        +500         3,600         29,256
+8, 32   QPSK        +1,000       1,911         34,592
+8, 32   QPSK        0            2,000         33,824
+8, 32   16QAM       +39.8        2,000         33,840
+8, 32   16QAM       +100         1,500         29,648
+8, 32   16QAM       +500         3,000         34,048
+64, 256 QPSK        +500         1,200         167,616
+64, 256 QPSK        +39.8        1,600         60,032
+======  ==========  ===========  ============  ================
+
+In the two slow cases at +500 ppm the attempt after the loss of light times
+out in FRAME and the one after it locks. At P=64 the light goes in LOCKED in
+the last case, which then relocks from the step that locked.
+
 ``TED_SPC`` (8 by default) sets the test's P. With ``TED_SPC=64
 TED_SIZES=256`` it runs the loop at the product size, where the model pulls
 in from a step of 0 within the stimulus. With ``TED_SPC=4 TED_SIZES=16`` it
-runs the moving sum. There the case without DGD passes, and the case with
-the DGD of T/2 stops before the design runs, because the test's own premise
-fails: the plain X+Y sum does not vanish at N=16 (ratio 1.76 against the
-limit of 0.5), although the model locks and holds the step (1,040.4 for
-1,048.6).
+runs the moving sum. There the stimulus of 5,024 beats stops before the
+design runs, because the test's own premise fails on the model: at seed 1
+without DGD the mean step of the last 600 words is 1,192.1 for 1,048.6
+(limit 10 %), the swing described under Moving sum at N=16. Run by hand on
+the same stimulus, the testbench passes and the design equals the model in
+all 8,599 clocks. The case with the DGD of T/2 was not run on this
+stimulus. It fails the premise that the plain X+Y sum vanishes, which it
+does not at N=16 (ratio 1.76 against the limit of 0.5 before).

@@ -22,7 +22,7 @@ specification is in `doc/`.
 |---|---|
 | `dvk_fe` | Clip counters, skew removal of ±8 samples, DC removal, AGC, Gram-Schmidt I/Q orthogonalization (loops with the same time constant in symbols at every P), LOS with debounce, in-band suspect bit |
 | `dvk_cdc` | Overlap-save over NFFT points with a parallel pipelined FFT and IFFT, centred bank with offset shift, double-buffered banks, spectral offset tracker with fraction bits and a gear shift, manual and held settings, blind scan (coarse then fine, scored by the tone metric per bank id, CD_FAIL when no peak stands out) |
-| `dvk_ted` | Godard detector over all four polarization products (determinant), moving sum of the detector matrix over 16 beats at N=16, PI loop with a frequency term and a gear shift to a quarter of the gains from EQ_DD on, a start step per acquisition attempt (0, +1,000 and +500 ppm), NCO, tone metric, lock and loss |
+| `dvk_ted` | Godard detector over all four polarization products (determinant), moving sum of the detector matrix over 16 beats at N=16, PI loop with a frequency term and a gear shift to a quarter of the gains from EQ_DD on, a start step per acquisition attempt (the loop's own mean step after a run that held the phase, else the fixed steps 0, +1,000 and +500 ppm in turn), NCO, tone metric, lock and loss |
 | `dvk_rsm` | Cubic Farrow interpolator and gearbox for an ADC 0 to +1,000 ppm fast, overflow by whole symbols |
 | `dvk_meq` | 2x2 butterfly of 15 T/2-spaced taps, carry-save lanes, window offset of ±2 symbols |
 | `dvk_mup` | CMA, RDE anchored by a quarter of the CMA term, a decision-aided gain term in the RDE and DD errors, and DD-LMS with leakage, gradients over the first S lanes, beat-number pairing with the phase search, decision-quality level at the slicer's scale for the sequencer, second-order tap tracking with a velocity per tap part in RDE and DD (EQ_CTRL.TRACK_EN, on after reset), beat store and output store behind one-read one-write RAM wrappers, tap-centroid recentering and the singular-row re-seed (both on after reset, EQ_CTRL) |
@@ -120,13 +120,14 @@ figures of the earlier design.
 | `make test TEST=model_acq_p64` | Reference model with the blind scan on the example channel at P=64, N=256, 20 seeds, offsets -4.8 to +4.8 GHz: LOCKED 271,936 to 370,304 symbols after LOS clears for QPSK (latest seed 5, -4.8 GHz), 288,320 to 353,920 for 16QAM (seed 9, +4.8 GHz) and 296,512 to 387,456 for 64QAM (seed 10, -4.8 GHz), 20 of 20 each within 2^19, measured after the CPR's input scale and the MUP's second-order tracking but before the MUP's rule for suspect beats and the changes merged with it. The three modulations ran one after the other with `check_acq.py --lock --product --mods ... --jobs 1`, 35 minutes in all |
 | `make test TEST=model_ted_jitter` | Sample-phase error of the TED loop in LOCKED against the channel's ADC clock, example channel at +500 ppm, seed 1: 0.025 and 0.022 sample RMS (16QAM, 64QAM) at P=64, N=256, 0.047 and 0.044 at P=8, N=128; walk 0.12, 0.10, 0.21 and 0.23 sample peak to peak; LOCKED never left. Estimated SNR penalty at the BER target's SNR between 0.000 and 0.118 dB at P=64, and between 0.035 and 0.147 dB (16QAM) and 0.122 and 0.457 dB (64QAM) at P=8, for an equalizer that follows everything slower than 4,096 symbols or nothing (TED chapter, Gear shift) |
 | `make test TEST=model_ted_entry` | TED model alone on bins of the acquisition target's channel without dispersion (seed 21), taken from TIMING into EQ_DD and LOCKED and held for 2^19 symbols. In the fast gear alone the 64-word mean step stays within 5 % of the channel's from word 1,616 (+500 ppm) and 1,876 (+1,000 ppm) at P=64, N=256. Entering at 1,600 words at +500 ppm the mean step of the slow gear is 1,048.9 for 1,048.6 and the 4,096-symbol mean sample phase moves 0.36 sample peak to peak. Entering at 1,000 words the slow gear starts at 831 (+500 ppm) and 1,781 (+1,000 ppm), and the phase moves 13.1 and 32.1 samples, and at +1,000 ppm from 1,600 words (1,919) 6.4 samples, against half a sample, while the mean step stays within 2.9 %. At P=8, N=32 (+500 ppm from a start of 0, +1,000 ppm from the second attempt's step) every entry at 1,024 words passes (0.07 and 0.06 sample), and so do entries at 64 and 128 words at +1,000 ppm, but at +500 ppm those hold a false step near 510 and move about 265 samples (fails, 2 minutes 20 s) |
+| `make test TEST=model_ted_los` | Reference model with a 300-beat loss of light during the first acquisition attempt (the example channel's impairments, QPSK at 9.25 dB or 16QAM at 15.71 dB, ADC 0 to +1,000 ppm fast, MODE 0 or 1, both dwells 256, CD_SPAN -3): 13 cases at P=8, N=32 lock 29,232 to 104,424 symbols after the light returns, and two at P=64, N=256 after 167,616 (+500 ppm, light gone in EQ_CMA) and 60,032 (+39.8 ppm, light gone in LOCKED), against 2^19 (TED chapter, Verification). Before the held-phase start rule the same channel as the first case, on a vector of 70 superframes run by hand, locked only after 295,944 symbols (passes, about 7 minutes) |
 | `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length) at N=128 with the blind scan (64QAM), measured after `fe_settled` waited 768 beats: LOCKED after 181,984 symbols, within the 2^19 budget, every stream equal to the model over 82,685 clocks, payload bit error rate 1.64e-2 on 5,476,032 unerased payload bits (floating-point model 1.50e-2), no LLR wrong at full magnitude and no slipped or misaligned symbol unerased. Before the change the scan picked the alias, LOCKED came after 452,448 symbols and the bit error rate was 4.95e-2 (fails then). Not rerun since the slow gear of the timing loop started from the mean of its integrator |
 | `make test TEST=los_relock SEED=4` | On the merged tree: LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.475e-2 on 9,388,992 unerased payload bits (X 1.524e-2, Y 1.426e-2, floating-point model 1.438e-2), none of 3,264,551 unerased LLRs at full magnitude wrong (limit 17, training word 0 of 41,798 and pilots 0 of 187,460) and no slipped or misaligned symbol unerased (passes, 11 minutes). The tree before the DMP's cap, the CPR's half step and the start steps gave the same lock times and 1.471e-2. Not rerun since the slow gear of the timing loop started from the mean of its integrator, which changes every run that reaches EQ_DD |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
-| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two or three gearbox overflows per run (each followed by a step of 0), for seeds 1 to 5, 8 and 9. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
+| `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two gearbox overflows per run, and through the start rule: two noise stretches in TIMING that end on the fixed steps 2,097 and 1,049, two short attempts that keep 1,049, and attempts that start from the loop's mean step (715 and 815 at N=32, 758 and 747 at N=128). With the start rule this was run at seed 1 only; seeds 2 to 5, 8 and 9 passed before it. At P=4 and N=16 (`TED_SPC=4 TED_SIZES=16`, seed 1) the model's own premise fails (mean step 1,192.1 for 1,048.6, see `p4_step`), and the testbench run by hand on that stimulus passes, equal over 8,599 clocks. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand before the start rule) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. A second restart from 3 clocks before to 8 clocks after an entry to SIGNAL in mid-CMA (case `restart`) strobes the start taps in the clock after each restart and nothing else up to 9 clocks after the last, every output equal to the model; with the MUP checker's earlier rule every case with two restarts stopped on it. The 64QAM convergence case at SPC=8 ends at 23.11 and 23.13 dB against its allowance of 22.22 dB, with the MUP's gain term at half its former strength (21.53 and 21.45 dB at full strength, where the gain estimate rang). Case `scale` (64QAM at 34 dB, no DGD) keeps the output gain of every 64-beat window in the second half of DD between 0.9963 and 1.0019. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34. RECENTRE_EN cleared while `tap_limit` is high, by COMMIT and by ACQ_START (case `limit_clear`), and RESEED_EN cleared as a re-seed starts (case `reseed_stop`), every output equal to the model and the MUP checker's rules met |
 | `make test TEST=model_conv` | MEQ and MUP of the reference model in closed loop at P=8, and at P=64 with `SPC=64`. 16QAM and 64QAM under 0.7 symbols of DGD and a rotating state raise `eq_conv` in EQ_CMA at the SNR of the BER target and 1 dB below, first at update 524 and 638 (16QAM, 12.71 and 11.71 dB) and 384 and 312 (64QAM, 18.4 and 17.4 dB) at P=8, and at 371, 444, 356 and 367 at P=64, with at most 1.6 % (P=8) and 3.0 % (P=64) of the other polarization's power in either output. Outputs that stay mixed (two streams on each input polarization, at the target's SNR and 10 dB above), a Gaussian output and outputs rotated 45 degrees while still mixed never raise it, for every modulation at both sizes. The mean F of each case is in the MUP chapter's table. 47 s at P=8 |
@@ -273,7 +274,7 @@ a time-out always fails.
 | Slow gear's guard and clock steps (design review X-2, X-6) | In the slow gear a difference of errors beyond an eighth of a turn is taken as 0, which also drops what a step error beyond the slow gear's hold would show, so such an error is pulled in slowly; clamping the difference was suggested and not tried. A step of the ADC clock offset in LOCKED (not among the requirements' impairments) slips the sample phase in a review script: 3 to 5 slips for +50 ppm at P=64. Neither has a test. |
 | LLR scale after a fast gain loss in LOCKED (`offset_edge`) | On the CI run of the tree before the slow gear's mean (-4.8 GHz case), polarization Y's 64QAM output lost 13 % of its gain and gained noise within one superframe in LOCKED. For about 500 clocks the DMP's variance, measured on the superframe before, was 2.6 to 4.4 times low, the framer's scale check widened its bound with the noise and the pilots stayed clear, so two payload LLRs left wrong at ±15 (within the LLR rule's bound of 9 over 892,777, but above the floating-point model's 0, which had taken another acquisition path and released 23 times fewer saturated LLRs). The trigger of the gain loss was not traced. On today's tree that case keeps LOCKED and passes. The `llr_float` check compares counts on runs that can release very different numbers of symbols. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
-| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | Each acquisition attempt now starts the loop from the next of the steps 0, +1,000 and +500 ppm, an attempt that reached LOCKED is tried once more from its own step, and at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). `ppm1000_reset` locks on the design on its second attempt at ADC beat 11,704, 584 beats inside its limit of 12,288, and on seeds 1 to 6 of the model (`ppm1000_reset_seeds`, 11,402 to 11,403 clocks after LOS clears), and `p4_clean` and `p4_clean_seeds` lock and keep LOCKED. On the P=4, N=16 build `p4_clean_long` keeps LOCKED over 66 superframes with no slip counted, and `p4_ppm1000_reset` locks on its first attempt at ADC beat 6,792, both equal to the model in every clock. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (design review L-4, not traced). A channel near 0 ppm whose first attempt times out for another reason runs its second from +1,000 ppm, which at P=8 is expected to time out as well: `pdl45` with EQ_CTRL cleared at 3 dB (+100 ppm, a frame never found) now ends its vector in EQ_CMA of that attempt, so its check that both outputs carry one polarization fails (listed, design review L-5). Moving on only after a gearbox overflow kept `pdl45` as it was but made `ppm1000_reset` lock only 40,102 to 51,378 clocks after LOS cleared on the model (seeds 1 to 6), past its test's limit, so it was not adopted. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
+| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | At an attempt end the next attempt starts the loop from the loop's own mean step when the loop held the phase over its last 2^12 symbols, from the same step when it ran less than that, and otherwise from the next of the fixed steps 0, +1,000 and +500 ppm; at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). On the model, a 300-beat loss of light during the first attempt at P=8, N=32 locks 29,232 to 104,424 symbols after the light returns for QPSK at 9.25 dB and 16QAM at 15.71 dB with the ADC 0 to +1,000 ppm fast, and the QPSK case at +39.8 ppm with the dropout at ADC beat 1,911 locks after 34,552 symbols, where the fixed steps alone took its second attempt to +1,000 ppm (`model_ted_los`). The design has not run these cases. `ppm1000_reset` locks on seeds 1 to 6 of the model 11,402 to 11,403 clocks after LOS clears as before (`ppm1000_reset_seeds`); on the design it locked on its second attempt at ADC beat 11,704 before the rule and has not been rerun with it, nor have `p4_clean`, `p4_clean_long`, `p4_ppm1000_reset` and `p4_step`. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`, before the rule, which does not act in LOCKED), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (not traced). The TED chapter states this swing. The rule rests on a threshold of the mean |e| (14,336 of 16,384 for a uniform error) that was set from runs by hand at P=8, N=32: loops that held the phase ended at 8,838 to 13,513, loops that slipped at 15,665 to 17,581. A loop on a weaker tone that follows the ADC but ends above the threshold falls back to the fixed steps as before, and a loop that slips steadily on a weak tone could end below it and hand on a wrong step, which the next attempt, not holding the phase, then leaves for the fixed steps. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Slow gear entered before the pull-in (`model_ted_entry`) | The slow gear starts from the mean of i over the last 2^12 symbols, which lags i while the step still moves, and its phase path follows only about 64 LSB of step error at P=64 (512 at P=8). Taken into EQ_DD 1,000 words after TIMING at P=64, the model starts the slow gear some 200 to 300 LSB short of the channel's step and its NCO slips 13 to 32 samples over 2^19 symbols, and at +1,000 ppm it still slips 6 samples from 1,600 words. At P=8 an entry 64 or 128 words after TIMING at +500 ppm settles on a false step near half the channel's. In the 13 runs of `model_ppm_p64` the whole model reaches EQ_DD 2,084 to 2,855 words after TIMING at +500 and +1,000 ppm, 313 to 1,110 words after its 64-word mean step stayed within 5 % of the channel's, so these entries are earlier than the sequencer has been seen to make them. Nothing at the top level or in the sequencer keeps EQ_DD from coming that early, and the test drives the TED alone, without the CDC, FE or resampler. |
 | LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open (DMP chapter, Compressed points). `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at ±15, and the confident check of `model_scale_first_sync` passes (5 of 2,965,571, limit 16). The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, and payload compressed by more than the reach, are not covered: the 5 wrong LLRs left in `model_scale_first_sync` are inner payload points pushed outward. At P=64 the open reach holds a beat's known symbols only from 1 + log2(P) = 7 clocks on (DMP chapter, Timing), so the payload beats right behind a short training word are covered by R_p alone. `make test TEST=dmp SPC=64` (run by hand) equals the model in every beat of both builds, but its burst over a two-beat training word leaves 240 payload bits (64QAM) and 493 (16QAM, QAM64_EN=0) wrong above the cap, all in beats 2 to 5 of the frame, against none asked (fails). At SPC=4, 8 and 16 the same check passes. |
