@@ -587,26 +587,26 @@ for seeds 1 to 5, 8 and 9.
 DD_DWELL and CD_SPAN as in the QPSK case of the Start steps. LOCKED follows
 the light's return by the number of symbols below, against 2^19.
 
-======  ==========  ===========  ============  ================
-P, N    Modulation  ADC (ppm)    Light gone    Symbols to lock
-                                 (ADC beat)
-======  ==========  ===========  ============  ================
-8, 32   QPSK        +39.8        1,200         32,048
-8, 32   QPSK        +39.8        1,911         34,552
-8, 32   QPSK        +39.8        2,400         30,640
-8, 32   QPSK        +39.8        3,600         29,232
-8, 32   QPSK        +500         1,200         40,256
-8, 32   QPSK        +500         1,911         100,136
-8, 32   QPSK        +500         2,400         104,424
-8, 32   QPSK        +500         3,600         29,256
-8, 32   QPSK        +1,000       1,911         34,592
-8, 32   QPSK        0            2,000         33,824
-8, 32   16QAM       +39.8        2,000         33,840
-8, 32   16QAM       +100         1,500         29,648
-8, 32   16QAM       +500         3,000         34,048
-64, 256 QPSK        +500         1,200         167,616
-64, 256 QPSK        +39.8        1,600         60,032
-======  ==========  ===========  ============  ================
+=======  ==========  =========  ==========  ===============
+P, N     Modulation  ADC (ppm)  Light gone  Symbols to lock
+                                (ADC beat)
+=======  ==========  =========  ==========  ===============
+8, 32    QPSK        +39.8      1,200       32,048
+8, 32    QPSK        +39.8      1,911       34,552
+8, 32    QPSK        +39.8      2,400       30,640
+8, 32    QPSK        +39.8      3,600       29,232
+8, 32    QPSK        +500       1,200       40,256
+8, 32    QPSK        +500       1,911       100,136
+8, 32    QPSK        +500       2,400       104,424
+8, 32    QPSK        +500       3,600       29,256
+8, 32    QPSK        +1,000     1,911       34,592
+8, 32    QPSK        0          2,000       33,824
+8, 32    16QAM       +39.8      2,000       33,840
+8, 32    16QAM       +100       1,500       29,648
+8, 32    16QAM       +500       3,000       34,048
+64, 256  QPSK        +500       1,200       167,616
+64, 256  QPSK        +39.8      1,600       60,032
+=======  ==========  =========  ==========  ===============
 
 In the two slow cases at +500 ppm the attempt after the loss of light times
 out in FRAME and the one after it locks. At P=64 the light goes in LOCKED in
