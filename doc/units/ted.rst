@@ -355,8 +355,9 @@ channel that locks on its first attempt runs exactly as it did with a single
 start step of 0. The channel of ``ppm1000_reset`` ends its first attempt
 without holding the phase (mean |e| of 16,677) and locks on the second from
 +1,000 ppm as before. With EQ_CTRL cleared, ``pdl45`` at 3 dB never finds
-the frame, and its later attempts start from the mean steps 203 and 285 of
-the attempts before (the channel's step is 210).
+the frame. In the model its later attempts start from the mean steps 271,
+276 and 206 of the attempts before (the channel's step is 210), and each
+reaches FRAME again.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three
