@@ -353,9 +353,9 @@ the example channel) and requires LOCKED within 2^19 symbols of the light's
 return. Its results are given under Verification. At N of 32 or more a
 channel that locks on its first attempt runs exactly as it did with a single
 start step of 0. The channel of ``ppm1000_reset`` ends its first attempt
-without holding the phase (mean |e| of 16,677) and locks on the second from
-+1,000 ppm as before. With EQ_CTRL cleared, ``pdl45`` at 3 dB never finds
-the frame. In the model its later attempts start from the mean steps 271,
+without holding the phase (mean |e| of 16,677, run by hand) and locks on the
+second from +1,000 ppm as before (``ppm1000_reset_seeds``). With EQ_CTRL
+cleared, ``pdl45`` at 3 dB never finds the frame. In the model its later attempts start from the mean steps 271,
 276 and 206 of the attempts before (the channel's step is 210), and each
 reaches FRAME again.
 
