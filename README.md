@@ -282,7 +282,7 @@ a time-out always fails.
 | 64QAM in the penalty budget (`accuracy_budget`) | 64QAM collapses from the budget's DGD row on and, with the slicer normalized, no longer reaches LOCKED in the clock-offset row, where it falls back from EQ_DD (the MUP's decision-quality measure at the MEQ's scale is the expected cause, not confirmed). The LLRs at 0 that cost the bit-exact model 4 to 8 % of bit error rate against hard decisions are gone: the DMP gives them ±1 by their sign, and the AWGN rows now lose nothing against hard decisions. The other rows have not been run since that change. |
 | DQ_THR defaults against the measure at the slicer's scale (`model_dq_figures`) | The defaults were set from the measure at the MEQ's scale at P=8. At P=64 on the example channel, measured after the CPR's input scale and the MUP's second-order tracking, 64QAM's FRAME figures reach 4639 6 dB below the target's SNR, above DQ_ENTER, so it never locks, 64QAM at the target's SNR leaves LOCKED twice (LOCKED figures up to 4859, above DQ_COLLAPSE), and 16QAM 3 dB above the target waits in FRAME at up to 3474. Earlier runs supported 4096 and 4608, which are not the reset values and have not been rerun on today's model. 64QAM 6 dB below the target measures 0.9 to 1.6 D², where a Gaussian 16QAM output lies, so no pair serves it. |
 | Decision-quality rules | The defaults DQ_ENTER 3072 and DQ_COLLAPSE 3584 (0.75 and 0.875 D², MUP chapter) let FRAME advance at the SNR of the BER target and 6 dB below it, where the 64QAM measure reaches 2,882. The measure is taken against the nearest decision, so it cannot see a collapse of the scale: a 64QAM output that has lost a third of its scale measures 2,434 to 2,792, like a locked one, and a 16QAM output collapsed onto its inner ring stays below DQ_COLLAPSE too, so such an equalizer stays in LOCKED. The framer's scale check (FRM chapter, Scale check) now erases the slots of a 16QAM or 64QAM stream whose known symbols leave the bound, but the sequencer does not fall back. An output of the wrong phase (0.67 D² for 16QAM, 0.40 D² for QPSK) is not caught either. A measure of the output scale, for example the mean of \|y\|² against the constellation's, would catch the first two and is not built. The gain loop through the decisions closes in about 36 clocks at P=64 (39 through the RDE term), beyond the 32 of the tap loop, and the MUP chapter gives no figure for it. The measure is valid 64 beats after each restart, so with DD_DWELL = 0 LOCKED comes at the earliest about 77 clocks after the entry into EQ_DD, and a TIMEOUT_EQ_DD below that always times out; the control chapter does not say so. These points come from the design review of the change (design review, Q-1 to Q-7) and have no test |
-| Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. At 3 dB the check that output 0 carries a transmitted polarization failed on the design once the fixed start steps sent the second attempt to +1,000 ppm, which ended the vector in EQ_CMA. With the held-phase start rule the model starts the later attempts from the loop's mean steps 271, 276 and 206 (the channel's 210) and reaches FRAME in each, but the design has not been rerun with it, so that check stays listed. At the reset value the re-seed is counted (once at 3 dB, twice at 6 dB), the outputs carry X and Y, LOCKED comes at clock 9,563 (3 dB) and 28,127 (6 dB) since `fe_settled` waits 768 beats (7,691 and 34,159 before) and the design equals the model in every clock. The LLR check still fails on Y: 2.80e-2 at 3 dB and 7.86e-2 at 6 dB (4.03e-2 and 1.14e-1 before, floating-point model 3.81e-2 and 1.08e-1 then). The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
+| Recentering and re-seed (`pdl45`) | Both are on after reset. `pdl45` puts a 45-degree polarization state and 3 dB or 6 dB of loss on transmitted Y in front of the receiver (40 superframes). With EQ_CTRL cleared both CPR outputs carry transmitted X (correlation 0.95 to 0.98) and FRAME times out again and again. With the TED's held-phase start rule the attempts after the first start from the loop's own mean step (271, 276 and 206 on the model at 3 dB, for the channel's 210), and on the design both outputs carry X at 3 dB and 6 dB (correlation 0.97 and 0.98) with every stream equal to the model over 41,793 clocks in each case. At the reset value the re-seed is counted (once at 3 dB, twice at 6 dB), the outputs carry X and Y, LOCKED comes at clock 9,563 (3 dB) and 28,127 (6 dB) since `fe_settled` waits 768 beats (7,691 and 34,159 before) and the design equals the model in every clock. The LLR check still fails on Y: 2.80e-2 at 3 dB and 7.86e-2 at 6 dB (4.03e-2 and 1.14e-1 before, floating-point model 3.81e-2 and 1.08e-1 then). The loss takes Y's Es/N0 to 12.71 dB and 9.71 dB, where AWGN theory gives 2.0e-2 and 6.4e-2, so at the case's 3 dB margin no receiver meets 2e-2 on Y at 6 dB. Whether the requirements' margin is meant before or after the PDL has not been settled. No test runs the re-seed with DGD, where filter 1 and the whole X row lie apart, and a probe on the model alone found the two outputs a symbol apart in some such runs. |
 | Monitors (`ctl_monitors`) | On 64QAM SNR_EST reads 1.88 dB (2 GHz, DGD 1 at 30 degrees) and 1.27 dB (the example channel) below the Es/N0 on average against the 1 dB of the control chapter, because the known symbols it measures are corners in both polarizations at the same instant, which the 1 % ADC clipping compresses harder than the payload's corners (control chapter, SNR). Run again alone, the two cases read 2.37 and 1.72 dB low, and the first reads 0.57 dB low without the clipping. Leaving the training word out would not be enough (the pilots alone read 2.16 dB low on the first), so a measure that meets the limit would have to use payload symbols. The other 17 channels meet every limit. At P=8 FOE_LEN now resets to 10 (13 - log2 P, at most 10), which removed the two failures that a coarse estimate outside the fine loop's trend range caused at the earlier reset value of 7. At P=64 the reset value stays 7, and `model_acq_p64` has not been rerun. |
 | Pilot-aided mode | The angle table of the pilot-aided path (32 x 16 bits, up to two writes and four reads a clock) stays in flip-flops, not behind the RAM wrapper, for the reason the CPR chapter gives; the K_PA delay and the other two stores are behind it. The pilot-aided main output leaves 36 + ceil(log2(P)/2) clocks after beat m + K_PA, against the plan's 23 (CPR chapter). The unit test's error-rate check alone, without the model comparison, would miss a missing interpolation at PA_LEN 8 and 15. |
 | TED | CI runs seed 1 at P=8. The TED at P=64, N=256 (`TED_SPC=64 TED_SIZES=256`), `model_ppm_p64` and `model_ted_jitter` are run by name only. At P=64 the step takes 1,500 to 1,900 beats, most of them in EQ_CMA, to pull in at +500 to +1,000 ppm, up to about half of that state's 4,096-clock timeout. |
