@@ -182,7 +182,7 @@ or not finished, is in `syn/README.rst`.
 | FFT butterfly, alone and in context | 7,888, 4,567 | -79.6 (from the twiddle input), +330.3 | +322.5, +330.3 |
 | CDC coefficient lane | 7,068 | +110.7 | +502.2 |
 | TED (whole unit, area script) | 503,367 | +655.5 | +655.5 |
-| TED at SPC=4, NFFT=16 (`make synth SYN_UNIT=dvk_ted`, speed script), with the slow gear's mean | 135,115 | +214.6 | +214.6 |
+| TED at SPC=4, NFFT=16 (`make synth SYN_UNIT=dvk_ted SYN_SPC=4`, speed script), with the held-phase start rule; worst path in the update of the mean m (+214.6 ps on 135,115 cells before the rule) | 135,430 | +50.4 | +50.4 |
 | FRM correlator (popcounts as timing models) | 226,781 | +621.0 | +961.1 |
 | DMP dimension, scale, measure (area script) | 4,758, 5,514, 430,974 | +69.7, +276.9, +459.1 | +463.0, +574.8, +766.6 |
 | FOE lane (two clocks), FOE ramp lane | 3,588, 1,767 | +154.3, +554.9 | +687.2, +709.0 |
@@ -274,7 +274,7 @@ a time-out always fails.
 | Slow gear's guard and clock steps (design review X-2, X-6) | In the slow gear a difference of errors beyond an eighth of a turn is taken as 0, which also drops what a step error beyond the slow gear's hold would show, so such an error is pulled in slowly; clamping the difference was suggested and not tried. A step of the ADC clock offset in LOCKED (not among the requirements' impairments) slips the sample phase in a review script: 3 to 5 slips for +50 ppm at P=64. Neither has a test. |
 | LLR scale after a fast gain loss in LOCKED (`offset_edge`) | On the CI run of the tree before the slow gear's mean (-4.8 GHz case), polarization Y's 64QAM output lost 13 % of its gain and gained noise within one superframe in LOCKED. For about 500 clocks the DMP's variance, measured on the superframe before, was 2.6 to 4.4 times low, the framer's scale check widened its bound with the noise and the pilots stayed clear, so two payload LLRs left wrong at ±15 (within the LLR rule's bound of 9 over 892,777, but above the floating-point model's 0, which had taken another acquisition path and released 23 times fewer saturated LLRs). The trigger of the gain loss was not traced. On today's tree that case keeps LOCKED and passes. The `llr_float` check compares counts on runs that can release very different numbers of symbols. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
-| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | At an attempt end the next attempt starts the loop from the loop's own mean step when the loop held the phase over its last 2^12 symbols, from the same step when it ran less than that, and otherwise from the next of the fixed steps 0, +1,000 and +500 ppm; at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). On the model, a 300-beat loss of light during the first attempt at P=8, N=32 locks 29,232 to 104,424 symbols after the light returns for QPSK at 9.25 dB and 16QAM at 15.71 dB with the ADC 0 to +1,000 ppm fast, and the QPSK case at +39.8 ppm with the dropout at ADC beat 1,911 locks after 34,552 symbols, where the fixed steps alone took its second attempt to +1,000 ppm (`model_ted_los`). The design has not run these cases. `ppm1000_reset` locks on seeds 1 to 6 of the model 11,402 to 11,403 clocks after LOS clears as before (`ppm1000_reset_seeds`); on the design it locked on its second attempt at ADC beat 11,704 before the rule and has not been rerun with it, nor have `p4_clean`, `p4_clean_long`, `p4_ppm1000_reset` and `p4_step`. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`, before the rule, which does not act in LOCKED), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (not traced). The TED chapter states this swing. The rule rests on a threshold of the mean |e| (14,336 of 16,384 for a uniform error) that was set from runs by hand at P=8, N=32: loops that held the phase ended at 8,838 to 13,513, loops that slipped at 15,665 to 17,581. A loop on a weaker tone that follows the ADC but ends above the threshold falls back to the fixed steps as before, and a loop that slips steadily on a weak tone could end below it and hand on a wrong step, which the next attempt, not holding the phase, then leaves for the fixed steps. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
+| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | At an attempt end the next attempt starts the loop from the loop's own mean step when the loop held the phase over its last 2^12 symbols, from the same step when it ran less than that, and otherwise from the next of the fixed steps 0, +1,000 and +500 ppm; at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). On the model, a 300-beat loss of light during the first attempt at P=8, N=32 locks 29,232 to 104,424 symbols after the light returns for QPSK at 9.25 dB and 16QAM at 15.71 dB with the ADC 0 to +1,000 ppm fast, and the QPSK case at +39.8 ppm with the dropout at ADC beat 1,911 locks after 34,552 symbols, where the fixed steps alone took its second attempt to +1,000 ppm (`model_ted_los`). The design has not run these cases. `ppm1000_reset` locks on seeds 1 to 6 of the model 11,402 to 11,403 clocks after LOS clears as before (`ppm1000_reset_seeds`); on the design it locks on its second attempt at ADC beat 11,704 with the rule, as before it (`make test TEST=ppm1000_reset`). `p4_clean`, `p4_clean_long`, `p4_ppm1000_reset` and `p4_step` have not been rerun with the rule. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`, before the rule, which does not act in LOCKED), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (not traced). The TED chapter states this swing. The rule rests on a threshold of the mean |e| (14,336 of 16,384 for a uniform error) that was set from runs by hand at P=8, N=32: loops that held the phase ended at 8,838 to 13,513, loops that slipped at 15,665 to 17,581. A loop on a weaker tone that follows the ADC but ends above the threshold falls back to the fixed steps as before, and a loop that slips steadily on a weak tone could end below it and hand on a wrong step, which the next attempt, not holding the phase, then leaves for the fixed steps. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Slow gear entered before the pull-in (`model_ted_entry`) | The slow gear starts from the mean of i over the last 2^12 symbols, which lags i while the step still moves, and its phase path follows only about 64 LSB of step error at P=64 (512 at P=8). Taken into EQ_DD 1,000 words after TIMING at P=64, the model starts the slow gear some 200 to 300 LSB short of the channel's step and its NCO slips 13 to 32 samples over 2^19 symbols, and at +1,000 ppm it still slips 6 samples from 1,600 words. At P=8 an entry 64 or 128 words after TIMING at +500 ppm settles on a false step near half the channel's. In the 13 runs of `model_ppm_p64` the whole model reaches EQ_DD 2,084 to 2,855 words after TIMING at +500 and +1,000 ppm, 313 to 1,110 words after its 64-word mean step stayed within 5 % of the channel's, so these entries are earlier than the sequencer has been seen to make them. Nothing at the top level or in the sequencer keeps EQ_DD from coming that early, and the test drives the TED alone, without the CDC, FE or resampler. |
 | LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open (DMP chapter, Compressed points). `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at ±15, and the confident check of `model_scale_first_sync` passes (5 of 2,965,571, limit 16). The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, and payload compressed by more than the reach, are not covered: the 5 wrong LLRs left in `model_scale_first_sync` are inner payload points pushed outward. At P=64 the open reach holds a beat's known symbols only from 1 + log2(P) = 7 clocks on (DMP chapter, Timing), so the payload beats right behind a short training word are covered by R_p alone. `make test TEST=dmp SPC=64` (run by hand) equals the model in every beat of both builds, but its burst over a two-beat training word leaves 240 payload bits (64QAM) and 493 (16QAM, QAM64_EN=0) wrong above the cap, all in beats 2 to 5 of the frame, against none asked (fails). At SPC=4, 8 and 16 the same check passes. |
