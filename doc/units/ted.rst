@@ -123,6 +123,13 @@ loop. On the same QPSK channel the model locks 6,273 clocks after LOS
 clears on seeds 1 to 6 and keeps LOCKED over 66 superframes
 (``p4_clean_seeds``), where before it left LOCKED or never reached it.
 
+The step still moves in LOCKED at this size. With 16QAM at 28 dB and the
+ADC +119 ppm fast, the means of 600 timing words in LOCKED lie from 154.2 to
+420.1 against the channel's 249.6 (``p4_step``), in bursts about every 2,100
+clocks, the time in which the ADC drifts a symbol against the FFT frames.
+On the ``ted`` test's stimulus at P=4 (seed 1, +500 ppm) the mean of the
+last 600 words is 1,192.1 against 1,048.6.
+
 Tone metric level
 ~~~~~~~~~~~~~~~~~
 
@@ -262,52 +269,95 @@ At P=8 the loop pulls in only about ±500 ppm from where it starts. At
 path corrects (0.5/32 per beat), the phase slips, and FRAME times out
 before the difference term has moved the step. Starting every clear at
 +500 ppm, the middle of the ADC's range, fixes +1,000 ppm but moves the
-same limit to 0 ppm. We tried it on a copy of the model, run by hand on the
-vectors of ``llr_first_scale`` (QPSK at 9.25 dB and 0 ppm, seeds 1 to 6,
-without its restarts). It locked 4,223 clocks after LOS cleared on one
+same limit to 0 ppm. We tried that on a copy of the model, run by hand on
+the vectors of ``llr_first_scale`` (QPSK at 9.25 dB and 0 ppm, seeds 1 to
+6, without its restarts). It locked 4,223 clocks after LOS cleared on one
 seed, after 13,439 and 15,487 clocks on two and not at all on three,
 against 4,222 clocks on every seed from a start of 0.
 
-We therefore give each acquisition attempt its own start step. An attempt
-ends in the clock in which ``seq_state`` falls below TIMING while the loop
-ran in the clock before. That is the sequencer's return to SIGNAL after a
-timeout, and also after a LOS. The attempts take the start steps in this
-order and then repeat:
+Each acquisition attempt therefore starts the loop from a start step of its
+own. An attempt ends in the clock in which ``seq_state`` falls below TIMING
+while the loop ran in the clock before, which is the sequencer's return to
+SIGNAL after a timeout or a LOS. A fall-back to TIMING does not end an
+attempt. Reset and ``acq_restart`` set the start step to 0 and point at the
+first of the fixed steps below, and ``acq_restart`` wins over an attempt end
+in the same clock.
 
-=======  ===========  ==========
-Attempt  Start step   ADC offset
-=======  ===========  ==========
-1        0            0 ppm
-2        2,097        +1,000 ppm
-3        1,049        +500 ppm
-=======  ===========  ==========
+At an attempt end the next start step is given by the first of these rules
+that holds:
 
-Reset and ``acq_restart`` go back to attempt 1, and ``acq_restart`` wins
-over an attempt end in the same clock. An attempt in which ``seq_state``
-reached LOCKED is tried once more from its own start step when it ends, so
-a LOS in LOCKED, or a timeout after a fall-back from LOCKED, relocks from the
-step that locked. The attempt after that takes the next step as usual. The
-clear in the clock that ends an attempt already uses the start step of the
-following attempt, and a gearbox overflow clears to the start step of the
-attempt in which it happens. A fall-back to TIMING does not end an attempt. The NCO holds
-mu = 0 while the loop is cleared, and the words of those beats carry the
-start step.
+#. The loop took fewer than 2^A errors since its last clear (n < 2^A):
+   the same start step again.
+#. The loop held the phase (h < 14,336·2^A): its mean step
+   floor(m / 2^(A+8)), clamped to 0 to 2,097.
+#. Otherwise: the next fixed step, taken in this order and then from the top
+   again.
 
-At N of 32 or more a channel that locks on its first attempt runs exactly
-as it did with a single start step of 0. At P=8, N=32 the channel of
-``ppm1000_reset`` locks on the second attempt in the model, 11,402 to
-11,403 clocks after LOS clears on seeds 1 to 6 (``ppm1000_reset_seeds``).
-A run by hand of the same channel with the ADC +750 ppm fast (seed 46)
-locks on the second attempt as well. So do runs by hand of the
-``ppm1000_reset`` channel (seed 46, 16 superframes) at P=16, N=64 and at
-P=32, N=128, which never locked from a single start of 0. They lock 116,896
-and 120,384 symbols after LOS clears. At P=64, N=256 the example channel
-(seed 1) locks on the first attempt at 0 and +1,000 ppm, 76,608 and 199,744
-symbols after LOS clears, as it did before.
-A channel at 0 ppm whose first attempt times out for another reason spends
-its second attempt at +1,000 ppm, and at P=8 we expect that attempt to time
-out as well before the third starts at +500 ppm. ``pdl45`` with EQ_CTRL
-cleared at 3 dB, whose frame is never found, shows it.
+=====  ===========  ==========
+Order  Fixed step   ADC offset
+=====  ===========  ==========
+1      0            0 ppm
+2      2,097        +1,000 ppm
+3      1,049        +500 ppm
+=====  ===========  ==========
+
+Here m and n are the mean of i and its count (see Gear shift), and h is the
+mean of |e| over the same errors, with the same rate r and the same point in
+the update:
+
+=========  ================================================================  ======
+Register   Update                                                            Width
+=========  ================================================================  ======
+h          h + ((|e|·2^A - h) >>> r)                                         16+A
+=========  ================================================================  ======
+
+|e| of -2^15 is 2^15, and every clear sets h to 0. An error spread evenly
+over the turn has a mean |e| of 2^14 = 16,384, so the limit of 14,336 is 7/8
+of that. The clear in the clock that ends an attempt already uses the new
+start step. A gearbox overflow clears the loop to the start step of the
+attempt in which it happens, and since it also sets n to 0, an attempt that
+ends soon after an overflow starts the next one from the same step. The NCO
+holds mu = 0 while the loop is cleared, and the words of those beats carry
+the start step.
+
+A LOS, or a timeout in a later state, says nothing against the clock the
+loop has followed, so a loop that held the phase hands its step on, and a LOS
+in LOCKED relocks from the step that locked. A loop that ran less than
+2^12 symbols has not tested its start step, so that step is tried again.
+Only a loop that ran longer without holding the phase moves on to a fixed
+step. A loop that keeps failing that way reaches every fixed step within
+three attempts, and a loop that sat on a false step is caught in the same
+way. For example, on the case of ``model_ted_los`` below, a second attempt
+started from 2,097 ended its EQ_CMA timeout on a mean step of 3,930 (the
+channel's is 83) with h/2^A at 15,898, so rule 3 applied.
+
+The mean of the wrapped difference d over the same errors would give the
+frequency error the loop still has, but at N=32 the error of a single beat is
+mostly pattern noise, and d wraps on about one beat in six even on clean QPSK
+at 22 dB. On the first attempt of the ``ppm1000_reset`` channel, which slips
+2,047 LSB of step below the ADC, the mean of d was worth 1,989 LSB, close to
+the truth. On the QPSK case of ``model_ted_los`` at 9.25 dB, whose loop had
+followed the ADC to within 110 LSB, the wraps on noise left it at 1,584 LSB,
+and with differences beyond an eighth of a turn left out it gave only 361
+LSB on ``ppm1000_reset``. The spread of the error separates the two kinds
+of loop instead. At every attempt end of the vectors of ``model_ted_los`` and
+of the channels of ``ppm1000_reset`` and ``pdl45`` (3 dB, EQ_CTRL cleared),
+run by hand on a copy of the model that printed h, loops that held the phase
+ended at a mean |e| of 8,838 to 11,242 (16QAM), 10,349 to 11,763 (16QAM
+with PDL) and 12,640 to 13,513 (QPSK at 9.25 dB), and loops that slipped or
+sat on a false step at 15,665 to 17,581.
+
+``model_ted_los`` runs the model on a 300-beat loss of light during the
+first attempt (QPSK at 9.25 dB or 16QAM at 15.71 dB with the impairments of
+the example channel) and requires LOCKED within 2^19 symbols of the light's
+return. Its results are given under Verification. At N of 32 or more a
+channel that locks on its first attempt runs exactly as it did with a single
+start step of 0. The channel of ``ppm1000_reset`` ends its first attempt
+without holding the phase (mean |e| of 16,677, run by hand) and locks on the
+second from +1,000 ppm as before (``ppm1000_reset_seeds``). With EQ_CTRL
+cleared, ``pdl45`` at 3 dB never finds the frame. In the model its later attempts start from the mean steps 271,
+276 and 206 of the attempts before (the channel's step is 210), and each
+reaches FRAME again.
 
 For every valid bins beat the NCO sends the word (mu, s) and moves mu to the
 value of the rule in the resampler chapter. In one clock it forms the three
@@ -491,12 +541,19 @@ From TIMING on, the test's state follows ``tim_lock`` two clocks late, as
 the sequencer would. The first lock leads to 200 clocks of EQ_CMA and a
 fall-back to TIMING, the second to a walk of 40 clocks each through EQ_CMA,
 FO_COARSE, FRAME, EQ_DD and LOCKED and another fall-back, and the third to
-EQ_CMA until the end. The restart keeps the state in its own clock and then
-passes through SIGNAL, and a walk that it cuts short is repeated. The walk
-takes the loop into the slow gear at EQ_DD and back at the fall-back. Before
-the first lock, SIGNAL replaces TIMING for 10 clocks twice (70 and 150
-clocks into TIMING), as after a timeout, so that the loop runs from each of
-the three start steps.
+EQ_CMA, in which 10 clocks of SIGNAL end the attempt after 2^A beats plus
+200, before EQ_CMA to the end. The restart keeps the state in its own clock
+and then passes through SIGNAL, and a walk that it cuts short is repeated.
+The walk takes the loop into the slow gear at EQ_DD and back at the
+fall-back. The stimulus begins with two stretches of noise bins in TIMING,
+each 2^A + 200 beats long and each ended by 10 clocks of SIGNAL, and then
+SIGNAL replaces TIMING twice more for 10 clocks (70 and 150 clocks into the
+signal), as after a timeout. The model must then start the loop from 2,097
+and 1,049 after the noise, from 1,049 again after the short runs, and after
+the last run from a mean step that is no fixed step and lies between 0 and
+1.05 times the channel's step. At N=32 the last start was 715 and 815 (DGD
+0 and T/2, seed 1), and at N=128 the attempt that ends in the first SIGNAL
+of the third lock also starts from its mean step (1,093 and 1,094).
 
 There is no resampler, so the stimulus pulses ``gb_overflow`` itself, three
 times: in CD_SCAN, where it must change nothing, 60 clocks into the first
@@ -506,14 +563,15 @@ fall-back is the sequencer's answer to an overflow in the slow gear.
 Apart from the comparison with the model, the testbench checks from this
 chapter alone that ``tim_lock`` is low in the clock after each fall-back taken
 while locked, that it comes back only after at least 64 tone metrics, and
-that the word of bins presented in the clock after an overflow while the loop
-runs carries the attempt's start step, and that the word of every beat
-presented while the loop is cleared carries mu = 0 and that step. It counts
-the attempts itself and requires two of them to end. The model requires two
+that the word of every beat presented while the loop is cleared carries
+mu = 0 and one step for the whole stretch, within 0 to 2,097, and that the
+word of bins presented in the clock after an overflow while the loop runs
+carries the step of the stretch before the attempt. It counts the attempts
+itself and requires two of them to end. The model requires two
 such fall-backs, each followed by a new lock. The checker ``dvk_ted_sva``
 holds the same drop of the lock and the count on every change into TIMING,
-and in the clock after an overflow while the loop runs, s at one of the
-three start steps and i at 2^8 times s. The model's own check (``model_ted``)
+and in the clock after an overflow while the loop runs, s within 0 to 2,097
+and i at 2^8 times s. The model's own check (``model_ted``)
 compares the first step of a loop started in TIMING and one started in EQ_DD
 with the table above.
 
@@ -525,11 +583,44 @@ not come before the stimulus ended, although the step had pulled in
 reference model meets the test's lock criteria at N=32 with the DGD of T/2
 for seeds 1 to 5, 8 and 9.
 
+``model_ted_los`` runs the whole model with the ADC beat in every clock, a
+300-beat loss of light during the first attempt and MODE, RDE_DWELL,
+DD_DWELL and CD_SPAN as in the QPSK case of the Start steps. LOCKED follows
+the light's return by the number of symbols below, against 2^19.
+
+=======  ==========  =========  ==========  ===============
+P, N     Modulation  ADC (ppm)  Light gone  Symbols to lock
+                                (ADC beat)
+=======  ==========  =========  ==========  ===============
+8, 32    QPSK        +39.8      1,200       32,048
+8, 32    QPSK        +39.8      1,911       34,552
+8, 32    QPSK        +39.8      2,400       30,640
+8, 32    QPSK        +39.8      3,600       29,232
+8, 32    QPSK        +500       1,200       40,256
+8, 32    QPSK        +500       1,911       100,136
+8, 32    QPSK        +500       2,400       104,424
+8, 32    QPSK        +500       3,600       29,256
+8, 32    QPSK        +1,000     1,911       34,592
+8, 32    QPSK        0          2,000       33,824
+8, 32    16QAM       +39.8      2,000       33,840
+8, 32    16QAM       +100       1,500       29,648
+8, 32    16QAM       +500       3,000       34,048
+64, 256  QPSK        +500       1,200       167,616
+64, 256  QPSK        +39.8      1,600       60,032
+=======  ==========  =========  ==========  ===============
+
+In the two slow cases at +500 ppm the attempt after the loss of light times
+out in FRAME and the one after it locks. At P=64 the light goes in LOCKED in
+the last case, which then relocks from the step that locked.
+
 ``TED_SPC`` (8 by default) sets the test's P. With ``TED_SPC=64
 TED_SIZES=256`` it runs the loop at the product size, where the model pulls
 in from a step of 0 within the stimulus. With ``TED_SPC=4 TED_SIZES=16`` it
-runs the moving sum. There the case without DGD passes, and the case with
-the DGD of T/2 stops before the design runs, because the test's own premise
-fails: the plain X+Y sum does not vanish at N=16 (ratio 1.76 against the
-limit of 0.5), although the model locks and holds the step (1,040.4 for
-1,048.6).
+runs the moving sum. There the stimulus of 5,024 beats stops before the
+design runs, because the test's own premise fails on the model: at seed 1
+without DGD the mean step of the last 600 words is 1,192.1 for 1,048.6
+(limit 10 %), the swing described under Moving sum at N=16. Run by hand on
+the same stimulus, the testbench passes and the design equals the model in
+all 8,599 clocks. The case with the DGD of T/2 was not run on this
+stimulus. It fails the premise that the plain X+Y sum vanishes, which it
+does not at N=16 (ratio 1.76 against the limit of 0.5 before).
