@@ -1184,3 +1184,70 @@ jitter at P=64 but not at P=8, so they show mechanisms and rough sizes.
      - Minor
      - Not fixed. Known issue.
      - None
+
+Start rule of the timing loop after an attempt end
+--------------------------------------------------
+
+The changed Start steps section of the TED chapter was reviewed by an
+engineer who had only the requirements, that chapter and the control
+chapter. The reviewer read the model and ran it on about 30 channel vectors
+with a print of n, h and the mean step at each attempt end, and read no RTL.
+The review saw the chapter and the model before the RTL, the unit test and
+the checker had followed them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y-1
+     - The rule was in the chapter and the model only. The TED checker
+       still required the step after a gearbox overflow to be one of the
+       fixed steps, which a start from a mean step breaks, and the ``ted``
+       stimulus ended its attempts after about 45 errors, so it never
+       reached the second or third rule.
+     - Serious
+     - The RTL follows the model, the checker allows any start step from
+       0 to 2,097 with i at 2^8 times it, and the stimulus ends attempts
+       after a long tracking run, after a slipping run and right after a
+       clear.
+     - ``ted``, ``pdl45``
+   * - Y-2
+     - ``model_ted_los`` was cited but did not exist, and the held and
+       slipped ranges of h came from runs by hand.
+     - Minor
+     - ``model_ted_los`` is in the suite as a long test. The ranges are
+       marked as runs by hand in the chapter.
+     - ``model_ted_los``
+   * - Y-3
+     - Loops that held the phase end closer to the limit than the chapter
+       gave. QPSK at 9.25 dB, 0 ppm, N = 32, P = 8 with a LOS in LOCKED
+       ended at h/2^A of 11,322 to 13,766 over a sweep of the sampling
+       phase, and the span-edge channel (N = 32, span 8) at 13,505 to
+       13,563, against the limit of 14,336. A held loop above the limit
+       would send a 0 ppm channel to +1,000 ppm after a LOS in LOCKED,
+       which at P = 8 cannot pull in. No run crossed.
+     - Moderate
+     - Not fixed. Keeping the former rule that an attempt which reached
+       LOCKED hands on its step, or a wider margin at N = 32, was
+       suggested. Known issue.
+     - None
+   * - Y-4
+     - The chapter did not say that the first and second rules leave the
+       pointer into the fixed steps where it was, and mixed h with
+       h/2^A.
+     - Minor
+     - Stated in the chapter.
+     - ``ted``
+   * - Y-5
+     - The chapter did not say whether the errors still in the loop
+       filter's pipeline at an attempt end enter m, n and h, which decides
+       the start step bit for bit.
+     - Minor
+     - They do, those of the two clocks before the last running one, and
+       the chapter gives the clocks.
+     - ``ted``

@@ -293,6 +293,10 @@ that holds:
 #. Otherwise: the next fixed step, taken in this order and then from the top
    again.
 
+Only rule 3, reset and ``acq_restart`` move the pointer into the fixed
+steps, so after an attempt that handed on its mean step a failing attempt
+takes the fixed step after the last one taken (after reset, 2,097).
+
 =====  ===========  ==========
 Order  Fixed step   ADC offset
 =====  ===========  ==========
@@ -311,7 +315,12 @@ Register   Update                                                            Wid
 h          h + ((|e|·2^A - h) >>> r)                                         16+A
 =========  ================================================================  ======
 
-|e| of -2^15 is 2^15, and every clear sets h to 0. An error spread evenly
+|e| of -2^15 is 2^15, and every clear sets h to 0. At an attempt end m, n
+and h first take the errors that the loop filter had taken but not yet
+applied, and the rules then read them. For example, when ``seq_state``
+falls to SIGNAL in clock c, the taken errors of clocks c-3 and c-2 (the
+clock of e in the latency table) enter the three means before the next
+start step is formed, and the error of clock c-1 is dropped. An error spread evenly
 over the turn has a mean |e| of 2^14 = 16,384, so the limit of 14,336 is 7/8
 of that. The clear in the clock that ends an attempt already uses the new
 start step. A gearbox overflow clears the loop to the start step of the
@@ -343,7 +352,7 @@ LSB on ``ppm1000_reset``. The spread of the error separates the two kinds
 of loop instead. At every attempt end of the vectors of ``model_ted_los`` and
 of the channels of ``ppm1000_reset`` and ``pdl45`` (3 dB, EQ_CTRL cleared),
 run by hand on a copy of the model that printed h, loops that held the phase
-ended at a mean |e| of 8,838 to 11,242 (16QAM), 10,349 to 11,763 (16QAM
+ended at a mean |e| (h/2^A) of 8,838 to 11,242 (16QAM), 10,349 to 11,763 (16QAM
 with PDL) and 12,640 to 13,513 (QPSK at 9.25 dB), and loops that slipped or
 sat on a false step at 15,665 to 17,581.
 

@@ -277,7 +277,7 @@ a time-out always fails.
 | Slow gear's guard and clock steps (design review X-2, X-6) | In the slow gear a difference of errors beyond an eighth of a turn is taken as 0, which also drops what a step error beyond the slow gear's hold would show, so such an error is pulled in slowly; clamping the difference was suggested and not tried. A step of the ADC clock offset in LOCKED (not among the requirements' impairments) slips the sample phase in a review script: 3 to 5 slips for +50 ppm at P=64. Neither has a test. |
 | LLR scale after a fast gain loss in LOCKED (`offset_edge`) | On the CI run of the tree before the slow gear's mean (-4.8 GHz case), polarization Y's 64QAM output lost 13 % of its gain and gained noise within one superframe in LOCKED. For about 500 clocks the DMP's variance, measured on the superframe before, was 2.6 to 4.4 times low, the framer's scale check widened its bound with the noise and the pilots stayed clear, so two payload LLRs left wrong at ±15 (within the LLR rule's bound of 9 over 892,777, but above the floating-point model's 0, which had taken another acquisition path and released 23 times fewer saturated LLRs). The trigger of the gain loss was not traced. On today's tree that case keeps LOCKED and passes. The `llr_float` check compares counts on runs that can release very different numbers of symbols. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
-| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | At an attempt end the next attempt starts the loop from the loop's own mean step when the loop held the phase over its last 2^12 symbols, from the same step when it ran less than that, and otherwise from the next of the fixed steps 0, +1,000 and +500 ppm; at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). On the model, a 300-beat loss of light during the first attempt at P=8, N=32 locks 29,232 to 104,424 symbols after the light returns for QPSK at 9.25 dB and 16QAM at 15.71 dB with the ADC 0 to +1,000 ppm fast, and the QPSK case at +39.8 ppm with the dropout at ADC beat 1,911 locks after 34,552 symbols, where the fixed steps alone took its second attempt to +1,000 ppm (`model_ted_los`). The design has not run these cases. `ppm1000_reset` locks on seeds 1 to 6 of the model 11,402 to 11,403 clocks after LOS clears as before (`ppm1000_reset_seeds`); on the design it locks on its second attempt at ADC beat 11,704 with the rule, as before it (`make test TEST=ppm1000_reset`). `p4_clean`, `p4_clean_long`, `p4_ppm1000_reset` and `p4_step` have not been rerun with the rule. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`, before the rule, which does not act in LOCKED), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (not traced). The TED chapter states this swing. The rule rests on a threshold of the mean |e| (14,336 of 16,384 for a uniform error) that was set from runs by hand at P=8, N=32: loops that held the phase ended at 8,838 to 13,513, loops that slipped at 15,665 to 17,581. A loop on a weaker tone that follows the ADC but ends above the threshold falls back to the fixed steps as before, and a loop that slips steadily on a weak tone could end below it and hand on a wrong step, which the next attempt, not holding the phase, then leaves for the fixed steps. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
+| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | At an attempt end the next attempt starts the loop from the loop's own mean step when the loop held the phase over its last 2^12 symbols, from the same step when it ran less than that, and otherwise from the next of the fixed steps 0, +1,000 and +500 ppm; at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). On the model, a 300-beat loss of light during the first attempt at P=8, N=32 locks 29,232 to 104,424 symbols after the light returns for QPSK at 9.25 dB and 16QAM at 15.71 dB with the ADC 0 to +1,000 ppm fast, and the QPSK case at +39.8 ppm with the dropout at ADC beat 1,911 locks after 34,552 symbols, where the fixed steps alone took its second attempt to +1,000 ppm (`model_ted_los`). The design has not run these cases. `ppm1000_reset` locks on seeds 1 to 6 of the model 11,402 to 11,403 clocks after LOS clears as before (`ppm1000_reset_seeds`); on the design it locks on its second attempt at ADC beat 11,704 with the rule, as before it (`make test TEST=ppm1000_reset`). `p4_clean`, `p4_clean_long`, `p4_ppm1000_reset` and `p4_step` have not been rerun with the rule. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`, before the rule, which does not act in LOCKED), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (not traced). The TED chapter states this swing. The rule rests on a threshold of the mean |e| (14,336 of 16,384 for a uniform error) that was set from runs by hand at P=8, N=32: loops that held the phase ended at 8,838 to 13,513, loops that slipped at 15,665 to 17,581. A review of the rule on the model found held loops up to 13,766 (QPSK at 9.25 dB, 0 ppm, a LOS in LOCKED, over a sweep of the sampling phase), 570 below the threshold; a held loop above it would send a 0 ppm channel to +1,000 ppm after a LOS in LOCKED, which at P=8 cannot pull in (design review Y-3, not fixed; no run crossed). A loop on a weaker tone that follows the ADC but ends above the threshold falls back to the fixed steps as before, and a loop that slips steadily on a weak tone could end below it and hand on a wrong step, which the next attempt, not holding the phase, then leaves for the fixed steps. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Lock budget after a loss of signal in the first attempt (`los_first_attempt`) | A loss of signal ends the acquisition attempt it falls in, so a loss in FO_COARSE of the first attempt sends the second to the timing loop's +1,000 ppm step (TED chapter, Start steps). On blind QPSK at 9.25 dB with the ADC 39.8 ppm fast (seed 5) that attempt times out in EQ_CMA 33,608 clocks after LOS cleared, and the third, from +500 ppm, is still in EQ_CMA when 65,536 clocks (2^19 symbols) have passed, so the lock budget is missed. The design equals the model in every clock of the run. On the model run by hand the same channel locks within the budget on seeds 1 to 4 and 6, but only 36,993 to 46,209 clocks after LOS cleared. 16QAM at +500 ppm, whose second attempt starts 500 ppm from the channel, locks 5,320 clocks after LOS cleared on the design and passes. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Slow gear entered before the pull-in (`model_ted_entry`) | The slow gear starts from the mean of i over the last 2^12 symbols, which lags i while the step still moves, and its phase path follows only about 64 LSB of step error at P=64 (512 at P=8). Taken into EQ_DD 1,000 words after TIMING at P=64, the model starts the slow gear some 200 to 300 LSB short of the channel's step and its NCO slips 13 to 32 samples over 2^19 symbols, and at +1,000 ppm it still slips 6 samples from 1,600 words. At P=8 an entry 64 or 128 words after TIMING at +500 ppm settles on a false step near half the channel's. In the 13 runs of `model_ppm_p64` the whole model reaches EQ_DD 2,084 to 2,855 words after TIMING at +500 and +1,000 ppm, 313 to 1,110 words after its 64-word mean step stayed within 5 % of the channel's, so these entries are earlier than the sequencer has been seen to make them. Nothing at the top level or in the sequencer keeps EQ_DD from coming that early, and the test drives the TED alone, without the CDC, FE or resampler. |
