@@ -577,8 +577,8 @@ written says so.
        symbols at N = 32, and the example channel's 48 symbols at N = 128
        against the 2^19-symbol budget (a long test). The scoreboard and the
        LLR check follow.
-     - written; ``offset_edge`` fails its +4.8 GHz bit error rate and
-       ``offset_edge_n128`` its LLR check, both listed as known issues
+     - written; ``offset_edge`` fails its bit error rate at both offsets
+       and ``offset_edge_n128`` its LLR check, both listed as known issues
    * - ``slip``
      - top
      - Quarter-turn carrier jumps one symbol after a pilot and at symbol 8170
