@@ -867,18 +867,16 @@ written says so.
        The scoreboard over the whole run, and the LLR rule on each polarization
        when those three superframes are in the run (``los_check.py``, then
        ``acq_check.py``).
-     - fails, listed as a known issue: QPSK loses the light in FO_COARSE at
-       clock 2,019, LOS clears at clock 2,279, the second attempt (timing loop
-       from +1,000 ppm, TED chapter, Start steps) times out in EQ_CMA at clock
-       35,887 and the third (+500 ppm) is still in EQ_CMA when the budget ends
-       at clock 67,827, with RETRY_CNT 1. The design equals the model in all
-       67,831 clocks. 16QAM passes: LOCKED at clock 7,599, 5,320 clocks after
-       LOS cleared, and none of 59,325 unerased LLRs at ±15 wrong at a payload
-       bit error rate of 4.72e-3. On the bit-exact model run by hand
-       (``dvk_model``, STATUS every 256 clocks) the QPSK channel also misses
-       the budget on seed 5, and reaches LOCKED 36,993 to 46,209 clocks after
-       LOS clears on seeds 1 to 4 and 6. 16QAM locks 4,226 to 12,422 clocks
-       after on seeds 1 to 6
+     - passes (the clean-clone run of the ``make test`` row): in both cases
+       the light goes in FO_COARSE and LOS takes the first attempt to SIGNAL
+       at clock 2,019, the second attempt starts the timing loop from the
+       first one's mean step (TED chapter, Start steps), and LOCKED comes
+       4,296 clocks (34,368 symbols) after LOS clears, with RETRY_CNT 0. The
+       design equals the model in every compared clock. QPSK leaves none of
+       41,342 unerased LLRs at ±15 wrong at a payload bit error rate of
+       2.70e-3, and 16QAM 5.35e-3. With the fixed start steps alone the QPSK
+       case timed out in EQ_CMA from +1,000 ppm and had not locked when the
+       budget ended
    * - ``p4_ppm1000_reset``
      - top (long, by name)
      - The channel of ``ppm1000_reset`` at P = 4 and N = 16 on the build

@@ -129,6 +129,8 @@ figures of the earlier design.
 | `make test TEST=cdc_os_floor` | Floating-point overlap-save at the span limit: -28.7 dB at N=256, P=64 (64 symbols), -19.4 dB at N=128, P=8 (56 symbols) |
 | `make test TEST=fe` | Equal to the reference model in every clock at P=8 (a power drop at each of the 16 lanes of a beat, and beats 9,000 to 9,399 of `llr_clip_burst`, last suspect output beat 9,332) and at P=4 (the drop at each of 8 lanes, and 20,500 beats of steady 16QAM at 28 dB with 3 dB of PDL whose beat 8,979 falls to 0.18 of the meter: no suspect beat after the initial hold). The drop is judged over max(1, 32/P) beats (FE chapter, Drop window) |
 | `make fe-drop-rate` | False drop events per beat on 4,194,304 steady symbols of QPSK, 16QAM and 64QAM (28 dB, 3 dB PDL, dispersion 0 or 48 symbols) through the model: a one-beat window gives up to 5.0e-4 at P=4 and 1.9e-6 at P=8 with dispersion, and 1.7e-5 (16QAM) and 3.7e-5 (64QAM) at P=4 without; the 32-symbol window gives none at P=4, 8, 16 and 64, and 2.8e-20 per beat for Gaussian samples by the saddle point |
+| `make test TEST=los_first_attempt` | Light gone for ADC beats 1,911 to 2,210, in FO_COARSE of the first attempt, on the example's impairments 3 dB above the SNR of the BER target at P=8, N=32 (QPSK at +39.8 ppm, 16QAM at +500 ppm): LOS ends the first attempt, the second starts from the first one's mean step, and LOCKED comes 34,368 symbols after LOS clears in both cases, RETRY_CNT 0, every compared clock equal to the model, none of 41,342 unerased QPSK LLRs at full magnitude wrong (bit error rate 2.70e-3; 16QAM 5.35e-3). With the fixed start steps alone the QPSK case had not locked when the budget ended |
+| `make test TEST=p4_steady` | Blind 16QAM at 28 dB at P=4, N=16, steady 45-degree state with 3 dB of PDL, on a seed where the one-beat drop rule fired twice: LOCKED at clock 6,563 and kept, equal to the model over 39,477 clocks, none of 214,358 payload symbols in the window erased (limit 0.3 %), none of 971,008 unerased LLRs at full magnitude wrong (long, by name; run on the merged tree before the timing loop's start rule) |
 | `make test TEST=ted SEED=n` | Closed loop equal to the reference model clock by clock at N=32 and N=128, DGD 0 and T/2, +500 ppm, through the gear shift at EQ_DD and back and two gearbox overflows per run, and through the start rule: two noise stretches in TIMING that end on the fixed steps 2,097 and 1,049, two short attempts that keep 1,049, and attempts that start from the loop's mean step (715 and 815 at N=32, 758 and 747 at N=128). With the start rule this was run at seed 1 only; seeds 2 to 5, 8 and 9 passed before it. At P=4 and N=16 (`TED_SPC=4 TED_SIZES=16`, seed 1) the model's own premise fails (mean step 1,192.1 for 1,048.6, see `p4_step`), and the testbench run by hand on that stimulus passes, equal over 8,599 clocks. At P=64 and N=256 (`TED_SPC=64 TED_SIZES=256`, seed 1, run by hand before the start rule) equal over 6,917 clocks at both DGD values, mean step 1,048.7 for 1,048.6 |
 | `make test TEST=gearbox` | Equal to the reference model clock by clock at SPC=8 and SPC=4, no sample lost or duplicated |
 | `make test TEST=eq` | Filter and closed MEQ/MUP loop equal to the reference model; output SNR under a rotating Jones matrix with 0.7 symbol DGD 13.9, 18.6 and 23.1 dB for QPSK, 16QAM and 64QAM at 14, 20 and 26 dB input. With EQ_CTRL on, the re-seed fires under 3 dB and 6 dB of PDL at 45 degrees and the outputs end on different polarizations; a ±3.3-symbol delay walk gives 6 recentering shifts both ways and the offset limit at +2 and -2; every output equal to the model. At the SNR of the BER target and 1 dB below (case `snr`, 1,200 beats each) `eq_conv` and every output beat equal the model in every clock; 16QAM raises the flag at clocks 471 and 786 and 64QAM at 387 and 385, QPSK not, and outputs with two streams on each input polarization 10 dB above the target never raise it. A second restart from 3 clocks before to 8 clocks after an entry to SIGNAL in mid-CMA (case `restart`) strobes the start taps in the clock after each restart and nothing else up to 9 clocks after the last, every output equal to the model; with the MUP checker's earlier rule every case with two restarts stopped on it. The 64QAM convergence case at SPC=8 ends at 23.11 and 23.13 dB against its allowance of 22.22 dB, with the MUP's gain term at half its former strength (21.53 and 21.45 dB at full strength, where the gain estimate rang). Case `scale` (64QAM at 34 dB, no DGD) keeps the output gain of every 64-beat window in the second half of DD between 0.9963 and 1.0019. Case `suspect` (16QAM, 20 dB, TRACK_EN set) puts dropouts in CMA, RDE and DD and a 12 dB clipping burst in DD, each followed by 40 to 60 suspect beats at a wrong input gain: every output, tap set, `eq_conv` and `dq_level` equal to the model, no tap strobe and no new `dq_level` from the suspect beats, and after the DD stretches an output gain of 0.9960 / 0.9994 and 0.9939 / 0.9895 against 0.9893 / 0.9886 and 0.9939 / 0.9912 before, SNR 17.60 / 17.42 and 17.86 / 17.61 dB against 17.02 / 16.91 and 17.71 / 17.67 dB. On a copy of the RTL that updates on suspect beats the checker's `p_dd_suspect_unused` fires, and with it let through the burst leaves the output at a gain of 0.17 / 0.34. RECENTRE_EN cleared while `tap_limit` is high, by COMMIT and by ACQ_START (case `limit_clear`), and RESEED_EN cleared as a re-seed starts (case `reseed_stop`), every output equal to the model and the MUP checker's rules met |
@@ -277,8 +279,7 @@ a time-out always fails.
 | Slow gear's guard and clock steps (design review X-2, X-6) | In the slow gear a difference of errors beyond an eighth of a turn is taken as 0, which also drops what a step error beyond the slow gear's hold would show, so such an error is pulled in slowly; clamping the difference was suggested and not tried. A step of the ADC clock offset in LOCKED (not among the requirements' impairments) slips the sample phase in a review script: 3 to 5 slips for +50 ppm at P=64. Neither has a test. |
 | LLR scale after a fast gain loss in LOCKED (`offset_edge`) | On the CI run of the tree before the slow gear's mean (-4.8 GHz case), polarization Y's 64QAM output lost 13 % of its gain and gained noise within one superframe in LOCKED. For about 500 clocks the DMP's variance, measured on the superframe before, was 2.6 to 4.4 times low, the framer's scale check widened its bound with the noise and the pilots stayed clear, so two payload LLRs left wrong at ±15 (within the LLR rule's bound of 9 over 892,777, but above the floating-point model's 0, which had taken another acquisition path and released 23 times fewer saturated LLRs). The trigger of the gain loss was not traced. On today's tree that case falls from LOCKED to EQ_RDE once on decision quality and relocks, with no LLR at ±15 wrong. The `llr_float` check compares counts on runs that can release very different numbers of symbols. |
 | Random initial state | Every RTL simulation of `make test` now starts from random initial state (`+verilator+rand+reset+2 +verilator+seed+$(SEED)`, builds with `--x-assign unique --x-initial unique`). Two unreset flops were found and reset: the CDC scan's span request and the valid bits of the framer's input delay line, whose older beat the first aligned beat after reset read before anything was written to it. The `eq`, `cdc_os`, `dmp`, `frm`, `foe` and `cpr` testbenches ignore outputs in the first two clocks of the power-up reset, which the interface chapter leaves arbitrary, and `ctl_unit` compares SNAP_DATA only after DONE. A search of the netlist for flops without reset listed more candidates than were read: edge detectors in the MUP, the CPR's scale and the MUP's convergence flag are ANDed with the reset sequencer state and have no effect, but the DMP's measure counts, the resampler's `r7_count_reg` and the CDC bank's registers were not read. Each test was run at seeds 1 and 2 while this was mended; CI runs seed 1. |
-| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | At an attempt end the next attempt starts the loop from the loop's own mean step when the loop held the phase over its last 2^12 symbols, from the same step when it ran less than that, and otherwise from the next of the fixed steps 0, +1,000 and +500 ppm; at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). On the model, a 300-beat loss of light during the first attempt at P=8, N=32 locks 29,232 to 104,424 symbols after the light returns for QPSK at 9.25 dB and 16QAM at 15.71 dB with the ADC 0 to +1,000 ppm fast, and the QPSK case at +39.8 ppm with the dropout at ADC beat 1,911 locks after 34,552 symbols, where the fixed steps alone took its second attempt to +1,000 ppm (`model_ted_los`). The design has not run these cases. `ppm1000_reset` locks on seeds 1 to 6 of the model 11,402 to 11,403 clocks after LOS clears as before (`ppm1000_reset_seeds`); on the design it locks on its second attempt at ADC beat 11,704 with the rule, as before it (`make test TEST=ppm1000_reset`). `p4_clean`, `p4_clean_long`, `p4_ppm1000_reset` and `p4_step` have not been rerun with the rule. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`, before the rule, which does not act in LOCKED), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (not traced). The TED chapter states this swing. The rule rests on a threshold of the mean |e| (14,336 of 16,384 for a uniform error) that was set from runs by hand at P=8, N=32: loops that held the phase ended at 8,838 to 13,513, loops that slipped at 15,665 to 17,581. A review of the rule on the model found held loops up to 13,766 (QPSK at 9.25 dB, 0 ppm, a LOS in LOCKED, over a sweep of the sampling phase), 570 below the threshold; a held loop above it would send a 0 ppm channel to +1,000 ppm after a LOS in LOCKED, which at P=8 cannot pull in (design review Y-3, not fixed; no run crossed). A loop on a weaker tone that follows the ADC but ends above the threshold falls back to the fixed steps as before, and a loop that slips steadily on a weak tone could end below it and hand on a wrong step, which the next attempt, not holding the phase, then leaves for the fixed steps. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
-| Lock budget after a loss of signal in the first attempt (`los_first_attempt`) | A loss of signal ends the acquisition attempt it falls in, so a loss in FO_COARSE of the first attempt sends the second to the timing loop's +1,000 ppm step (TED chapter, Start steps). On blind QPSK at 9.25 dB with the ADC 39.8 ppm fast (seed 5) that attempt times out in EQ_CMA 33,608 clocks after LOS cleared, and the third, from +500 ppm, is still in EQ_CMA when 65,536 clocks (2^19 symbols) have passed, so the lock budget is missed. The design equals the model in every clock of the run. On the model run by hand the same channel locks within the budget on seeds 1 to 4 and 6, but only 36,993 to 46,209 clocks after LOS cleared. 16QAM at +500 ppm, whose second attempt starts 500 ppm from the channel, locks 5,320 clocks after LOS cleared on the design and passes. |
+| Timing loop at P=4, N=16 and after a failed first attempt (`p4_step`) | At an attempt end the next attempt starts the loop from the loop's own mean step when the loop held the phase over its last 2^12 symbols, from the same step when it ran less than that, and otherwise from the next of the fixed steps 0, +1,000 and +500 ppm; at N=16 the detector sums the matrices of 16 beats from TIMING on (TED chapter, Start steps and Moving sum at N=16). On the model, a 300-beat loss of light during the first attempt at P=8, N=32 locks 29,232 to 104,424 symbols after the light returns for QPSK at 9.25 dB and 16QAM at 15.71 dB with the ADC 0 to +1,000 ppm fast, and the QPSK case at +39.8 ppm with the dropout at ADC beat 1,911 locks after 34,552 symbols, where the fixed steps alone took its second attempt to +1,000 ppm (`model_ted_los`). On the design `los_first_attempt` (QPSK at +39.8 ppm and 16QAM at +500 ppm, light gone in FO_COARSE of the first attempt) locks 34,368 symbols after LOS clears in both cases. `ppm1000_reset` locks on seeds 1 to 6 of the model 11,402 to 11,403 clocks after LOS clears as before (`ppm1000_reset_seeds`); on the design it locks on its second attempt at ADC beat 11,704 with the rule, as before it (`make test TEST=ppm1000_reset`). `p4_clean`, `p4_clean_long`, `p4_ppm1000_reset` and `p4_step` have not been rerun with the rule. At P=4, N=16 with the ADC +119 ppm fast the step still swings in LOCKED: the 600-word means lie from 154.2 to 420.1 against 249.6 on the design (`p4_step`, before the rule, which does not act in LOCKED), in bursts about every 2,100 clocks, the time in which the ADC drifts a symbol against the FFT frames, which points to a detector bias tied to that phase (not traced). The TED chapter states this swing. The rule rests on a threshold of the mean |e| (14,336 of 16,384 for a uniform error) that was set from runs by hand at P=8, N=32: loops that held the phase ended at 8,838 to 13,513, loops that slipped at 15,665 to 17,581. A review of the rule on the model found held loops up to 13,766 (QPSK at 9.25 dB, 0 ppm, a LOS in LOCKED, over a sweep of the sampling phase), 570 below the threshold; a held loop above it would send a 0 ppm channel to +1,000 ppm after a LOS in LOCKED, which at P=8 cannot pull in (design review Y-3, not fixed; no run crossed). A loop on a weaker tone that follows the ADC but ends above the threshold falls back to the fixed steps as before, and a loop that slips steadily on a weak tone could end below it and hand on a wrong step, which the next attempt, not holding the phase, then leaves for the fixed steps. The moving sum and its two extra clocks of latency have not run with the CDC built at N=16. |
 | Timing loop pull-in | A gearbox overflow clears the TED loop, which fixed the fall-back loop at -4.8 GHz (`offset_edge`). From a cleared loop the pull-in at N=32 takes 5,000 to 15,000 clocks, and in 5 of 20 long model runs the step ended far from the channel's after LOCKED was lost. The `ted` test drives the overflow input (before TIMING, in TIMING and in LOCKED). At the top level the gear shift is compared with the model in the chain tests that reach LOCKED; `top_front` ends in FRAME. Mutant rows M36 and M37 on the gear shift are killed by `ted`. |
 | Slow gear entered before the pull-in (`model_ted_entry`) | The slow gear starts from the mean of i over the last 2^12 symbols, which lags i while the step still moves, and its phase path follows only about 64 LSB of step error at P=64 (512 at P=8). Taken into EQ_DD 1,000 words after TIMING at P=64, the model starts the slow gear some 200 to 300 LSB short of the channel's step and its NCO slips 13 to 32 samples over 2^19 symbols, and at +1,000 ppm it still slips 6 samples from 1,600 words. At P=8 an entry 64 or 128 words after TIMING at +500 ppm settles on a false step near half the channel's. In the 13 runs of `model_ppm_p64` the whole model reaches EQ_DD 2,084 to 2,855 words after TIMING at +500 and +1,000 ppm, 313 to 1,110 words after its 64-word mean step stayed within 5 % of the channel's, so these entries are earlier than the sequencer has been seen to make them. Nothing at the top level or in the sequencer keeps EQ_DD from coming that early, and the test drives the TED alone, without the CDC, FE or resampler. |
 | LLR cap for compressed points (`dmp`, `llr_clip_16qam`, `llr_clip_64qam`) | The DMP caps at ±7 the LLRs of bits that a point of a higher level could have flipped when pulled in by no more than twice the largest compression of the known symbols, closed or still open, and the open measurement holds every beat before the compared one at every P (DMP chapter, Compressed points and Timing). Since that change `llr_clip_16qam` and `llr_clip_64qam` pass with no wrong LLR at full magnitude (0 of 246,995 and 0 of 177,552, training word 0 of 2,006 and 1,827, pilots 0 of 9,768 and 10,336), the confident check of `model_scale_first_sync` passes (5 of 2,838,568, limit 15), and the `dmp` burst check passes at SPC=4, 8, 16 and 64. The cap changes no sign, so the bit error rate is unchanged. Without clipping the reach is mostly the largest noise excursion, and at the SNR of the BER target 5 to 9 % of the 16QAM and 64QAM LLRs are lowered from 8 to 14 to 7 (design review K-4, model runs by hand before the change). A noise allowance taken off the measure would avoid most of that and is not built. Inner points pushed outward, payload compressed by more than the reach, and payload whose compression only the known symbols of its own beat show are not covered. Before the change the 5 wrong LLRs of `model_scale_first_sync` were traced to inner payload points pushed outward, and it still leaves 5 (not traced again). |
