@@ -765,8 +765,8 @@ written says so.
        The scoreboard and the LLR rule over the stretches that the FRM
        releases between the bursts.
      - passes: the design equals the model over 19,173 clocks, LOCKED is
-       kept, and none of 658,240 unerased LLRs at ±15 is wrong (the
-       floating-point model none of 633,216), so it does not yet show the
+       kept, and none of 665,216 unerased LLRs at ±15 is wrong (the
+       floating-point model none of 654,080), so it does not yet show the
        fault it was written for. It stopped at clock 9,393 before the FE
        compared a beat's power drop with the meter after the previous beat
    * - ``llr_clip_16qam``

@@ -62,7 +62,7 @@ be on `PATH`.
 | `make elab` | Yosys with slang on both builds at SPC=8, NFFT=32: no latch, loop, undriven or multiply driven net |
 | `make test [TEST=name] [SEED=n] [VEC=dir] [SPC=p] [NFFT=n]` | Unit and top-level tests, listed in `doc/verification.rst` |
 | `make formal` | SymbiYosys proofs of the gearbox, the bank swap, the sequencer and saturation |
-| `make coverage` | Over every CI test of both builds on a clean clone of the merged tree: 98.7 % of the lines of `rtl/` (2,720 of 2,756), 98.8 % of the branches (1,142 of 1,156), and 112 of 112 cover points hit (the run of the `make test` row). Left out with their reasons in `dv/cov/exclusions.txt`: the line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and the entries of the CPR scale's two root tables, of which CI runs read only those near the nominal power |
+| `make coverage` | Over every CI test of both builds on a clean clone of the merged tree: 98.7 % of the lines of `rtl/` (2,735 of 2,770), 98.8 % of the branches (1,148 of 1,162), and 112 of 112 cover points hit (the run of the `make test` row). Left out with their reasons in `dv/cov/exclusions.txt`: the line points of constant functions that only elaboration runs (the FFT's twiddle table and bit reversal, the adder tree's level counts), and the entries of the CPR scale's two root tables, of which CI runs read only those near the nominal power |
 | `make mutants` | The deliberate test bugs of `dv/mutants/table.tsv` for the units whose tests pass, after one run of every kill test on the unmutated tree, which must fail on nothing but its listed checks |
 | `make synth SYN_UNIT=module` or `SYN_SLICE=name` | OpenROAD flow synthesis of one module or slice on ASAP7 (outside CI, see `syn/README.rst`) |
 | `make pnr SYN_UNIT=module` | The whole OpenROAD flow on one unit at SPC=4, NFFT=16, then its size, slack at both corners and routing (outside CI) |
@@ -153,17 +153,17 @@ figures of the earlier design.
 | `make test TEST=robust` | Robustness target at the top level, 16QAM with MODE.PILOTS at the SNR of the BER target, 1e-5 rad per symbol, 1 % clipped, 2^22 symbols (528 superframes, without the scoreboard): LOCKED at ADC beat 12,536, no unerased slipped or misaligned symbol, 97.8 % of symbols unerased at 3.96e-2 (floating-point model 3.76e-2), but 1 unerased LLR wrong at full magnitude against the floating-point model's 0. The design's run came from `make test-robust` on the final tree; its floating-point run and check were repeated by hand with the target's own commands after a full disk stopped them (fails) |
 | `make test TEST=scan_noise` | Blind scan on noise at the top level: CD_SCAN from clock 835 to 7,403, then SIGNAL with cause CD_FAIL and INT_STATUS.CD_FAIL set, and CD_SCAN again at clock 7,411, with every stream equal to the model over 7,405 clocks. Before `fe_settled` counted 96·2^E beats (FE chapter, Power meter, LOS and suspect bit) the scan began at clock 163, while the FE's slower loops were still settling, and left CD_SCAN to TIMING |
 | `make test TEST=ppm1000` | ADC at +1,000 ppm: every stream and the LLR beat count equal to the model, gearbox idle 0.77 per thousand beats; LOCKED at ADC beat 11,704 of 14,336, LLR bit error rate 4.43e-3 on the 21 % of symbols left unerased, no slipped or misaligned symbol unerased, no wrong LLR at full magnitude, measured after `fe_settled` waited 768 beats (9.97e-3 and 1.05 per thousand before the FE's loops kept their P=64 time constant). The floating-point model times out of FRAME at clock 11,487 on this vector and releases nothing, so its bound on wrong LLRs at full magnitude is 0 |
-| `make test TEST=llr_clip_burst` | Five dropouts and 12 dB clipping bursts over training words in LOCKED (16QAM, P=8, N=32): every stream equal to the model over 19,173 clocks, LOCKED kept, bit error rate 0 on 634,200 unerased payload bits and none of 658,240 unerased LLRs at full magnitude wrong, so it does not show the fault it was written for |
-| `make test TEST=llr_clip_16qam`, `llr_clip_64qam` | The example channel's impairments at 28 dB (16QAM) and 34 dB (64QAM) with about 1 % of the ADC samples clipped, P=8, N=32, in the clean-clone run of the `make test` row: LOCKED at ADC beat 4,632, every stream equal to the model, and none of 248,110 and 172,458 unerased LLRs at full magnitude wrong (training word 0 of 2,007 and 1,805, pilots 0 of 9,769 and 10,133), payload bit error rate 1.32e-5 and 9.45e-4 (floating-point model 1.02e-5 and 9.84e-4, also none wrong). On the tree before the DMP's cap for compressed points they failed with 4 training-word LLRs and 26 LLRs wrong at full magnitude |
+| `make test TEST=llr_clip_burst` | Five dropouts and 12 dB clipping bursts over training words in LOCKED (16QAM, P=8, N=32): every stream equal to the model over 19,173 clocks, LOCKED kept, bit error rate 0 on 640,964 unerased payload bits and none of 665,216 unerased LLRs at full magnitude wrong (floating-point model none of 654,080), so it does not show the fault it was written for (clean-clone run of the `make test` row) |
+| `make test TEST=llr_clip_16qam`, `llr_clip_64qam` | The example channel's impairments at 28 dB (16QAM) and 34 dB (64QAM) with about 1 % of the ADC samples clipped, P=8, N=32, in the clean-clone run of the `make test` row: LOCKED at ADC beat 4,632, every stream equal to the model, and none of 242,434 and 175,779 unerased LLRs at full magnitude wrong (training word 0 of 2,009 and 1,891, pilots 0 of 9,762 and 10,219), payload bit error rate 6.6e-6 and 1.02e-3 (floating-point model 1.02e-5 and 9.77e-4, also none wrong), with the open reach of the DMP's cap holding every earlier beat. On the tree before the DMP's cap for compressed points they failed with 4 training-word LLRs and 26 LLRs wrong at full magnitude |
 | `make test TEST=model_scale_first_sync`, `model_scale_step` | 64QAM at 34 dB on the reference model, P=8: release of LLRs within 2^19 symbols and the bound on wrong LLRs at full magnitude, from the first sync on the example channel and after ADC gain steps of 0.5 and 1.5 dB in LOCKED (both fail, see known issues) |
 | `make test TEST=offset_edge_n128` | ±4.8 GHz with the example's 48 symbols of dispersion at N=128: both lock, every stream equal to the model over 74,559 clocks (the LLR check fails) |
-| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,344 ADC beats, within the budget, over 49,876 clocks, payload bit error rate 1.070e-2 on 635,430 unerased symbols (floating-point model 1.048e-2), no unerased LLR wrong at full magnitude (floating-point model 0), measured with the CPR's half step in LOCKED (CPR chapter, Update in LOCKED). An earlier run with the MUP's rule for suspect beats, before the half step, gave 1.21e-2 on 638,612 (1.10e-2). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
+| `make test TEST=dr4` | Eight dropouts covering every symbol position of a beat and a 12 dB clip burst over a training word (64QAM): LOCKED after 7,348 ADC beats, within the budget, over 49,880 clocks, payload bit error rate 1.051e-2 on 635,206 unerased symbols (floating-point model 1.038e-2), no unerased LLR wrong at full magnitude (floating-point model 0), in the clean-clone run of the `make test` row with the FE's 32-symbol drop window, measured with the CPR's half step in LOCKED (CPR chapter, Update in LOCKED). An earlier run with the MUP's rule for suspect beats, before the half step, gave 1.21e-2 on 638,612 (1.10e-2). Run with the scoreboard (`+model`, `+adc_late=1`) every stream equals the model over 49,893 clocks and the LLR check gives the same result. Before that rule the clip burst took the equalizer's gain to 0.64, and with the CPR's scale one block late 38 LLRs were wrong at full magnitude against the floating-point model's 7 |
 | `make test TEST=quality` | The sequencer's decision-quality rules at the top level with the MUP's real measure: DQ_ENTER 0 holds FRAME (with FRM_SYNC) and then EQ_DD until their timeouts with cause TIMEOUT, and DQ_COLLAPSE 0 written in EQ_DD and in LOCKED falls back to EQ_RDE with cause QUALITY, DQ_CNT 1, INT bit 11 and `irq`, then on to FRAME; every stream equal to the model in all four runs |
 | `make test TEST=shift` | A gained and a lost symbol in LOCKED. Every stream of all three cases equal to the model in every clock (clean-clone CI run of the merged tree). QPSK 3.05e-3 (floating-point model 3.11e-3), blind 16QAM 4.20e-3 (4.40e-3) and 64QAM 1.39e-2 (1.35e-2) on the unerased symbols, with no wrong LLR at full magnitude and no slipped or misaligned symbol unerased. Before the CPR scale and MUP merges the 16QAM case showed the FRM differences that the FRM fixes remove |
-| `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1, before a README-only change: 64 passed, and 11 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_ted_entry`, `model_scale_first_sync`, `model_scale_step`, `pdl45`, `offset_edge`, `fw_customer`, `model_slots_64qam`). `llr_span_sag`, `model_span`, `llr_clip_16qam`, `llr_clip_64qam`, `model_scale_dropout`, `ppm1000`, `ppm1000_reset` and `p4_ppm1000_reset` pass |
+| `make test` | On a clean clone of the merged tree with `.ci/run`, every RTL simulation from random initial state at seed 1, before known-issue and documentation changes: 65 passed, 10 listed known issues failed on their listed checks only (`cdc_os`, `cdc_os_p64`, `cdc_scan_span6`, `model_conv_qpsk`, `model_ted_entry`, `model_scale_first_sync`, `model_scale_step`, `pdl45`, `fw_customer`, `model_slots_64qam`), and `offset_edge` failed on its -4.8 GHz bit error rate, which was then listed beside +4.8 GHz (see known issues). `los_first_attempt`, `dmp` at SPC=8 and 64, `fe` at SPC=8 and 4, `llr_clip_16qam`, `llr_clip_64qam`, `llr_clip_burst`, `dr4` and `ppm1000_reset` pass. The whole `make check` took 58 minutes on 8 cores beside a layout and other builds |
 | `make mutants` | 57 rows of the eleven units, all run in CI on a clean clone of the merged tree: every row killed by its test, proved equivalent or waived. M35 and M54 are waived with their reasons in `dv/mutants/waived.txt`. M11 (eqy), M16, M30, M33, M46, M48 and M57 (Yosys equivalence proofs in `dv/mutants/eqy`) are proved equivalent by `make -f dv/mutants/eqy/eqy.mk eqy`, which runs outside CI; M57's proof (`eqy-M57`, 28 s) checks every signal but the gain registers and the closed sums before every load, and argues the last step, that equal sums and equal held gains give equal gains through the same five-clock stages and the half step in LOCKED. The MEQ and MUP rows that named `eq` had counted as killed only because `eq` fails on its listed 64QAM case; they now run against `eq_loop`, the checks of `eq` that pass at SPC=8 and SPC=4, and all ten are killed or proved (M05 only by the SPC=4 leg, where the history count is exercised). M23 is killed by `cdc_bypass`. These are deliberate test bugs, each applied to a copy |
 | `make coverage` | See the build and test table above: 98.7 % of lines, 98.8 % of branches and 112 of 112 cover points on the merged tree |
-| `.ci/run` | 46 minutes 29 seconds on a clean clone of the merged tree on 8 cores beside a layout (one router thread), with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests (57 of 57 mutants killed, proved equivalent or waived); the CPR unit test runs as three tests and the longest tests start first. A run under `taskset -c 0,1` has not been finished, so the two-core figure is not known |
+| `.ci/run` | 58 minutes on a clean clone of the merged tree on 8 cores beside a layout (two router threads) and, for its first 20 minutes, two more top-level builds (46 minutes 29 seconds on the tree before, beside a layout alone); the `dmp` test now also runs SPC=64 (about 5 minutes, beside the others), with lint, elab, test (coverage builds), formal and the mutants side by side and `make coverage` after the tests (57 of 57 mutants killed, proved equivalent or waived); the CPR unit test runs as three tests and the longest tests start first. A run under `taskset -c 0,1` has not been finished, so the two-core figure is not known |
 | `make formal` | Gearbox: no loss or duplication, unbounded (abc pdr). Bank swap: bounded, depth 32. Sequencer: leaves every state within its bound, returns after a loss and falls back to EQ_RDE on a run of bad decisions, EQ_DD and LOCKED entered only on good ones, k-induction (unbounded). Saturation: never wraps, complete for every input |
 
 ### Synthesis
@@ -296,6 +296,6 @@ a time-out always fails.
 | Suspect stretch with a rotating state | The MUP makes no update on a suspect beat, and its taps hold rather than move on with their velocity. By the design review's estimate (U-3) a 45-beat dropout just under the LOS debounce at P=64, with the state rotating at 1e-5 rad per symbol, leaves the taps 0.092 rad behind and the 64QAM SINR at 16.4 dB instead of 18.4 dB for about a superframe. No test runs a dropout with a rotating state. |
 | LLRs of ±1 | Where an unerased LLR would round to 0, the DMP gives ±1 by its sign, so the LLR signs lose nothing against hard decisions. By the design review's estimate (U-4) only 54 to 58 % of those bits have the right sign at the SNR of the BER target, while an LLR of 1 stands for 73 %, and the bitwise mutual information falls slightly. No test checks the LLRs' calibration. |
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
-| Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, the RSM at SPC=4 was killed for memory in detailed routing after clock-tree synthesis with +55.8 ps of setup slack, the TED at SPC=4 failed in detailed routing twice for memory (after global routing at -15.52 ps of setup slack), and the FRM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run now takes about 46 minutes beside a layout, against the half hour aimed at, so 2 cores would need smaller CI sizes, which has not been measured. |
+| Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, the RSM at SPC=4 was killed for memory in detailed routing after clock-tree synthesis with +55.8 ps of setup slack, the TED at SPC=4 failed in detailed routing twice for memory (after global routing at -15.52 ps of setup slack), and the FRM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run took 46 minutes beside a layout, and 58 minutes on the latest tree with other builds beside it, against the half hour aimed at, so 2 cores would need smaller CI sizes, which has not been measured. |
 | Restarts | The DMP erases every beat in flight at a restart (DMP chapter, Timing), and the `dmp` test restarts at every pipeline position after an apply beat and a frame start. Mutant M54 stays waived: it changes the apply beat's clear of the held-result flag, which by reading cannot change any output (no proof was run). `llr_first_scale` now equals the model on the LLR stream through five restarts, but the framer's erasure stream differs 16 clocks after the fifth ACQ_START (not traced). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
-| Coverage (`make coverage`) | The 36 line points still unhit in the last clean-clone run (39 in the run before) have no test or exclusion of their own yet. By file in the earlier run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
+| Coverage (`make coverage`) | The 35 line points still unhit in the last clean-clone run (36 and 39 in the runs before) have no test or exclusion of their own yet. By file in the earlier run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
