@@ -298,5 +298,5 @@ a time-out always fails.
 | FE hold after an event at P=8 | The FE marks a beat suspect for 96 beats after an event, but at P=8 its loops are 8 times slower in beats. In the bit-exact model on `dr4` the FE gain at the first clean beat is +0.7 to +1.6 % after its dropouts and -4.6 to -5.9 % after its clipping burst, back within 1 % some 13 to 210 beats after the hold, with no rise in the bit error rate after the events (design review U-1). A hold of 96·2^E beats, tried on a copy, brought the gain within 0.2 % but erased 20.9 % of `dr4`'s payload instead of 6.8 % for no gain in bit error rate, so it was not adopted. A channel that clips harder than `dr4` has not been run. |
 | Layout, gate level and CI on two cores | The one finished layout, the FOE at SPC=1, misses setup by 112.9 ps at the slow corner on its input multiply (see Place and route), after two runs, and is listed. The control unit failed in detailed routing in four runs and the DMP at SPC=1 in two, each time killed for memory or stopped while other jobs shared the machine, so both are listed. The FE at SPC=4 was stopped in global routing to leave memory to a CI run, the RSM at SPC=4 was killed for memory in detailed routing after clock-tree synthesis with +55.8 ps of setup slack, the TED at SPC=4 failed in detailed routing twice for memory (after global routing at -15.52 ps of setup slack), and the FRM, CDC, CPR, MEQ and MUP were not started. `make gate_x` has no output list for the FOE and was not run on its netlist. The top has no netlist, so neither a top-level test on it nor `make gate_x` on it has run. `top_p64` was not built again at P=64, because the machine was never free of other jobs. A clean-clone `.ci/run` under `taskset -c 0,1` beside seven other jobs and a layout had finished 19 of its tests after 1 hour 55 minutes and was stopped, so the two-core figure is not known. On 8 cores a run took 46 minutes beside a layout, and 58 minutes on the latest tree with other builds beside it, against the half hour aimed at, so 2 cores would need smaller CI sizes, which has not been measured. |
 | Restarts | The DMP erases every beat in flight at a restart (DMP chapter, Timing), and the `dmp` test restarts at every pipeline position after an apply beat and a frame start. Mutant M54 stays waived: it changes the apply beat's clear of the held-result flag, which by reading cannot change any output (no proof was run). `llr_first_scale` now equals the model on the LLR stream through five restarts, but the framer's erasure stream differs 16 clocks after the fifth ACQ_START (not traced). At unit level the CDC's model and design differ when the sequencer leaves IDLE without `acq_restart`; at the top ACQ_START raises both in the same clock, so `cdc_bypass` and `cdc_scan` leave IDLE only with a restart. |
-| Short dropouts (FE chapter, Drop window) | The FE judges a power drop over at least 32 symbols, so a steady signal raises no drop event at any P (`make fe-drop-rate`, none in 65,536 to 1,048,576 beats per channel). The price is the shortest dropout that the drop rule marks at every offset in a beat: 32 symbols at P=4 and P=8 (8 and 16 before the window), 36 at P=16, 44 at P=32 and 92 at P=64 (unchanged), from the rule in Python on Gaussian samples. A shorter dropout is suspect only where its power falls below LOS_LEVEL, that is with the noise left in it more than 18 dB below the signal. No test drops the light for less than 32 symbols. |
+| Short dropouts (FE chapter, Drop window) | The FE judges a power drop over at least 32 symbols, so a steady signal raises no drop event at any P (`make fe-drop-rate`, none in 65,536 to 1,048,576 beats per channel). The price is the shortest dropout that the drop rule marks at every offset in a beat: 32 symbols at P=4 and P=8, 36 at P=16, 44 at P=32 and 92 at P=64 (unchanged), from the rule in Python on Gaussian samples. A shorter dropout is suspect only where its power falls below LOS_LEVEL, that is with the noise left in it more than 18 dB below the signal. No test drops the light for less than 32 symbols. |
 | Coverage (`make coverage`) | The 35 line points still unhit in the last clean-clone run (36 and 39 in the runs before) have no test or exclusion of their own yet. By file in the earlier run's annotated sources, which do not apply the exclusions: `dvk_mup_update.v` 15, `dvk_fe.v` 6, `dvk_ted_atan.v` 5, `dvk_ted.v` 4, the two ROMs `dvk_cdc_qcos_rom.v` and `dvk_dmp_recip_rom.v` 4 each, `dvk_foe_sincos.v` 2, and one each in `dvk_cpr_unwrap.v`, `dvk_ctl_dgd.v`, `dvk_ctl_log2.v`, `dvk_ctl_regs.v`, `dvk_ctl_seq.v` and `dvk_foe_atan.v`. Those seen in unit runs are saturations that a CI-sized run cannot reach (the sequencer's dwell count at 2^20 clocks, SLIP_CNT at 2^32) and the default entries of full ROM cases. Generate branches that no CI build elaborates carry no points. No cover point separates a slip next to a pilot from one mid-slot, because the design cannot tell them apart, and no test reads RETRY_CNT at the edge of a timeout. |
