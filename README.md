@@ -270,7 +270,7 @@ a time-out always fails.
 | Slips undone between two pilots in the blind search (`slip`, `model_lock_long_checks`, `model_robust`, `robust`) | The FRM checks erase slipped and misaligned stretches that a known symbol shows, but the blind phase search can also leave a quadrant and come back between two pilots, which no known-symbol check sees. The CPR flags every step of its winner of WJ_THR = 6 test phases or more between neighbouring symbols, and the FRM erases the flagged slot and the next (CPR chapter, Winner-jump flag). With the flag on, blind 16QAM at the SNR of the BER target (`check_robust.py --mods 16qam --pilots none`, P=8) leaves no slipped symbol unerased (414 without it), and `slip` and `model_lock_long_checks` (QPSK and 16QAM) have no wrong LLR at full magnitude (11 and 57 without it). The price is erasure: the flag alone erases 1.1 % (QPSK) and 1.3 % (16QAM) of the slots on the example channel, but 12.7 % at the SNR of the BER target, where only 28.7 % of the blind 16QAM symbols from LOCKED on are released. An excursion that starts or ends with steps below the threshold is not flagged. These figures were taken with CPR_CTRL held at WJ_EN 1, WJ_THR 6 in a copy of the control unit and model, before the register existed and before the MUP's gain term, and have not been rerun since. Most flagged jumps fell in slots 2 to 7 after the training word, where the radial error was larger. The cause was the FE: at P=8 its loops settled within 128 to 256 symbols, so the AGC and the Q gain followed the training word's corner symbols and the gain dipped by up to 12 % over the next slots (FE chapter, Loops). The loops now keep their P=64 time constant in symbols at every P. On the example channel at P=8 (`model_slots`, 32 superframes) the slots that the flag alone erased fell from 151 of 13,200 decided to 19 of 14,224 for 16QAM (CPR_CTRL at its reset value), the erased share of the payload in slots 2 to 7 from 29 % to 0 %, and the radial error there is within 2 % of the other slots (was 28 %). The flag's erasure shares above were measured before that change. Pilot-aided beats carry no flag and need none, because their phase holds the quadrant. The 82 symbols that pilot-aided QPSK leaves unerased at P=8 in windows that fit a turned or shifted transmission are no slip. They sit on slots where the pilot-aided phase is 25 to 40 degrees off, which the noise of 6.25 dB then pushes past 45 degrees for a few symbols in a row. The mean phase error of a slot has a standard deviation of 7.4 degrees there, of which about 6 come from the estimate of PA_LEN 8 pilots, and 199 and 177 of about 27,000 slots per polarization are more than 20 degrees off. The known-symbol checks test only the quadrant of a pilot, so a phase error below 45 degrees leaves them good. None of these LLRs is at full magnitude, and the floating-point model leaves such windows at the same rate, so this is the estimate's own error at that SNR and not a fault of the fixed-point design. `robust` has 1 unerased LLR wrong at full magnitude against the floating-point model's 0. |
 | Radial error after the training word (`model_slots_64qam`) | At P=8 on the example channel the 64QAM payload in slots 2 to 7 has 1.11 times the radial error of slots 8 to 255, against the 5 % that `model_slots` allows (16QAM passes at 1.02). Most of the excess is in slot 2 (0.32 against 0.25 of the point spacing), where the ADC clips the training word's corners, which carry 2.3 times Es, at the example's 1 % clipping, and the dispersion compensation spreads that distortion over the following symbols. The rest is an FE gain dip of 3.8 % in slot 4 that lasts the loops' time constant of about 1,000 to 2,000 symbols. Without clipping the ratio is 1.04 (`check_slots.py --mods 64qam --clip 0`). At P=64, where the FE is unchanged, a gain update reaches the samples 11 beats (704 symbols) after the beat it was measured on, which puts the dip further from the training word: 16QAM there has its lowest FE gain in slot 31 (0.98) and a ratio of 1.00 (`make test TEST=model_slots SPC=64 NFFT=256`, 64 superframes). No 64QAM run at P=64 has measured it, because the equalizer there does not hold the example channel (see accuracy). |
 | FRM check weaknesses | A misaligned polarization still confirms and corrects slips in the FRM's own output, but its turn requests to the CPR wait until it has released a slot since sync and is not misaligned, and are dropped when sync is lost. Before the misaligned flag is set, a QPSK stream can still send chance turns (4 in the gained scenario of `frm_checks`). The erasure rates in the FRM chapter come from AWGN theory, not from a run. CI runs `frm_checks` at P=8 (P=4 and P=64 passed by hand). |
-| Acquisition (`acq`, `model_scan`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. Since `fe_settled` waits 768 beats the scan on the customer's vector finds the span itself, and `acq` locks after 181,984 symbols and passes at 1.64e-2. `los_relock` (SEED=4) passes as well (see its row in Measured results). At the product's N=256 the range holds no alias. |
+| Acquisition (`acq`, `model_scan`) | At N=128 the scan's tone metric repeats every 76.8 symbols of span, so the example's +48 symbols has an alias of equal height at -28.8 inside the whole range, and the sweep picks it on 9 of 20 seeds (`model_scan`). After such a pick the scan tries the alias directly when EQ_CMA times out, and reloads a span that got past EQ_CMA after a fall-back, instead of sweeping again (CDC chapter, Retries), and the MUP restarts from the centre spike on every entry to SIGNAL (MUP chapter). The model then locks within 2^19 symbols on 20 of 20 seeds (`model_acq_scan`, latest 450,960). `chan.py` now makes 80 superframes unless told otherwise, the 2^19-symbol budget and 2^17 symbols after it. On the customer's vector `acq` equals the model over 82,701 clocks, picks the alias, takes the alias retry and reaches LOCKED after 452,448 symbols. Since `fe_settled` waits 768 beats the scan on the customer's vector finds the span itself, and `acq` locks after 182,016 symbols and passes at 1.437e-2 on the latest tree. For `los_relock` (SEED=4) see its row in Measured results. At the product's N=256 the range holds no alias. |
 | QPSK acquisition at the SNR of the BER target (`model_robust`, `model_conv_qpsk`) | The MUP's CMA threshold for `eq_conv` is still 16 x 1.1 times the mean dispersion of QPSK at 9.3 dB, 3 dB above the SNR of the BER target (MUP chapter, Convergence flag). A converged QPSK output has a mean F of 3562 at P=8 and 3593 at P=64 at 6.25 dB, against the threshold 3580, and 3800 and 3864 at 5.25 dB, so the flag rises only on a lucky stretch at the target's SNR and never 1 dB below it (`model_conv_qpsk` fails at 5.25 dB at P=8 and at both SNRs at P=64). At P=64 and N=256 pilot-aided QPSK left EQ_CMA for LOCKED only 3.66 million symbols after LOS cleared (`model_robust`), and at P=8 it got through after nine timeouts. The threshold cannot simply be raised. The CMA loop sets the gain of whatever it sees, and at that gain an output that mixes two QPSK streams at equal power is far from Gaussian: with two streams on each input polarization its F at 16.25 dB is 4129 (P=8) and 4004 (P=64), within about two standard deviations of a converged output at 5.25 dB (`model_conv`). A second measure that sees the mixing itself is needed, for example how the powers of the two outputs move against each other, and it is not built. In model runs outside the suite, the ratio of the summed |rX - rY| to the summed |rX + rY - m| (r the signed radius error of each output's lane, m its running mean) stayed at 0.98 to 1.02 for converged QPSK at 5.25 to 16 dB, and rose to 1.3 to 11 for outputs held at a 45-degree mix from 6.25 to 25 dB, so a rule that this ratio stay below 1.5, beside a QPSK threshold near 4200, would separate the two; mixing with rows that are not orthogonal was not measured. The 16QAM and 64QAM thresholds were raised to 5350 and 5750, and both converge at the target's SNR and 1 dB below in `model_conv`. |
 | Framer's scale check | The check (FRM chapter, Scale check) erases the slots of a 16QAM or 64QAM stream whose known symbols' mean amplitude leaves its bound. On the reference model on the example channel at the SNR of the BER target (MODE.PILOTS, runs by hand outside the suite, before the MUP's gain term was halved), 16QAM at P=64, N=256 and at P=8, N=128 failed no check and erased as before (0.305 % and 0.025 % of the payload bits), but 64QAM at P=64 erased 36.5 % of its payload instead of 11.7 %, because its equalizer's scale wanders at that SNR (1,657 of 7,520 checks fail on the same trajectory without the check), so the erasure budget of 0.3 % is not met for 64QAM. These runs have not been repeated with the halved gain term. Symbols erased by the check are not counted by the DMP, so a lasting scale error keeps the noise variance of the superframe before, and after a new sync no LLR is released until the scale is back (design review V-1, not fixed). The channel could not provoke that case on the reference model (`model_scale_first_sync`, `model_scale_step`, both listed): at 34 dB the check erased only 11 slots by itself, because the CPR's input gain follows the power, and the channel model has no SNR step. Its wrong LLRs at full magnitude on the training word's clipped corners are gone since the DMP's cap for compressed points (see LLR cap for compressed points). In `model_scale_step` a 1.5 dB ADC gain step in LOCKED with 1 % clipping raises the clipping to 6 %, every training word then trips the FE's burst rule and the framer's misaligned flag never clears, so nothing is released for 543,056 symbols while LOCKED holds; without clipping the same step now passes every check (LOCKED kept, at most 12,704 symbols erased), where before the CPR's half step in LOCKED it lost the carrier. A 0.5 dB step is absorbed. Between the SNRs of the chapter's table a scale error just inside the bound raises the chance of an outer bit at -15 to about 2.7e-5 for 64QAM at 23 dB until the DMP's next estimate (V-3). QPSK has no scale check, so a QPSK stream that has grown leaves with LLRs too large until the DMP's next estimate. |
 | Slip counted on the customer's channel (`fw_customer`) | The design counts one slip before LOCKED on the customer vector (SLIP_CNT 1 at clock 14,560), from zero and from random initial state alike, and the firmware's check, which wants none on a channel without a phase jump, fails (the requirement asks for no uncorrected slip). Every data stream equals the model up to LOCKED, so the model confirms the slip too; on the standalone model with its own register timing the count is 0. Not traced. |
