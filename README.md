@@ -122,7 +122,7 @@ figures of the earlier design.
 | `make test TEST=model_ted_entry` | TED model alone on bins of the acquisition target's channel without dispersion (seed 21), taken from TIMING into EQ_DD and LOCKED and held for 2^19 symbols. In the fast gear alone the 64-word mean step stays within 5 % of the channel's from word 1,616 (+500 ppm) and 1,876 (+1,000 ppm) at P=64, N=256. Entering at 1,600 words at +500 ppm the mean step of the slow gear is 1,048.9 for 1,048.6 and the 4,096-symbol mean sample phase moves 0.36 sample peak to peak. Entering at 1,000 words the slow gear starts at 831 (+500 ppm) and 1,781 (+1,000 ppm), and the phase moves 13.1 and 32.1 samples, and at +1,000 ppm from 1,600 words (1,919) 6.4 samples, against half a sample, while the mean step stays within 2.9 %. At P=8, N=32 (+500 ppm from a start of 0, +1,000 ppm from the second attempt's step) every entry at 1,024 words passes (0.07 and 0.06 sample), and so do entries at 64 and 128 words at +1,000 ppm, but at +500 ppm those hold a false step near 510 and move about 265 samples (fails, 2 minutes 20 s) |
 | `make test TEST=model_ted_los` | Reference model with a 300-beat loss of light during the first acquisition attempt (the example channel's impairments, QPSK at 9.25 dB or 16QAM at 15.71 dB, ADC 0 to +1,000 ppm fast, MODE 0 or 1, both dwells 256, CD_SPAN -3): 13 cases at P=8, N=32 lock 29,232 to 104,424 symbols after the light returns, and two at P=64, N=256 after 167,616 (+500 ppm, light gone in EQ_CMA) and 60,032 (+39.8 ppm, light gone in LOCKED), against 2^19 (TED chapter, Verification). Before the held-phase start rule the channel of the first case (another seed, 70 superframes, run by hand) locked only after 295,944 symbols (passes, about 7 minutes) |
 | `make test TEST=acq VEC=build/vec` | The customer's vector (80 superframes, `chan.py`'s default length, made with the requirements' line) at N=128 with the blind scan (64QAM), on the merged tree with the timing loop's start rule, the FE's drop window and the DMP's short compression path: LOCKED after 182,016 symbols, within the 2^19 budget, every stream equal to the model over 82,699 clocks, payload bit error rate 1.437e-2 on 5,458,068 unerased payload bits (floating-point model 1.418e-2), none of 1,899,919 unerased LLRs at full magnitude wrong and no slipped or misaligned symbol unerased (passes, 806.5 s with the build). An earlier tree, before the slow gear's mean and this work, locked after 181,984 symbols at 1.64e-2 |
-| `make test TEST=los_relock SEED=4` | On the merged tree: LOCKED after 181,984 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL (cause LOS), LOCKED again 75,296 symbols after LOS cleared. Every stream equal to the model over 135,961 clocks, the swap resolved, payload bit error rate 1.475e-2 on 9,388,992 unerased payload bits (X 1.524e-2, Y 1.426e-2, floating-point model 1.438e-2), none of 3,264,551 unerased LLRs at full magnitude wrong (limit 17, training word 0 of 41,798 and pilots 0 of 187,460) and no slipped or misaligned symbol unerased (passes, 11 minutes). The tree before the DMP's cap, the CPR's half step and the start steps gave the same lock times and 1.471e-2. Not rerun since the slow gear of the timing loop started from the mean of its integrator, which changes every run that reaches EQ_DD |
+| `make test TEST=los_relock SEED=4` | On the merged tree with the timing loop's start rule, the FE's drop window and the DMP's short compression path: LOCKED after 182,016 symbols, LOS set in LOCKED and cleared with the fall-back to SIGNAL, LOCKED again 67,136 symbols after LOS cleared (75,296 on the tree before the start rule, which relocked from the step that locked). Every stream equal to the model over 135,975 clocks, payload bit error rate 1.445e-2 on 9,532,950 unerased payload bits (X 1.464e-2, Y 1.427e-2, floating-point model 1.407e-2), none of 3,316,808 unerased LLRs at full magnitude wrong (limit 17, training word 0 of 42,571 and pilots 0 of 190,399) and no slipped or misaligned symbol unerased (passes, 657.9 s with the build made) |
 | `make test TEST=cdc_fft` | FFT and IFFT equal to the reference model at N=32 and N=128; 68.0 and 65.1 dB (FFT), 61.8 and 60.0 dB (IFFT) against NumPy |
 | `make test TEST=cdc_os` | Error against ideal compensation -20.8 and -20.6 dB at N=32 (span ±8, ±Rs/8); at N=128 and 56 symbols -19.3 to -19.6 dB, within 0.1 dB of the floating-point overlap-save but above the -20 dB limit, and -32.0 dB at 48 symbols, 3.0 dB from the model with the offset estimate 6 LSB high on average (fails) |
 | `make test TEST=cdc_os_p64` | Product size, P=64 and N=256, for 8,192 clocks (the 2^19-symbol acquisition budget) on a record that does not repeat: -28.5 to -28.9 dB at the 64-symbol span limit in all five cases, within 0.1 dB of the floating-point overlap-save with the output word (-28.6 to -28.9 dB), the offset estimate within 8 LSB of the offset from clock 1,334 at the latest; -41.5 dB at 48 symbols against -42.7 dB, a loss of 1.3 dB against the 0.5 dB limit (fails) |
