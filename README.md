@@ -241,7 +241,7 @@ runs are described in `syn/README.rst`.
 | FE (`make pnr SYN_UNIT=dvk_fe SYN_SPC=4 SYN_NFFT=16`) | 143,064 | Placement and clock-tree synthesis finished (worst setup slack -7.17 ps after clock-tree synthesis); stopped by us 1 hour 12 minutes into global routing, when the machine ran short of memory beside a CI run. An earlier run (155,011 cells) stopped in the floorplan |
 | FOE at SPC=1 | 12,877 | Finished (table above): routed, setup -112.9 ps at WC |
 | DMP, TED, FOE, FRM at SPC=4 | 114,993, 115,779, 134,556, 135,017 | Synthesis only, too large to route here. The DMP passes setup before placement with +317.9 ps since its multipliers take the scale from a register (-26.2 ps before) |
-| RSM (`make pnr SYN_UNIT=dvk_rsm`, SPC=4, NFFT=16) | 22,525 | Placed, clock tree built with setup slack +55.8 ps and no negative slack at the slow corner, globally routed; detailed routing was killed by the kernel for memory after 63 minutes (24 GB peak) while top-level builds shared the machine, so routing DRC and the fast corner are not known |
+| RSM (`make pnr SYN_UNIT=dvk_rsm`, SPC=4, NFFT=16) | 22,525 | Second run (`NUM_CORES=2`, on the tree before the latest TED, FE and DMP changes, which leave the RSM as it was): placed, clock tree built with worst setup slack +55.76 ps, globally routed with no setup or hold violation after the repair (worst setup slack +86.26 ps at the slow corner, 1 hour 58 minutes, 6.6 GB peak), and detailed routing still in its first iteration (70,000 groups) when this table was last written, so routing DRC and the fast corner are not known. The first run's detailed routing was killed by the kernel for memory after 63 minutes while top-level builds shared the machine. Listed after two runs |
 | TED (`make pnr SYN_UNIT=dvk_ted`, SPC=4, NFFT=16), on the tree before the slow gear's mean | 134,980 | Placed, clock tree built with worst setup slack +1.79 ps at the slow corner, globally routed with worst setup slack -15.52 ps (total -39.47 ps) before detailed routing. Detailed routing was killed by the kernel for memory at 10 % of its first iteration with four router threads (24 GB peak), and a second run from the global route with one thread had reached 13.3 GB at 10 % after 17 minutes, still growing, and was stopped by us; routing DRC and the fast corner are not known. The unit with the mean synthesizes at +214.6 ps (Synthesis) |
 | CDC | not known | Stopped after 21 minutes in synthesis |
 | CPR, MEQ, MUP | not known | Not run |
