@@ -8,6 +8,8 @@ import re
 import subprocess
 import sys
 
+from run_log import COMPARED, SUMMARY, Report
+
 STATE = re.compile(r"^fw: clock (\d+), ADC beat (\d+): (\w+)$")
 LOS_SET = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS set$")
 LOS_CLEAR = re.compile(r"^fw: clock (\d+), ADC beat (\d+): STATUS\.LOS clear, (\d+) clocks after the read before$")
@@ -17,22 +19,9 @@ FALLBACK = re.compile(r"^fw: clock (\d+): back in SIGNAL with cause (\w+)")
 GAP = re.compile(r"^fw: STATUS reads at most (\d+) clocks apart$")
 END = re.compile(r"^fw: end at clock (\d+) \(([^)]*)\): STATUS [0-9a-f]+ \((\w+)\), cause \w+, "
                  r"RETRY_CNT summed (\d+)")
-SUMMARY = re.compile(r"^firmware errors (\d+), stream violations (\d+), scoreboard mismatches (\d+), clocks (\d+)")
-COMPARED = re.compile(r"^scoreboard: (\d+) clocks compared")
 # The scoreboard starts at R3, after the testbench's reset of 8 clocks.
 SCOREBOARD_LAG = 16
 INT_LOS = 1
-
-
-class Report:
-    def __init__(self, case):
-        self.case = case
-        self.failed = []
-
-    def check(self, name, ok, detail):
-        print(f"{'PASS' if ok else 'FAIL'} {self.case}.{name}: {detail}")
-        if not ok:
-            self.failed.append(name)
 
 
 def read_log(path):

@@ -9,6 +9,7 @@ import sys
 import numpy as np
 
 from acq_check import SF_LEN, read_dump, read_truth
+from run_log import COMPARED, SUMMARY, Report
 
 KIND_PAYLOAD = 0
 LOCKED_NOTE = re.compile(r"^fw: LOCKED seen at clock (\d+), LLR beat (\d+), STATUS ([0-9a-f]+), INT_STATUS ([0-9a-f]+)$")
@@ -16,18 +17,6 @@ END_NOTE = re.compile(r"^fw: end of vector: clock (\d+), STATUS ([0-9a-f]+) \((\
                       r"LOCKED from clock (\d+), (\d+) reads in LOCKED, (\d+) reads out of LOCKED, "
                       r"LOCK_GAINED (set|clear) at LOCKED, (\d+) lock events after it, (\d+) LLR beats$")
 STATE_NOTE = re.compile(r"^fw: clock (\d+), ADC beat (\d+), LLR beat (\d+): (\w+)$")
-SUMMARY = re.compile(r"^firmware errors (\d+), stream violations (\d+), scoreboard mismatches (\d+), clocks (\d+)")
-COMPARED = re.compile(r"^scoreboard: (\d+) clocks compared")
-
-
-class Report:
-    def __init__(self, case):
-        self.case = case
-        self.failed = 0
-
-    def check(self, name, passed, detail):
-        print(f"{'PASS' if passed else 'FAIL'} {self.case}.{name}: {detail}")
-        self.failed += not passed
 
 
 def read_log(path):
